@@ -1,0 +1,109 @@
+Perdido-DTC microarchitecture
+=============================
+
+This document describes the units inside ``pd_top`` and what passes between
+them. What is visible at the ports and registers is specified in
+``interface.rst``. Clock numbers count from the edge that samples a slot at
+``tap_i`` (clock 0).
+
+Pipeline
+--------
+
+::
+
+  tap_i --> pd_ingress --lanes--> pd_bank_tracker --> pd_timing_checker --> violations
+                |                       |                                      |
+            pd_timebase            annotated lanes                       pd_side_queue
+                |                       |                                      |
+           time-load records      pd_trace_fifo --> raw format / codec --> pd_merger --> pd_packer
+                                                                                          |
+                                  APB <--> pd_regs <----------------------------> pd_trace_buffer
+
+The event half (ingress, tracker, checker) never stalls. The trace half may
+back up behind the packer and loses records only at the trace FIFO and the side
+queues, where every loss is counted and reported by a gap record.
+
+Shared types
+------------
+
+``pd_pkg`` holds the configuration struct, the command, record-kind, class,
+timing-register and rule enums, and the structs that pass between units.
+
+============== ===================================================================
+Type           Use
+============== ===================================================================
+pd_slot_t      one tap slot (default of the ``slot_t`` type parameter)
+pd_lane_t      one command on a record lane: tap fields, internal time ``itime``,
+               full trace timestamp ``ts``, and the open row added by the tracker
+pd_lanes_t     the five lanes of one subchannel in one clock, oldest in lane 0,
+               valid lanes packed from lane 0
+pd_drop_t      skid-buffer losses of one subchannel in one clock, with the ranks hit
+pd_crec_t      a record of a subchannel's command stream, up to 16 bytes
+pd_rec_t       a record of any kind, up to 32 bytes
+pd_line_t      one 512-bit trace line
+pd_viol_t      a violation event before formatting
+pd_margin_t    a checked pair's margin with its tag
+pd_ctrl_t      the CTRL register fields
+============== ===================================================================
+
+A record struct carries its bytes (byte 0 in bits 7:0), its length in bytes,
+its class, subchannel, internal time and full trace timestamp. The merger uses
+``itime``, ``cls`` and ``subch`` to order; the packer uses ``ts`` for the sync
+record.
+
+Units
+-----
+
+pd_timebase
+  Counts DFI clocks, holds the time offset and applies loads. It supplies the
+  ingress with the internal time and offset for the slots it stamps, and the
+  tracker with the internal time of the most recent load (for the straddle
+  flag). It emits a time-load record per load to its side queue.
+
+pd_ingress
+  One instance for all subchannels. Per subchannel it registers the slots,
+  stamps them and writes the occupied ones into a 32-entry skid buffer that
+  releases up to five per clock. A small release stage across subchannels keeps
+  the skid buffers in step. Per subchannel it outputs the lanes, the drops of
+  the clock and ``released``, the internal time before which every command has
+  left (on a lane or dropped).
+
+pd_bank_tracker and pd_timing_checker
+  One pair per subchannel. The tracker holds the state table, resolves
+  references within a clock and annotates the lanes with the open row. Lanes,
+  drops and ``released`` leave the tracker delayed by the same fixed number of
+  clocks, so ``released`` stays a valid bound for the lanes it accompanies. The
+  checker computes spacings and margins, applies priority and emits violation
+  events, per-rule counts and margin samples.
+
+pd_trace_fifo
+  One per subchannel. Queues clock bundles of lanes and accounts for losses.
+  Gap records (skid and trace) are queued in bundles of their own as soon as
+  there is room. Its watermark is the oldest internal time anywhere in its path.
+
+pd_raw_format
+  Turns a bundle of lanes into raw command records (the codec replaces it when
+  built and enabled).
+
+pd_side_queue
+  Formats violation, trigger and time-load records and queues them. Losses are
+  counted and reported by a gap record.
+
+pd_merger
+  Orders every stream by internal time, class and subchannel, and releases up
+  to ten records per clock to the packer once every watermark has passed them.
+
+pd_packer
+  Packs records into 512-bit lines, closes up to two lines per clock, starts
+  every 4 KiB block with a sync record and reports record counts and trigger
+  records to the buffer.
+
+pd_trace_buffer
+  Sixteen banks of ``pd_sram_1p``, ring pointers, block table, capture modes,
+  trigger and pre-trigger handling, and the APB line readout.
+
+pd_regs
+  The APB4 subordinate, registers, counters and interrupts.
+
+pd_fifo and pd_sram_1p
+  The one FIFO of the design and the single-port RAM wrapper.
