@@ -1,0 +1,301 @@
+module pd_top #(
+  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg,
+  parameter type slot_t = pd_pkg::pd_slot_t,
+  parameter type apb_req_t = pd_pkg::pd_apb_req_t,
+  parameter type apb_rsp_t = pd_pkg::pd_apb_rsp_t,
+  parameter type axi_req_t = pd_pkg::pd_axi_req_t,
+  parameter type axi_rsp_t = pd_pkg::pd_axi_rsp_t
+) (
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  slot_t [Cfg.NumSubch-1:0][7:0] tap_i,
+  input  logic  [63:0]                  systime_i,
+  input  logic                          systime_load_i,
+  input  logic                          trig_i,
+  output logic                          trig_o,
+  input  apb_req_t                      apb_req_i,
+  output apb_rsp_t                      apb_rsp_o,
+  output axi_req_t                      axi_req_o,
+  input  axi_rsp_t                      axi_rsp_i,
+  output logic                          irq_o
+);
+
+  import pd_pkg::*;
+
+  localparam int unsigned NumSubch = Cfg.NumSubch;
+
+  // configuration
+  pd_ctrl_t           ctrl;
+  pd_timing_t         timing;
+  logic        [63:0] rule_enable;
+  logic        [63:0] margin_mask;
+  logic        [23:0] pretrig_depth;
+  logic               sw_trigger;
+
+  // time base
+  pd_itime_t stamp_itime;
+  pd_ts_t    stamp_offset;
+  pd_itime_t now;
+  logic      load_seen;
+  pd_itime_t load_itime;
+  pd_ts_t    offset;
+  pd_rec_t   tl_rec;
+
+  // ingress
+  pd_lanes_t [NumSubch-1:0] ingress_lanes;
+  pd_drop_t  [NumSubch-1:0] ingress_drop;
+  pd_itime_t [NumSubch-1:0] ingress_released;
+
+  // tracker and checker
+  pd_lanes_t [NumSubch-1:0]                  trace_lanes;
+  pd_drop_t  [NumSubch-1:0]                  trace_drop;
+  pd_itime_t [NumSubch-1:0]                  trace_released;
+  pd_viol_t  [NumSubch-1:0][NumLanes:0]      viol;
+  pd_itime_t [NumSubch-1:0]                  viol_wm;
+  logic      [NumRules-1:0][7:0]             viol_inc;
+  logic      [15:0]                          skipped_inc;
+  pd_margin_t [NumRules-1:0]                 min_margin;
+  logic      [NumRules-1:0]                  min_clear;
+  pd_margin_t                                margin_sample;
+
+  // trace path
+  pd_rec_t [NumMergeOut-1:0] merged_recs;
+  logic                      merged_valid;
+  logic                      merged_ready;
+  logic [NumSubch-1:0][7:0]  trace_drop_inc;
+  logic [7:0]                side_drop_inc;
+  logic                      gap_event;
+
+  // packer and buffer
+  pd_line_t [LinesPerClock-1:0] packer_lines;
+  pd_line_t                     packer_open_line;
+  logic [31:0]                  packer_records;
+  logic [31:0]                  packer_block_seq;
+  logic                         capturing;
+  logic                         rd_req;
+  logic [19:0]                  rd_line;
+  logic                         rd_ack;
+  logic [511:0]                 rd_data;
+  logic                         triggered;
+  logic                         done;
+  logic                         wrapped;
+  logic                         frozen;
+  logic [19:0]                  write_line;
+  logic [19:0]                  oldest_line;
+  logic [19:0]                  trig_line;
+  logic [31:0]                  trig_count;
+  logic                         trigger_event;
+  logic                         done_event;
+
+  logic [NumSubch-1:0][3:0] skid_drop_inc;
+
+  // time base
+  pd_timebase #(
+    .Cfg(Cfg)
+  ) u_timebase (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .systime_i     (systime_i),
+    .systime_load_i(systime_load_i),
+    .stamp_itime_o (stamp_itime),
+    .stamp_offset_o(stamp_offset),
+    .now_o         (now),
+    .load_seen_o   (load_seen),
+    .load_itime_o  (load_itime),
+    .offset_o      (offset),
+    .tl_rec_o      (tl_rec)
+  );
+
+  // ingress
+  pd_ingress #(
+    .Cfg   (Cfg),
+    .slot_t(slot_t)
+  ) u_ingress (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .tap_i         (tap_i),
+    .stamp_itime_i (stamp_itime),
+    .stamp_offset_i(stamp_offset),
+    .lanes_o       (ingress_lanes),
+    .drop_o        (ingress_drop),
+    .released_o    (ingress_released)
+  );
+
+  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_skid_count
+    assign skid_drop_inc[subch] = ingress_drop[subch].valid ? ingress_drop[subch].count : '0;
+  end
+
+  // tracker and checker
+  if (Cfg.HasChecker) begin : g_checker
+    pd_checker #(
+      .Cfg(Cfg)
+    ) u_checker (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (ctrl.checker),
+      .timing_i       (timing),
+      .rule_enable_i  (rule_enable),
+      .margin_mask_i  (margin_mask),
+      .lanes_i        (ingress_lanes),
+      .drop_i         (ingress_drop),
+      .released_i     (ingress_released),
+      .load_seen_i    (load_seen),
+      .load_itime_i   (load_itime),
+      .lanes_o        (trace_lanes),
+      .drop_o         (trace_drop),
+      .released_o     (trace_released),
+      .viol_o         (viol),
+      .viol_wm_o      (viol_wm),
+      .viol_inc_o     (viol_inc),
+      .skipped_inc_o  (skipped_inc),
+      .min_margin_o   (min_margin),
+      .min_clear_i    (min_clear),
+      .margin_sample_o(margin_sample)
+    );
+  end else begin : g_no_checker
+    assign trace_lanes    = ingress_lanes;
+    assign trace_drop     = ingress_drop;
+    assign trace_released = ingress_released;
+    assign viol           = '0;
+    assign viol_wm        = '1;
+    assign viol_inc       = '0;
+    assign skipped_inc    = '0;
+    assign min_margin     = '0;
+    assign margin_sample  = '0;
+  end
+
+  // trace path
+  pd_trace_path #(
+    .Cfg(Cfg)
+  ) u_trace_path (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .capture_i       (capturing),
+    .lanes_i         (trace_lanes),
+    .drop_i          (trace_drop),
+    .released_i      (trace_released),
+    .viol_i          (viol),
+    .viol_wm_i       (viol_wm),
+    .tl_rec_i        (tl_rec),
+    .now_i           (now),
+    .offset_i        (offset),
+    .sw_trigger_i    (sw_trigger),
+    .out_recs_o      (merged_recs),
+    .out_valid_o     (merged_valid),
+    .out_ready_i     (merged_ready),
+    .trace_drop_inc_o(trace_drop_inc),
+    .side_drop_inc_o (side_drop_inc),
+    .gap_event_o     (gap_event)
+  );
+
+  // packer
+  pd_packer #(
+    .Cfg(Cfg)
+  ) u_packer (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_recs_i  (merged_recs),
+    .in_valid_i (merged_valid),
+    .in_ready_o (merged_ready),
+    .capturing_i(capturing),
+    .codec_i    (ctrl.codec),
+    .lines_o    (packer_lines),
+    .open_line_o(packer_open_line),
+    .records_o  (packer_records),
+    .block_seq_o(packer_block_seq)
+  );
+
+  // trace buffer
+  pd_trace_buffer #(
+    .Cfg(Cfg)
+  ) u_buffer (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .ctrl_i         (ctrl),
+    .pretrig_depth_i(pretrig_depth),
+    .capturing_o    (capturing),
+    .rd_req_i       (rd_req),
+    .rd_line_i      (rd_line),
+    .rd_ack_o       (rd_ack),
+    .rd_data_o      (rd_data),
+    .triggered_o    (triggered),
+    .done_o         (done),
+    .wrapped_o      (wrapped),
+    .frozen_o       (frozen),
+    .write_line_o   (write_line),
+    .oldest_line_o  (oldest_line),
+    .trig_line_o    (trig_line),
+    .trig_count_o   (trig_count),
+    .trigger_event_o(trigger_event),
+    .done_event_o   (done_event)
+  );
+
+  // registers
+  pd_regs #(
+    .Cfg      (Cfg),
+    .apb_req_t(apb_req_t),
+    .apb_rsp_t(apb_rsp_t)
+  ) u_regs (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .apb_req_i       (apb_req_i),
+    .apb_rsp_o       (apb_rsp_o),
+    .ctrl_o          (ctrl),
+    .timing_o        (timing),
+    .rule_enable_o   (rule_enable),
+    .margin_mask_o   (margin_mask),
+    .pretrig_depth_o (pretrig_depth),
+    .sw_trigger_o    (sw_trigger),
+    .rd_req_o        (rd_req),
+    .rd_line_o       (rd_line),
+    .rd_ack_i        (rd_ack),
+    .rd_data_i       (rd_data),
+    .capturing_i     (capturing),
+    .triggered_i     (triggered),
+    .done_i          (done),
+    .wrapped_i       (wrapped),
+    .frozen_i        (frozen),
+    .write_line_i    (write_line),
+    .oldest_line_i   (oldest_line),
+    .trig_line_i     (trig_line),
+    .trig_count_i    (trig_count),
+    .records_i       (packer_records),
+    .block_seq_i     (packer_block_seq),
+    .trigger_event_i (trigger_event),
+    .done_event_i    (done_event),
+    .offset_i        (offset),
+    .skid_drop_inc_i (skid_drop_inc),
+    .trace_drop_inc_i(trace_drop_inc),
+    .side_drop_inc_i (side_drop_inc),
+    .gap_event_i     (gap_event),
+    .viol_inc_i      (viol_inc),
+    .skipped_inc_i   (skipped_inc),
+    .min_margin_i    (min_margin),
+    .min_clear_o     (min_clear),
+    .irq_o           (irq_o)
+  );
+
+  // sequencer and drain not built yet
+  assign trig_o    = 1'b0;
+  assign axi_req_o = '0;
+
+  // unused until the sequencer, statistics and drain are built
+  logic unused;
+  assign unused = ^{trig_i, axi_rsp_i, margin_sample};
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (Cfg.NumSubch >= 1 && Cfg.NumSubch <= MaxSubch);
+    assert (Cfg.NumRanks >= 1 && Cfg.NumRanks <= MaxRanks);
+    assert (Cfg.NumBankGroups >= 2 && Cfg.NumBankGroups <= MaxBankGroups);
+    assert (Cfg.NumBanksPerGroup == 2 || Cfg.NumBanksPerGroup == 4);
+    assert (Cfg.TsWidth >= 48 && Cfg.TsWidth <= TsMaxWidth);
+    assert (Cfg.BufferKiB >= 64 && Cfg.BufferKiB <= 1024 && (Cfg.BufferKiB & (Cfg.BufferKiB - 1)) == 0);
+    assert (Cfg.AxiDataWidth inside {128, 256, 512});
+  end
+
+  ap_packer_lines_in_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    packer_lines[1].valid |-> packer_lines[0].valid);
+`endif
+
+endmodule
