@@ -107,3 +107,19 @@ pd_regs
 
 pd_fifo and pd_sram_1p
   The one FIFO of the design and the single-port RAM wrapper.
+
+Planned units
+-------------
+
+The codec, qualifier, trigger sequencer, statistics and AXI drain are not
+built in this revision. Two rules for them are fixed already.
+
+* The sequencer advances once per record, in time and then subchannel order.
+  Earlier pipeline stages compute, for every state and lane, the state and
+  occurrence count that the rest of the clock would leave if the sequencer
+  entered that state at that lane. The loop that closes each clock then
+  resolves only the current state's first exit and selects the precomputed
+  result, so it holds no chain of dependent state decisions.
+* The sync record's codec context includes each subchannel's previous
+  timestamp delta and column spacing, so the short forms for a repeated delta
+  and a repeated spacing decode from any block.

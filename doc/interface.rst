@@ -143,38 +143,38 @@ with a byte that gives their kind. A zero byte is padding and is skipped.
 Every block begins with a sync record. Bytes after the last record of a block
 are padding.
 
-========= ================ ======= ==============================================
-First byte Record          Bytes   Written by
-========= ================ ======= ==============================================
-0x00      padding          1       packer
-0x01-0x10 raw command      12      every subchannel with the codec off or left out
-0x11      sync             24 + C  packer, first record of every block
-0x12      gap              16      trace FIFO, violation and side queues
-0x13      time-load        24      time base
-0x14      violation        32      timing checker
-0x15      trigger          16      software trigger, sequencer
-0x16      hot-row          reserved for the statistics
-0x17      top-k            reserved for the statistics
-========= ================ ======= ==============================================
+========== ================ ======= ==============================================
+First byte Record           Bytes   Written by
+========== ================ ======= ==============================================
+0x00       padding          1       packer
+0x01-0x10  raw command      12      every subchannel with the codec off or left out
+0x11       sync             24 + C  packer, first record of every block
+0x12       gap              16      trace FIFO, violation and side queues
+0x13       time-load        24      time base
+0x14       violation        32      timing checker
+0x15       trigger          16      software trigger, sequencer
+0x16       hot-row          --      reserved for the statistics
+0x17       top-k            --      reserved for the statistics
+========== ================ ======= ==============================================
 
 A raw command record is 96 bits. Its first five bits are the command code, so
 its first byte's low five bits lie in 1 to 16.
 
-========== ======= ==================================================================
-Bits       Field   Meaning
-========== ======= ==================================================================
-4:0        cmd     command code
-5          ap      auto-precharge
-8:6        subch   subchannel
-12:9       rank    rank
-15:13      bg      bank group
-17:16      bank    bank
-35:18      row     ACT: the row. RD and WR: the open row if ``rowvalid``, else zero.
-                   MRW and MRR: ``addr`` bits 17:0. Other commands: ``addr`` bits 17:0
-46:36      col     RD and WR: ``addr`` bits 10:0. Other commands: zero
-94:47      ts      trace timestamp, low 48 bits
+========== ======== ==================================================================
+Bits       Field    Meaning
+========== ======== ==================================================================
+4:0        cmd      command code
+5          ap       auto-precharge
+8:6        subch    subchannel
+12:9       rank     rank
+15:13      bg       bank group
+17:16      bank     bank
+35:18      row      ACT: the row. RD and WR: the open row if ``rowvalid``, else zero.
+                    MRW and MRR: ``addr`` bits 17:0. Other commands: ``addr`` bits 17:0
+46:36      col      RD and WR: ``addr`` bits 10:0. Other commands: zero
+94:47      ts       trace timestamp, low 48 bits
 95         rowvalid RD and WR: the tracker knew the open row
-========== ======= ==================================================================
+========== ======== ==================================================================
 
 The tap's ``addr`` of a RD or WR is its column. A decoder recovers every tap
 field of an ACT, MRW, MRR, PRE, REF, RFM and power command from ``row``, and
@@ -194,6 +194,11 @@ Bytes  Field  Meaning
 23:16  count  records packed before this block since capture was enabled (sync and
               padding not counted)
 ====== ====== =====================================================================
+
+With the codec on, the context holds, for every subchannel and in packed
+order, the last timestamp, the previous timestamp delta, the last ACT row, the
+last column command and its column spacing, so a decoder can start at any
+block. Its layout is defined with the codec.
 
 A gap record reports commands or records that were lost.
 
@@ -394,7 +399,7 @@ Address  Name             Acc  Fields
 ======== ================ ==== ==============================================================
 
 Registers of later units (trigger, qualifier, statistics, AXI drain) lie at
-0x1000 and above.
+0x1000     and above.
 
 Interrupts
 ^^^^^^^^^^
@@ -451,8 +456,8 @@ No  Register       Meaning
 10  tRRD_L         ACT to ACT, same bank group
 11  tRRD_S         ACT to ACT, different bank group
 12  tFAW           window of four ACTs
-13  tWTR_L        WR to RD, same bank group
-14  tWTR_S        WR to RD, different bank group
+13  tWTR_L         WR to RD, same bank group
+14  tWTR_S         WR to RD, different bank group
 15  tRTW           RD to WR, same rank
 16  tRR_RANK       RD to RD, different rank
 17  tWW_RANK       WR to WR, different rank

@@ -1,0 +1,118 @@
+Design review
+=============
+
+The plan was reviewed twice before design work, by reviewers who had only the
+requirements and the plan. Each row below is a case that broke the plan, the
+change made, and the test or run that covers it. Tests are named as in
+``dv/tests/*.list`` and run by ``make test`` unless the row says otherwise.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 36 16
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - Two ranks, PREpb alternating ranks in phases 0 to 5 of one clock is six one-CK commands. Four lanes dropped two, the tracker kept two banks open and a later legal ACT was reported.
+     - High
+     - A skid buffer between the eight slots and the record lanes. A drop is a counted gap and makes the rank unknown.
+     - TBD
+   * - 2
+     - AXI stalled, the codec queue of subchannel 0 was full and its trace FIFO held older records. The merger emitted a newer violation of subchannel 1 first.
+     - High
+     - Every source exports a watermark over its whole path and the merger releases a time only when every watermark passed it.
+     - TBD
+   * - 3
+     - A RD encoded against block 37 was packed into block 38, so a decoder starting at block 38 had no delta base.
+     - High
+     - The sync context is taken by the packer in packed order.
+     - not built yet (codec)
+   * - 4
+     - Reset or checker enable in mid-traffic started with every bank closed. A legal RD was reported as RD to a closed bank.
+     - High
+     - Every tracker field has an unknown state. Checks against it are skipped and counted, and the model uses the same rule.
+     - TBD
+   * - 5
+     - With tREFI = 17,160 and a limit of 4, the postponement report fell after a 16-bit sweep had marked the last REF stale.
+     - High
+     - Each rank's last refresh time is kept at full width and record spacings are 24 bits, saturating.
+     - TBD
+   * - 6
+     - A time load between a reference and a violating command gave a reference timestamp where the trace has no command.
+     - Medium
+     - Both timestamps are in the later command's base and a flag marks a pair that straddles a load.
+     - TBD
+   * - 7
+     - An AXI capture ended with three lines staged at 256 bits, so no full burst formed and the tail stayed on chip.
+     - High
+     - Idle timeout, freeze and stop pad the open line and send the tail in shorter bursts.
+     - not built yet (AXI drain)
+   * - 8
+     - A one-transition-per-clock sequencer missed a two-step sequence within one clock.
+     - High
+     - The sequencer advances once per record in time and subchannel order.
+     - not built yet (sequencer)
+   * - 9
+     - The margin top-k takes one pair per clock, so a pair sharing a clock with a smaller margin is never ranked.
+     - Medium
+     - The stream is defined as the per-clock minimum and the model ranks the same stream. Per-rule minima see every pair.
+     - not built yet (top-k)
+   * - 10
+     - A RD with every field and a delta needs four bytes, which gives exactly 3:1 before overhead.
+     - High
+     - Column commands coded against the previous one, with a one-byte form for the next column at the same spacing.
+     - not built yet (codec)
+   * - 11
+     - Tables over 4,096 bits on single-port SRAM could not serve four lookups and four updates per clock.
+     - Medium
+     - Only the trace buffer uses SRAM. Other tables are flip-flops coded so that no memory is inferred.
+     - ``make elab``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 36 16
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 12
+     - Sequential RDs in the one-byte form say "same spacing", which a decoder starting at a later block does not know.
+     - High
+     - The sync context holds each subchannel's previous timestamp delta and column spacing. Tests start a decoder at every block of a wrapped buffer.
+     - not built yet (codec)
+   * - 13
+     - ACT and PREpb on each of two ranks plus one column command fill 8 CK, five commands per clock, indefinitely. Four lanes drop legal traffic.
+     - High
+     - Five record lanes per subchannel, and the merger releases ten records per clock.
+     - TBD
+   * - 14
+     - A burst in subchannel 0's skid buffer delays its ACT past a later RD of subchannel 1, and the sequencer sees them in the wrong order.
+     - High
+     - The skid buffers release in step, and "same clock" means the tap clock.
+     - TBD
+   * - 15
+     - A legal REF issued at the postponement deadline waited in the skid buffer while the deadline passed, and was reported.
+     - High
+     - Refresh expiry is judged against the skid buffer's released time, and a REF at the deadline is applied first.
+     - TBD
+   * - 16
+     - Eight dependent sequencer steps in one 1818 ps clock leave 227 ps per step.
+     - High
+     - Earlier stages compute the end-of-clock result for entering each state at each lane. The loop resolves only the current state's first exit.
+     - not built yet (sequencer)
+   * - 17
+     - An ACT to a bank opened 75,000 CK earlier, after the sweep marked the opening ACT stale, had no first timestamp.
+     - High
+     - References of legality rules are kept at full internal-time width. Staleness only skips minimum-spacing comparisons.
+     - TBD
