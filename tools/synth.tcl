@@ -1,0 +1,72 @@
+set top $::env(SYNTH_TOP)
+set out $::env(SYNTH_OUT)
+
+# libraries, macros last because the first sets the units
+foreach lib $::env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+foreach lef $::env(SYNTH_LEFS) {
+  read_lef $lef
+}
+set_dont_use $::env(SYNTH_DONT_USE)
+
+# sources from the flattened file list
+set options {}
+set files {}
+foreach word $::env(SYNTH_SOURCES) {
+  if {[string match +incdir+* $word]} {
+    foreach dir [lrange [split $word +] 2 end] {
+      if {$dir ne ""} {
+        lappend options -include $dir
+      }
+    }
+  } elseif {[string match +define+* $word]} {
+    foreach define [lrange [split $word +] 2 end] {
+      if {$define ne ""} {
+        lappend options -define $define
+      }
+    }
+  } elseif {[string match {[-+]*} $word]} {
+    error "file list option $word is not taken by the synthesis script"
+  } else {
+    lappend files $word
+  }
+}
+read_rtl -top $top {*}$options {*}$files
+
+set_reset_inputs rst_ni
+set_design_rules -same_polarity -no_loops
+set_thread_count $::env(SYNTH_THREADS)
+
+read_sdc $::env(SYNTH_SDC)
+synthesize
+
+write_netlist $out/$top.v
+report_results > $out/results.txt
+report_cell_usage > $out/area.txt
+report_memories > $out/memories.txt
+report_check_types -violators > $out/limits.txt
+report_estimate > $out/estimate.txt
+report_checks -path_count 20 > $out/timing.txt
+
+# worst path into each unit
+set units {}
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  set dot [string first . $name]
+  if {$dot > 0} {
+    dict set units [string range $name 0 [expr {$dot - 1}]] 1
+  }
+}
+set units [lsort [dict keys $units]]
+foreach unit $units {
+  report_checks -to [get_cells $unit.*] >> $out/units.txt
+}
+
+puts "worst path into each unit"
+foreach unit $units {
+  report_checks -to [get_cells $unit.*] -format end
+}
+puts "worst path to the outputs"
+report_checks -to [all_outputs] -format end
+report_results

@@ -1,0 +1,52 @@
+# Commands of the team's tools: gatesyn for synthesis and the elaboration
+# checks, poppy as the simulator, laypnr as the router and eqcheck for
+# equivalence. The Makefile reaches them only through the names below.
+
+SYNTH_TOOL  ?= gatesyn
+SIM_TOOL    ?= poppy
+ROUTER_TOOL ?= laypnr
+EQUIV_TOOL  ?= eqcheck
+
+TEAM_TOOLS := $(SYNTH_TOOL) $(SIM_TOOL) $(ROUTER_TOOL) $(EQUIV_TOOL)
+
+# simulator
+# $(1) top, $(2) flat file list, $(3) C sources, $(4) seed, $(5) plusargs
+SIM_THREADS ?= 1
+sim_command = $(SIM_TOOL) sim --threads $(SIM_THREADS) -f $(2) $(3) \
+  --top $(1) --seed $(4) $(5)
+
+# lines by which the simulator reports $error, $fatal and failed assertions
+SIM_ERROR_LINES := ^(ERROR|FATAL):
+
+# elaboration checks
+# $(1) top, $(2) sources, $(3) port declarations of the macros
+# --portable also judges logic that no output reads, and --no-guess turns
+# every guess of the reader into an error.
+elab_command = $(SYNTH_TOOL) --no-guess lint --top $(1) --rules chip \
+  --no-latches --portable --clock clk_i --reset rst_ni --ours $(3) $(2)
+
+# Synthesis stops at the first memory over 4,096 bits. The RAM wrapper is a
+# black box here, and the design is read twice, as gatesyn reads arrays and
+# as Yosys does (--names slang), because the second takes more arrays for
+# memories.
+# $(1) top, $(2) sources, $(3) RAM wrapper module
+elab_memory_command = for names in verilog slang; do \
+    $(SYNTH_TOOL) --top $(1) --names $$names --mem-max-bits 4096 \
+      --blackbox $(3) --stop-after wopt $(2) || exit 1; \
+  done
+
+# synthesis
+# The script takes its inputs from SYNTH_* variables in the environment.
+SYNTH_THREADS ?= $(JOBS)
+synth_command = $(SYNTH_TOOL) --no-guess tools/synth.tcl
+
+tool-versions:
+	@for tool in $(TEAM_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "$$tool: not found" >&2; exit 1; }; \
+	done
+	@$(SYNTH_TOOL) --version 2> /dev/null | head -n 1
+	@$(ROUTER_TOOL) -version 2> /dev/null | head -n 1
+	@$(SIM_TOOL) --version 2> /dev/null | head -n 1
+	@$(EQUIV_TOOL) --version 2> /dev/null | head -n 1
+
+.PHONY: tool-versions
