@@ -1,0 +1,138 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+.SUFFIXES:
+
+BUILD     ?= build
+.DEFAULT_GOAL := help
+RTL_FLIST ?= rtl/pd_top.f
+JOBS      ?= $(shell nproc)
+
+# shipped builds
+BUILDS      := default min max
+default.top := pd_top
+min.top     := pd_top_min
+min.wrapper := syn/pd_top_min.sv
+max.top     := pd_top_max
+max.wrapper := syn/pd_top_max.sv
+
+RAM_WRAPPER := pd_sram_1p
+RAM_SOURCE  ?= rtl/pd_sram_1p.sv
+
+# lint
+VERILATOR         ?= verilator
+VERILATOR_VERSION := 5.052
+SLANG             ?= slang
+
+# ASAP7 slow corner and the SRAM macros that the RAM wrapper instantiates
+PLATFORM_DIR      = $(FLOW_HOME)/platforms/asap7
+WC_NLDM_LIB_FILES = $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+TECH_LEF          = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef
+SC_LEF            = $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+DONT_USE_CELLS    = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SRAM_MACROS       = $(sort $(shell grep -ohE '\bfakeram7_[0-9]+x[0-9]+\b' $(RAM_SOURCE) 2> /dev/null))
+ADDITIONAL_LEFS   = $(SRAM_MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
+ADDITIONAL_LIBS   = $(SRAM_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
+SDC_FILE          := syn/pd_top.sdc
+
+FLOW_DIR  := $(BUILD)/flow
+SYNTH_DIR := $(BUILD)/synth
+
+include tools/tools.mk
+include dv/tests.mk
+
+help:
+	@echo "make lint         Verilator and slang on the minimum, default and maximum builds"
+	@echo "make elab         synthesis front end: latches, loops, drivers and memories"
+	@echo "make test         every test of dv/tests/*.list in the simulator and in Verilator"
+	@echo "make synth        default build at the ASAP7 slow corner into $(SYNTH_DIR)"
+	@echo "make cmodel-test  C unit tests of the reference models"
+
+# inputs
+check-rtl-list:
+	@test -f $(RTL_FLIST) || { echo "$(RTL_FLIST): file list of the design not found" >&2; exit 1; }
+
+check-verilator:
+	@$(VERILATOR) --version | grep -q "^Verilator $(VERILATOR_VERSION) " || \
+	  { echo "lint needs Verilator $(VERILATOR_VERSION), found: $$($(VERILATOR) --version)" >&2; exit 1; }
+
+check-flow-home:
+	@test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set: it must name the flow folder of OpenROAD-flow-scripts" >&2; exit 1; }
+	@for file in $(WC_NLDM_LIB_FILES) $(TECH_LEF) $(SC_LEF) $(ADDITIONAL_LEFS) $(ADDITIONAL_LIBS); do \
+	  test -f $$file || { echo "$$file: not found" >&2; exit 1; }; \
+	done
+
+# lint
+lint: $(BUILDS:%=lint-%)
+
+lint-%: check-rtl-list check-verilator
+	@echo "lint: $* build ($($*.top))"
+	$(VERILATOR) --lint-only -Wall --quiet --top-module $($*.top) lint/verilator.vlt -f $(RTL_FLIST) $($*.wrapper)
+	$(SLANG) -q -f lint/slang.f -f $(RTL_FLIST) $($*.wrapper) --top $($*.top)
+
+# elaboration
+MACRO_PORTS := $(FLOW_DIR)/macro_ports.sv
+
+$(MACRO_PORTS): $(wildcard $(RAM_SOURCE)) syn/macro_ports.awk | check-flow-home
+	@mkdir -p $(@D)
+	awk -f syn/macro_ports.awk $(ADDITIONAL_LEFS) /dev/null > $@
+
+elab: $(BUILDS:%=elab-%)
+
+elab-%: check-rtl-list $(MACRO_PORTS)
+	@echo "elab: $* build ($($*.top))"
+	$(call elab_command,$($*.top),-f $(RTL_FLIST) $($*.wrapper),$(MACRO_PORTS))
+	$(call elab_memory_command,$($*.top),-f $(RTL_FLIST) $($*.wrapper),$(RAM_WRAPPER))
+
+# synthesis
+synth: check-rtl-list check-flow-home
+	@mkdir -p $(SYNTH_DIR)
+	@awk -f dv/flist.awk $(RTL_FLIST) > $(SYNTH_DIR)/sources.f
+	@echo "synth: default build (pd_top), macros: $(or $(SRAM_MACROS),none)"
+	@SYNTH_TOP=pd_top \
+	SYNTH_OUT=$(SYNTH_DIR) \
+	SYNTH_SOURCES="$$(cat $(SYNTH_DIR)/sources.f)" \
+	SYNTH_SDC=$(SDC_FILE) \
+	SYNTH_LIBS="$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)" \
+	SYNTH_LEFS="$(TECH_LEF) $(SC_LEF) $(ADDITIONAL_LEFS)" \
+	SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
+	SYNTH_THREADS=$(SYNTH_THREADS) \
+	TMPDIR=/tmp \
+	$(synth_command) 2>&1 | tee $(SYNTH_DIR)/synth.log
+
+# C reference models
+CMODEL_DIR    := dv/model
+CMODEL_TESTS  := $(sort $(wildcard $(CMODEL_DIR)/test_*.c))
+CMODEL_SOURCES = $(filter-out $(CMODEL_TESTS),$(wildcard $(CMODEL_DIR)/*.c))
+
+cmodel-test:
+	@test -n "$(CMODEL_TESTS)" || { echo "cmodel-test: no $(CMODEL_DIR)/test_*.c found" >&2; exit 1; }
+	@mkdir -p $(BUILD)/cmodel
+	@failed=0; \
+	for test in $(CMODEL_TESTS); do \
+	  name=$$(basename $$test .c); \
+	  if ! $(CC) $(C_FLAGS) -o $(BUILD)/cmodel/$$name $$test $(CMODEL_SOURCES) -lm > $(BUILD)/cmodel/$$name.log 2>&1; then \
+	    echo "FAIL $$name (build error, see $(BUILD)/cmodel/$$name.log)"; failed=1; \
+	  elif ! timeout $(TEST_TIMEOUT) $(BUILD)/cmodel/$$name >> $(BUILD)/cmodel/$$name.log 2>&1; then \
+	    echo "FAIL $$name (see $(BUILD)/cmodel/$$name.log)"; failed=1; \
+	  else \
+	    echo "PASS $$name"; \
+	  fi; \
+	done; \
+	exit $$failed
+
+# not yet available
+model pnr coverage formal mutants:
+	@echo "make $@: not yet available" >&2
+	@exit 1
+
+clean:
+	rm -rf $(BUILD)
+
+.PHONY: help check-rtl-list check-verilator check-flow-home lint elab synth \
+  cmodel-test model pnr coverage formal mutants clean

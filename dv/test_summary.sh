@@ -1,0 +1,63 @@
+#!/bin/sh
+# usage: test_summary.sh RESULT_DIR KNOWN_ISSUES TEST...
+# Prints a line for each test and the totals. Exits 1 when a test that is
+# not a known issue failed, or when there was no test to run.
+
+results=$1
+known=$2
+shift 2
+
+reason_of() {
+  [ -f "$known" ] || return 0
+  awk -v name="$1" '$1 == name { sub(/^[ \t]*[^ \t]+[ \t]*/, ""); print; exit }' "$known"
+}
+
+result_of() {
+  if [ -s "$1" ]; then
+    head -n 1 "$1"
+  else
+    echo "FAIL no result"
+  fi
+}
+
+passed=0
+failed=0
+unexpected=0
+for test in "$@"; do
+  simulator=$(result_of "$results/$test/sim.result")
+  verilator=$(result_of "$results/$test/verilator.result")
+  reason=$(reason_of "$test")
+  if [ "$simulator" = PASS ] && [ "$verilator" = PASS ]; then
+    passed=$((passed + 1))
+    if [ -n "$reason" ]; then
+      echo "PASS $test (listed as a known issue: $reason)"
+    else
+      echo "PASS $test"
+    fi
+  else
+    failed=$((failed + 1))
+    detail="simulator: $simulator, verilator: $verilator"
+    if [ -n "$reason" ]; then
+      echo "FAIL $test ($detail) known issue: $reason"
+    else
+      unexpected=$((unexpected + 1))
+      echo "FAIL $test ($detail)"
+    fi
+  fi
+done
+
+if [ -f "$known" ]; then
+  for name in $(awk '!/^[ \t]*(#|$)/ { print $1 }' "$known"); do
+    case " $* " in
+      *" $name "*) ;;
+      *) echo "known issue $name names no listed test" ;;
+    esac
+  done
+fi
+
+if [ $# -eq 0 ]; then
+  echo "no test is listed in dv/tests/*.list"
+  unexpected=1
+fi
+echo "$passed passed, $failed failed"
+[ "$unexpected" -eq 0 ]

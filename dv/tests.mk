@@ -1,0 +1,95 @@
+TEST_DIR      := $(BUILD)/test
+VERILATOR_DIR := $(BUILD)/verilator
+TEST_LISTS    ?= $(filter-out dv/tests/known_issues.list,$(sort $(wildcard dv/tests/*.list)))
+KNOWN_ISSUES  ?= dv/tests/known_issues.list
+TEST_TIMEOUT  ?= 600
+BUILD_TIMEOUT ?= 900
+
+VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique --quiet -j 2
+VERILATOR_RUN_FLAGS  := +verilator+rand+reset+2
+VERILATOR_ERROR_LINES := ^%(Error|Fatal)
+
+# A test passes when its run ends with 0, within the time-out, and its log
+# holds no error line of the tool. $(1) result file, $(2) log, $(3) error
+# lines, and the run's exit code in $$status.
+define judge
+if [ $$status -eq 124 ]; then \
+  echo "FAIL time-out after $(TEST_TIMEOUT) s" > $(1); \
+elif [ $$status -ne 0 ]; then \
+  echo "FAIL exit $$status" > $(1); \
+elif grep -qE '$(3)' $(2); then \
+  echo "FAIL error in the log" > $(1); \
+else \
+  echo PASS > $(1); \
+fi
+endef
+
+test:
+	@mkdir -p $(TEST_DIR)
+	@awk -f dv/testlist.awk /dev/null $(TEST_LISTS) > $(TEST_DIR)/tests.mk
+	@$(MAKE) --no-print-directory -j$(JOBS) TEST_RUN=1 test-summary
+
+ifeq ($(TEST_RUN),1)
+include $(TEST_DIR)/tests.mk
+endif
+
+test-summary: $(TESTS:%=$(TEST_DIR)/%/sim.result) $(TESTS:%=$(TEST_DIR)/%/verilator.result)
+	@sh dv/test_summary.sh $(TEST_DIR) $(KNOWN_ISSUES) $(TESTS)
+
+# simulator
+$(TEST_DIR)/%/sim.result: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@status=0; \
+	awk -f dv/flist.awk $($*.flist) > $(@D)/sim.f 2> $(@D)/sim.log || status=$$?; \
+	awk -v mode=c -f dv/flist.awk $($*.flist) > $(@D)/sim.c 2>> $(@D)/sim.log || status=$$?; \
+	if [ $$status -ne 0 ]; then \
+	  echo "FAIL file list $($*.flist)" > $@; \
+	else \
+	  timeout $(TEST_TIMEOUT) $(call sim_command,$($*.top),$(@D)/sim.f,$$(cat $(@D)/sim.c),$($*.seed),$($*.args)) \
+	    >> $(@D)/sim.log 2>&1 || status=$$?; \
+	  $(call judge,$@,$(@D)/sim.log,$(SIM_ERROR_LINES)); \
+	fi
+
+# Verilator, one build for each pair of top and file list
+VERILATOR_ROOT_DIR = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+CC      ?= gcc
+C_FLAGS ?= -O2 -std=gnu11 -fPIC -Wall -I$(CMODEL_DIR) -I$(VERILATOR_ROOT_DIR)/include/vltstd
+
+$(VERILATOR_DIR)/%/build.result: FORCE
+	@mkdir -p $(@D)/c
+	@rm -f $@
+	@status=0; \
+	awk -f dv/flist.awk $(build.$*.flist) > $(@D)/sources.f 2> $(@D)/build.log || status=$$?; \
+	awk -v mode=c -f dv/flist.awk $(build.$*.flist) > $(@D)/sources.c 2>> $(@D)/build.log || status=$$?; \
+	objects=; \
+	for source in $$(cat $(@D)/sources.c); do \
+	  object=$(CURDIR)/$(@D)/c/$$(echo $$source | tr / _).o; \
+	  $(CC) $(C_FLAGS) -c $$source -o $$object >> $(@D)/build.log 2>&1 || status=$$?; \
+	  objects="$$objects $$object"; \
+	done; \
+	if [ $$status -eq 0 ]; then \
+	  timeout $(BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --top-module $(build.$*.top) \
+	    -f $(@D)/sources.f $$objects --Mdir $(@D)/obj -o simv >> $(@D)/build.log 2>&1 || status=$$?; \
+	fi; \
+	if [ $$status -eq 0 ]; then echo PASS > $@; else echo "FAIL build error $$status" > $@; fi
+
+$(TEST_DIR)/%/verilator.result: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@status=0; \
+	build=$(VERILATOR_DIR)/$($*.build); \
+	if [ "$$(cat $$build/build.result 2> /dev/null)" != PASS ]; then \
+	  echo "FAIL build error, see $$build/build.log" > $@; \
+	else \
+	  timeout $(TEST_TIMEOUT) $$build/obj/simv +verilator+seed+$($*.seed) $(VERILATOR_RUN_FLAGS) \
+	    $($*.args) > $(@D)/verilator.log 2>&1 || status=$$?; \
+	  $(call judge,$@,$(@D)/verilator.log,$(VERILATOR_ERROR_LINES)); \
+	fi
+
+$(foreach test,$(TESTS),$(eval $(TEST_DIR)/$(test)/verilator.result: $(VERILATOR_DIR)/$($(test).build)/build.result))
+
+FORCE:
+
+.PHONY: test test-summary FORCE
