@@ -1,0 +1,4 @@
+-Wextra
+-Wpedantic
+-Werror
+--error-limit 0
