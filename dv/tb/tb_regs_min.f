@@ -1,0 +1,2 @@
++define+TB_REGS_MIN
+-f dv/tb/tb_regs.f
