@@ -1,0 +1,411 @@
+module pd_bank_table #(
+  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+) (
+  input  logic                                               clk_i,
+  input  logic                                               rst_ni,
+  input  pd_pkg::pd_lanes_t                                  lanes_i,
+  input  pd_chk_pkg::pd_cmd_dec_t [pd_pkg::NumLanes-1:0]     dec_i,
+  input  pd_chk_pkg::pd_barrier_t                            barrier_i,
+  output pd_chk_pkg::pd_ref_t [pd_pkg::NumLanes-1:0]         bank_ref_o,
+  output pd_chk_pkg::pd_ref_t [pd_pkg::NumLanes-1:0]         close_ref_o,
+  output pd_chk_pkg::pd_ref_t [pd_pkg::NumLanes-1:0]         rd_ref_o,
+  output pd_chk_pkg::pd_ref_t [pd_pkg::NumLanes-1:0]         wr_ref_o,
+  output pd_chk_pkg::pd_chk_st_e [pd_pkg::NumLanes-1:0]      act_open_o,
+  output pd_chk_pkg::pd_chk_st_e [pd_pkg::NumLanes-1:0]      cas_closed_o,
+  output logic [pd_pkg::NumLanes-1:0]                        row_known_o,
+  output pd_pkg::pd_row_t [pd_pkg::NumLanes-1:0]             row_o
+);
+
+  import pd_chk_pkg::*;
+
+  localparam int unsigned Lanes        = pd_pkg::NumLanes;
+  localparam int unsigned Ranks        = Cfg.NumRanks;
+  localparam int unsigned BanksPerRank = Cfg.NumBankGroups * Cfg.NumBanksPerGroup;
+  localparam int unsigned Banks        = Ranks * BanksPerRank;
+  localparam int unsigned BankWidth    = pd_pkg::clog2_min1(BanksPerRank);
+
+  typedef logic [BanksPerRank-1:0] bank_mask_t;
+  typedef logic [BanksPerRank-1:0][BanksPerRank-1:0] age_t;
+
+  // table
+  pd_bank_st_e [Banks-1:0]          state_q;
+  logic [Banks-1:0]                 closer_known_q;
+  pd_pkg::pd_itime_t [Banks-1:0]    closer_itime_q;
+  pd_pkg::pd_cmd_e [Banks-1:0]      closer_cmd_q;
+  pd_pkg::pd_row_t [Banks-1:0]      row_q;
+  logic [Banks-1:0]                 act_known_q;
+  pd_pkg::pd_itime_t [Banks-1:0]    act_itime_q;
+  logic [Banks-1:0]                 rd_seen_q;
+  pd_pkg::pd_itime_t [Banks-1:0]    rd_itime_q;
+  logic [Banks-1:0]                 wr_seen_q;
+  pd_pkg::pd_itime_t [Banks-1:0]    wr_itime_q;
+  age_t [Ranks-1:0]                 act_newer_q;
+  age_t [Ranks-1:0]                 rd_newer_q;
+  age_t [Ranks-1:0]                 wr_newer_q;
+
+  // lane targets
+  logic [Lanes-1:0][BankWidth-1:0] lane_bank;
+  logic [Lanes-1:0][Lanes-1:0]     same_bank;
+
+  always_comb begin
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      lane_bank[j] = BankWidth'(lanes_i[j].bg * Cfg.NumBanksPerGroup + lanes_i[j].bank);
+    end
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      for (int unsigned k = 0; k < Lanes; k++) begin
+        same_bank[j][k] = lanes_i[j].rank == lanes_i[k].rank && lane_bank[j] == lane_bank[k];
+      end
+    end
+  end
+
+  function automatic logic covers(pd_cmd_dec_t dec, pd_pkg::pd_lane_t lane,
+                                  int unsigned rank, int unsigned bank);
+    logic same_rank;
+    same_rank = lane.rank == pd_pkg::pd_rank_t'(rank);
+    return same_rank && (dec.all_banks ||
+                         (dec.index_banks && lane.bank == pd_pkg::pd_bank_t'(bank % Cfg.NumBanksPerGroup)) ||
+                         (!dec.all_banks && !dec.index_banks &&
+                          lane.bg == pd_pkg::pd_bg_t'(bank / Cfg.NumBanksPerGroup) &&
+                          lane.bank == pd_pkg::pd_bank_t'(bank % Cfg.NumBanksPerGroup)));
+  endfunction
+
+  // one-hot of the newest bank in a set
+  function automatic bank_mask_t newest_bank(bank_mask_t set, age_t newer);
+    bank_mask_t sel;
+    for (int unsigned i = 0; i < BanksPerRank; i++) begin
+      sel[i] = set[i];
+      for (int unsigned j = 0; j < BanksPerRank; j++) begin
+        if (j != i && set[j] && !newer[i][j]) begin
+          sel[i] = 1'b0;
+        end
+      end
+    end
+    return sel;
+  endfunction
+
+  // bank state seen by each lane, in lane order
+  pd_bank_st_e [Lanes:0][Banks-1:0]                   state_v;
+  logic [Lanes:0][Banks-1:0]                          closer_known_v;
+  logic [Lanes:0][Banks-1:0][LaneSrcWidth-1:0]        closer_src_v;
+  logic [Lanes:0][Banks-1:0]                          rd_seen_v;
+  logic [Lanes:0][Banks-1:0]                          wr_seen_v;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Banks; i++) begin
+      state_v[0][i]        = barrier_i.clear ? BANK_UNKNOWN : state_q[i];
+      closer_known_v[0][i] = closer_known_q[i] && !barrier_i.clear;
+      closer_src_v[0][i]   = '0;
+      rd_seen_v[0][i]      = rd_seen_q[i];
+      wr_seen_v[0][i]      = wr_seen_q[i];
+    end
+    for (int unsigned j = 0; j <= Lanes; j++) begin
+      if (j > 0) begin
+        state_v[j]        = state_v[j-1];
+        closer_known_v[j] = closer_known_v[j-1];
+        closer_src_v[j]   = closer_src_v[j-1];
+        rd_seen_v[j]      = rd_seen_v[j-1];
+        wr_seen_v[j]      = wr_seen_v[j-1];
+        // lane j-1
+        for (int unsigned i = 0; i < Banks; i++) begin
+          if (dec_i[j-1].valid && covers(dec_i[j-1], lanes_i[j-1], i / BanksPerRank,
+                                         i % BanksPerRank)) begin
+            if (dec_i[j-1].act) begin
+              state_v[j][i]   = BANK_OPEN;
+              rd_seen_v[j][i] = 1'b0;
+              wr_seen_v[j][i] = 1'b0;
+            end else if (dec_i[j-1].cas) begin
+              if (dec_i[j-1].ap && state_v[j][i] != BANK_CLOSED) begin
+                state_v[j][i]        = BANK_CLOSED;
+                closer_known_v[j][i] = 1'b1;
+                closer_src_v[j][i]   = LaneSrcWidth'(j);
+              end else if (!dec_i[j-1].ap && state_v[j][i] == BANK_OPEN) begin
+                rd_seen_v[j][i] = rd_seen_v[j][i] || dec_i[j-1].rd;
+                wr_seen_v[j][i] = wr_seen_v[j][i] || dec_i[j-1].wr;
+              end
+            end else if (dec_i[j-1].pre) begin
+              // a precharge of a bank whose state is unknown closes it, but
+              // whether it was the closer stays unknown
+              if (state_v[j][i] == BANK_OPEN) begin
+                closer_known_v[j][i] = 1'b1;
+                closer_src_v[j][i]   = LaneSrcWidth'(j);
+              end else if (state_v[j][i] == BANK_UNKNOWN) begin
+                closer_known_v[j][i] = 1'b0;
+              end
+              state_v[j][i] = BANK_CLOSED;
+            end
+          end
+        end
+      end
+      // drop barrier before lane j
+      if (barrier_i.drop && barrier_i.pos == LaneSrcWidth'(j)) begin
+        for (int unsigned i = 0; i < Banks; i++) begin
+          if (barrier_i.ranks[i / BanksPerRank]) begin
+            state_v[j][i]        = BANK_UNKNOWN;
+            closer_known_v[j][i] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // per-lane views
+  always_comb begin
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      int unsigned rank;
+      int unsigned index;
+      logic hit;
+      logic tbl_ok;
+      logic [Lanes-1:0] act_mask;
+      logic [Lanes-1:0] rd_mask;
+      logic [Lanes-1:0] wr_mask;
+      logic [LaneSrcWidth:0] pick;
+      bank_mask_t covered;
+      bank_mask_t open_set;
+      bank_mask_t rd_set;
+      bank_mask_t wr_set;
+      bank_mask_t sel;
+      logic unknown_any;
+      logic [LaneSrcWidth-1:0] src;
+
+      // dec_i is only valid inside the build; the guards keep other lanes in range
+      rank   = int'(lanes_i[k].rank) < Ranks ? int'(lanes_i[k].rank) : 0;
+      index  = rank * BanksPerRank + (int'(lane_bank[k]) < BanksPerRank ? int'(lane_bank[k]) : 0);
+      hit    = barrier_i.ranks[rank];
+      tbl_ok = table_usable(barrier_i, hit, k);
+
+      bank_ref_o[k]   = '0;
+      close_ref_o[k]  = '0;
+      rd_ref_o[k]     = '0;
+      wr_ref_o[k]     = '0;
+      act_open_o[k]   = CHK_NONE;
+      cas_closed_o[k] = CHK_NONE;
+      row_known_o[k]  = 1'b0;
+      row_o[k]        = '0;
+
+      // covered banks of this rank as the lane sees them
+      unknown_any = 1'b0;
+      for (int unsigned b = 0; b < BanksPerRank; b++) begin
+        covered[b]  = covers(dec_i[k], lanes_i[k], rank, b);
+        open_set[b] = covered[b] && state_v[k][rank*BanksPerRank+b] == BANK_OPEN;
+        rd_set[b]   = open_set[b] && rd_seen_v[k][rank*BanksPerRank+b];
+        wr_set[b]   = open_set[b] && wr_seen_v[k][rank*BanksPerRank+b];
+        unknown_any = unknown_any ||
+                      (covered[b] && state_v[k][rank*BanksPerRank+b] == BANK_UNKNOWN);
+      end
+
+      // earlier lanes of the same clock
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        logic usable;
+        logic in_rank;
+        usable      = lane_usable(barrier_i, hit, j, k);
+        in_rank     = lanes_i[j].rank == lanes_i[k].rank;
+        act_mask[j] = usable && dec_i[j].act && in_rank;
+        rd_mask[j]  = usable && dec_i[j].rd && in_rank;
+        wr_mask[j]  = usable && dec_i[j].wr && in_rank;
+      end
+
+      if (dec_i[k].act || dec_i[k].cas) begin
+        // the bank's last ACT
+        pick = newest(act_mask & same_bank[k][Lanes-1:0]);
+        bank_ref_o[k].bg   = lanes_i[k].bg;
+        bank_ref_o[k].bank = lanes_i[k].bank;
+        bank_ref_o[k].cmd  = pd_pkg::CMD_ACT;
+        if (pick[LaneSrcWidth]) begin
+          bank_ref_o[k].st    = CHK_CHECK;
+          bank_ref_o[k].itime = lanes_i[pick[LaneSrcWidth-1:0]].itime;
+        end else if (tbl_ok && act_known_q[index]) begin
+          bank_ref_o[k].st    = CHK_CHECK;
+          bank_ref_o[k].itime = act_itime_q[index];
+        end else begin
+          bank_ref_o[k].st = CHK_SKIP;
+        end
+
+        // the command that closed the bank
+        src = closer_src_v[k][index];
+        close_ref_o[k].bg   = lanes_i[k].bg;
+        close_ref_o[k].bank = lanes_i[k].bank;
+        if (src == '0) begin
+          close_ref_o[k].itime = closer_itime_q[index];
+          close_ref_o[k].cmd   = closer_cmd_q[index];
+        end else begin
+          close_ref_o[k].itime = lanes_i[src-1].itime;
+          close_ref_o[k].cmd   = lanes_i[src-1].cmd;
+        end
+        unique case (state_v[k][index])
+          BANK_OPEN:   close_ref_o[k].st = CHK_NONE;
+          BANK_CLOSED: close_ref_o[k].st = closer_known_v[k][index] ? CHK_CHECK : CHK_SKIP;
+          default:     close_ref_o[k].st = CHK_SKIP;
+        endcase
+
+        if (dec_i[k].act) begin
+          unique case (state_v[k][index])
+            BANK_OPEN:   act_open_o[k] = CHK_CHECK;
+            BANK_CLOSED: act_open_o[k] = CHK_NONE;
+            default:     act_open_o[k] = CHK_SKIP;
+          endcase
+        end else begin
+          cas_closed_o[k] = close_ref_o[k].st;
+          if (state_v[k][index] == BANK_OPEN) begin
+            row_known_o[k] = 1'b1;
+            row_o[k]       = pick[LaneSrcWidth] ? lanes_i[pick[LaneSrcWidth-1:0]].addr : row_q[index];
+          end
+        end
+      end else if (dec_i[k].valid && (dec_i[k].pre || dec_i[k].all_banks || dec_i[k].index_banks)) begin
+        // newest ACT of a covered open bank
+        pick = newest(act_mask & lane_in_set(open_set));
+        sel  = newest_bank(open_set, act_newer_q[rank]);
+        bank_ref_o[k]     = select_ref(pick, sel, open_set, unknown_any, rank, act_itime_q);
+        bank_ref_o[k].cmd = pd_pkg::CMD_ACT;
+        if (dec_i[k].pre) begin
+          pick = newest(rd_mask & lane_in_set(rd_set));
+          sel  = newest_bank(rd_set, rd_newer_q[rank]);
+          rd_ref_o[k]     = select_ref(pick, sel, rd_set, unknown_any, rank, rd_itime_q);
+          rd_ref_o[k].cmd = pd_pkg::CMD_RD;
+          pick = newest(wr_mask & lane_in_set(wr_set));
+          sel  = newest_bank(wr_set, wr_newer_q[rank]);
+          wr_ref_o[k]     = select_ref(pick, sel, wr_set, unknown_any, rank, wr_itime_q);
+          wr_ref_o[k].cmd = pd_pkg::CMD_WR;
+        end
+      end
+    end
+  end
+
+  // lanes whose bank is in a set of the rank of lane k
+  function automatic logic [Lanes-1:0] lane_in_set(bank_mask_t set);
+    logic [Lanes-1:0] mask;
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      mask[j] = int'(lane_bank[j]) < BanksPerRank && set[lane_bank[j]];
+    end
+    return mask;
+  endfunction
+
+  function automatic pd_ref_t select_ref(logic [LaneSrcWidth:0] pick, bank_mask_t sel,
+                                         bank_mask_t set, logic unknown_any, int unsigned rank,
+                                         pd_pkg::pd_itime_t [Banks-1:0] itimes);
+    pd_ref_t result;
+    result = '0;
+    if (unknown_any) begin
+      result.st = CHK_SKIP;
+    end else if (pick[LaneSrcWidth]) begin
+      result.st    = CHK_CHECK;
+      result.itime = lanes_i[pick[LaneSrcWidth-1:0]].itime;
+      result.bg    = lanes_i[pick[LaneSrcWidth-1:0]].bg;
+      result.bank  = lanes_i[pick[LaneSrcWidth-1:0]].bank;
+    end else if (|set) begin
+      result.st = CHK_CHECK;
+      for (int unsigned b = 0; b < BanksPerRank; b++) begin
+        if (sel[b]) begin
+          result.itime = result.itime | itimes[rank*BanksPerRank+b];
+          result.bg    = pd_pkg::pd_bg_t'(b / Cfg.NumBanksPerGroup);
+          result.bank  = pd_pkg::pd_bank_t'(b % Cfg.NumBanksPerGroup);
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // end of clock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= '{default: BANK_UNKNOWN};
+      closer_known_q <= '0;
+      closer_itime_q <= '0;
+      closer_cmd_q   <= '{default: pd_pkg::CMD_NONE};
+      row_q          <= '0;
+      act_known_q    <= '0;
+      act_itime_q    <= '0;
+      rd_seen_q      <= '0;
+      rd_itime_q     <= '0;
+      wr_seen_q      <= '0;
+      wr_itime_q     <= '0;
+      act_newer_q    <= '0;
+      rd_newer_q     <= '0;
+      wr_newer_q     <= '0;
+    end else begin
+      for (int unsigned i = 0; i < Banks; i++) begin
+        logic hit;
+        logic [Lanes-1:0] act_lanes;
+        logic [Lanes-1:0] rd_lanes;
+        logic [Lanes-1:0] wr_lanes;
+        logic [LaneSrcWidth:0] pick;
+        logic [LaneSrcWidth-1:0] src;
+
+        hit = barrier_i.ranks[i / BanksPerRank];
+        for (int unsigned j = 0; j < Lanes; j++) begin
+          logic target;
+          target      = dec_i[j].valid && !dec_i[j].all_banks && !dec_i[j].index_banks &&
+                        covers(dec_i[j], lanes_i[j], i / BanksPerRank, i % BanksPerRank);
+          act_lanes[j] = target && dec_i[j].act;
+          rd_lanes[j]  = target && dec_i[j].rd;
+          wr_lanes[j]  = target && dec_i[j].wr;
+        end
+
+        state_q[i]        <= state_v[Lanes][i];
+        closer_known_q[i] <= closer_known_v[Lanes][i];
+        rd_seen_q[i]      <= rd_seen_v[Lanes][i];
+        wr_seen_q[i]      <= wr_seen_v[Lanes][i];
+        src = closer_src_v[Lanes][i];
+        if (src != '0) begin
+          closer_itime_q[i] <= lanes_i[src-1].itime;
+          closer_cmd_q[i]   <= lanes_i[src-1].cmd;
+        end
+
+        pick = newest(act_lanes);
+        if (pick[LaneSrcWidth]) begin
+          act_itime_q[i] <= lanes_i[pick[LaneSrcWidth-1:0]].itime;
+          row_q[i]       <= lanes_i[pick[LaneSrcWidth-1:0]].addr;
+        end
+        act_known_q[i] <= (pick[LaneSrcWidth] &&
+                           lane_survives(barrier_i, hit, pick[LaneSrcWidth-1:0])) ||
+                          (act_known_q[i] && !marked(barrier_i, hit));
+        pick = newest(rd_lanes);
+        if (pick[LaneSrcWidth]) begin
+          rd_itime_q[i] <= lanes_i[pick[LaneSrcWidth-1:0]].itime;
+        end
+        pick = newest(wr_lanes);
+        if (pick[LaneSrcWidth]) begin
+          wr_itime_q[i] <= lanes_i[pick[LaneSrcWidth-1:0]].itime;
+        end
+      end
+
+      // age matrices
+      for (int unsigned r = 0; r < Ranks; r++) begin
+        act_newer_q[r] <= age_update(act_newer_q[r], r, 2'd0);
+        rd_newer_q[r]  <= age_update(rd_newer_q[r], r, 2'd1);
+        wr_newer_q[r]  <= age_update(wr_newer_q[r], r, 2'd2);
+      end
+    end
+  end
+
+  function automatic age_t age_update(age_t newer, int unsigned rank, logic [1:0] kind);
+    age_t result;
+    logic [BanksPerRank-1:0] written;
+    logic [BanksPerRank-1:0][LaneSrcWidth-1:0] last;
+    for (int unsigned b = 0; b < BanksPerRank; b++) begin
+      written[b] = 1'b0;
+      last[b]    = '0;
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        logic kind_hit;
+        kind_hit = (kind == 2'd0) ? dec_i[j].act : (kind == 2'd1) ? dec_i[j].rd : dec_i[j].wr;
+        if (kind_hit && lanes_i[j].rank == pd_pkg::pd_rank_t'(rank) &&
+            int'(lane_bank[j]) == int'(b)) begin
+          written[b] = 1'b1;
+          last[b]    = LaneSrcWidth'(j);
+        end
+      end
+    end
+    for (int unsigned a = 0; a < BanksPerRank; a++) begin
+      for (int unsigned b = 0; b < BanksPerRank; b++) begin
+        if (written[a] && written[b]) begin
+          result[a][b] = last[a] > last[b];
+        end else if (written[a] || written[b]) begin
+          result[a][b] = written[a];
+        end else begin
+          result[a][b] = newer[a][b];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+endmodule

@@ -1,0 +1,220 @@
+module pd_bank_tracker #(
+  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+) (
+  input  logic                                                    clk_i,
+  input  logic                                                    rst_ni,
+  input  logic                                                    enable_i,
+  input  pd_pkg::pd_treg_t                                        refi_i,
+  input  logic [pd_pkg::NumLanes:0][pd_chk_pkg::CountWidth+2:0]   dec_step_i,
+  input  logic [pd_pkg::NumLanes:0][pd_chk_pkg::CountWidth+2:0]   imt_step_i,
+  input  pd_pkg::pd_treg_t                                        mmt_i,
+  input  pd_pkg::pd_lanes_t                                       lanes_i,
+  input  pd_pkg::pd_drop_t                                        drop_i,
+  input  pd_pkg::pd_itime_t                                       released_i,
+  output pd_chk_pkg::pd_chk_lane_t [pd_pkg::NumLanes-1:0]         lanes_o,
+  output pd_chk_pkg::pd_post_t                                    post_o,
+  output pd_pkg::pd_ts_t                                          offset_o,
+  output pd_pkg::pd_itime_t                                       wm_o,
+  output pd_pkg::pd_drop_t                                        drop_o,
+  output pd_pkg::pd_itime_t                                       released_o,
+  output logic [pd_pkg::NumLanes-1:0]                             raa_over_o,
+  output logic [pd_pkg::NumLanes-1:0][pd_chk_pkg::CountWidth-1:0] raa_count_o
+);
+
+  import pd_chk_pkg::*;
+
+  localparam int unsigned Lanes = pd_pkg::NumLanes;
+  localparam pd_pkg::pd_ts_t TsMask = Cfg.TsWidth >= 64 ? '1 :
+                                      (pd_pkg::pd_ts_t'(1) << Cfg.TsWidth) - 1'b1;
+
+  // decode
+  pd_cmd_dec_t [Lanes-1:0] dec;
+
+  always_comb begin
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      logic in_range;
+      in_range = int'(lanes_i[j].rank) < Cfg.NumRanks &&
+                 int'(lanes_i[j].bg) < Cfg.NumBankGroups &&
+                 int'(lanes_i[j].bank) < Cfg.NumBanksPerGroup;
+      dec[j] = decode(lanes_i[j], in_range);
+    end
+  end
+
+  // unknown-state barriers
+  logic enable_q;
+  logic enable_rise;
+  pd_barrier_t barrier;
+
+  assign enable_rise = enable_i && !enable_q;
+
+  pd_drop_queue u_drop_queue (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .enable_rise_i(enable_rise),
+    .drop_i       (drop_i),
+    .lanes_i      (lanes_i),
+    .released_i   (released_i),
+    .barrier_o    (barrier)
+  );
+
+  // tables
+  pd_ref_t [Lanes-1:0]                bank_ref;
+  pd_ref_t [Lanes-1:0]                close_ref;
+  pd_ref_t [Lanes-1:0]                rd_ref;
+  pd_ref_t [Lanes-1:0]                wr_ref;
+  pd_chk_st_e [Lanes-1:0]             act_open;
+  pd_chk_st_e [Lanes-1:0]             cas_closed;
+  logic [Lanes-1:0]                   row_known;
+  pd_pkg::pd_row_t [Lanes-1:0]        row;
+  pd_ref_t [Lanes-1:0][NumSlots-1:0]  rank_slot;
+  pd_chk_st_e [Lanes-1:0][NumLegal-1:0] rank_legal;
+  logic [Lanes-1:0]                   refresh_done;
+  logic [Lanes-1:0]                   refresh_unknown;
+  pd_ref_t [Lanes-1:0]                prev_ref;
+  pd_chk_st_e [Lanes-1:0]             pullin;
+  logic [Lanes-1:0][CountWidth-1:0]   ahead;
+  pd_post_t                           post;
+  logic                               hold;
+
+  pd_bank_table #(
+    .Cfg(Cfg)
+  ) u_bank_table (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .lanes_i     (lanes_i),
+    .dec_i       (dec),
+    .barrier_i   (barrier),
+    .bank_ref_o  (bank_ref),
+    .close_ref_o (close_ref),
+    .rd_ref_o    (rd_ref),
+    .wr_ref_o    (wr_ref),
+    .act_open_o  (act_open),
+    .cas_closed_o(cas_closed),
+    .row_known_o (row_known),
+    .row_o       (row)
+  );
+
+  pd_rank_table #(
+    .Cfg(Cfg)
+  ) u_rank_table (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .lanes_i          (lanes_i),
+    .dec_i            (dec),
+    .barrier_i        (barrier),
+    .slot_o           (rank_slot),
+    .legal_o          (rank_legal),
+    .refresh_done_o   (refresh_done),
+    .refresh_unknown_o(refresh_unknown)
+  );
+
+  pd_refresh_track #(
+    .Cfg(Cfg)
+  ) u_refresh_track (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .lanes_i   (lanes_i),
+    .barrier_i (barrier),
+    .done_i    (refresh_done),
+    .unknown_i (refresh_unknown),
+    .released_i(released_i),
+    .refi_i    (refi_i),
+    .prev_o    (prev_ref),
+    .pullin_o  (pullin),
+    .ahead_o   (ahead),
+    .post_o    (post),
+    .hold_o    (hold)
+  );
+
+  pd_raa_track #(
+    .Cfg(Cfg)
+  ) u_raa_track (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .lanes_i   (lanes_i),
+    .dec_i     (dec),
+    .barrier_i (barrier),
+    .dec_step_i(dec_step_i),
+    .imt_step_i(imt_step_i),
+    .mmt_i     (mmt_i),
+    .over_o    (raa_over_o),
+    .count_o   (raa_count_o)
+  );
+
+  // lanes with their references
+  pd_chk_lane_t [Lanes-1:0] lanes_d;
+
+  always_comb begin
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      lanes_d[k]                = '0;
+      lanes_d[k].lane           = lanes_i[k];
+      lanes_d[k].lane.row_known = 1'b0;
+      lanes_d[k].lane.row       = '0;
+      if (dec[k].cas) begin
+        lanes_d[k].lane.row_known = row_known[k];
+        lanes_d[k].lane.row       = row[k];
+      end
+      lanes_d[k].check = enable_i && dec[k].valid;
+      lanes_d[k].dec   = dec[k];
+      lanes_d[k].slot  = rank_slot[k];
+      lanes_d[k].legal = rank_legal[k];
+      if (dec[k].act || dec[k].cas) begin
+        lanes_d[k].slot[SlotBank]  = bank_ref[k];
+        lanes_d[k].slot[SlotClose] = close_ref[k];
+        lanes_d[k].legal[pd_pkg::R_ILL_ACT_OPEN]   = act_open[k];
+        lanes_d[k].legal[pd_pkg::R_ILL_CAS_CLOSED] = cas_closed[k];
+      end else if (dec[k].pre) begin
+        lanes_d[k].slot[SlotBank] = bank_ref[k];
+        lanes_d[k].slot[2]        = rd_ref[k];
+        lanes_d[k].slot[3]        = wr_ref[k];
+      end else if (dec[k].all_banks || dec[k].index_banks) begin
+        lanes_d[k].slot[SlotBank] = bank_ref[k];
+        lanes_d[k].legal[pd_pkg::R_ILL_REF_OPEN] = bank_ref[k].st;
+        if (dec[k].refab || dec[k].refsb) begin
+          lanes_d[k].slot[SlotClose] = prev_ref[k];
+        end
+      end
+      lanes_d[k].pullin = pullin[k];
+      lanes_d[k].ahead  = ahead[k];
+    end
+  end
+
+  // time base of the newest lane
+  pd_pkg::pd_ts_t offset_d;
+
+  always_comb begin
+    offset_d = offset_o;
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      if (lanes_i[k].valid) begin
+        offset_d = (lanes_i[k].ts - lanes_i[k].itime) & TsMask;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q   <= 1'b0;
+      lanes_o    <= '0;
+      offset_o   <= '0;
+      wm_o       <= '0;
+      drop_o     <= '0;
+      released_o <= '0;
+    end else begin
+      enable_q   <= enable_i;
+      lanes_o    <= lanes_d;
+      offset_o   <= offset_d;
+      drop_o     <= drop_i;
+      released_o <= released_i;
+      if (!hold) begin
+        wm_o <= released_i;
+      end
+    end
+  end
+
+  // the report slot is registered inside the refresh tracker
+  always_comb begin
+    post_o       = post;
+    post_o.check = post.check && enable_q;
+  end
+
+endmodule

@@ -1,0 +1,178 @@
+module pd_checker #(
+  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+) (
+  input  logic                                                clk_i,
+  input  logic                                                rst_ni,
+  input  logic                                                enable_i,
+  input  pd_pkg::pd_timing_t                                  timing_i,
+  input  logic [63:0]                                         rule_enable_i,
+  input  logic [63:0]                                         margin_mask_i,
+  input  pd_pkg::pd_lanes_t [Cfg.NumSubch-1:0]                lanes_i,
+  input  pd_pkg::pd_drop_t [Cfg.NumSubch-1:0]                 drop_i,
+  input  pd_pkg::pd_itime_t [Cfg.NumSubch-1:0]                released_i,
+  input  logic                                                load_seen_i,
+  input  pd_pkg::pd_itime_t                                   load_itime_i,
+  output pd_pkg::pd_lanes_t [Cfg.NumSubch-1:0]                lanes_o,
+  output pd_pkg::pd_drop_t [Cfg.NumSubch-1:0]                 drop_o,
+  output pd_pkg::pd_itime_t [Cfg.NumSubch-1:0]                released_o,
+  output pd_pkg::pd_viol_t [Cfg.NumSubch-1:0][pd_pkg::NumLanes:0] viol_o,
+  output pd_pkg::pd_itime_t [Cfg.NumSubch-1:0]                viol_wm_o,
+  output logic [pd_pkg::NumRules-1:0][7:0]                    viol_inc_o,
+  output logic [15:0]                                         skipped_inc_o,
+  output pd_pkg::pd_margin_t [pd_pkg::NumRules-1:0]           min_margin_o,
+  input  logic [pd_pkg::NumRules-1:0]                         min_clear_i,
+  output pd_pkg::pd_margin_t                                  margin_sample_o
+);
+
+  import pd_chk_pkg::*;
+
+  localparam int unsigned Subchs = Cfg.NumSubch;
+  localparam int unsigned Lanes  = pd_pkg::NumLanes;
+  localparam int unsigned Rules  = pd_pkg::NumRules;
+
+  // settings, registered once for every subchannel
+  pd_pkg::pd_timing_t timing_q;
+  logic [63:0]        rule_enable_q;
+  logic [63:0]        margin_mask_q;
+  logic [Lanes:0][CountWidth+2:0] dec_step_q;
+  logic [Lanes:0][CountWidth+2:0] imt_step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timing_q      <= '0;
+      rule_enable_q <= '0;
+      margin_mask_q <= '0;
+      dec_step_q    <= '0;
+      imt_step_q    <= '0;
+    end else begin
+      timing_q      <= timing_i;
+      rule_enable_q <= rule_enable_i;
+      margin_mask_q <= margin_mask_i;
+      for (int unsigned n = 0; n <= Lanes; n++) begin
+        dec_step_q[n] <= (CountWidth+3)'(timing_q[pd_pkg::T_RAA_REF_DEC]) * (CountWidth+3)'(n);
+        imt_step_q[n] <= (CountWidth+3)'(timing_q[pd_pkg::T_RAAIMT]) * (CountWidth+3)'(n);
+      end
+    end
+  end
+
+  // recent time loads
+  pd_loads_t loads_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loads_q <= '0;
+    end else if (load_seen_i && (!loads_q.present[0] || load_itime_i != loads_q.itime[0])) begin
+      loads_q.itime   <= {loads_q.itime[LoadDepth-2:0], load_itime_i};
+      loads_q.present <= {loads_q.present[LoadDepth-2:0], 1'b1};
+    end
+  end
+
+  // one tracker and one checker per subchannel
+  logic [Subchs-1:0][Lanes:0][Rules-1:0] broken;
+  logic [Subchs-1:0][8:0]                skipped;
+  pd_mcand_t [Subchs-1:0][Rules-1:0]     rule_min;
+  pd_mcand_t [Subchs-1:0]                sample;
+
+  for (genvar s = 0; s < Subchs; s++) begin : g_subch
+    pd_chk_lane_t [Lanes-1:0]        tracked;
+    pd_post_t                        post;
+    pd_pkg::pd_ts_t                  offset;
+    pd_pkg::pd_itime_t               wm;
+    pd_pkg::pd_drop_t                drop;
+    pd_pkg::pd_itime_t               released;
+    logic [Lanes-1:0]                raa_over;
+    logic [Lanes-1:0][CountWidth-1:0] raa_count;
+
+    pd_bank_tracker #(
+      .Cfg(Cfg)
+    ) u_tracker (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enable_i   (enable_i),
+      .refi_i     (timing_q[pd_pkg::T_REFI]),
+      .dec_step_i (dec_step_q),
+      .imt_step_i (imt_step_q),
+      .mmt_i      (timing_q[pd_pkg::T_RAAMMT]),
+      .lanes_i    (lanes_i[s]),
+      .drop_i     (drop_i[s]),
+      .released_i (released_i[s]),
+      .lanes_o    (tracked),
+      .post_o     (post),
+      .offset_o   (offset),
+      .wm_o       (wm),
+      .drop_o     (drop),
+      .released_o (released),
+      .raa_over_o (raa_over),
+      .raa_count_o(raa_count)
+    );
+
+    pd_timing_checker #(
+      .Cfg  (Cfg),
+      .Subch(s)
+    ) u_timing (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .timing_i     (timing_q),
+      .rule_enable_i(rule_enable_q),
+      .margin_mask_i(margin_mask_q),
+      .loads_i      (loads_q),
+      .lanes_i      (tracked),
+      .post_i       (post),
+      .offset_i     (offset),
+      .wm_i         (wm),
+      .drop_i       (drop),
+      .released_i   (released),
+      .raa_over_i   (raa_over),
+      .raa_count_i  (raa_count),
+      .lanes_o      (lanes_o[s]),
+      .drop_o       (drop_o[s]),
+      .released_o   (released_o[s]),
+      .viol_o       (viol_o[s]),
+      .viol_wm_o    (viol_wm_o[s]),
+      .broken_o     (broken[s]),
+      .skipped_o    (skipped[s]),
+      .rule_min_o   (rule_min[s]),
+      .sample_o     (sample[s])
+    );
+  end
+
+  // counts of the clock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      viol_inc_o    <= '0;
+      skipped_inc_o <= '0;
+    end else begin
+      for (int unsigned r = 0; r < Rules; r++) begin
+        logic [7:0] count;
+        count = '0;
+        for (int unsigned s = 0; s < Subchs; s++) begin
+          for (int unsigned k = 0; k <= Lanes; k++) begin
+            count = count + 8'(broken[s][k][r]);
+          end
+        end
+        viol_inc_o[r] <= count;
+      end
+      begin
+        logic [15:0] total;
+        total = '0;
+        for (int unsigned s = 0; s < Subchs; s++) begin
+          total = total + 16'(skipped[s]);
+        end
+        skipped_inc_o <= total;
+      end
+    end
+  end
+
+  pd_margin_min #(
+    .Cfg(Cfg)
+  ) u_margin_min (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .rule_min_i     (rule_min),
+    .sample_i       (sample),
+    .min_clear_i    (min_clear_i),
+    .min_margin_o   (min_margin_o),
+    .margin_sample_o(margin_sample_o)
+  );
+
+endmodule

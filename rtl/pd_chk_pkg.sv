@@ -1,0 +1,378 @@
+package pd_chk_pkg;
+
+  localparam int unsigned NumLanes     = pd_pkg::NumLanes;
+  localparam int unsigned LaneSrcWidth = 3;
+  localparam int unsigned RegWidth     = pd_pkg::TimingRegWidth + 1;
+  localparam int unsigned MarginWidth  = pd_pkg::SpacingWidth + 1;
+  localparam int unsigned CountWidth   = 18;
+  localparam int unsigned LoadDepth    = 4;
+
+  // status of one rule check; for a legality rule CHECK means the condition holds
+  typedef enum logic [1:0] {
+    CHK_NONE  = 2'd0,
+    CHK_SKIP  = 2'd1,
+    CHK_CHECK = 2'd2
+  } pd_chk_st_e;
+
+  typedef enum logic [1:0] {
+    BANK_UNKNOWN = 2'd0,
+    BANK_OPEN    = 2'd1,
+    BANK_CLOSED  = 2'd2
+  } pd_bank_st_e;
+
+  typedef enum logic [1:0] {
+    POWER_UNKNOWN = 2'd0,
+    POWER_ACTIVE  = 2'd1,
+    POWER_DOWN    = 2'd2,
+    POWER_SELF    = 2'd3
+  } pd_power_e;
+
+  // Reference slots of a lane. The command kind decides what a slot holds:
+  //   slot  ACT            RD            WR            PRE           REF, RFM, SRE  SRX, PDX
+  //   0     bank ACT       bank ACT      bank ACT      open ACT      open ACT
+  //   1     closer         closer        closer                      last refresh   last exit
+  //   2     group ACT      group RD      group WR      covered RD    REFsb index    SRE or PDE
+  //   3     other ACT      other RD      other WR      covered WR
+  //   4     fourth ACT     group WR      rank RD       rank PRE
+  //   5     REFsb index    other WR      rank WR
+  //   6     rank REFsb     rank RD       rank RD                     rank REFsb
+  //   7     RFMsb index    rank WR
+  // "other" is the latest of the rank in another bank group, "rank RD" and
+  // "rank WR" in slots 5 to 7 the latest of another rank. Slots 8 to 14 hold
+  // the rank's last REFab, RFMab, MRW, MRR, PDX, SRX and power-state entry for
+  // every command.
+  localparam int unsigned SlotBank    = 0;
+  localparam int unsigned SlotClose   = 1;
+  localparam int unsigned SlotRefab   = 8;
+  localparam int unsigned SlotRfmab   = 9;
+  localparam int unsigned SlotMrw     = 10;
+  localparam int unsigned SlotMrr     = 11;
+  localparam int unsigned SlotPdx     = 12;
+  localparam int unsigned SlotSrx     = 13;
+  localparam int unsigned SlotPower   = 14;
+  localparam int unsigned NumSlots    = 15;
+  localparam int unsigned NumLegal    = 7;
+
+  typedef struct packed {
+    pd_chk_st_e        st;
+    pd_pkg::pd_itime_t itime;
+    pd_pkg::pd_cmd_e   cmd;
+    pd_pkg::pd_bg_t    bg;
+    pd_pkg::pd_bank_t  bank;
+  } pd_ref_t;
+
+  typedef struct packed {
+    logic valid;
+    logic act;
+    logic rd;
+    logic wr;
+    logic cas;
+    logic ap;
+    logic pre;
+    logic refab;
+    logic refsb;
+    logic rfmab;
+    logic rfmsb;
+    logic mrw;
+    logic mrr;
+    logic sre;
+    logic srx;
+    logic pde;
+    logic pdx;
+    logic all_banks;
+    logic index_banks;
+  } pd_cmd_dec_t;
+
+  // lane positions at which tracker fields become unknown
+  typedef struct packed {
+    logic                             clear;
+    logic                             drop;
+    logic [LaneSrcWidth-1:0]          pos;
+    logic [pd_pkg::MaxRanks-1:0]      ranks;
+  } pd_barrier_t;
+
+  // one lane after the tracker
+  typedef struct packed {
+    pd_pkg::pd_lane_t               lane;
+    logic                           check;
+    pd_cmd_dec_t                    dec;
+    pd_ref_t [NumSlots-1:0]         slot;
+    pd_chk_st_e [NumLegal-1:0]      legal;
+    pd_chk_st_e                     pullin;
+    logic [CountWidth-1:0]          ahead;
+  } pd_chk_lane_t;
+
+  // time-driven postponement check of one rank
+  typedef struct packed {
+    logic              valid;
+    logic              check;
+    pd_pkg::pd_rank_t  rank;
+    pd_pkg::pd_itime_t itime;
+    pd_pkg::pd_itime_t ref_itime;
+    pd_pkg::pd_cmd_e   ref_cmd;
+    logic [CountWidth-1:0] debt;
+  } pd_post_t;
+
+  // one checked pair offered to the margin minimum
+  typedef struct packed {
+    logic                           valid;
+    logic signed [MarginWidth-1:0]  margin;
+    pd_pkg::pd_rule_e               rule;
+    pd_pkg::pd_subch_t              subch;
+    pd_pkg::pd_rank_t               rank;
+    pd_pkg::pd_bg_t                 bg;
+    pd_pkg::pd_bank_t               bank;
+    pd_pkg::pd_itime_t              itime;
+    pd_pkg::pd_ts_t                 ts;
+  } pd_mcand_t;
+
+
+  localparam int unsigned HighWidth = pd_pkg::ITimeWidth - pd_pkg::SpacingWidth;
+
+  // one lane after rule evaluation
+  typedef struct packed {
+    pd_pkg::pd_lane_t                                 lane;
+    logic                                             act;
+    logic [pd_pkg::NumRules-1:0]                      broken;
+    logic [pd_pkg::NumRules-1:0]                      skip;
+    logic [pd_pkg::NumRules-1:0]                      checked;
+    logic [NumSlots-1:0][pd_pkg::SpacingWidth-1:0]    spacing;
+    pd_pkg::pd_cmd_e [NumSlots-1:0]                   cmd;
+    pd_pkg::pd_bg_t [NumSlots-1:0]                    bg;
+    pd_pkg::pd_bank_t [NumSlots-1:0]                  bank;
+    pd_pkg::pd_itime_t                                full_itime;
+    pd_pkg::pd_cmd_e                                  full_cmd;
+    pd_pkg::pd_bg_t                                   full_bg;
+    pd_pkg::pd_bank_t                                 full_bank;
+    logic [pd_pkg::SpacingWidth-1:0]                  full_spacing;
+    pd_pkg::pd_ts_t                                   offset;
+    logic [HighWidth-1:0]                             itime_high_dec;
+    logic [HighWidth-1:0]                             ts_high_dec;
+    logic                                             load_valid;
+    pd_pkg::pd_itime_t                                load_itime;
+    logic [pd_pkg::SpacingWidth-1:0]                  load_gap;
+    logic [CountWidth-1:0]                            ahead;
+  } pd_eval_t;
+
+  // postponement check after evaluation
+  typedef struct packed {
+    logic                  valid;
+    logic                  check;
+    logic                  broken;
+    pd_pkg::pd_rank_t      rank;
+    pd_pkg::pd_itime_t     itime;
+    pd_pkg::pd_ts_t        ts;
+    pd_pkg::pd_itime_t     ref_itime;
+    pd_pkg::pd_cmd_e       ref_cmd;
+    logic [CountWidth-1:0] debt;
+    pd_pkg::pd_ts_t        offset;
+    logic                  straddle;
+  } pd_post_eval_t;
+
+  // recent time loads, the newest in entry 0
+  typedef struct packed {
+    pd_pkg::pd_itime_t [LoadDepth-1:0] itime;
+    logic [LoadDepth-1:0]              present;
+  } pd_loads_t;
+
+  // the newest load at or before a time, {found, itime}
+  function automatic logic [pd_pkg::ITimeWidth:0] load_before(pd_loads_t loads,
+                                                              pd_pkg::pd_itime_t itime);
+    logic [pd_pkg::ITimeWidth:0] result;
+    result = '0;
+    for (int i = LoadDepth - 1; i >= 0; i--) begin
+      if (loads.present[i] && loads.itime[i] <= itime) begin
+        result = {1'b1, loads.itime[i]};
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic pd_cmd_dec_t decode(pd_pkg::pd_lane_t lane, logic in_range);
+    pd_cmd_dec_t dec;
+    dec             = '0;
+    dec.act         = lane.cmd == pd_pkg::CMD_ACT;
+    dec.rd          = lane.cmd == pd_pkg::CMD_RD;
+    dec.wr          = lane.cmd == pd_pkg::CMD_WR;
+    dec.cas         = dec.rd || dec.wr;
+    dec.ap          = dec.cas && lane.ap;
+    dec.pre         = lane.cmd inside {pd_pkg::CMD_PREAB, pd_pkg::CMD_PRESB, pd_pkg::CMD_PREPB};
+    dec.refab       = lane.cmd == pd_pkg::CMD_REFAB;
+    dec.refsb       = lane.cmd == pd_pkg::CMD_REFSB;
+    dec.rfmab       = lane.cmd == pd_pkg::CMD_RFMAB;
+    dec.rfmsb       = lane.cmd == pd_pkg::CMD_RFMSB;
+    dec.mrw         = lane.cmd == pd_pkg::CMD_MRW;
+    dec.mrr         = lane.cmd == pd_pkg::CMD_MRR;
+    dec.sre         = lane.cmd == pd_pkg::CMD_SRE;
+    dec.srx         = lane.cmd == pd_pkg::CMD_SRX;
+    dec.pde         = lane.cmd == pd_pkg::CMD_PDE;
+    dec.pdx         = lane.cmd == pd_pkg::CMD_PDX;
+    dec.all_banks   = lane.cmd inside {pd_pkg::CMD_PREAB, pd_pkg::CMD_REFAB, pd_pkg::CMD_RFMAB,
+                                       pd_pkg::CMD_SRE};
+    dec.index_banks = lane.cmd inside {pd_pkg::CMD_PRESB, pd_pkg::CMD_REFSB, pd_pkg::CMD_RFMSB};
+    dec.valid       = lane.valid && in_range &&
+                      lane.cmd inside {[pd_pkg::CMD_ACT : pd_pkg::CMD_PDX]};
+    if (!dec.valid) begin
+      dec = '0;
+    end
+    return dec;
+  endfunction
+
+  // lane j can serve lane k as a reference in a scope that the barrier hits
+  function automatic logic lane_usable(pd_barrier_t barrier, logic hit, int unsigned j,
+                                       int unsigned k);
+    return (j < k) && !(barrier.drop && hit && j < barrier.pos && barrier.pos <= k);
+  endfunction
+
+  // the table can serve lane k
+  function automatic logic table_usable(pd_barrier_t barrier, logic hit, int unsigned k);
+    return !barrier.clear && !(barrier.drop && hit && barrier.pos <= k);
+  endfunction
+
+  // a write by lane j survives the end of the clock
+  function automatic logic lane_survives(pd_barrier_t barrier, logic hit, int unsigned j);
+    return !(barrier.drop && hit && j < barrier.pos);
+  endfunction
+
+  function automatic logic marked(pd_barrier_t barrier, logic hit);
+    return barrier.clear || (barrier.drop && hit);
+  endfunction
+
+  // slot that holds the reference of a rule
+  function automatic int unsigned rule_slot(pd_pkg::pd_rule_e rule);
+    unique case (rule)
+      pd_pkg::R_ILL_SR, pd_pkg::R_ILL_PD:                              return SlotPower;
+      pd_pkg::R_ILL_EXIT, pd_pkg::R_ILL_CAS_CLOSED, pd_pkg::R_REF_PULLIN,
+      pd_pkg::R_RP, pd_pkg::R_RP_AP:                                   return SlotClose;
+      pd_pkg::R_ILL_ACT_OPEN, pd_pkg::R_ILL_REF_OPEN, pd_pkg::R_RAA_MMT,
+      pd_pkg::R_RC, pd_pkg::R_RAS, pd_pkg::R_RCD:                      return SlotBank;
+      pd_pkg::R_ILL_REFSB_SET, pd_pkg::R_RTP, pd_pkg::R_CCD_L, pd_pkg::R_CCD_L_WR,
+      pd_pkg::R_RRD_L, pd_pkg::R_PD, pd_pkg::R_CSL:                    return 2;
+      pd_pkg::R_WRPRE, pd_pkg::R_CCD_S, pd_pkg::R_CCD_S_WR, pd_pkg::R_RRD_S: return 3;
+      pd_pkg::R_FAW, pd_pkg::R_WTR_L, pd_pkg::R_RTW, pd_pkg::R_PPD:   return 4;
+      pd_pkg::R_RFCSB, pd_pkg::R_WTR_S, pd_pkg::R_WW_RANK:             return 5;
+      pd_pkg::R_REFSBRD, pd_pkg::R_RR_RANK, pd_pkg::R_RW_RANK:         return 6;
+      pd_pkg::R_RFMSB, pd_pkg::R_WR_RANK:                              return 7;
+      pd_pkg::R_RFC:                                                   return SlotRefab;
+      pd_pkg::R_RFM:                                                   return SlotRfmab;
+      pd_pkg::R_MRD:                                                   return SlotMrw;
+      pd_pkg::R_MRR:                                                   return SlotMrr;
+      pd_pkg::R_XP:                                                    return SlotPdx;
+      pd_pkg::R_XS:                                                    return SlotSrx;
+      default:                                                         return SlotPower;
+    endcase
+  endfunction
+
+  // the timing rule constrains this command kind (RP and RP_AP also need the closer)
+  function automatic logic timing_applies(pd_pkg::pd_rule_e rule, pd_cmd_dec_t dec,
+                                          pd_pkg::pd_cmd_e closer);
+    logic by_ap;
+    by_ap = closer inside {pd_pkg::CMD_RD, pd_pkg::CMD_WR};
+    unique case (rule)
+      pd_pkg::R_RFC, pd_pkg::R_RFM, pd_pkg::R_MRD, pd_pkg::R_MRR, pd_pkg::R_XP,
+      pd_pkg::R_XS:                                        return dec.valid;
+      pd_pkg::R_RFCSB, pd_pkg::R_RFMSB, pd_pkg::R_RC, pd_pkg::R_RRD_L, pd_pkg::R_RRD_S,
+      pd_pkg::R_FAW:                                       return dec.act;
+      pd_pkg::R_REFSBRD:                                   return dec.act || dec.refsb;
+      pd_pkg::R_RAS, pd_pkg::R_RTP, pd_pkg::R_WRPRE, pd_pkg::R_PPD: return dec.pre;
+      pd_pkg::R_RP:                                        return dec.act && !by_ap;
+      pd_pkg::R_RP_AP:                                     return dec.act && by_ap;
+      pd_pkg::R_RCD:                                       return dec.cas;
+      pd_pkg::R_CCD_L, pd_pkg::R_WTR_L, pd_pkg::R_CCD_S, pd_pkg::R_WTR_S,
+      pd_pkg::R_RR_RANK, pd_pkg::R_WR_RANK:                return dec.rd;
+      pd_pkg::R_CCD_L_WR, pd_pkg::R_CCD_S_WR, pd_pkg::R_RTW, pd_pkg::R_WW_RANK,
+      pd_pkg::R_RW_RANK:                                   return dec.wr;
+      pd_pkg::R_PD:                                        return dec.pdx;
+      pd_pkg::R_CSL:                                       return dec.srx;
+      default:                                             return 1'b0;
+    endcase
+  endfunction
+
+  // register a timing rule is checked against
+  function automatic logic [RegWidth-1:0] rule_reg(pd_pkg::pd_rule_e rule,
+                                                   pd_pkg::pd_timing_t timing,
+                                                   pd_pkg::pd_cmd_e closer);
+    logic [RegWidth-1:0] value;
+    value = '0;
+    unique case (rule)
+      pd_pkg::R_RFC:      value = RegWidth'(timing[pd_pkg::T_RFC]);
+      pd_pkg::R_RFCSB:    value = RegWidth'(timing[pd_pkg::T_RFCSB]);
+      pd_pkg::R_REFSBRD:  value = RegWidth'(timing[pd_pkg::T_REFSBRD]);
+      pd_pkg::R_RFM:      value = RegWidth'(timing[pd_pkg::T_RFM]);
+      pd_pkg::R_RFMSB:    value = RegWidth'(timing[pd_pkg::T_RFMSB]);
+      pd_pkg::R_RC:       value = RegWidth'(timing[pd_pkg::T_RC]);
+      pd_pkg::R_RAS:      value = RegWidth'(timing[pd_pkg::T_RAS]);
+      pd_pkg::R_RP:       value = RegWidth'(timing[pd_pkg::T_RP]);
+      pd_pkg::R_RP_AP:    value = RegWidth'(closer == pd_pkg::CMD_WR ? timing[pd_pkg::T_WRPRE]
+                                                                     : timing[pd_pkg::T_RTP]) +
+                                  RegWidth'(timing[pd_pkg::T_RP]);
+      pd_pkg::R_RCD:      value = RegWidth'(timing[pd_pkg::T_RCD]);
+      pd_pkg::R_RTP:      value = RegWidth'(timing[pd_pkg::T_RTP]);
+      pd_pkg::R_WRPRE:    value = RegWidth'(timing[pd_pkg::T_WRPRE]);
+      pd_pkg::R_CCD_L:    value = RegWidth'(timing[pd_pkg::T_CCD_L]);
+      pd_pkg::R_CCD_L_WR: value = RegWidth'(timing[pd_pkg::T_CCD_L_WR]);
+      pd_pkg::R_RRD_L:    value = RegWidth'(timing[pd_pkg::T_RRD_L]);
+      pd_pkg::R_WTR_L:    value = RegWidth'(timing[pd_pkg::T_WTR_L]);
+      pd_pkg::R_CCD_S:    value = RegWidth'(timing[pd_pkg::T_CCD_S]);
+      pd_pkg::R_CCD_S_WR: value = RegWidth'(timing[pd_pkg::T_CCD_S_WR]);
+      pd_pkg::R_RRD_S:    value = RegWidth'(timing[pd_pkg::T_RRD_S]);
+      pd_pkg::R_WTR_S:    value = RegWidth'(timing[pd_pkg::T_WTR_S]);
+      pd_pkg::R_RTW:      value = RegWidth'(timing[pd_pkg::T_RTW]);
+      pd_pkg::R_FAW:      value = RegWidth'(timing[pd_pkg::T_FAW]);
+      pd_pkg::R_PPD:      value = RegWidth'(timing[pd_pkg::T_PPD]);
+      pd_pkg::R_RR_RANK:  value = RegWidth'(timing[pd_pkg::T_RR_RANK]);
+      pd_pkg::R_WW_RANK:  value = RegWidth'(timing[pd_pkg::T_WW_RANK]);
+      pd_pkg::R_RW_RANK:  value = RegWidth'(timing[pd_pkg::T_RW_RANK]);
+      pd_pkg::R_WR_RANK:  value = RegWidth'(timing[pd_pkg::T_WR_RANK]);
+      pd_pkg::R_MRD:      value = RegWidth'(timing[pd_pkg::T_MRD]);
+      pd_pkg::R_MRR:      value = RegWidth'(timing[pd_pkg::T_MRR]);
+      pd_pkg::R_XP:       value = RegWidth'(timing[pd_pkg::T_XP]);
+      pd_pkg::R_PD:       value = RegWidth'(timing[pd_pkg::T_PD]);
+      pd_pkg::R_XS:       value = RegWidth'(timing[pd_pkg::T_XS]);
+      pd_pkg::R_CSL:      value = RegWidth'(timing[pd_pkg::T_CSL]);
+      default:            value = '0;
+    endcase
+    return value;
+  endfunction
+
+  // the newest lane of a mask, {found, index}
+  function automatic logic [LaneSrcWidth:0] newest(logic [NumLanes-1:0] mask);
+    logic [LaneSrcWidth:0] result;
+    result = '0;
+    for (int unsigned j = 0; j < NumLanes; j++) begin
+      if (mask[j]) begin
+        result = {1'b1, LaneSrcWidth'(j)};
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [LaneSrcWidth-1:0] count_ones(logic [NumLanes-1:0] mask);
+    logic [LaneSrcWidth-1:0] count;
+    count = '0;
+    for (int unsigned j = 0; j < NumLanes; j++) begin
+      count = count + LaneSrcWidth'(mask[j]);
+    end
+    return count;
+  endfunction
+
+  // spacing from ref to later, saturated; the high parts are compared against
+  // the later time and the later time less one to avoid a wide subtract
+  function automatic logic [pd_pkg::SpacingWidth-1:0] spacing(pd_pkg::pd_itime_t later,
+                                                              pd_pkg::pd_itime_t earlier);
+    localparam int unsigned LowWidth = pd_pkg::SpacingWidth + 1;
+    logic [LowWidth:0] low;
+    logic high_same;
+    logic high_next;
+    low       = {1'b0, later[LowWidth-1:0]} - {1'b0, earlier[LowWidth-1:0]};
+    high_same = later[pd_pkg::ITimeWidth-1:LowWidth] == earlier[pd_pkg::ITimeWidth-1:LowWidth];
+    high_next = later[pd_pkg::ITimeWidth-1:LowWidth] ==
+                earlier[pd_pkg::ITimeWidth-1:LowWidth] + 1'b1;
+    if (((high_same && !low[LowWidth]) || (high_next && low[LowWidth])) &&
+        !low[LowWidth-1]) begin
+      return low[pd_pkg::SpacingWidth-1:0];
+    end
+    return '1;
+  endfunction
+
+endpackage

@@ -1,0 +1,582 @@
+module pd_rank_table #(
+  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+) (
+  input  logic                                                         clk_i,
+  input  logic                                                         rst_ni,
+  input  pd_pkg::pd_lanes_t                                            lanes_i,
+  input  pd_chk_pkg::pd_cmd_dec_t [pd_pkg::NumLanes-1:0]               dec_i,
+  input  pd_chk_pkg::pd_barrier_t                                      barrier_i,
+  output pd_chk_pkg::pd_ref_t [pd_pkg::NumLanes-1:0][pd_chk_pkg::NumSlots-1:0] slot_o,
+  output pd_chk_pkg::pd_chk_st_e [pd_pkg::NumLanes-1:0][pd_chk_pkg::NumLegal-1:0] legal_o,
+  output logic [pd_pkg::NumLanes-1:0]                                  refresh_done_o,
+  output logic [pd_pkg::NumLanes-1:0]                                  refresh_unknown_o
+);
+
+  import pd_chk_pkg::*;
+
+  localparam int unsigned Lanes   = pd_pkg::NumLanes;
+  localparam int unsigned Ranks   = Cfg.NumRanks;
+  localparam int unsigned Groups  = Cfg.NumBankGroups;
+  localparam int unsigned Indexes = Cfg.NumBanksPerGroup;
+
+  // rank fields, one per kind of reference command
+  typedef enum int unsigned {
+    F_PRE   = 0,
+    F_REFAB = 1,
+    F_RFMAB = 2,
+    F_MRW   = 3,
+    F_MRR   = 4,
+    F_PDX   = 5,
+    F_PDE   = 6,
+    F_SRX   = 7,
+    F_SRE   = 8,
+    F_EXIT  = 9,
+    F_REFSB = 10
+  } rank_field_e;
+  localparam int unsigned RankFields = 11;
+
+  typedef enum int unsigned {
+    K_ACT = 0,
+    K_RD  = 1,
+    K_WR  = 2
+  } kind_e;
+  localparam int unsigned Kinds = 3;
+
+  typedef struct packed {
+    logic              known;
+    pd_pkg::pd_itime_t itime;
+    pd_pkg::pd_cmd_e   cmd;
+  } entry_t;
+
+  typedef struct packed {
+    logic              known;
+    pd_pkg::pd_itime_t itime;
+    logic [3:0]        key;
+    logic              second_known;
+    pd_pkg::pd_itime_t second_itime;
+  } pair_t;
+
+  typedef struct packed {
+    logic              known;
+    pd_pkg::pd_itime_t itime;
+  } stamp_t;
+
+  entry_t [RankFields-1:0][Ranks-1:0]    rank_q;
+  pd_pkg::pd_bank_t [Ranks-1:0]          refsb_index_q;
+  entry_t [1:0][Ranks-1:0][Indexes-1:0]  index_q;
+  entry_t [Kinds-1:0][Ranks-1:0][Groups-1:0] group_q;
+  pair_t [Kinds-1:0][Ranks-1:0]          pair_q;
+  pair_t [Kinds-1:1]                     cross_q;
+  stamp_t [Ranks-1:0][3:0]               faw_q;
+  pd_power_e [Ranks-1:0]                 power_q;
+  logic [Ranks-1:0]                      set_known_q;
+  logic [Ranks-1:0][Indexes-1:0]         set_q;
+
+  // lane predicates
+  logic [RankFields-1:0][Lanes-1:0] rank_hit;
+  logic [Kinds-1:0][Lanes-1:0]      kind_hit;
+  logic [Lanes-1:0]                 any_hit;
+  logic                             any_drop;
+
+  always_comb begin
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      rank_hit[F_PRE][j]   = dec_i[j].pre;
+      rank_hit[F_REFAB][j] = dec_i[j].refab;
+      rank_hit[F_RFMAB][j] = dec_i[j].rfmab;
+      rank_hit[F_MRW][j]   = dec_i[j].mrw;
+      rank_hit[F_MRR][j]   = dec_i[j].mrr;
+      rank_hit[F_PDX][j]   = dec_i[j].pdx;
+      rank_hit[F_PDE][j]   = dec_i[j].pde;
+      rank_hit[F_SRX][j]   = dec_i[j].srx;
+      rank_hit[F_SRE][j]   = dec_i[j].sre;
+      rank_hit[F_EXIT][j]  = dec_i[j].srx || dec_i[j].pdx;
+      rank_hit[F_REFSB][j] = dec_i[j].refsb;
+      kind_hit[K_ACT][j]   = dec_i[j].act;
+      kind_hit[K_RD][j]    = dec_i[j].rd;
+      kind_hit[K_WR][j]    = dec_i[j].wr;
+      any_hit[j]           = dec_i[j].valid;
+    end
+    any_drop = barrier_i.drop && |barrier_i.ranks;
+  end
+
+  function automatic int unsigned rank_of(int unsigned j);
+    return int'(lanes_i[j].rank) < Ranks ? int'(lanes_i[j].rank) : 0;
+  endfunction
+
+  function automatic int unsigned group_of(int unsigned j);
+    return int'(lanes_i[j].bg) < Groups ? int'(lanes_i[j].bg) : 0;
+  endfunction
+
+  function automatic int unsigned index_of(int unsigned j);
+    return int'(lanes_i[j].bank) < Indexes ? int'(lanes_i[j].bank) : 0;
+  endfunction
+
+  // latest earlier lane in `mask`, else the table entry
+  function automatic pd_ref_t read_entry(logic [Lanes-1:0] mask, entry_t entry, logic table_ok,
+                                         int unsigned k);
+    pd_ref_t result;
+    logic [LaneSrcWidth:0] pick;
+    pick         = newest(mask);
+    result       = '0;
+    result.bg    = lanes_i[k].bg;
+    result.bank  = lanes_i[k].bank;
+    if (pick[LaneSrcWidth]) begin
+      result.st    = CHK_CHECK;
+      result.itime = lanes_i[pick[LaneSrcWidth-1:0]].itime;
+      result.cmd   = lanes_i[pick[LaneSrcWidth-1:0]].cmd;
+    end else if (table_ok && entry.known) begin
+      result.st    = CHK_CHECK;
+      result.itime = entry.itime;
+      result.cmd   = entry.cmd;
+    end else begin
+      result.st = CHK_SKIP;
+    end
+    return result;
+  endfunction
+
+  // latest earlier lane of a kind whose key differs, else the table pair
+  function automatic pd_ref_t read_pair(logic [Lanes-1:0] mask, pair_t pair, logic table_ok,
+                                        logic [3:0] key, int unsigned k, pd_pkg::pd_cmd_e cmd);
+    pd_ref_t result;
+    logic [LaneSrcWidth:0] pick;
+    pick        = newest(mask);
+    result      = '0;
+    result.bg   = lanes_i[k].bg;
+    result.bank = lanes_i[k].bank;
+    result.cmd  = cmd;
+    result.st   = CHK_SKIP;
+    if (pick[LaneSrcWidth]) begin
+      result.st    = CHK_CHECK;
+      result.itime = lanes_i[pick[LaneSrcWidth-1:0]].itime;
+    end else if (table_ok && pair.known && pair.key != key) begin
+      result.st    = CHK_CHECK;
+      result.itime = pair.itime;
+    end else if (table_ok && pair.known && pair.second_known) begin
+      result.st    = CHK_CHECK;
+      result.itime = pair.second_itime;
+    end
+    return result;
+  endfunction
+
+  // the n-th newest lane of a mask (n = 0 is the newest), {found, index}
+  function automatic logic [LaneSrcWidth:0] nth_newest(logic [Lanes-1:0] mask, int unsigned n);
+    logic [LaneSrcWidth:0] result;
+    int unsigned seen;
+    result = '0;
+    seen   = 0;
+    for (int j = Lanes - 1; j >= 0; j--) begin
+      if (mask[j]) begin
+        if (seen == n) begin
+          result = {1'b1, LaneSrcWidth'(j)};
+        end
+        seen++;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic pd_power_e power_after(pd_cmd_dec_t dec);
+    if (dec.sre) begin
+      return POWER_SELF;
+    end else if (dec.pde) begin
+      return POWER_DOWN;
+    end
+    return POWER_ACTIVE;
+  endfunction
+
+  // refresh set seen by each lane
+  logic [Lanes:0][Ranks-1:0]              set_known_v;
+  logic [Lanes:0][Ranks-1:0][Indexes-1:0] set_v;
+
+  always_comb begin
+    set_known_v[0] = barrier_i.clear ? '0 : set_known_q;
+    set_v[0]       = set_q;
+    for (int unsigned j = 0; j <= Lanes; j++) begin
+      if (j > 0) begin
+        set_known_v[j] = set_known_v[j-1];
+        set_v[j]       = set_v[j-1];
+        for (int unsigned r = 0; r < Ranks; r++) begin
+          if (rank_of(j-1) == r) begin
+            if (dec_i[j-1].refab) begin
+              set_known_v[j][r] = 1'b1;
+              set_v[j][r]       = '0;
+            end else if (dec_i[j-1].refsb && set_known_v[j][r]) begin
+              set_v[j][r][index_of(j-1)] = 1'b1;
+              if (&set_v[j][r]) begin
+                set_v[j][r] = '0;
+              end
+            end
+          end
+        end
+      end
+      if (barrier_i.drop && barrier_i.pos == LaneSrcWidth'(j)) begin
+        for (int unsigned r = 0; r < Ranks; r++) begin
+          if (barrier_i.ranks[r]) begin
+            set_known_v[j][r] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // per-lane references
+  always_comb begin
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      int unsigned rank;
+      int unsigned group;
+      int unsigned index;
+      logic hit;
+      logic table_ok;
+      logic cross_ok;
+      logic [Lanes-1:0] usable;
+      logic [Lanes-1:0] cross_usable;
+      logic [Lanes-1:0] same_rank;
+      logic [Lanes-1:0] same_group;
+      logic [Lanes-1:0] same_index;
+      pd_ref_t [RankFields-1:0] field;
+      pd_ref_t [Kinds-1:0] group_ref;
+      pd_ref_t [Kinds-1:0] other_ref;
+      pd_ref_t [Kinds-1:1] cross_ref;
+      pd_ref_t sb_ref;
+      pd_ref_t rfmsb_ref;
+      pd_ref_t faw_ref;
+      pd_ref_t power_ref;
+      pd_power_e power;
+      logic [LaneSrcWidth:0] pick;
+      logic [LaneSrcWidth-1:0] count;
+      logic refsb_same;
+
+      rank     = rank_of(k);
+      group    = group_of(k);
+      index    = index_of(k);
+      hit      = barrier_i.ranks[rank];
+      table_ok = table_usable(barrier_i, hit, k);
+      cross_ok = table_usable(barrier_i, any_drop, k);
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        usable[j]       = lane_usable(barrier_i, hit, j, k);
+        cross_usable[j] = lane_usable(barrier_i, any_drop, j, k);
+        same_rank[j]    = lanes_i[j].rank == lanes_i[k].rank;
+        same_group[j]   = same_rank[j] && lanes_i[j].bg == lanes_i[k].bg;
+        same_index[j]   = same_rank[j] && lanes_i[j].bank == lanes_i[k].bank;
+      end
+
+      for (int unsigned f = 0; f < RankFields; f++) begin
+        field[f] = read_entry(usable & same_rank & rank_hit[f], rank_q[f][rank], table_ok, k);
+      end
+      for (int unsigned t = 0; t < Kinds; t++) begin
+        group_ref[t] = read_entry(usable & same_group & kind_hit[t], group_q[t][rank][group],
+                                  table_ok, k);
+        other_ref[t] = read_pair(usable & same_rank & ~same_group & kind_hit[t], pair_q[t][rank],
+                                 table_ok, 4'(group), k, t == K_ACT ? pd_pkg::CMD_ACT :
+                                 t == K_RD ? pd_pkg::CMD_RD : pd_pkg::CMD_WR);
+        group_ref[t].cmd = t == K_ACT ? pd_pkg::CMD_ACT : t == K_RD ? pd_pkg::CMD_RD
+                                                                    : pd_pkg::CMD_WR;
+      end
+      for (int unsigned t = 1; t < Kinds; t++) begin
+        cross_ref[t] = read_pair(cross_usable & ~same_rank & kind_hit[t], cross_q[t], cross_ok,
+                                 4'(rank), k, t == K_RD ? pd_pkg::CMD_RD : pd_pkg::CMD_WR);
+      end
+      sb_ref    = read_entry(usable & same_index & rank_hit[F_REFSB], index_q[0][rank][index],
+                             table_ok, k);
+      rfmsb_ref = read_entry(usable & same_index & rfmsb_lanes(), index_q[1][rank][index],
+                             table_ok, k);
+
+      // fourth most recent ACT of the rank
+      count   = count_ones(usable & same_rank & kind_hit[K_ACT]);
+      faw_ref = '0;
+      faw_ref.bg   = lanes_i[k].bg;
+      faw_ref.bank = lanes_i[k].bank;
+      faw_ref.cmd  = pd_pkg::CMD_ACT;
+      if (count >= 3'd4) begin
+        pick          = nth_newest(usable & same_rank & kind_hit[K_ACT], 3);
+        faw_ref.st    = CHK_CHECK;
+        faw_ref.itime = lanes_i[pick[LaneSrcWidth-1:0]].itime;
+      end else if (table_ok && faw_q[rank][3-count].known) begin
+        faw_ref.st    = CHK_CHECK;
+        faw_ref.itime = faw_q[rank][3-count].itime;
+      end else begin
+        faw_ref.st = CHK_SKIP;
+      end
+
+      // power state
+      pick = newest(usable & same_rank & any_hit);
+      if (pick[LaneSrcWidth]) begin
+        power = power_after(dec_i[pick[LaneSrcWidth-1:0]]);
+      end else if (table_ok) begin
+        power = power_q[rank];
+      end else begin
+        power = POWER_UNKNOWN;
+      end
+      power_ref = power == POWER_SELF ? field[F_SRE] : field[F_PDE];
+      unique case (power)
+        POWER_SELF, POWER_DOWN: power_ref.st = CHK_CHECK;
+        POWER_ACTIVE:           power_ref.st = CHK_NONE;
+        default:                power_ref.st = CHK_SKIP;
+      endcase
+
+      // slots
+      slot_o[k] = '0;
+      if (dec_i[k].act) begin
+        slot_o[k][2] = group_ref[K_ACT];
+        slot_o[k][3] = other_ref[K_ACT];
+        slot_o[k][4] = faw_ref;
+        slot_o[k][5] = sb_ref;
+        slot_o[k][6] = field[F_REFSB];
+        refsb_same   = pick_refsb_index(usable & same_rank & rank_hit[F_REFSB], rank) ==
+                       lanes_i[k].bank;
+        if (field[F_REFSB].st == CHK_CHECK && refsb_same) begin
+          slot_o[k][6].st = CHK_NONE;
+        end
+        slot_o[k][7] = rfmsb_ref;
+      end else if (dec_i[k].rd) begin
+        slot_o[k][2] = group_ref[K_RD];
+        slot_o[k][3] = other_ref[K_RD];
+        slot_o[k][4] = group_ref[K_WR];
+        slot_o[k][5] = other_ref[K_WR];
+        slot_o[k][6] = cross_ref[K_RD];
+        slot_o[k][7] = cross_ref[K_WR];
+      end else if (dec_i[k].wr) begin
+        slot_o[k][2] = group_ref[K_WR];
+        slot_o[k][3] = other_ref[K_WR];
+        slot_o[k][4] = read_entry(usable & same_rank & kind_hit[K_RD],
+                                  pair_entry(pair_q[K_RD][rank]), table_ok, k);
+        slot_o[k][4].cmd = pd_pkg::CMD_RD;
+        slot_o[k][5] = cross_ref[K_WR];
+        slot_o[k][6] = cross_ref[K_RD];
+      end else if (dec_i[k].pre) begin
+        slot_o[k][4] = field[F_PRE];
+      end else if (dec_i[k].refsb) begin
+        slot_o[k][2] = sb_ref;
+        slot_o[k][6] = field[F_REFSB];
+      end else if (dec_i[k].srx) begin
+        slot_o[k][SlotClose] = field[F_EXIT];
+        slot_o[k][2]         = field[F_SRE];
+      end else if (dec_i[k].pdx) begin
+        slot_o[k][SlotClose] = field[F_EXIT];
+        slot_o[k][2]         = field[F_PDE];
+      end
+      if (dec_i[k].valid) begin
+        slot_o[k][SlotRefab] = field[F_REFAB];
+        slot_o[k][SlotRfmab] = field[F_RFMAB];
+        slot_o[k][SlotMrw]   = field[F_MRW];
+        slot_o[k][SlotMrr]   = field[F_MRR];
+        slot_o[k][SlotPdx]   = field[F_PDX];
+        slot_o[k][SlotSrx]   = field[F_SRX];
+        slot_o[k][SlotPower] = power_ref;
+      end
+
+      // legality
+      legal_o[k] = '{default: CHK_NONE};
+      if (dec_i[k].valid) begin
+        if (!dec_i[k].srx) begin
+          legal_o[k][pd_pkg::R_ILL_SR] = power == POWER_SELF ? CHK_CHECK :
+                                         power == POWER_UNKNOWN ? CHK_SKIP : CHK_NONE;
+        end
+        if (!dec_i[k].pdx) begin
+          legal_o[k][pd_pkg::R_ILL_PD] = power == POWER_DOWN ? CHK_CHECK :
+                                         power == POWER_UNKNOWN ? CHK_SKIP : CHK_NONE;
+        end
+        if ((dec_i[k].srx && power != POWER_SELF) || (dec_i[k].pdx && power != POWER_DOWN)) begin
+          legal_o[k][pd_pkg::R_ILL_EXIT] = power == POWER_UNKNOWN ? CHK_SKIP : field[F_EXIT].st;
+        end
+        if (dec_i[k].refsb) begin
+          legal_o[k][pd_pkg::R_ILL_REFSB_SET] = !set_known_v[k][rank] ? CHK_SKIP :
+                                                set_v[k][rank][index] ? CHK_CHECK : CHK_NONE;
+        end
+      end
+
+      // refresh completions
+      refresh_done_o[k]    = dec_i[k].refab ||
+                             (dec_i[k].refsb && set_known_v[k][rank] && !set_v[k][rank][index] &&
+                              &(set_v[k][rank] | (Indexes'(1) << index)));
+      refresh_unknown_o[k] = dec_i[k].refsb && !set_known_v[k][rank];
+    end
+  end
+
+  function automatic logic [Lanes-1:0] rfmsb_lanes();
+    logic [Lanes-1:0] mask;
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      mask[j] = dec_i[j].rfmsb;
+    end
+    return mask;
+  endfunction
+
+  function automatic entry_t pair_entry(pair_t pair);
+    entry_t entry;
+    entry.known = pair.known;
+    entry.itime = pair.itime;
+    entry.cmd   = pd_pkg::CMD_RD;
+    return entry;
+  endfunction
+
+  // bank index of the rank's latest REFsb
+  function automatic pd_pkg::pd_bank_t pick_refsb_index(logic [Lanes-1:0] mask, int unsigned rank);
+    logic [LaneSrcWidth:0] pick;
+    pick = newest(mask);
+    return pick[LaneSrcWidth] ? lanes_i[pick[LaneSrcWidth-1:0]].bank : refsb_index_q[rank];
+  endfunction
+
+  // end of clock
+  pd_ref_t [Kinds-1:0][Ranks-1:0] pair_second;
+  pd_ref_t [Kinds-1:1]            cross_second;
+
+  always_comb begin
+    for (int unsigned t = 0; t < Kinds; t++) begin
+      for (int unsigned r = 0; r < Ranks; r++) begin
+        logic [LaneSrcWidth:0] pick;
+        logic hit;
+        logic [Lanes-1:0] mask;
+        logic [Lanes-1:0] usable;
+        int unsigned last;
+        hit = barrier_i.ranks[r];
+        for (int unsigned j = 0; j < Lanes; j++) begin
+          mask[j] = kind_hit[t][j] && rank_of(j) == r;
+        end
+        pick = newest(mask);
+        last = pick[LaneSrcWidth-1:0];
+        for (int unsigned j = 0; j < Lanes; j++) begin
+          usable[j] = lane_usable(barrier_i, hit, j, last) && kind_hit[t][j] && rank_of(j) == r &&
+                      lanes_i[j].bg != lanes_i[last].bg;
+        end
+        pair_second[t][r] = read_pair(usable, pair_q[t][r], table_usable(barrier_i, hit, last),
+                                      4'(group_of(last)), last, pd_pkg::CMD_NONE);
+      end
+    end
+    for (int unsigned t = 1; t < Kinds; t++) begin
+      logic [LaneSrcWidth:0] pick;
+      logic [Lanes-1:0] usable;
+      int unsigned last;
+      pick = newest(kind_hit[t]);
+      last = pick[LaneSrcWidth-1:0];
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        usable[j] = lane_usable(barrier_i, any_drop, j, last) && kind_hit[t][j] &&
+                    lanes_i[j].rank != lanes_i[last].rank;
+      end
+      cross_second[t] = read_pair(usable, cross_q[t], table_usable(barrier_i, any_drop, last),
+                                  4'(rank_of(last)), last, pd_pkg::CMD_NONE);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_q        <= '0;
+      refsb_index_q <= '0;
+      index_q       <= '0;
+      group_q       <= '0;
+      pair_q        <= '0;
+      cross_q       <= '0;
+      faw_q         <= '0;
+      power_q       <= '{default: POWER_UNKNOWN};
+      set_known_q   <= '0;
+      set_q         <= '0;
+    end else begin
+      set_known_q <= set_known_v[Lanes];
+      set_q       <= set_v[Lanes];
+
+      for (int unsigned r = 0; r < Ranks; r++) begin
+        logic hit;
+        logic gone;
+        logic [Lanes-1:0] in_rank;
+        logic [Lanes-1:0] acts;
+        logic [LaneSrcWidth:0] pick;
+        logic [LaneSrcWidth-1:0] count;
+        hit  = barrier_i.ranks[r];
+        gone = marked(barrier_i, hit);
+        for (int unsigned j = 0; j < Lanes; j++) begin
+          in_rank[j] = rank_of(j) == r;
+          acts[j]    = in_rank[j] && kind_hit[K_ACT][j] && lane_survives(barrier_i, hit, j);
+        end
+
+        for (int unsigned f = 0; f < RankFields; f++) begin
+          rank_q[f][r] <= write_entry(rank_q[f][r], in_rank & rank_hit[f], hit);
+        end
+        pick = newest(in_rank & rank_hit[F_REFSB]);
+        if (pick[LaneSrcWidth]) begin
+          refsb_index_q[r] <= lanes_i[pick[LaneSrcWidth-1:0]].bank;
+        end
+        for (int unsigned b = 0; b < Indexes; b++) begin
+          logic [Lanes-1:0] same_index;
+          for (int unsigned j = 0; j < Lanes; j++) begin
+            same_index[j] = in_rank[j] && index_of(j) == b;
+          end
+          index_q[0][r][b] <= write_entry(index_q[0][r][b], same_index & rank_hit[F_REFSB], hit);
+          index_q[1][r][b] <= write_entry(index_q[1][r][b], same_index & rfmsb_lanes(), hit);
+        end
+        for (int unsigned t = 0; t < Kinds; t++) begin
+          for (int unsigned g = 0; g < Groups; g++) begin
+            logic [Lanes-1:0] same_group;
+            for (int unsigned j = 0; j < Lanes; j++) begin
+              same_group[j] = in_rank[j] && group_of(j) == g;
+            end
+            group_q[t][r][g] <= write_entry(group_q[t][r][g], same_group & kind_hit[t], hit);
+          end
+          pick = newest(in_rank & kind_hit[t]);
+          if (pick[LaneSrcWidth]) begin
+            pair_q[t][r].known        <= lane_survives(barrier_i, hit, pick[LaneSrcWidth-1:0]);
+            pair_q[t][r].itime        <= lanes_i[pick[LaneSrcWidth-1:0]].itime;
+            pair_q[t][r].key          <= 4'(group_of(pick[LaneSrcWidth-1:0]));
+            pair_q[t][r].second_known <= pair_second[t][r].st == CHK_CHECK &&
+                                         lane_survives(barrier_i, hit, pick[LaneSrcWidth-1:0]);
+            pair_q[t][r].second_itime <= pair_second[t][r].itime;
+          end else if (gone) begin
+            pair_q[t][r].known        <= 1'b0;
+            pair_q[t][r].second_known <= 1'b0;
+          end
+        end
+
+        // four newest ACTs
+        count = count_ones(acts);
+        for (int unsigned n = 0; n < 4; n++) begin
+          if (n < count) begin
+            pick = nth_newest(acts, n);
+            faw_q[r][n].known <= 1'b1;
+            faw_q[r][n].itime <= lanes_i[pick[LaneSrcWidth-1:0]].itime;
+          end else if (gone) begin
+            faw_q[r][n].known <= 1'b0;
+          end else begin
+            faw_q[r][n] <= faw_q[r][n-count];
+          end
+        end
+
+        pick = newest(in_rank & any_hit);
+        if (pick[LaneSrcWidth] && lane_survives(barrier_i, hit, pick[LaneSrcWidth-1:0])) begin
+          power_q[r] <= power_after(dec_i[pick[LaneSrcWidth-1:0]]);
+        end else if (gone) begin
+          power_q[r] <= POWER_UNKNOWN;
+        end
+      end
+
+      for (int unsigned t = 1; t < Kinds; t++) begin
+        logic [LaneSrcWidth:0] pick;
+        pick = newest(kind_hit[t]);
+        if (pick[LaneSrcWidth]) begin
+          cross_q[t].known        <= lane_survives(barrier_i, any_drop, pick[LaneSrcWidth-1:0]);
+          cross_q[t].itime        <= lanes_i[pick[LaneSrcWidth-1:0]].itime;
+          cross_q[t].key          <= 4'(rank_of(pick[LaneSrcWidth-1:0]));
+          cross_q[t].second_known <= cross_second[t].st == CHK_CHECK &&
+                                     lane_survives(barrier_i, any_drop, pick[LaneSrcWidth-1:0]);
+          cross_q[t].second_itime <= cross_second[t].itime;
+        end else if (marked(barrier_i, any_drop)) begin
+          cross_q[t].known        <= 1'b0;
+          cross_q[t].second_known <= 1'b0;
+        end
+      end
+    end
+  end
+
+  function automatic entry_t write_entry(entry_t entry, logic [Lanes-1:0] mask, logic hit);
+    entry_t result;
+    logic [LaneSrcWidth:0] pick;
+    pick   = newest(mask);
+    result = entry;
+    if (pick[LaneSrcWidth]) begin
+      result.known = lane_survives(barrier_i, hit, pick[LaneSrcWidth-1:0]);
+      result.itime = lanes_i[pick[LaneSrcWidth-1:0]].itime;
+      result.cmd   = lanes_i[pick[LaneSrcWidth-1:0]].cmd;
+    end else if (marked(barrier_i, hit)) begin
+      result.known = 1'b0;
+    end
+    return result;
+  endfunction
+
+endmodule

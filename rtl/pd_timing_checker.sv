@@ -1,0 +1,363 @@
+module pd_timing_checker #(
+  parameter pd_pkg::pd_cfg_t Cfg   = pd_pkg::PdDefaultCfg,
+  parameter int unsigned     Subch = 0
+) (
+  input  logic                                                    clk_i,
+  input  logic                                                    rst_ni,
+  input  pd_pkg::pd_timing_t                                      timing_i,
+  input  logic [63:0]                                             rule_enable_i,
+  input  logic [63:0]                                             margin_mask_i,
+  input  pd_chk_pkg::pd_loads_t                                   loads_i,
+  input  pd_chk_pkg::pd_chk_lane_t [pd_pkg::NumLanes-1:0]         lanes_i,
+  input  pd_chk_pkg::pd_post_t                                    post_i,
+  input  pd_pkg::pd_ts_t                                          offset_i,
+  input  pd_pkg::pd_itime_t                                       wm_i,
+  input  pd_pkg::pd_drop_t                                        drop_i,
+  input  pd_pkg::pd_itime_t                                       released_i,
+  input  logic [pd_pkg::NumLanes-1:0]                             raa_over_i,
+  input  logic [pd_pkg::NumLanes-1:0][pd_chk_pkg::CountWidth-1:0] raa_count_i,
+  output pd_pkg::pd_lanes_t                                       lanes_o,
+  output pd_pkg::pd_drop_t                                        drop_o,
+  output pd_pkg::pd_itime_t                                       released_o,
+  output pd_pkg::pd_viol_t [pd_pkg::NumLanes:0]                   viol_o,
+  output pd_pkg::pd_itime_t                                       viol_wm_o,
+  output logic [pd_pkg::NumLanes:0][pd_pkg::NumRules-1:0]         broken_o,
+  output logic [8:0]                                              skipped_o,
+  output pd_chk_pkg::pd_mcand_t [pd_pkg::NumRules-1:0]            rule_min_o,
+  output pd_chk_pkg::pd_mcand_t                                   sample_o
+);
+
+  import pd_chk_pkg::*;
+
+  localparam int unsigned Lanes   = pd_pkg::NumLanes;
+  localparam int unsigned Rules   = pd_pkg::NumRules;
+  localparam int unsigned SpWidth = pd_pkg::SpacingWidth;
+  localparam pd_pkg::pd_ts_t TsMask = Cfg.TsWidth >= 64 ? '1 :
+                                      (pd_pkg::pd_ts_t'(1) << Cfg.TsWidth) - 1'b1;
+
+  typedef logic signed [MarginWidth-1:0] margin_t;
+
+  // rule evaluation
+  pd_eval_t [Lanes-1:0] eval;
+  pd_post_eval_t        post;
+  pd_pkg::pd_itime_t    wm_q;
+  pd_pkg::pd_drop_t     drop_q;
+  pd_pkg::pd_itime_t    released_q;
+
+  pd_rule_eval #(
+    .Cfg(Cfg)
+  ) u_rule_eval (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .timing_i     (timing_i),
+    .rule_enable_i(rule_enable_i),
+    .loads_i      (loads_i),
+    .lanes_i      (lanes_i),
+    .post_i       (post_i),
+    .offset_i     (offset_i),
+    .eval_o       (eval),
+    .post_o       (post)
+  );
+
+  // earlier part of a time: the high part drops by one when the low part borrows
+  function automatic logic [63:0] minus_spacing(logic [63:0] later, logic [HighWidth-1:0] high_dec,
+                                                logic [SpWidth-1:0] value);
+    logic [SpWidth:0] low;
+    low = {1'b0, later[SpWidth-1:0]} - {1'b0, value};
+    return {low[SpWidth] ? high_dec : later[63:SpWidth], low[SpWidth-1:0]};
+  endfunction
+
+  function automatic logic [SpWidth-1:0] saturate_count(logic [CountWidth-1:0] count);
+    return SpWidth'(count);
+  endfunction
+
+  // broken rules, winner and event
+  logic [Lanes:0][Rules-1:0] broken;
+  pd_pkg::pd_viol_t [Lanes:0] viol_d;
+  margin_t [Lanes:0][Rules-1:0] margin;
+  logic [Lanes:0][Rules-1:0]    margin_valid;
+
+  always_comb begin
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      logic [LaneSrcWidth+3:0] pick;
+      logic full;
+      pd_pkg::pd_rule_e winner;
+      int unsigned slot;
+      logic [SpWidth-1:0] gap;
+      logic [RegWidth-1:0] value;
+
+      broken[k] = eval[k].broken;
+      broken[k][pd_pkg::R_RAA_MMT] = eval[k].checked[pd_pkg::R_RAA_MMT] && raa_over_i[k];
+
+      pick = '0;
+      for (int r = Rules - 1; r >= 0; r--) begin
+        if (broken[k][r]) begin
+          pick = {1'b1, 6'(r)};
+        end
+      end
+      winner = pd_pkg::pd_rule_e'(pick[5:0]);
+      full   = winner <= pd_pkg::R_RAA_MMT;
+      slot   = rule_slot(winner);
+      value  = rule_reg(winner, timing_i, eval[k].cmd[slot]);
+
+      viol_d[k]              = '0;
+      viol_d[k].valid        = pick[6];
+      viol_d[k].rule         = winner;
+      viol_d[k].others       = 64'(broken[k]) & ~(64'd1 << pick[5:0]);
+      viol_d[k].subch        = pd_pkg::pd_subch_t'(Subch);
+      viol_d[k].rank         = eval[k].lane.rank;
+      viol_d[k].second_cmd   = eval[k].lane.cmd;
+      viol_d[k].second_itime = eval[k].lane.itime;
+      viol_d[k].second_ts    = eval[k].lane.ts;
+      if (full) begin
+        viol_d[k].bg          = eval[k].full_bg;
+        viol_d[k].bank        = eval[k].full_bank;
+        viol_d[k].first_cmd   = eval[k].full_cmd;
+        viol_d[k].first_itime = eval[k].full_itime;
+        viol_d[k].first_ts    = (eval[k].full_itime + eval[k].offset) & TsMask;
+        viol_d[k].straddle    = eval[k].load_valid && eval[k].full_itime < eval[k].load_itime;
+        if (winner == pd_pkg::R_RAA_MMT) begin
+          viol_d[k].measured   = saturate_count(raa_count_i[k]);
+          viol_d[k].programmed = SpWidth'(timing_i[pd_pkg::T_RAAMMT]);
+        end else if (winner == pd_pkg::R_REF_PULLIN) begin
+          viol_d[k].measured   = saturate_count(eval[k].ahead);
+          viol_d[k].programmed = SpWidth'(timing_i[pd_pkg::T_REF_PULLIN]);
+        end else begin
+          viol_d[k].measured   = eval[k].full_spacing;
+          viol_d[k].programmed = '0;
+        end
+      end else begin
+        viol_d[k].bg          = eval[k].bg[slot];
+        viol_d[k].bank        = eval[k].bank[slot];
+        viol_d[k].first_cmd   = eval[k].cmd[slot];
+        viol_d[k].first_itime = minus_spacing(eval[k].lane.itime, eval[k].itime_high_dec,
+                                              eval[k].spacing[slot]);
+        viol_d[k].first_ts    = minus_spacing(eval[k].lane.ts, eval[k].ts_high_dec,
+                                              eval[k].spacing[slot]) & TsMask;
+        gap                   = eval[k].load_gap;
+        viol_d[k].straddle    = eval[k].load_valid && gap < eval[k].spacing[slot];
+        viol_d[k].measured    = eval[k].spacing[slot];
+        viol_d[k].programmed  = SpWidth'(value);
+      end
+
+      // margins of the checked pairs
+      for (int unsigned r = 0; r < Rules; r++) begin
+        pd_pkg::pd_rule_e rule;
+        rule = pd_pkg::pd_rule_e'(r);
+        margin_valid[k][r] = eval[k].checked[r];
+        if (rule == pd_pkg::R_RAA_MMT) begin
+          margin[k][r] = margin_t'(timing_i[pd_pkg::T_RAAMMT]) - margin_t'(raa_count_i[k]);
+        end else if (rule == pd_pkg::R_REF_PULLIN) begin
+          margin[k][r] = margin_t'(timing_i[pd_pkg::T_REF_PULLIN]) - margin_t'(eval[k].ahead);
+        end else begin
+          margin[k][r] = margin_t'(eval[k].spacing[rule_slot(rule)]) -
+                         margin_t'(rule_reg(rule, timing_i, eval[k].cmd[rule_slot(rule)]));
+        end
+      end
+    end
+
+    // postponement
+    broken[Lanes]                        = '0;
+    broken[Lanes][pd_pkg::R_REF_POSTPONE] = post.broken;
+    viol_d[Lanes]              = '0;
+    viol_d[Lanes].valid        = post.broken;
+    viol_d[Lanes].rule         = pd_pkg::R_REF_POSTPONE;
+    viol_d[Lanes].subch        = pd_pkg::pd_subch_t'(Subch);
+    viol_d[Lanes].rank         = post.rank;
+    viol_d[Lanes].first_cmd    = post.ref_cmd;
+    viol_d[Lanes].second_cmd   = pd_pkg::CMD_NONE;
+    viol_d[Lanes].first_itime  = post.ref_itime;
+    viol_d[Lanes].second_itime = post.itime;
+    viol_d[Lanes].first_ts     = (post.ref_itime + post.offset) & TsMask;
+    viol_d[Lanes].second_ts    = post.ts;
+    viol_d[Lanes].straddle     = post.straddle;
+    viol_d[Lanes].measured     = saturate_count(post.debt);
+    viol_d[Lanes].programmed   = SpWidth'(timing_i[pd_pkg::T_REF_POSTPONE]);
+    margin[Lanes]       = '0;
+    margin_valid[Lanes] = '0;
+    margin[Lanes][pd_pkg::R_REF_POSTPONE] = margin_t'(timing_i[pd_pkg::T_REF_POSTPONE]) -
+                                            margin_t'(post.debt);
+    margin_valid[Lanes][pd_pkg::R_REF_POSTPONE] = post.check;
+  end
+
+  // skipped checks
+  logic [8:0] skipped_d;
+
+  always_comb begin
+    skipped_d = '0;
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      for (int unsigned r = 0; r < Rules; r++) begin
+        skipped_d = skipped_d + 9'(eval[k].skip[r]);
+      end
+    end
+  end
+
+  // per-rule minimum over the lanes of the clock: the smallest margin, the
+  // earliest lane on a tie; the sample also orders by location
+  typedef struct packed {
+    logic                      valid;
+    margin_t                   margin;
+    logic [LaneSrcWidth-1:0]   lane;
+    pd_pkg::pd_rank_t          rank;
+    pd_pkg::pd_bg_t            bg;
+    pd_pkg::pd_bank_t          bank;
+  } lane_min_t;
+
+  function automatic logic ordered_before(lane_min_t a, lane_min_t b, logic by_place);
+    if (!b.valid) begin
+      return a.valid;
+    end else if (!a.valid) begin
+      return 1'b0;
+    end else if (a.margin != b.margin) begin
+      return a.margin < b.margin;
+    end else if (by_place && {a.rank, a.bg, a.bank} != {b.rank, b.bg, b.bank}) begin
+      return {a.rank, a.bg, a.bank} < {b.rank, b.bg, b.bank};
+    end
+    return a.lane < b.lane;
+  endfunction
+
+  lane_min_t [Rules-1:0] rule_min_d;
+  lane_min_t [Rules-1:0] sample_min_d;
+
+  always_comb begin
+    for (int unsigned r = 0; r < Rules; r++) begin
+      rule_min_d[r]   = '0;
+      sample_min_d[r] = '0;
+      for (int unsigned k = 0; k <= Lanes; k++) begin
+        lane_min_t entry;
+        entry.valid  = margin_valid[k][r];
+        entry.margin = margin[k][r];
+        entry.lane   = LaneSrcWidth'(k);
+        if (k == Lanes) begin
+          entry.rank = post.rank;
+          entry.bg   = '0;
+          entry.bank = '0;
+        end else begin
+          entry.rank = eval[k].lane.rank;
+          entry.bg   = eval[k].bg[rule_slot(pd_pkg::pd_rule_e'(r))];
+          entry.bank = eval[k].bank[rule_slot(pd_pkg::pd_rule_e'(r))];
+        end
+        if (ordered_before(entry, rule_min_d[r], 1'b0)) begin
+          rule_min_d[r] = entry;
+        end
+        entry.valid = entry.valid && margin_mask_i[r];
+        if (ordered_before(entry, sample_min_d[r], 1'b1)) begin
+          sample_min_d[r] = entry;
+        end
+      end
+    end
+  end
+
+  // output stage
+  pd_pkg::pd_itime_t [Lanes:0] itime_q;
+  pd_pkg::pd_ts_t [Lanes:0]    ts_q;
+  lane_min_t [Rules-1:0]       rule_min_q;
+  lane_min_t [Rules-1:0]       sample_min_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wm_q         <= '0;
+      drop_q       <= '0;
+      released_q   <= '0;
+      lanes_o      <= '0;
+      drop_o       <= '0;
+      released_o   <= '0;
+      viol_o       <= '0;
+      viol_wm_o    <= '0;
+      broken_o     <= '0;
+      skipped_o    <= '0;
+      itime_q      <= '0;
+      ts_q         <= '0;
+      rule_min_q   <= '0;
+      sample_min_q <= '0;
+    end else begin
+      wm_q       <= wm_i;
+      drop_q     <= drop_i;
+      released_q <= released_i;
+      for (int unsigned k = 0; k < Lanes; k++) begin
+        lanes_o[k] <= eval[k].lane;
+        itime_q[k] <= eval[k].lane.itime;
+        ts_q[k]    <= eval[k].lane.ts;
+      end
+      itime_q[Lanes] <= post.itime;
+      ts_q[Lanes]    <= post.ts;
+      drop_o         <= drop_q;
+      released_o     <= released_q;
+      viol_o         <= viol_d;
+      viol_wm_o      <= wm_q;
+      broken_o       <= broken;
+      skipped_o      <= skipped_d;
+      rule_min_q     <= rule_min_d;
+      sample_min_q   <= sample_min_d;
+    end
+  end
+
+  // margin outputs, one clock behind the events
+  pd_mcand_t [Rules-1:0] rule_min_d2;
+  pd_mcand_t             sample_d;
+
+  function automatic pd_mcand_t candidate(lane_min_t entry, int unsigned rule);
+    pd_mcand_t result;
+    result        = '0;
+    result.valid  = entry.valid;
+    result.margin = entry.margin;
+    result.rule   = pd_pkg::pd_rule_e'(rule);
+    result.subch  = pd_pkg::pd_subch_t'(Subch);
+    result.rank   = entry.rank;
+    result.bg     = entry.bg;
+    result.bank   = entry.bank;
+    result.itime  = itime_q[entry.lane];
+    result.ts     = ts_q[entry.lane];
+    return result;
+  endfunction
+
+  always_comb begin
+    lane_min_t best;
+    int unsigned best_rule;
+    best      = '0;
+    best_rule = 0;
+    for (int unsigned r = 0; r < Rules; r++) begin
+      rule_min_d2[r] = candidate(rule_min_q[r], r);
+      // rules in ascending order, so a tie keeps the smaller rule
+      if (sample_min_q[r].valid && (!best.valid || sample_min_q[r].margin < best.margin)) begin
+        best      = sample_min_q[r];
+        best_rule = r;
+      end
+    end
+    sample_d = candidate(best, best_rule);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rule_min_o <= '0;
+      sample_o   <= '0;
+    end else begin
+      rule_min_o <= rule_min_d2;
+      sample_o   <= sample_d;
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar k = 0; k <= Lanes; k++) begin : g_assert
+    ap_others_excl_rule: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      viol_o[k].valid |-> !viol_o[k].others[viol_o[k].rule]);
+    ap_rule_broken: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      viol_o[k].valid == |broken_o[k]);
+    if (k < Lanes) begin : g_lane
+      ap_viol_has_lane: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        viol_o[k].valid |-> lanes_o[k].valid);
+      ap_viol_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        viol_o[k].valid |-> viol_o[k].first_itime <= viol_o[k].second_itime);
+    end
+    ap_viol_above_wm: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      viol_o[k].valid |-> viol_o[k].second_itime >= $past(viol_wm_o));
+  end
+  for (genvar k = 1; k < Lanes; k++) begin : g_order
+    ap_lane_time_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lanes_o[k].valid |-> lanes_o[k-1].valid && lanes_o[k-1].itime < lanes_o[k].itime);
+  end
+  ap_wm_monotone: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    viol_wm_o >= $past(viol_wm_o));
+`endif
+
+endmodule
