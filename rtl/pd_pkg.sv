@@ -353,7 +353,7 @@ package pd_pkg;
   typedef struct packed {
     logic capture;
     logic codec;
-    logic checker;
+    logic check;
     logic stats;
     logic mode;
     logic axi_mode;

@@ -645,14 +645,13 @@ module pd_regs #(
     apb_rsp_o.prdata  = prdata_q;
   end
 
-  // in pd_ctrl_t field order
   assign ctrl_o = '{
-          ctrl_q[CtrlCapture],
-          ctrl_q[CtrlCodec],
-          ctrl_q[CtrlChecker],
-          ctrl_q[CtrlStats],
-          ctrl_q[CtrlMode],
-          ctrl_q[CtrlAxiMode]
+          capture: ctrl_q[CtrlCapture],
+          codec: ctrl_q[CtrlCodec],
+          check: ctrl_q[CtrlChecker],
+          stats: ctrl_q[CtrlStats],
+          mode: ctrl_q[CtrlMode],
+          axi_mode: ctrl_q[CtrlAxiMode]
       };
   assign timing_o = timing_q;
   assign rule_enable_o = 64'(rule_enable_q);

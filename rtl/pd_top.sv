@@ -132,7 +132,7 @@ module pd_top #(
     ) u_checker (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .enable_i       (ctrl.checker),
+      .enable_i       (ctrl.check),
       .timing_i       (timing),
       .rule_enable_i  (rule_enable),
       .margin_mask_i  (margin_mask),
