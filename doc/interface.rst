@@ -342,15 +342,23 @@ Registers
 
 APB addresses are byte addresses of 32-bit registers. An access to an address
 that holds no register completes with PSLVERR high, returns zero and writes
-nothing. Reserved bits read as zero. PSTRB is ignored, every write is a whole
-word. PREADY is high in the access phase except where this section says
-otherwise.
+nothing. Reserved bits read as zero. PSTRB and PPROT are ignored, every write
+is a whole word, and an address that is not a multiple of four holds no
+register. A write completes in its first access clock and takes effect at the
+end of it. A read holds PREADY low for one clock and returns the value the
+register held in its first access clock. A read of ``LINE_DATA0`` waits further
+until the line has been copied, at least two clocks in all. A setup phase
+driven while ``rst_ni`` is low is taken in the first clock after reset, with
+one more wait state. Registers of subchannels above NumSubch read zero without
+an error.
 
 Register map
 ^^^^^^^^^^^^
 
 The counters are 32 bits, saturate at their maximum and are cleared by writing
-any value to them, except where noted.
+any value to them, except where noted. A counter adds an event one clock after
+the event. A clearing write in the clock an increment is added leaves the
+counter at that increment.
 
 ======== ================ ==== ==============================================================
 Address  Name             Acc  Fields
@@ -369,7 +377,7 @@ Address  Name             Acc  Fields
 0x0018   IRQ_STATUS       W1C  0 trigger, 1 capture done, 2 gap, 3 violation, 4 window
                                 closed, 5 drain error, 6 ring threshold
 0x001C   IRQ_ENABLE       RW   same bits as IRQ_STATUS
-0x0020   SW_TRIGGER       WO   writing 1 to bit 0 triggers, reads zero
+0x0020   SW_TRIGGER       WO   writing 1 to bit 0 triggers while capturing, reads zero
 0x0024   PRETRIG_DEPTH    RW   23:0 records kept before the trigger
 0x0030   WRITE_LINE       RO   line being filled (the line after the last one, once done)
 0x0034   OLDEST_LINE      RO   first line of the oldest block in the buffer
@@ -427,7 +435,7 @@ Two loads in consecutive clocks                      two time-load records, each
 Writing ``CTRL.capture`` 1 while capture is on       no effect
 Write to ``CTRL`` bit 1 (codec) while capturing      ignored, the codec mode changes only while
                                                      capture is off
-Clearing write of a counter in the clock it counts   the counter reads 1 afterwards (the event wins)
+Clearing write of a counter in the clock it counts   the counter keeps that clock's increment
 ==================================================== ================================================
 
 Timing checker
