@@ -58,16 +58,20 @@ module pd_bank_table #(
     end
   end
 
-  function automatic logic covers(pd_cmd_dec_t dec, pd_pkg::pd_lane_t lane,
+  // helpers take whole structs and read a few fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic covers(pd_cmd_dec_t lane_dec, pd_pkg::pd_lane_t lane,
                                   int unsigned rank, int unsigned bank);
     logic same_rank;
     same_rank = lane.rank == pd_pkg::pd_rank_t'(rank);
-    return same_rank && (dec.all_banks ||
-                         (dec.index_banks && lane.bank == pd_pkg::pd_bank_t'(bank % Cfg.NumBanksPerGroup)) ||
-                         (!dec.all_banks && !dec.index_banks &&
+    return same_rank && (lane_dec.all_banks ||
+                         (lane_dec.index_banks &&
+                          lane.bank == pd_pkg::pd_bank_t'(bank % Cfg.NumBanksPerGroup)) ||
+                         (!lane_dec.all_banks && !lane_dec.index_banks &&
                           lane.bg == pd_pkg::pd_bg_t'(bank / Cfg.NumBanksPerGroup) &&
                           lane.bank == pd_pkg::pd_bank_t'(bank % Cfg.NumBanksPerGroup)));
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // one-hot of the newest bank in a set
   function automatic bank_mask_t newest_bank(bank_mask_t set, age_t newer);
@@ -91,47 +95,48 @@ module pd_bank_table #(
   logic [Lanes:0][Banks-1:0]                          wr_seen_v;
 
   always_comb begin
+    pd_bank_st_e [Banks-1:0]                   state;
+    logic [Banks-1:0]                          closer_known;
+    logic [Banks-1:0][LaneSrcWidth-1:0]        closer_src;
+    logic [Banks-1:0]                          rd_seen;
+    logic [Banks-1:0]                          wr_seen;
+
     for (int unsigned i = 0; i < Banks; i++) begin
-      state_v[0][i]        = barrier_i.clear ? BANK_UNKNOWN : state_q[i];
-      closer_known_v[0][i] = closer_known_q[i] && !barrier_i.clear;
-      closer_src_v[0][i]   = '0;
-      rd_seen_v[0][i]      = rd_seen_q[i];
-      wr_seen_v[0][i]      = wr_seen_q[i];
+      state[i]        = barrier_i.clear ? BANK_UNKNOWN : state_q[i];
+      closer_known[i] = closer_known_q[i] && !barrier_i.clear;
     end
+    closer_src = '0;
+    rd_seen    = rd_seen_q;
+    wr_seen    = wr_seen_q;
     for (int unsigned j = 0; j <= Lanes; j++) begin
+      // lane j-1
       if (j > 0) begin
-        state_v[j]        = state_v[j-1];
-        closer_known_v[j] = closer_known_v[j-1];
-        closer_src_v[j]   = closer_src_v[j-1];
-        rd_seen_v[j]      = rd_seen_v[j-1];
-        wr_seen_v[j]      = wr_seen_v[j-1];
-        // lane j-1
         for (int unsigned i = 0; i < Banks; i++) begin
           if (dec_i[j-1].valid && covers(dec_i[j-1], lanes_i[j-1], i / BanksPerRank,
                                          i % BanksPerRank)) begin
             if (dec_i[j-1].act) begin
-              state_v[j][i]   = BANK_OPEN;
-              rd_seen_v[j][i] = 1'b0;
-              wr_seen_v[j][i] = 1'b0;
+              state[i]   = BANK_OPEN;
+              rd_seen[i] = 1'b0;
+              wr_seen[i] = 1'b0;
             end else if (dec_i[j-1].cas) begin
-              if (dec_i[j-1].ap && state_v[j][i] != BANK_CLOSED) begin
-                state_v[j][i]        = BANK_CLOSED;
-                closer_known_v[j][i] = 1'b1;
-                closer_src_v[j][i]   = LaneSrcWidth'(j);
-              end else if (!dec_i[j-1].ap && state_v[j][i] == BANK_OPEN) begin
-                rd_seen_v[j][i] = rd_seen_v[j][i] || dec_i[j-1].rd;
-                wr_seen_v[j][i] = wr_seen_v[j][i] || dec_i[j-1].wr;
+              if (dec_i[j-1].ap && state[i] != BANK_CLOSED) begin
+                state[i]        = BANK_CLOSED;
+                closer_known[i] = 1'b1;
+                closer_src[i]   = LaneSrcWidth'(j);
+              end else if (!dec_i[j-1].ap && state[i] == BANK_OPEN) begin
+                rd_seen[i] = rd_seen[i] || dec_i[j-1].rd;
+                wr_seen[i] = wr_seen[i] || dec_i[j-1].wr;
               end
             end else if (dec_i[j-1].pre) begin
               // a precharge of a bank whose state is unknown closes it, but
               // whether it was the closer stays unknown
-              if (state_v[j][i] == BANK_OPEN) begin
-                closer_known_v[j][i] = 1'b1;
-                closer_src_v[j][i]   = LaneSrcWidth'(j);
-              end else if (state_v[j][i] == BANK_UNKNOWN) begin
-                closer_known_v[j][i] = 1'b0;
+              if (state[i] == BANK_OPEN) begin
+                closer_known[i] = 1'b1;
+                closer_src[i]   = LaneSrcWidth'(j);
+              end else if (state[i] == BANK_UNKNOWN) begin
+                closer_known[i] = 1'b0;
               end
-              state_v[j][i] = BANK_CLOSED;
+              state[i] = BANK_CLOSED;
             end
           end
         end
@@ -140,11 +145,16 @@ module pd_bank_table #(
       if (barrier_i.drop && barrier_i.pos == LaneSrcWidth'(j)) begin
         for (int unsigned i = 0; i < Banks; i++) begin
           if (barrier_i.ranks[i / BanksPerRank]) begin
-            state_v[j][i]        = BANK_UNKNOWN;
-            closer_known_v[j][i] = 1'b0;
+            state[i]        = BANK_UNKNOWN;
+            closer_known[i] = 1'b0;
           end
         end
       end
+      state_v[j]        = state;
+      closer_known_v[j] = closer_known;
+      closer_src_v[j]   = closer_src;
+      rd_seen_v[j]      = rd_seen;
+      wr_seen_v[j]      = wr_seen;
     end
   end
 
@@ -279,6 +289,7 @@ module pd_bank_table #(
     return mask;
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic pd_ref_t select_ref(logic [LaneSrcWidth:0] pick, bank_mask_t sel,
                                          bank_mask_t set, logic unknown_any, int unsigned rank,
                                          pd_pkg::pd_itime_t [Banks-1:0] itimes);
@@ -303,6 +314,7 @@ module pd_bank_table #(
     end
     return result;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // end of clock
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -356,7 +368,7 @@ module pd_bank_table #(
           row_q[i]       <= lanes_i[pick[LaneSrcWidth-1:0]].addr;
         end
         act_known_q[i] <= (pick[LaneSrcWidth] &&
-                           lane_survives(barrier_i, hit, pick[LaneSrcWidth-1:0])) ||
+                           lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]))) ||
                           (act_known_q[i] && !marked(barrier_i, hit));
         pick = newest(rd_lanes);
         if (pick[LaneSrcWidth]) begin
@@ -370,14 +382,14 @@ module pd_bank_table #(
 
       // age matrices
       for (int unsigned r = 0; r < Ranks; r++) begin
-        act_newer_q[r] <= age_update(act_newer_q[r], r, 2'd0);
-        rd_newer_q[r]  <= age_update(rd_newer_q[r], r, 2'd1);
-        wr_newer_q[r]  <= age_update(wr_newer_q[r], r, 2'd2);
+        act_newer_q[r] <= age_update(act_newer_q[r], pd_pkg::pd_rank_t'(r), 2'd0);
+        rd_newer_q[r]  <= age_update(rd_newer_q[r], pd_pkg::pd_rank_t'(r), 2'd1);
+        wr_newer_q[r]  <= age_update(wr_newer_q[r], pd_pkg::pd_rank_t'(r), 2'd2);
       end
     end
   end
 
-  function automatic age_t age_update(age_t newer, int unsigned rank, logic [1:0] kind);
+  function automatic age_t age_update(age_t newer, pd_pkg::pd_rank_t rank, logic [1:0] kind);
     age_t result;
     logic [BanksPerRank-1:0] written;
     logic [BanksPerRank-1:0][LaneSrcWidth-1:0] last;
@@ -387,7 +399,7 @@ module pd_bank_table #(
       for (int unsigned j = 0; j < Lanes; j++) begin
         logic kind_hit;
         kind_hit = (kind == 2'd0) ? dec_i[j].act : (kind == 2'd1) ? dec_i[j].rd : dec_i[j].wr;
-        if (kind_hit && lanes_i[j].rank == pd_pkg::pd_rank_t'(rank) &&
+        if (kind_hit && lanes_i[j].rank == rank &&
             int'(lane_bank[j]) == int'(b)) begin
           written[b] = 1'b1;
           last[b]    = LaneSrcWidth'(j);

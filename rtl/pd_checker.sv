@@ -2,7 +2,10 @@ module pd_checker #(
   parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
 ) (
   input  logic                                                clk_i,
+  // rst_ni also disables the assertions, which counts as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
   input  logic                                                rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
   input  logic                                                enable_i,
   input  pd_pkg::pd_timing_t                                  timing_i,
   input  logic [63:0]                                         rule_enable_i,

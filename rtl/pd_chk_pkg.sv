@@ -188,6 +188,8 @@ package pd_chk_pkg;
     return result;
   endfunction
 
+  // helpers take whole structs and read a few fields
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic pd_cmd_dec_t decode(pd_pkg::pd_lane_t lane, logic in_range);
     pd_cmd_dec_t dec;
     dec             = '0;
@@ -221,17 +223,17 @@ package pd_chk_pkg;
   // lane j can serve lane k as a reference in a scope that the barrier hits
   function automatic logic lane_usable(pd_barrier_t barrier, logic hit, int unsigned j,
                                        int unsigned k);
-    return (j < k) && !(barrier.drop && hit && j < barrier.pos && barrier.pos <= k);
+    return (j < k) && !(barrier.drop && hit && j < int'(barrier.pos) && int'(barrier.pos) <= k);
   endfunction
 
   // the table can serve lane k
   function automatic logic table_usable(pd_barrier_t barrier, logic hit, int unsigned k);
-    return !barrier.clear && !(barrier.drop && hit && barrier.pos <= k);
+    return !barrier.clear && !(barrier.drop && hit && int'(barrier.pos) <= k);
   endfunction
 
   // a write by lane j survives the end of the clock
   function automatic logic lane_survives(pd_barrier_t barrier, logic hit, int unsigned j);
-    return !(barrier.drop && hit && j < barrier.pos);
+    return !(barrier.drop && hit && j < int'(barrier.pos));
   endfunction
 
   function automatic logic marked(pd_barrier_t barrier, logic hit);
@@ -334,6 +336,8 @@ package pd_chk_pkg;
     endcase
     return value;
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // the newest lane of a mask, {found, index}
   function automatic logic [LaneSrcWidth:0] newest(logic [NumLanes-1:0] mask);

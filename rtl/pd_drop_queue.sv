@@ -4,7 +4,10 @@ module pd_drop_queue #(
   input  logic                              clk_i,
   input  logic                              rst_ni,
   input  logic                              enable_rise_i,
+  // only the ranks and the time span of a drop matter here
+  /* verilator lint_off UNUSEDSIGNAL */
   input  pd_pkg::pd_drop_t                  drop_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  pd_pkg::pd_lanes_t                 lanes_i,
   input  pd_pkg::pd_itime_t                 released_i,
   output pd_chk_pkg::pd_barrier_t           barrier_o

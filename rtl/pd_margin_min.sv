@@ -16,6 +16,9 @@ module pd_margin_min #(
   localparam int unsigned Rules      = pd_pkg::NumRules;
   localparam int unsigned OrderWidth = 16;
 
+  // helpers take whole structs and read a few fields
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // Candidates of one clock lie within a few clocks of each other, so a
   // narrow time compare orders them.
   function automatic logic earlier(pd_pkg::pd_itime_t a, pd_pkg::pd_itime_t b);
@@ -60,6 +63,7 @@ module pd_margin_min #(
     result.ts     = cand.ts;
     return result;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // smallest of the clock over subchannels
   pd_mcand_t [Rules-1:0] clock_min_d;

@@ -17,162 +17,203 @@ module pd_raa_track #(
 
   localparam int unsigned Lanes        = pd_pkg::NumLanes;
   localparam int unsigned Ranks        = Cfg.NumRanks;
+  localparam int unsigned Indexes      = Cfg.NumBanksPerGroup;
   localparam int unsigned BanksPerRank = Cfg.NumBankGroups * Cfg.NumBanksPerGroup;
   localparam int unsigned Banks        = Ranks * BanksPerRank;
+  localparam int unsigned IndexWidth   = pd_pkg::clog2_min1(Banks);
   localparam int unsigned SumWidth     = CountWidth + 3;
   localparam int unsigned RaaWidth     = pd_pkg::TimingRegWidth;
-  localparam int unsigned Points       = 2 * Lanes + 1;
 
   typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic [SumWidth-1:0]        step_t;
 
-  // What a clock does to one counter: x becomes max(floor, x + step), or just
-  // floor once a barrier has cleared it. Each clamp (a decrement or a barrier)
-  // offers the sum of the steps after it as a floor candidate.
+  // What part of a clock does to one counter: x becomes max(floor, x + step),
+  // or floor alone once a barrier has cleared it. Each clamp (a decrement or a
+  // barrier) offers the sum of the later steps as a floor.
   typedef struct packed {
-    logic                     forget;
-    sum_t                     step;
-    logic [Points-1:0]        floor_valid;
-    sum_t [Points-1:0]        floor;
+    logic forget;
+    sum_t step;
+    logic floor_valid;
+    sum_t floor;
   } effect_t;
 
-  function automatic logic covers(int unsigned j, int unsigned bank);
-    return int'(lanes_i[j].rank) == int'(bank / BanksPerRank) &&
+  // lanes acting on the counter of bank (rank, bank index in rank)
+  function automatic logic covers(int unsigned j, int unsigned rank, int unsigned bank);
+    return dec_i[j].valid && int'(lanes_i[j].rank) == int'(rank) &&
            (dec_i[j].all_banks ||
             (dec_i[j].index_banks &&
-             int'(lanes_i[j].bank) == int'((bank % BanksPerRank) % Cfg.NumBanksPerGroup)) ||
+             int'(lanes_i[j].bank) == int'(bank % Cfg.NumBanksPerGroup)) ||
             (!dec_i[j].all_banks && !dec_i[j].index_banks &&
-             int'(lanes_i[j].bg) == int'((bank % BanksPerRank) / Cfg.NumBanksPerGroup) &&
-             int'(lanes_i[j].bank) == int'((bank % BanksPerRank) % Cfg.NumBanksPerGroup)));
+             int'(lanes_i[j].bg) * Cfg.NumBanksPerGroup + int'(lanes_i[j].bank) == int'(bank)));
   endfunction
 
-  // sum of the steps of lanes [from, to) on one counter
   function automatic sum_t steps(logic [Lanes-1:0] inc, logic [Lanes-1:0] ref_dec,
                                  logic [Lanes-1:0] rfm_dec, int unsigned from, int unsigned to);
     logic [Lanes-1:0] range;
-    for (int unsigned j = 0; j < Lanes; j++) begin
-      range[j] = j >= from && j < to;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      range[lane] = lane >= from && lane < to;
     end
     return sum_t'(count_ones(inc & range)) - sum_t'(dec_step_i[count_ones(ref_dec & range)]) -
            sum_t'(imt_step_i[count_ones(rfm_dec & range)]);
   endfunction
 
-  function automatic effect_t effect(logic [Lanes-1:0] inc, logic [Lanes-1:0] ref_dec,
-                                     logic [Lanes-1:0] rfm_dec, logic [Lanes:0] zero,
-                                     int unsigned to);
+  function automatic effect_t effect(int unsigned rank, int unsigned bank, int unsigned to);
     effect_t result;
-    result        = '0;
-    for (int unsigned p = 0; p <= Lanes; p++) begin
-      result.forget = result.forget || (zero[p] && p <= to);
+    logic [Lanes-1:0] inc;
+    logic [Lanes-1:0] ref_dec;
+    logic [Lanes-1:0] rfm_dec;
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      inc[j]     = covers(j, rank, bank) && dec_i[j].act;
+      ref_dec[j] = covers(j, rank, bank) && (dec_i[j].refab || dec_i[j].refsb);
+      rfm_dec[j] = covers(j, rank, bank) && (dec_i[j].rfmab || dec_i[j].rfmsb);
     end
-    result.step   = steps(inc, ref_dec, rfm_dec, 0, to);
+    result      = '0;
+    result.step = steps(inc, ref_dec, rfm_dec, 0, to);
     for (int unsigned p = 0; p <= Lanes; p++) begin
-      result.floor_valid[p] = zero[p] && p <= to;
-      result.floor[p]       = steps(inc, ref_dec, rfm_dec, p, to);
+      logic zero;
+      sum_t floor;
+      zero  = p <= to && ((p == 0 && barrier_i.clear) ||
+                          (barrier_i.drop && barrier_i.ranks[rank] &&
+                           barrier_i.pos == LaneSrcWidth'(p)));
+      floor = steps(inc, ref_dec, rfm_dec, p, to);
+      result.forget = result.forget || zero;
+      if (zero && (!result.floor_valid || floor > result.floor)) begin
+        result.floor_valid = 1'b1;
+        result.floor       = floor;
+      end
     end
     for (int unsigned j = 0; j < Lanes; j++) begin
-      result.floor_valid[Lanes+1+j] = (ref_dec[j] || rfm_dec[j]) && j < to;
-      result.floor[Lanes+1+j]       = steps(inc, ref_dec, rfm_dec, j + 1, to);
+      sum_t floor;
+      floor = steps(inc, ref_dec, rfm_dec, j + 1, to);
+      if ((ref_dec[j] || rfm_dec[j]) && j < to &&
+          (!result.floor_valid || floor > result.floor)) begin
+        result.floor_valid = 1'b1;
+        result.floor       = floor;
+      end
     end
     return result;
   endfunction
 
-  // clamp points of this clock
-  effect_t [Banks-1:0] bank_effect;
-  effect_t [Lanes-1:0] lane_effect;
-  logic [Lanes-1:0][$clog2(Banks)-1:0] lane_index;
-
-  always_comb begin
-    for (int unsigned i = 0; i < Banks; i++) begin
-      logic [Lanes-1:0] inc;
-      logic [Lanes-1:0] ref_dec;
-      logic [Lanes-1:0] rfm_dec;
-      logic [Lanes:0] zero;
-      for (int unsigned j = 0; j < Lanes; j++) begin
-        logic hit;
-        hit        = dec_i[j].valid && covers(j, i);
-        inc[j]     = hit && dec_i[j].act;
-        ref_dec[j] = hit && (dec_i[j].refab || dec_i[j].refsb);
-        rfm_dec[j] = hit && (dec_i[j].rfmab || dec_i[j].rfmsb);
-      end
-      for (int unsigned p = 0; p <= Lanes; p++) begin
-        zero[p] = (p == 0 && barrier_i.clear) ||
-                  (barrier_i.drop && barrier_i.ranks[i / BanksPerRank] &&
-                   barrier_i.pos == LaneSrcWidth'(p));
-      end
-      bank_effect[i] = effect(inc, ref_dec, rfm_dec, zero, Lanes);
-    end
-  end
+  // Only the banks of ACT lanes need the clamp candidates. Every other bank
+  // sees decrements alone, which add up to one saturating subtract.
+  effect_t [Lanes-1:0]                 before_d;
+  effect_t [Lanes-1:0]                 whole_d;
+  logic [Lanes-1:0]                    act_d;
+  logic [Lanes-1:0]                    last_act_d;
+  logic [Lanes-1:0][IndexWidth-1:0]    lane_bank_d;
+  logic [Ranks-1:0]                    forget_d;
+  logic [Ranks-1:0][Indexes-1:0]       clamp_d;
+  step_t [Ranks-1:0][Indexes-1:0]      drop_d;
 
   always_comb begin
     for (int unsigned k = 0; k < Lanes; k++) begin
       int unsigned rank;
       int unsigned bank;
-      logic [Lanes-1:0] inc;
-      logic [Lanes-1:0] ref_dec;
-      logic [Lanes-1:0] rfm_dec;
-      logic [Lanes:0] zero;
       rank = int'(lanes_i[k].rank) < Ranks ? int'(lanes_i[k].rank) : 0;
       bank = int'(lanes_i[k].bg) * Cfg.NumBanksPerGroup + int'(lanes_i[k].bank);
       bank = bank < BanksPerRank ? bank : 0;
-      lane_index[k] = $clog2(Banks)'(rank * BanksPerRank + bank);
-      for (int unsigned j = 0; j < Lanes; j++) begin
-        logic hit;
-        hit        = dec_i[j].valid && covers(j, rank * BanksPerRank + bank);
-        inc[j]     = hit && dec_i[j].act;
-        ref_dec[j] = hit && (dec_i[j].refab || dec_i[j].refsb);
-        rfm_dec[j] = hit && (dec_i[j].rfmab || dec_i[j].rfmsb);
+      lane_bank_d[k] = IndexWidth'(rank * BanksPerRank + bank);
+      act_d[k]       = dec_i[k].act;
+      before_d[k]    = effect(rank, bank, k);
+      whole_d[k]     = effect(rank, bank, Lanes);
+    end
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      last_act_d[k] = act_d[k];
+      for (int unsigned j = k + 1; j < Lanes; j++) begin
+        if (act_d[j] && lane_bank_d[j] == lane_bank_d[k]) begin
+          last_act_d[k] = 1'b0;
+        end
       end
-      for (int unsigned p = 0; p <= Lanes; p++) begin
-        zero[p] = (p == 0 && barrier_i.clear) ||
-                  (barrier_i.drop && barrier_i.ranks[rank] && barrier_i.pos == LaneSrcWidth'(p));
+    end
+    for (int unsigned r = 0; r < Ranks; r++) begin
+      forget_d[r] = barrier_i.clear || (barrier_i.drop && barrier_i.ranks[r]);
+      for (int unsigned b = 0; b < Indexes; b++) begin
+        logic [Lanes-1:0] ref_dec;
+        logic [Lanes-1:0] rfm_dec;
+        for (int unsigned j = 0; j < Lanes; j++) begin
+          ref_dec[j] = covers(j, r, b) && (dec_i[j].refab || dec_i[j].refsb) &&
+                       (dec_i[j].all_banks || dec_i[j].index_banks);
+          rfm_dec[j] = covers(j, r, b) && (dec_i[j].rfmab || dec_i[j].rfmsb) &&
+                       (dec_i[j].all_banks || dec_i[j].index_banks);
+        end
+        clamp_d[r][b] = |(ref_dec | rfm_dec);
+        drop_d[r][b]  = step_t'(dec_step_i[count_ones(ref_dec)]) +
+                        step_t'(imt_step_i[count_ones(rfm_dec)]);
       end
-      lane_effect[k] = effect(inc, ref_dec, rfm_dec, zero, k);
     end
   end
 
-  effect_t [Banks-1:0] bank_effect_q;
-  effect_t [Lanes-1:0] lane_effect_q;
-  logic [Lanes-1:0][$clog2(Banks)-1:0] lane_index_q;
-  logic [Lanes-1:0] lane_act_q;
+  effect_t [Lanes-1:0]              before_q;
+  effect_t [Lanes-1:0]              whole_q;
+  logic [Lanes-1:0]                 act_q;
+  logic [Lanes-1:0]                 last_act_q;
+  logic [Lanes-1:0][IndexWidth-1:0] lane_bank_q;
+  logic [Ranks-1:0]                 forget_q;
+  logic [Ranks-1:0][Indexes-1:0]    clamp_q;
+  step_t [Ranks-1:0][Indexes-1:0]   drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bank_effect_q <= '0;
-      lane_effect_q <= '0;
-      lane_index_q  <= '0;
-      lane_act_q    <= '0;
+      before_q    <= '0;
+      whole_q     <= '0;
+      act_q       <= '0;
+      last_act_q  <= '0;
+      lane_bank_q <= '0;
+      forget_q    <= '0;
+      clamp_q     <= '0;
+      drop_q      <= '0;
     end else begin
-      bank_effect_q <= bank_effect;
-      lane_effect_q <= lane_effect;
-      lane_index_q  <= lane_index;
-      for (int unsigned k = 0; k < Lanes; k++) begin
-        lane_act_q[k] <= dec_i[k].act;
-      end
+      before_q    <= before_d;
+      whole_q     <= whole_d;
+      act_q       <= act_d;
+      last_act_q  <= last_act_d;
+      lane_bank_q <= lane_bank_d;
+      forget_q    <= forget_d;
+      clamp_q     <= clamp_d;
+      drop_q      <= drop_d;
     end
   end
 
-  function automatic sum_t apply(effect_t effect, logic [RaaWidth-1:0] value);
+  function automatic logic [RaaWidth-1:0] apply(effect_t change, logic [RaaWidth-1:0] value);
     sum_t result;
-    result = effect.forget ? sum_t'(0) : sum_t'({1'b0, value}) + effect.step;
-    for (int unsigned p = 0; p < Points; p++) begin
-      if (effect.floor_valid[p] && effect.floor[p] > result) begin
-        result = effect.floor[p];
-      end
+    result = change.forget ? sum_t'(0) : sum_t'({1'b0, value}) + change.step;
+    if (change.floor_valid && change.floor > result) begin
+      result = change.floor;
     end
-    return result;
-  endfunction
-
-  function automatic logic [RaaWidth-1:0] saturate(sum_t value);
-    if (value < 0) begin
+    if (result < 0) begin
       return '0;
-    end else if (value > sum_t'({RaaWidth{1'b1}})) begin
+    end else if (result > sum_t'({RaaWidth{1'b1}})) begin
       return '1;
     end
-    return value[RaaWidth-1:0];
+    return result[RaaWidth-1:0];
   endfunction
 
   // counters
   logic [Banks-1:0][RaaWidth-1:0] raa_q;
+  logic [Banks-1:0][RaaWidth-1:0] raa_d;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Banks; i++) begin
+      int unsigned rank;
+      int unsigned index;
+      logic [SumWidth:0] left;
+      rank  = i / BanksPerRank;
+      index = (i % BanksPerRank) % Indexes;
+      left  = {1'b0, SumWidth'(raa_q[i])} - {1'b0, drop_q[rank][index]};
+      if (forget_q[rank]) begin
+        raa_d[i] = '0;
+      end else if (clamp_q[rank][index]) begin
+        raa_d[i] = left[SumWidth] ? '0 : RaaWidth'(left);
+      end else begin
+        raa_d[i] = raa_q[i];
+      end
+      for (int unsigned k = 0; k < Lanes; k++) begin
+        if (last_act_q[k] && int'(lane_bank_q[k]) == int'(i)) begin
+          raa_d[i] = apply(whole_q[k], raa_q[i]);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,13 +221,11 @@ module pd_raa_track #(
       over_o  <= '0;
       count_o <= '0;
     end else begin
-      for (int unsigned i = 0; i < Banks; i++) begin
-        raa_q[i] <= saturate(apply(bank_effect_q[i], raa_q[i]));
-      end
+      raa_q <= raa_d;
       for (int unsigned k = 0; k < Lanes; k++) begin
         logic [RaaWidth:0] after;
-        after      = {1'b0, saturate(apply(lane_effect_q[k], raa_q[lane_index_q[k]]))} + 1'b1;
-        over_o[k]  <= lane_act_q[k] && after > {1'b0, mmt_i};
+        after      = {1'b0, apply(before_q[k], raa_q[lane_bank_q[k]])} + 1'b1;
+        over_o[k]  <= act_q[k] && after > {1'b0, mmt_i};
         count_o[k] <= CountWidth'(after);
       end
     end

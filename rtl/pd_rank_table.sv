@@ -99,6 +99,9 @@ module pd_rank_table #(
     any_drop = barrier_i.drop && |barrier_i.ranks;
   end
 
+  // helpers take whole structs and read a few fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off VARHIDDEN */
   function automatic int unsigned rank_of(int unsigned j);
     return int'(lanes_i[j].rank) < Ranks ? int'(lanes_i[j].rank) : 0;
   endfunction
@@ -184,26 +187,29 @@ module pd_rank_table #(
     return POWER_ACTIVE;
   endfunction
 
+  /* verilator lint_on VARHIDDEN */
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // refresh set seen by each lane
   logic [Lanes:0][Ranks-1:0]              set_known_v;
   logic [Lanes:0][Ranks-1:0][Indexes-1:0] set_v;
 
   always_comb begin
-    set_known_v[0] = barrier_i.clear ? '0 : set_known_q;
-    set_v[0]       = set_q;
+    logic [Ranks-1:0]              known;
+    logic [Ranks-1:0][Indexes-1:0] set;
+    known = barrier_i.clear ? '0 : set_known_q;
+    set   = set_q;
     for (int unsigned j = 0; j <= Lanes; j++) begin
       if (j > 0) begin
-        set_known_v[j] = set_known_v[j-1];
-        set_v[j]       = set_v[j-1];
         for (int unsigned r = 0; r < Ranks; r++) begin
           if (rank_of(j-1) == r) begin
             if (dec_i[j-1].refab) begin
-              set_known_v[j][r] = 1'b1;
-              set_v[j][r]       = '0;
-            end else if (dec_i[j-1].refsb && set_known_v[j][r]) begin
-              set_v[j][r][index_of(j-1)] = 1'b1;
-              if (&set_v[j][r]) begin
-                set_v[j][r] = '0;
+              known[r] = 1'b1;
+              set[r]   = '0;
+            end else if (dec_i[j-1].refsb && known[r]) begin
+              set[r][index_of(j-1)] = 1'b1;
+              if (&set[r]) begin
+                set[r] = '0;
               end
             end
           end
@@ -212,15 +218,23 @@ module pd_rank_table #(
       if (barrier_i.drop && barrier_i.pos == LaneSrcWidth'(j)) begin
         for (int unsigned r = 0; r < Ranks; r++) begin
           if (barrier_i.ranks[r]) begin
-            set_known_v[j][r] = 1'b0;
+            known[r] = 1'b0;
           end
         end
       end
+      set_known_v[j] = known;
+      set_v[j]       = set;
     end
   end
 
   // per-lane references
   always_comb begin
+    slot_o            = '0;
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      legal_o[k] = {NumLegal{CHK_NONE}};
+    end
+    refresh_done_o    = '0;
+    refresh_unknown_o = '0;
     for (int unsigned k = 0; k < Lanes; k++) begin
       int unsigned rank;
       int unsigned group;
@@ -245,6 +259,7 @@ module pd_rank_table #(
       logic [LaneSrcWidth:0] pick;
       logic [LaneSrcWidth-1:0] count;
       logic refsb_same;
+      refsb_same = 1'b0;
 
       rank     = rank_of(k);
       group    = group_of(k);
@@ -291,9 +306,9 @@ module pd_rank_table #(
         pick          = nth_newest(usable & same_rank & kind_hit[K_ACT], 3);
         faw_ref.st    = CHK_CHECK;
         faw_ref.itime = lanes_i[pick[LaneSrcWidth-1:0]].itime;
-      end else if (table_ok && faw_q[rank][3-count].known) begin
+      end else if (table_ok && faw_q[rank][3-int'(count)].known) begin
         faw_ref.st    = CHK_CHECK;
-        faw_ref.itime = faw_q[rank][3-count].itime;
+        faw_ref.itime = faw_q[rank][3-int'(count)].itime;
       end else begin
         faw_ref.st = CHK_SKIP;
       end
@@ -366,7 +381,6 @@ module pd_rank_table #(
       end
 
       // legality
-      legal_o[k] = '{default: CHK_NONE};
       if (dec_i[k].valid) begin
         if (!dec_i[k].srx) begin
           legal_o[k][pd_pkg::R_ILL_SR] = power == POWER_SELF ? CHK_CHECK :
@@ -401,6 +415,7 @@ module pd_rank_table #(
     return mask;
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic entry_t pair_entry(pair_t pair);
     entry_t entry;
     entry.known = pair.known;
@@ -408,6 +423,8 @@ module pd_rank_table #(
     entry.cmd   = pd_pkg::CMD_RD;
     return entry;
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // bank index of the rank's latest REFsb
   function automatic pd_pkg::pd_bank_t pick_refsb_index(logic [Lanes-1:0] mask, int unsigned rank);
@@ -433,13 +450,16 @@ module pd_rank_table #(
           mask[j] = kind_hit[t][j] && rank_of(j) == r;
         end
         pick = newest(mask);
-        last = pick[LaneSrcWidth-1:0];
+        last = int'(pick[LaneSrcWidth-1:0]);
         for (int unsigned j = 0; j < Lanes; j++) begin
           usable[j] = lane_usable(barrier_i, hit, j, last) && kind_hit[t][j] && rank_of(j) == r &&
                       lanes_i[j].bg != lanes_i[last].bg;
         end
         pair_second[t][r] = read_pair(usable, pair_q[t][r], table_usable(barrier_i, hit, last),
                                       4'(group_of(last)), last, pd_pkg::CMD_NONE);
+        if (!pick[LaneSrcWidth]) begin
+          pair_second[t][r].st = CHK_NONE;
+        end
       end
     end
     for (int unsigned t = 1; t < Kinds; t++) begin
@@ -447,13 +467,16 @@ module pd_rank_table #(
       logic [Lanes-1:0] usable;
       int unsigned last;
       pick = newest(kind_hit[t]);
-      last = pick[LaneSrcWidth-1:0];
+      last = int'(pick[LaneSrcWidth-1:0]);
       for (int unsigned j = 0; j < Lanes; j++) begin
         usable[j] = lane_usable(barrier_i, any_drop, j, last) && kind_hit[t][j] &&
                     lanes_i[j].rank != lanes_i[last].rank;
       end
       cross_second[t] = read_pair(usable, cross_q[t], table_usable(barrier_i, any_drop, last),
                                   4'(rank_of(last)), last, pd_pkg::CMD_NONE);
+      if (!pick[LaneSrcWidth]) begin
+        cross_second[t].st = CHK_NONE;
+      end
     end
   end
 
@@ -512,11 +535,11 @@ module pd_rank_table #(
           end
           pick = newest(in_rank & kind_hit[t]);
           if (pick[LaneSrcWidth]) begin
-            pair_q[t][r].known        <= lane_survives(barrier_i, hit, pick[LaneSrcWidth-1:0]);
+            pair_q[t][r].known        <= lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]));
             pair_q[t][r].itime        <= lanes_i[pick[LaneSrcWidth-1:0]].itime;
             pair_q[t][r].key          <= 4'(group_of(pick[LaneSrcWidth-1:0]));
             pair_q[t][r].second_known <= pair_second[t][r].st == CHK_CHECK &&
-                                         lane_survives(barrier_i, hit, pick[LaneSrcWidth-1:0]);
+                                         lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]));
             pair_q[t][r].second_itime <= pair_second[t][r].itime;
           end else if (gone) begin
             pair_q[t][r].known        <= 1'b0;
@@ -534,12 +557,12 @@ module pd_rank_table #(
           end else if (gone) begin
             faw_q[r][n].known <= 1'b0;
           end else begin
-            faw_q[r][n] <= faw_q[r][n-count];
+            faw_q[r][n] <= faw_q[r][n-int'(count)];
           end
         end
 
         pick = newest(in_rank & any_hit);
-        if (pick[LaneSrcWidth] && lane_survives(barrier_i, hit, pick[LaneSrcWidth-1:0])) begin
+        if (pick[LaneSrcWidth] && lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]))) begin
           power_q[r] <= power_after(dec_i[pick[LaneSrcWidth-1:0]]);
         end else if (gone) begin
           power_q[r] <= POWER_UNKNOWN;
@@ -550,11 +573,11 @@ module pd_rank_table #(
         logic [LaneSrcWidth:0] pick;
         pick = newest(kind_hit[t]);
         if (pick[LaneSrcWidth]) begin
-          cross_q[t].known        <= lane_survives(barrier_i, any_drop, pick[LaneSrcWidth-1:0]);
+          cross_q[t].known        <= lane_survives(barrier_i, any_drop, int'(pick[LaneSrcWidth-1:0]));
           cross_q[t].itime        <= lanes_i[pick[LaneSrcWidth-1:0]].itime;
           cross_q[t].key          <= 4'(rank_of(pick[LaneSrcWidth-1:0]));
           cross_q[t].second_known <= cross_second[t].st == CHK_CHECK &&
-                                     lane_survives(barrier_i, any_drop, pick[LaneSrcWidth-1:0]);
+                                     lane_survives(barrier_i, any_drop, int'(pick[LaneSrcWidth-1:0]));
           cross_q[t].second_itime <= cross_second[t].itime;
         end else if (marked(barrier_i, any_drop)) begin
           cross_q[t].known        <= 1'b0;
@@ -570,7 +593,7 @@ module pd_rank_table #(
     pick   = newest(mask);
     result = entry;
     if (pick[LaneSrcWidth]) begin
-      result.known = lane_survives(barrier_i, hit, pick[LaneSrcWidth-1:0]);
+      result.known = lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]));
       result.itime = lanes_i[pick[LaneSrcWidth-1:0]].itime;
       result.cmd   = lanes_i[pick[LaneSrcWidth-1:0]].cmd;
     end else if (marked(barrier_i, hit)) begin

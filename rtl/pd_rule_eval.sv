@@ -44,7 +44,7 @@ module pd_rule_eval #(
       end
 
       // timing rules
-      for (int unsigned r = pd_pkg::R_RFC; r < Rules; r++) begin
+      for (int unsigned r = int'(pd_pkg::R_RFC); r < Rules; r++) begin
         pd_pkg::pd_rule_e rule;
         int unsigned s;
         pd_chk_st_e st;

@@ -78,6 +78,10 @@ module pd_timing_checker #(
   logic [Lanes:0][Rules-1:0]    margin_valid;
 
   always_comb begin
+    broken       = '0;
+    viol_d       = '0;
+    margin       = '0;
+    margin_valid = '0;
     for (int unsigned k = 0; k < Lanes; k++) begin
       logic [LaneSrcWidth+3:0] pick;
       logic full;
@@ -85,6 +89,7 @@ module pd_timing_checker #(
       int unsigned slot;
       logic [SpWidth-1:0] gap;
       logic [RegWidth-1:0] value;
+      gap = '0;
 
       broken[k] = eval[k].broken;
       broken[k][pd_pkg::R_RAA_MMT] = eval[k].checked[pd_pkg::R_RAA_MMT] && raa_over_i[k];
@@ -143,7 +148,7 @@ module pd_timing_checker #(
       // margins of the checked pairs
       for (int unsigned r = 0; r < Rules; r++) begin
         pd_pkg::pd_rule_e rule;
-        rule = pd_pkg::pd_rule_e'(r);
+        rule               = pd_pkg::pd_rule_e'(r);
         margin_valid[k][r] = eval[k].checked[r];
         if (rule == pd_pkg::R_RAA_MMT) begin
           margin[k][r] = margin_t'(timing_i[pd_pkg::T_RAAMMT]) - margin_t'(raa_count_i[k]);
@@ -177,7 +182,7 @@ module pd_timing_checker #(
     margin_valid[Lanes] = '0;
     margin[Lanes][pd_pkg::R_REF_POSTPONE] = margin_t'(timing_i[pd_pkg::T_REF_POSTPONE]) -
                                             margin_t'(post.debt);
-    margin_valid[Lanes][pd_pkg::R_REF_POSTPONE] = post.check;
+    margin_valid[Lanes][pd_pkg::R_REF_POSTPONE] = post.valid && post.check;
   end
 
   // skipped checks
@@ -296,7 +301,7 @@ module pd_timing_checker #(
   pd_mcand_t [Rules-1:0] rule_min_d2;
   pd_mcand_t             sample_d;
 
-  function automatic pd_mcand_t candidate(lane_min_t entry, int unsigned rule);
+  function automatic pd_mcand_t candidate(lane_min_t entry, logic [5:0] rule);
     pd_mcand_t result;
     result        = '0;
     result.valid  = entry.valid;
@@ -313,15 +318,15 @@ module pd_timing_checker #(
 
   always_comb begin
     lane_min_t best;
-    int unsigned best_rule;
+    logic [5:0] best_rule;
     best      = '0;
-    best_rule = 0;
+    best_rule = '0;
     for (int unsigned r = 0; r < Rules; r++) begin
-      rule_min_d2[r] = candidate(rule_min_q[r], r);
+      rule_min_d2[r] = candidate(rule_min_q[r], 6'(r));
       // rules in ascending order, so a tie keeps the smaller rule
       if (sample_min_q[r].valid && (!best.valid || sample_min_q[r].margin < best.margin)) begin
         best      = sample_min_q[r];
-        best_rule = r;
+        best_rule = 6'(r);
       end
     end
     sample_d = candidate(best, best_rule);
