@@ -1,0 +1,1187 @@
+module tb_top #(
+  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+);
+  import pd_pkg::*;
+  import pd_tb_pkg::*;
+
+  localparam int NumSubch = int'(Cfg.NumSubch);
+  localparam int TsWidth = int'(Cfg.TsWidth);
+  localparam longint unsigned TsMask = (TsWidth >= 64) ? 64'hFFFF_FFFF_FFFF_FFFF : ((64'd1 << TsWidth) - 64'd1);
+  localparam int BufferLines = int'(Cfg.BufferKiB) * 16;
+  localparam int BufferBlocks = BufferLines / LinesPerBlock;
+  localparam int ReleasePerClock = NumLanes;
+  localparam int QuietClocks = 40;
+  localparam int SkidSafeLimit = int'(Cfg.SkidDepth) - 8;
+
+  typedef pd_slot_t [7:0] phase_slots_t;
+  typedef pd_slot_t [NumSubch-1:0][7:0] bundle_t;
+  typedef bit [511:0] line_t;
+
+  typedef enum int {
+    TrafficIdle,
+    TrafficRandom,
+    TrafficSamePhase,
+    TrafficBurst,
+    TrafficOverload,
+    TrafficFull
+  } traffic_e;
+
+  // ports
+  logic        clk;
+  logic        rst_ni;
+  bundle_t     tap;
+  logic [63:0] systime;
+  logic        systime_load;
+  logic        trig_in;
+  logic        trig_out;
+  pd_apb_req_t apb_req;
+  pd_apb_rsp_t apb_rsp;
+  pd_axi_req_t axi_req;
+  pd_axi_rsp_t axi_rsp;
+  logic        irq;
+
+  pd_top #(
+    .Cfg(Cfg)
+  ) dut (
+    .clk_i         (clk),
+    .rst_ni        (rst_ni),
+    .tap_i         (tap),
+    .systime_i     (systime),
+    .systime_load_i(systime_load),
+    .trig_i        (trig_in),
+    .trig_o        (trig_out),
+    .apb_req_i     (apb_req),
+    .apb_rsp_o     (apb_rsp),
+    .axi_req_o     (axi_req),
+    .axi_rsp_i     (axi_rsp),
+    .irq_o         (irq)
+  );
+
+  // clock and clock count
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  longint unsigned cycle;
+  longint unsigned total_clocks;
+  longint unsigned max_clocks;
+
+  always @(posedge clk) begin
+    cycle <= rst_ni ? cycle + 1 : 64'd0;
+    total_clocks <= total_clocks + 1;
+    if (total_clocks > max_clocks) begin
+      $error("watchdog: %0d clocks without the test ending", total_clocks);
+      $finish;
+    end
+  end
+
+  // checks
+  int errors;
+  string test_name;
+
+  function automatic void check(bit condition, string message);
+    if (!condition) begin
+      errors++;
+      $error("%s", message);
+    end
+  endfunction
+
+  // time base as the specification defines it
+  longint unsigned offset;
+  bit log_on;
+  bit log_optional;
+  chandle sb;
+  chandle mon_dec;
+  chandle buf_dec;
+  longint unsigned logged_commands;
+  longint unsigned logged_loads;
+  longint unsigned same_phase_pairs;
+  longint unsigned clocks_with_burst [9];
+  bit [7:0] occupancy_ring [64];
+  longint unsigned occupancy_cycle [64];
+
+  always @(negedge rst_ni) offset = 0;
+
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      longint unsigned base;
+      bit [7:0] both;
+      base = 8 * cycle;
+      if (systime_load) begin
+        longint unsigned old_ts;
+        old_ts = (base + offset) & TsMask;
+        offset = (systime - base) & TsMask;
+        logged_loads++;
+        if (log_on) begin
+          pd_dpi_sb_load(sb, base, systime & TsMask, old_ts, int'(log_optional));
+        end
+      end
+      both = 8'hFF;
+      for (int s = 0; s < NumSubch; s++) begin
+        int count;
+        bit [7:0] mask;
+        count = 0;
+        mask = '0;
+        for (int p = 0; p < 8; p++) begin
+          if (tap[s][p].valid) begin
+            longint unsigned itime;
+            itime = base + longint'(p);
+            count++;
+            mask[p] = 1'b1;
+            logged_commands++;
+            if (log_on) begin
+              pd_dpi_sb_cmd(sb, s, int'(tap[s][p].cmd), int'(tap[s][p].ap), int'(tap[s][p].rank),
+                            int'(tap[s][p].bg), int'(tap[s][p].bank), int'(tap[s][p].addr), itime,
+                            (itime + offset) & TsMask, int'(log_optional));
+            end
+          end
+        end
+        clocks_with_burst[count]++;
+        both &= mask;
+        if (s == 0) begin
+          occupancy_ring[cycle % 64] = mask;
+          occupancy_cycle[cycle % 64] = cycle;
+        end
+      end
+      if (NumSubch > 1) begin
+        same_phase_pairs += longint'($countones(both));
+      end
+    end
+  end
+
+  // traffic generator
+  traffic_e traffic;
+  int density;
+  int max_per_clock;
+  int burst_percent;
+  int skid_limit;
+  int force_phases;
+  bit [7:0] force_mask;
+  bit carry [NumSubch];
+  bundle_t bundle_queue [$];
+  bit load_request;
+  longint unsigned load_value;
+  bit load_with_commands;
+
+  longint unsigned skid_clock [NumSubch][64];
+  int skid_head [NumSubch];
+  int skid_count [NumSubch];
+  longint unsigned model_clock;
+  int skid_peak;
+
+  function automatic pd_slot_t make_slot(int cmd);
+    pd_slot_t slot;
+    slot = '0;
+    slot.valid = 1'b1;
+    slot.cmd = pd_cmd_e'(cmd);
+    slot.rank = pd_rank_t'($urandom_range(Cfg.NumRanks - 1));
+    slot.bg = pd_bg_t'($urandom_range(Cfg.NumBankGroups - 1));
+    slot.bank = pd_bank_t'($urandom_range(Cfg.NumBanksPerGroup - 1));
+    case (cmd)
+      CmdAct: slot.addr = pd_addr_t'($urandom_range(18'h3FFFF));
+      CmdRd, CmdWr: begin
+        slot.addr = pd_addr_t'($urandom_range(11'h7FF));
+        slot.ap = 1'($urandom_range(1));
+      end
+      CmdMrw: slot.addr = pd_addr_t'($urandom_range(16'hFFFF));
+      CmdMrr: slot.addr = pd_addr_t'($urandom_range(8'hFF));
+      default: slot.addr = ($urandom_range(7) == 0) ? pd_addr_t'($urandom_range(18'h3FFFF)) : '0;
+    endcase
+    return slot;
+  endfunction
+
+  // places count commands in one clock, keeping the slot after a two-CK command empty
+  function automatic phase_slots_t place(int count, bit one_ck_only, bit blocked_first, output bit carry_out);
+    phase_slots_t slots;
+    int kinds [8];
+    int first;
+    int room;
+    int used;
+    int allowed;
+    int spare;
+    int p;
+    slots = '0;
+    carry_out = 1'b0;
+    first = blocked_first ? 1 : 0;
+    room = 8 - first;
+    if (count > room) count = room;
+    if (count <= 0) return slots;
+    used = 0;
+    for (int i = 0; i < count; i++) begin
+      kinds[i] = (!one_ck_only && $urandom_range(1) == 1) ? 2 : 1;
+      used += kinds[i];
+    end
+    allowed = room + ((kinds[count-1] == 2) ? 1 : 0);
+    for (int i = 0; i < count && used > allowed; i++) begin
+      if (kinds[i] == 2) begin
+        kinds[i] = 1;
+        used--;
+        allowed = room + ((kinds[count-1] == 2) ? 1 : 0);
+      end
+    end
+    spare = allowed - used;
+    p = first;
+    for (int i = 0; i < count; i++) begin
+      int gap;
+      gap = 0;
+      if (spare > 0 && $urandom_range(2) == 0) gap = $urandom_range(spare, 1);
+      spare -= gap;
+      p += gap;
+      slots[p] = make_slot(kinds[i] == 2 ? random_two_ck() : random_one_ck());
+      if (kinds[i] == 2 && p == 7) carry_out = 1'b1;
+      p += kinds[i];
+    end
+    return slots;
+  endfunction
+
+  function automatic int random_count();
+    int count;
+    count = 0;
+    for (int p = 0; p < 8; p++) begin
+      if ($urandom_range(999) < density) count++;
+    end
+    return (count > max_per_clock) ? max_per_clock : count;
+  endfunction
+
+  function automatic int slots_used(phase_slots_t slots);
+    int count;
+    count = 0;
+    for (int p = 0; p < 8; p++) begin
+      if (slots[p].valid) count++;
+    end
+    return count;
+  endfunction
+
+  // skid buffers release in step: no record leaves ahead of an older tap clock held anywhere
+  function automatic void skid_release();
+    longint unsigned hold;
+    hold = 64'hFFFF_FFFF_FFFF_FFFF;
+    for (int s = 0; s < NumSubch; s++) begin
+      if (skid_count[s] > ReleasePerClock) begin
+        longint unsigned held;
+        held = skid_clock[s][(skid_head[s] + ReleasePerClock) % 64];
+        if (held < hold) hold = held;
+      end
+    end
+    for (int s = 0; s < NumSubch; s++) begin
+      int released;
+      released = 0;
+      while (released < ReleasePerClock && skid_count[s] > 0 && skid_clock[s][skid_head[s]] <= hold) begin
+        skid_head[s] = (skid_head[s] + 1) % 64;
+        skid_count[s]--;
+        released++;
+      end
+    end
+  endfunction
+
+  function automatic bundle_t next_bundle();
+    bundle_t bundle;
+    bit carry_next [NumSubch];
+    bit [7:0] forced;
+    bundle = '0;
+    forced = '0;
+    for (int s = 0; s < NumSubch; s++) carry_next[s] = 1'b0;
+    if (!rst_ni) begin
+      for (int s = 0; s < NumSubch; s++) skid_count[s] = 0;
+    end
+
+    if (bundle_queue.size() > 0) begin
+      bundle = bundle_queue.pop_front();
+      for (int s = 0; s < NumSubch; s++) begin
+        carry_next[s] = bundle[s][7].valid && two_ck(int'(bundle[s][7].cmd));
+      end
+    end else begin
+      for (int s = 0; s < NumSubch; s++) begin
+        case (traffic)
+          TrafficRandom: bundle[s] = place(random_count(), 1'b0, carry[s], carry_next[s]);
+          TrafficSamePhase: begin
+            if (s == 0) begin
+              bundle[0] = place(random_count(), 1'b0, carry[0], carry_next[0]);
+            end else begin
+              for (int p = 0; p < 8; p++) begin
+                if (bundle[0][p].valid) bundle[s][p] = make_slot(int'(bundle[0][p].cmd));
+              end
+              carry_next[s] = carry_next[0];
+            end
+          end
+          TrafficBurst: begin
+            if ($urandom_range(99) < burst_percent) begin
+              bundle[s] = place($urandom_range(8, 5), 1'b1, carry[s], carry_next[s]);
+            end else begin
+              bundle[s] = place(random_count(), 1'b0, carry[s], carry_next[s]);
+            end
+          end
+          TrafficOverload: bundle[s] = place(8 - s % 3, 1'b1, carry[s], carry_next[s]);
+          TrafficFull: bundle[s] = place(ReleasePerClock, 1'b0, carry[s], carry_next[s]);
+          default: bundle[s] = '0;
+        endcase
+      end
+    end
+
+    // forced slots on subchannel 0, with same-phase neighbours kept legal
+    if (force_phases > 0 && traffic != TrafficIdle) begin
+      force_phases--;
+      for (int p = 0; p < 8; p++) begin
+        if (force_mask[p] && !(p == 0 && carry[0])) begin
+          if (p > 0 && bundle[0][p-1].valid && two_ck(int'(bundle[0][p-1].cmd))) bundle[0][p-1] = '0;
+          bundle[0][p] = make_slot(random_one_ck());
+          forced[p] = 1'b1;
+        end
+      end
+      carry_next[0] = 1'b0;
+    end
+
+    // keep the predicted skid occupancy under the limit
+    skid_release();
+    for (int s = 0; s < NumSubch; s++) begin
+      int count;
+      if (skid_limit > 0) begin
+        for (int p = 7; p >= 0 && skid_count[s] + slots_used(bundle[s]) > skid_limit; p--) begin
+          if (bundle[s][p].valid && !(s == 0 && forced[p])) begin
+            bundle[s][p] = '0;
+            if (p == 7) carry_next[s] = 1'b0;
+          end
+        end
+      end
+      count = slots_used(bundle[s]);
+      for (int i = 0; i < count && skid_count[s] < 64; i++) begin
+        skid_clock[s][(skid_head[s] + skid_count[s]) % 64] = model_clock;
+        skid_count[s]++;
+      end
+      if (skid_count[s] > skid_peak) skid_peak = skid_count[s];
+      carry[s] = carry_next[s];
+    end
+    model_clock++;
+    return bundle;
+  endfunction
+
+  always @(posedge clk) begin
+    tap <= next_bundle();
+    if (load_request) begin
+      systime <= load_value;
+      systime_load <= 1'b1;
+      load_request = 1'b0;
+    end else begin
+      systime_load <= 1'b0;
+    end
+  end
+
+  // APB4 requester
+  bit apb_busy;
+  longint unsigned apb_done_cycle;
+
+  task automatic apb_transfer(input bit write, input logic [15:0] address, input logic [31:0] wdata,
+                              output logic [31:0] rdata, output bit slverr);
+    int waits;
+    while (apb_busy) @(posedge clk);
+    apb_busy = 1'b1;
+    // Start between edges, because Verilator can drop one of two nonblocking writes that back-to-back
+    // transfers make to psel in the same time step.
+    #1;
+    apb_req.paddr <= address;
+    apb_req.pwrite <= write;
+    apb_req.pwdata <= wdata;
+    apb_req.pstrb <= 4'hF;
+    apb_req.pprot <= 3'b000;
+    apb_req.psel <= 1'b1;
+    apb_req.penable <= 1'b0;
+    @(posedge clk);
+    apb_req.penable <= 1'b1;
+    waits = 0;
+    forever begin
+      @(posedge clk);
+      if (apb_rsp.pready) break;
+      waits++;
+      if (waits > 1000) begin
+        check(1'b0, $sformatf("APB access to 0x%04h got no PREADY in 1000 clocks", address));
+        break;
+      end
+    end
+    rdata = apb_rsp.prdata;
+    slverr = apb_rsp.pslverr;
+    apb_done_cycle = cycle;
+    apb_req.psel <= 1'b0;
+    apb_req.penable <= 1'b0;
+    apb_busy = 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [15:0] address, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    bit slverr;
+    apb_transfer(1'b1, address, wdata, rdata, slverr);
+    check(!slverr, $sformatf("APB write to 0x%04h answered with PSLVERR", address));
+  endtask
+
+  task automatic apb_read(input logic [15:0] address, output logic [31:0] rdata);
+    bit slverr;
+    apb_transfer(1'b0, address, '0, rdata, slverr);
+    check(!slverr, $sformatf("APB read of 0x%04h answered with PSLVERR", address));
+  endtask
+
+  task automatic expect_reg(input logic [15:0] address, input logic [31:0] expected, input logic [31:0] mask,
+                            input string name);
+    logic [31:0] value;
+    apb_read(address, value);
+    check((value & mask) == (expected & mask),
+          $sformatf("%s reads 0x%08h, expected 0x%08h (mask 0x%08h)", name, value, expected, mask));
+  endtask
+
+  // line monitor
+  bit monitor_on;
+  bit shadow_on;
+  longint unsigned monitor_lines;
+  longint unsigned monitor_limit;
+  line_t open_line;
+  bit open_pending;
+  line_t shadow [longint unsigned];
+  longint unsigned stray_lines;
+
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      bit closed;
+      closed = 1'b0;
+      for (int i = 0; i < LinesPerClock; i++) begin
+        if (dut.packer_lines[i].valid) begin
+          line_t data;
+          data = dut.packer_lines[i].data;
+          if (!monitor_on) begin
+            stray_lines++;
+          end else begin
+            if (monitor_lines < monitor_limit) begin
+              int new_errors;
+              new_errors = pd_dpi_dec_line(mon_dec, data);
+              if (new_errors != 0) check(1'b0, $sformatf("decoder: %0d errors in line %0d", new_errors, monitor_lines));
+            end
+            if (shadow_on) shadow[monitor_lines] = data;
+            monitor_lines++;
+            closed = 1'b1;
+          end
+        end
+      end
+      if (monitor_on) begin
+        if (dut.packer_open_line.valid) begin
+          open_line = dut.packer_open_line.data;
+          open_pending = 1'b1;
+          if (shadow_on) shadow[monitor_lines] = open_line;
+        end else if (closed) begin
+          open_pending = 1'b0;
+        end
+      end
+    end
+  end
+
+  // reset values at the ports while reset is asserted
+  property p_reset_outputs;
+    @(posedge clk) !rst_ni |-> !apb_rsp.pready && !irq && !trig_out && !axi_req.aw_valid && !axi_req.w_valid &&
+      !axi_req.ar_valid;
+  endproperty
+  a_reset_outputs : assert property (p_reset_outputs);
+
+  // an error response carries zero data
+  property p_slverr_data;
+    @(posedge clk) disable iff (!rst_ni)
+      apb_req.psel && apb_req.penable && apb_rsp.pready && apb_rsp.pslverr |-> apb_rsp.prdata == '0;
+  endproperty
+  a_slverr_data : assert property (p_slverr_data);
+
+  // the requester keeps its transfer stable until PREADY
+  property p_apb_stable;
+    @(posedge clk) disable iff (!rst_ni)
+      apb_req.psel && apb_req.penable && !apb_rsp.pready |=> apb_req.psel && apb_req.penable &&
+      $stable(apb_req.paddr) && $stable(apb_req.pwrite) && $stable(apb_req.pwdata);
+  endproperty
+  a_apb_stable : assert property (p_apb_stable);
+
+  // capture control
+  logic [31:0] ctrl_value;
+  bit capture_offset_known;
+  longint unsigned capture_offset;
+  longint unsigned capture_reference;
+
+  task automatic quiet(input int clocks);
+    traffic_e saved;
+    saved = traffic;
+    traffic = TrafficIdle;
+    repeat (clocks) @(posedge clk);
+    traffic = saved;
+  endtask
+
+  task automatic clear_counters();
+    for (int s = 0; s < NumSubch; s++) begin
+      apb_write(RegSkidDrops0 + 16'(4 * s), 32'h0);
+      apb_write(RegTraceDrops0 + 16'(4 * s), 32'h0);
+    end
+    apb_write(RegSideDrops, 32'h0);
+    apb_write(RegIrqStatus, 32'hFFFF_FFFF);
+  endtask
+
+  task automatic begin_capture(input logic [31:0] ctrl);
+    traffic_e saved;
+    saved = traffic;
+    traffic = TrafficIdle;
+    repeat (QuietClocks) @(posedge clk);
+    clear_counters();
+    pd_dpi_sb_reset(sb);
+    capture_offset_known = 1'b1;
+    capture_offset = offset;
+    capture_reference = (8 * cycle + offset) & TsMask;
+    pd_dpi_dec_begin(mon_dec, 1, 1, capture_offset);
+    pd_dpi_dec_reference(mon_dec, capture_reference);
+    monitor_lines = 0;
+    open_pending = 1'b0;
+    shadow.delete();
+    monitor_on = 1'b1;
+    log_on = 1'b1;
+    ctrl_value = ctrl | 32'h1;
+    apb_write(RegCtrl, ctrl_value);
+    repeat (QuietClocks) @(posedge clk);
+    traffic = saved;
+  endtask
+
+  task automatic finish_monitor(input bit head_open, input bit tail_open);
+    int new_errors;
+    monitor_on = 1'b0;
+    log_on = 1'b0;
+    if (open_pending && monitor_lines < monitor_limit) begin
+      new_errors = pd_dpi_dec_tail(mon_dec, open_line);
+      check(new_errors == 0, $sformatf("decoder: %0d errors in the open line", new_errors));
+    end
+    new_errors = pd_dpi_dec_finish(mon_dec, int'(head_open), int'(tail_open));
+    check(new_errors == 0, $sformatf("scoreboard: %0d errors at the end of the monitored trace", new_errors));
+    pd_dpi_dec_report(mon_dec);
+  endtask
+
+  // software stop after the tap has been quiet long enough to drain
+  task automatic end_capture();
+    traffic = TrafficIdle;
+    repeat (QuietClocks) @(posedge clk);
+    ctrl_value &= ~32'h1;
+    apb_write(RegCtrl, ctrl_value);
+    repeat (QuietClocks) @(posedge clk);
+    finish_monitor(1'b0, 1'b0);
+  endtask
+
+  function automatic bit open_line_used();
+    return open_pending && (open_line != '0);
+  endfunction
+
+  // counters and pointers after a software stop
+  task automatic check_capture_registers();
+    logic [31:0] value;
+    longint unsigned lines;
+    lines = monitor_lines + (open_line_used() ? 1 : 0);
+    expect_reg(RegRecords, 32'(pd_dpi_dec_count(mon_dec, CountRecords)), '1, "RECORDS");
+    expect_reg(RegWriteLine, 32'(lines % BufferLines), '1, "WRITE_LINE");
+    apb_read(RegBlockSeq, value);
+    check(value == 32'(pd_dpi_dec_count(mon_dec, CountSeq)) ||
+            (lines % LinesPerBlock == 0 && value == 32'(pd_dpi_dec_count(mon_dec, CountSeq) + 1)),
+          $sformatf("BLOCK_SEQ reads %0d, the last sync had %0d", value, pd_dpi_dec_count(mon_dec, CountSeq)));
+    for (int s = 0; s < NumSubch; s++) begin
+      expect_reg(RegSkidDrops0 + 16'(4 * s), 32'(pd_dpi_dec_count(mon_dec, CountSkidLost0 + s)), '1,
+                 $sformatf("SKID_DROPS%0d against the skid gap records", s));
+      expect_reg(RegTraceDrops0 + 16'(4 * s), 32'(pd_dpi_dec_count(mon_dec, CountTraceLost0 + s)), '1,
+                 $sformatf("TRACE_DROPS%0d against the trace FIFO gap records", s));
+    end
+    apb_read(RegStatus, value);
+    check(!value[StatusCapturing], $sformatf("STATUS 0x%08h: still capturing after the stop", value));
+    check(value[StatusDone], $sformatf("STATUS 0x%08h: done not set at the end of capture", value));
+  endtask
+
+  // APB readout of the buffer from OLDEST_LINE, decoded and compared with the monitored lines
+  task automatic read_buffer(input bit head_open, input bit tail_open, input bit from_capture_start,
+                             output longint unsigned lines_read, output longint unsigned first_seq,
+                             output longint unsigned first_count);
+    logic [31:0] oldest;
+    logic [31:0] write_line;
+    logic [31:0] records;
+    logic [31:0] value;
+    logic [31:0] status;
+    longint unsigned count;
+    longint unsigned seq;
+    int new_errors;
+    line_t data;
+    apb_read(RegOldestLine, oldest);
+    apb_read(RegWriteLine, write_line);
+    apb_read(RegRecords, records);
+    apb_read(RegStatus, status);
+    check(oldest % LinesPerBlock == 0, $sformatf("OLDEST_LINE %0d is not the first line of a block", oldest));
+    count = (longint'(write_line) - longint'(oldest) + BufferLines) % BufferLines;
+    if (count == 0 && records != 0) count = BufferLines;
+    $display("[%0t] buffer readout: OLDEST_LINE %0d WRITE_LINE %0d RECORDS %0d STATUS 0x%08h, %0d lines", $time,
+             oldest, write_line, records, status, count);
+    pd_dpi_dec_begin(buf_dec, int'(from_capture_start), int'(from_capture_start && capture_offset_known),
+                     capture_offset);
+    if (from_capture_start) pd_dpi_dec_reference(buf_dec, capture_reference);
+    apb_write(RegReadLine, oldest);
+    seq = 0;
+    for (longint unsigned i = 0; i < count; i++) begin
+      longint unsigned trace_line;
+      for (int w = 0; w < 16; w++) begin
+        apb_read(RegLineData0 + 16'(4 * w), value);
+        data[32*w+:32] = value;
+      end
+      if (i % LinesPerBlock == 0) seq = longint'(data[63:32]);
+      trace_line = seq * LinesPerBlock + (i % LinesPerBlock);
+      if (shadow_on) begin
+        if (!shadow.exists(trace_line)) begin
+          check(1'b0, $sformatf("buffer line %0d (trace line %0d) was never seen at the packer", i, trace_line));
+        end else if (shadow[trace_line] != data) begin
+          int word;
+          word = 0;
+          while (word < 15 && shadow[trace_line][32*word+:32] == data[32*word+:32]) word++;
+          check(1'b0, $sformatf("buffer line %0d differs from trace line %0d at the packer: word %0d 0x%08h, packer 0x%08h",
+                                (longint'(oldest) + i) % BufferLines, trace_line, word, data[32*word+:32],
+                                shadow[trace_line][32*word+:32]));
+        end
+      end
+      if (i == count - 1) new_errors = pd_dpi_dec_tail(buf_dec, data);
+      else new_errors = pd_dpi_dec_line(buf_dec, data);
+      check(new_errors == 0, $sformatf("readout decoder: %0d errors in buffer line %0d", new_errors, i));
+    end
+    expect_reg(RegReadLine, 32'((longint'(oldest) + count) % BufferLines), '1, "READ_LINE after the readout");
+    new_errors = pd_dpi_dec_finish(buf_dec, int'(head_open), int'(tail_open));
+    check(new_errors == 0, $sformatf("readout scoreboard: %0d errors", new_errors));
+    pd_dpi_dec_report(buf_dec);
+    lines_read = count;
+    first_seq = pd_dpi_dec_count(buf_dec, CountFirstSeq);
+    first_count = pd_dpi_dec_count(buf_dec, CountFirstCount);
+  endtask
+
+  task automatic system_time_load(input longint unsigned value, input bit with_commands);
+    load_value = value;
+    load_with_commands = with_commands;
+    if (with_commands) begin
+      force_mask = 8'b1000_1001;
+      force_phases = 1;
+    end
+    load_request = 1'b1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic check_time_offset();
+    logic [31:0] low;
+    logic [31:0] high;
+    apb_read(RegTimeOffsetLo, low);
+    apb_read(RegTimeOffsetHi, high);
+    check({high, low} == offset, $sformatf("TIME_OFFSET reads 0x%016h, expected 0x%016h", {high, low}, offset));
+  endtask
+
+  task automatic reset_dut(input int clocks);
+    rst_ni = 1'b0;
+    repeat (clocks) @(posedge clk);
+    rst_ni <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  function automatic void report_traffic();
+    $display("traffic: %0d commands, %0d loads, %0d same-phase pairs, skid peak %0d (model)", logged_commands,
+             logged_loads, same_phase_pairs, skid_peak);
+    $display("traffic: clocks by commands per subchannel: 5:%0d 6:%0d 7:%0d 8:%0d", clocks_with_burst[5],
+             clocks_with_burst[6], clocks_with_burst[7], clocks_with_burst[8]);
+  endfunction
+
+  // tests
+
+  task automatic run_random();
+    longint unsigned lines;
+    longint unsigned first_seq;
+    longint unsigned first_count;
+    traffic = TrafficRandom;
+    // two lines a clock carry about ten raw records, so wide builds get a lighter load per subchannel
+    density = (NumSubch > 2) ? 440 / NumSubch : 220;
+    max_per_clock = 5;
+    skid_limit = SkidSafeLimit;
+    begin_capture(32'h0);
+    repeat (800) @(posedge clk);
+    system_time_load(64'h0000_0123_4567_0000 + longint'($urandom_range(1000)), 1'b0);
+    repeat (900) @(posedge clk);
+    system_time_load(64'h0000_0000_0010_0000, 1'b1);
+    repeat (900) @(posedge clk);
+    check_time_offset();
+    end_capture();
+    check_capture_registers();
+    read_buffer(1'b0, 1'b0, 1'b1, lines, first_seq, first_count);
+    check(pd_dpi_dec_count(buf_dec, CountCommands) == pd_dpi_dec_count(mon_dec, CountCommands),
+          "readout and monitor decode different numbers of commands");
+    check(pd_dpi_dec_count(mon_dec, CountGaps) == 0, "random traffic under the skid limit produced gaps");
+    check(pd_dpi_dec_count(mon_dec, CountTimeLoads) == 2, "expected two time-load records");
+  endtask
+
+  task automatic run_same_phase();
+    traffic = TrafficSamePhase;
+    density = 300;
+    max_per_clock = 5;
+    skid_limit = SkidSafeLimit;
+    begin_capture(32'h0);
+    repeat (2000) @(posedge clk);
+    end_capture();
+    check_capture_registers();
+    check(same_phase_pairs > 1000, $sformatf("only %0d same-phase pairs issued", same_phase_pairs));
+    check(pd_dpi_dec_count(mon_dec, CountGaps) == 0, "same-phase traffic produced gaps");
+  endtask
+
+  task automatic run_bursts();
+    traffic = TrafficBurst;
+    density = 150;
+    max_per_clock = 4;
+    burst_percent = 30;
+    skid_limit = SkidSafeLimit;
+    begin_capture(32'h0);
+    repeat (3000) @(posedge clk);
+    end_capture();
+    check_capture_registers();
+    check(pd_dpi_dec_count(mon_dec, CountGaps) == 0, "bursts of five to eight commands produced gaps");
+    check(clocks_with_burst[8] > 50 && clocks_with_burst[6] > 50,
+          $sformatf("too few burst clocks: %0d with six, %0d with eight", clocks_with_burst[6],
+                    clocks_with_burst[8]));
+  endtask
+
+  task automatic run_overload();
+    logic [31:0] value;
+    traffic = TrafficRandom;
+    density = 200;
+    max_per_clock = 5;
+    skid_limit = SkidSafeLimit;
+    apb_write(RegIrqEnable, 32'h0000_0004);
+    begin_capture(32'h0);
+    repeat (300) @(posedge clk);
+    traffic = TrafficOverload;
+    skid_limit = 0;
+    repeat (600) @(posedge clk);
+    traffic = TrafficRandom;
+    skid_limit = SkidSafeLimit;
+    repeat (300) @(posedge clk);
+    end_capture();
+    check_capture_registers();
+    check(pd_dpi_dec_count(mon_dec, CountGapLost) > 100,
+          $sformatf("overload lost only %0d commands", pd_dpi_dec_count(mon_dec, CountGapLost)));
+    apb_read(RegIrqStatus, value);
+    check(value[IrqGap], $sformatf("IRQ_STATUS 0x%08h: gap bit not set", value));
+    check(irq, "irq_o low with the gap interrupt enabled and pending");
+    apb_write(RegIrqStatus, 32'h0000_0004);
+    repeat (2) @(posedge clk);
+    check(!irq, "irq_o stays high after the gap bit was cleared");
+  endtask
+
+  task automatic run_ts_wrap();
+    traffic = TrafficRandom;
+    density = 250;
+    max_per_clock = 5;
+    skid_limit = SkidSafeLimit;
+    begin_capture(32'h0);
+    repeat (200) @(posedge clk);
+    // low 48 bits wrap about 400 clocks later, inside a block
+    if (TsWidth > 48) system_time_load(64'h1234_0000_0000_0000 | ((64'h1 << 48) - 64'd3200), 1'b0);
+    else system_time_load((64'h1 << 48) - 64'd3200, 1'b0);
+    repeat (800) @(posedge clk);
+    check_time_offset();
+    // the wrap falls between phases of one clock
+    system_time_load((64'h1 << 48) - 64'd5, 1'b1);
+    repeat (400) @(posedge clk);
+    if (TsWidth > 48) begin
+      // and the full 64-bit wrap
+      system_time_load(64'hFFFF_FFFF_FFFF_FF00, 1'b0);
+      repeat (400) @(posedge clk);
+    end
+    check_time_offset();
+    end_capture();
+    check_capture_registers();
+  endtask
+
+  task automatic run_time_load();
+    traffic = TrafficRandom;
+    density = 250;
+    max_per_clock = 5;
+    skid_limit = SkidSafeLimit;
+    begin_capture(32'h0);
+    repeat (300) @(posedge clk);
+    system_time_load(64'h0000_0000_7000_0000, 1'b1);
+    check_time_offset();
+    repeat (300) @(posedge clk);
+    // two loads in consecutive clocks
+    load_value = 64'h0000_0000_0100_0000;
+    load_request = 1'b1;
+    @(posedge clk);
+    load_value = 64'h0000_0000_0200_0000;
+    load_request = 1'b1;
+    repeat (3) @(posedge clk);
+    repeat (300) @(posedge clk);
+    // backwards, with bits above TsWidth that a 48-bit build ignores
+    system_time_load(64'hDEAD_0000_0000_1000, 1'b1);
+    repeat (300) @(posedge clk);
+    check_time_offset();
+    end_capture();
+    check_capture_registers();
+    check(pd_dpi_dec_count(mon_dec, CountTimeLoads) == 4,
+          $sformatf("%0d time-load records, expected 4", pd_dpi_dec_count(mon_dec, CountTimeLoads)));
+  endtask
+
+  task automatic run_ring_wrap();
+    longint unsigned lines;
+    longint unsigned first_seq;
+    longint unsigned first_count;
+    logic [31:0] status;
+    logic [31:0] write_line;
+    logic [31:0] oldest;
+    traffic = TrafficFull;
+    skid_limit = SkidSafeLimit;
+    begin_capture(32'h0000_0010);
+    while (monitor_lines < longint'(BufferLines) * 3 / 2 + 37) @(posedge clk);
+    end_capture();
+    check_capture_registers();
+    apb_read(RegStatus, status);
+    check(status[StatusWrapped], $sformatf("STATUS 0x%08h: wrapped not set after %0d lines", status, monitor_lines));
+    check(!status[StatusTriggered] && !status[StatusFrozen], $sformatf("STATUS 0x%08h: trigger flags set", status));
+    apb_read(RegWriteLine, write_line);
+    apb_read(RegOldestLine, oldest);
+    check(oldest == ((write_line + LinesPerBlock - 1) / LinesPerBlock * LinesPerBlock) % BufferLines,
+          $sformatf("OLDEST_LINE %0d is not the block after WRITE_LINE %0d", oldest, write_line));
+    read_buffer(1'b1, 1'b0, 1'b0, lines, first_seq, first_count);
+    check(first_seq == pd_dpi_dec_count(mon_dec, CountSeq) - BufferBlocks + 1,
+          $sformatf("oldest block in the buffer has seq %0d, last block %0d", first_seq,
+                    pd_dpi_dec_count(mon_dec, CountSeq)));
+  endtask
+
+  task automatic run_stop_full();
+    longint unsigned lines;
+    longint unsigned first_seq;
+    longint unsigned first_count;
+    logic [31:0] value;
+    int waited;
+    traffic = TrafficFull;
+    skid_limit = SkidSafeLimit;
+    apb_write(RegIrqEnable, 32'h0000_0002);
+    begin_capture(32'h0000_0000);
+    waited = 0;
+    while (!irq && waited < 4 * BufferLines) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(irq, "irq_o not raised by capture done in stop mode");
+    repeat (200) @(posedge clk);
+    traffic = TrafficIdle;
+    repeat (QuietClocks) @(posedge clk);
+    finish_monitor(1'b0, 1'b1);
+    apb_read(RegStatus, value);
+    check(value[StatusDone] && !value[StatusCapturing] && !value[StatusWrapped],
+          $sformatf("STATUS 0x%08h after the buffer filled in stop mode", value));
+    apb_read(RegIrqStatus, value);
+    check(value[IrqDone], $sformatf("IRQ_STATUS 0x%08h: capture-done bit not set", value));
+    expect_reg(RegOldestLine, 32'h0, '1, "OLDEST_LINE in stop mode");
+    read_buffer(1'b0, 1'b1, 1'b1, lines, first_seq, first_count);
+    check(lines == BufferLines, $sformatf("stop mode kept %0d lines, the buffer has %0d", lines, BufferLines));
+    expect_reg(RegRecords, 32'(pd_dpi_dec_count(buf_dec, CountRecords)), '1, "RECORDS after the buffer filled");
+    apb_write(RegIrqStatus, 32'h0000_0002);
+    repeat (2) @(posedge clk);
+    check(!irq, "irq_o stays high after capture done was cleared");
+  endtask
+
+  task automatic run_trigger();
+    longint unsigned lines;
+    longint unsigned first_seq;
+    longint unsigned first_count;
+    longint unsigned trigger_cycle;
+    longint unsigned trig_index;
+    longint unsigned trig_line;
+    longint unsigned depth;
+    longint unsigned oldest_at_trigger;
+    longint unsigned target_block;
+    logic [31:0] value;
+    int kind;
+    int subch;
+    longint unsigned index;
+    longint unsigned line;
+    longint unsigned ts;
+    longint unsigned field_a;
+    longint unsigned field_b;
+    longint unsigned field_c;
+    int found;
+    int waited;
+    depth = 2000;
+    traffic = TrafficRandom;
+    density = 500;
+    max_per_clock = 5;
+    skid_limit = SkidSafeLimit;
+    apb_write(RegPretrigDepth, 32'(depth));
+    apb_write(RegIrqEnable, 32'h0000_0002);
+    // ignored while capture is off
+    apb_write(RegSwTrigger, 32'h1);
+    expect_reg(RegStatus, 32'h0, 32'h0000_0002, "STATUS.triggered after a trigger with capture off");
+    begin_capture(32'h0000_0010);
+    while (monitor_lines < longint'(BufferLines) + 700) @(posedge clk);
+    apb_read(RegStatus, value);
+    check(value[StatusWrapped] && !value[StatusTriggered], $sformatf("STATUS 0x%08h before the trigger", value));
+
+    // the trigger clock has commands at phases 0 and 7
+    force_mask = 8'b1000_0001;
+    force_phases = 8;
+    repeat (2) @(posedge clk);
+    apb_write(RegSwTrigger, 32'h1);
+    trigger_cycle = apb_done_cycle;
+    pd_dpi_sb_trigger(sb, 8 * trigger_cycle, (8 * trigger_cycle + offset) & TsMask, 0);
+    @(posedge clk);
+    check(occupancy_cycle[trigger_cycle % 64] == trigger_cycle && occupancy_ring[trigger_cycle % 64][7] &&
+            occupancy_ring[trigger_cycle % 64][0],
+          $sformatf("trigger clock %0d lacks commands at phases 0 and 7", trigger_cycle));
+    waited = 0;
+    while (!irq && waited < 8 * BufferLines) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (200) @(posedge clk);
+    traffic = TrafficIdle;
+    repeat (QuietClocks) @(posedge clk);
+    finish_monitor(1'b0, 1'b1);
+
+    // the trigger record as the packer wrote it
+    found = 0;
+    while (pd_dpi_dec_pop(mon_dec, kind, subch, index, line, ts, field_a, field_b, field_c) != 0) begin
+      if (kind == KindTrigger && found == 0) begin
+        found = 1;
+        trig_index = index;
+        trig_line = line;
+      end
+    end
+    check(found == 1, "no trigger record in the monitored trace");
+    check(irq, "irq_o not raised by capture done after the trigger");
+    apb_read(RegStatus, value);
+    check(value[StatusTriggered] && value[StatusFrozen] && value[StatusDone] && !value[StatusCapturing],
+          $sformatf("STATUS 0x%08h after the freeze", value));
+    apb_read(RegIrqStatus, value);
+    check(value[IrqTrigger] && value[IrqDone], $sformatf("IRQ_STATUS 0x%08h after the freeze", value));
+    expect_reg(RegTrigCount, 32'(trig_index), '1, "TRIG_COUNT");
+    expect_reg(RegTrigLine, 32'(trig_line % BufferLines), '1, "TRIG_LINE");
+
+    // the freeze keeps the pre-trigger records and stops just before their block
+    oldest_at_trigger = (trig_line / LinesPerBlock >= BufferBlocks) ? trig_line / LinesPerBlock - BufferBlocks + 1 : 0;
+    if (trig_index >= depth && trig_index - depth >= longint'(pd_dpi_dec_block_count(mon_dec, oldest_at_trigger))) begin
+      target_block = longint'(pd_dpi_dec_block_of(mon_dec, trig_index - depth));
+    end else begin
+      target_block = oldest_at_trigger;
+    end
+    expect_reg(RegOldestLine, 32'((target_block * LinesPerBlock) % BufferLines), '1,
+               "OLDEST_LINE after the freeze (block of the first pre-trigger record)");
+    expect_reg(RegWriteLine, 32'((target_block * LinesPerBlock) % BufferLines), '1,
+               "WRITE_LINE after the freeze (just before that block)");
+    read_buffer(1'b1, 1'b1, 1'b0, lines, first_seq, first_count);
+    check(trig_index - first_count >= depth,
+          $sformatf("frozen buffer holds %0d records before the trigger, PRETRIG_DEPTH is %0d",
+                    trig_index - first_count, depth));
+    check(first_seq == target_block, $sformatf("frozen buffer starts at block %0d, expected %0d", first_seq,
+                                               target_block));
+    check(pd_dpi_dec_count(buf_dec, CountTriggers) == 1, "the frozen buffer lacks the trigger record");
+    apb_write(RegIrqStatus, 32'h0000_0003);
+    repeat (2) @(posedge clk);
+    check(!irq, "irq_o stays high after the trigger and done bits were cleared");
+  endtask
+
+  task automatic run_reset_mid();
+    longint unsigned first_value;
+    longint unsigned lines;
+    longint unsigned first_seq;
+    longint unsigned first_count;
+    bundle_t first;
+    traffic = TrafficRandom;
+    density = 300;
+    max_per_clock = 5;
+    skid_limit = SkidSafeLimit;
+    begin_capture(32'h0);
+    repeat (700) @(posedge clk);
+
+    // asynchronous assertion between edges, tap still driven
+    #3;
+    rst_ni = 1'b0;
+    monitor_on = 1'b0;
+    log_on = 1'b0;
+    finish_monitor(1'b0, 1'b1);
+    repeat (5) @(posedge clk);
+
+    // the first clock after reset: a CTRL write, a tap command on each subchannel and a load
+    #1;
+    pd_dpi_sb_reset(sb);
+    pd_dpi_dec_begin(mon_dec, 1, 0, 0);
+    pd_dpi_dec_reference(mon_dec, 0);
+    capture_offset_known = 1'b0;
+    capture_offset = 0;
+    capture_reference = 0;
+    monitor_lines = 0;
+    open_pending = 1'b0;
+    shadow.delete();
+    first = '0;
+    for (int s = 0; s < NumSubch; s++) begin
+      first[s][0] = make_slot(CmdPrePb);
+      first[s][5] = make_slot(CmdRefAb);
+    end
+    bundle_queue.delete();
+    bundle_queue.push_back(first);
+    first_value = 64'h0000_0000_00C0_0000;
+    load_value = first_value;
+    load_request = 1'b1;
+    monitor_on = 1'b1;
+    log_on = 1'b1;
+    log_optional = 1'b1;
+    @(posedge clk);
+    rst_ni <= 1'b1;
+    ctrl_value = 32'h1;
+    apb_write(RegCtrl, ctrl_value);
+    log_optional = 1'b0;
+    repeat (3) @(posedge clk);
+    check(offset == first_value, "testbench offset after the first-clock load");
+    expect_reg(RegId, IdValue, '1, "ID after reset");
+    expect_reg(RegCtrl, 32'h1, 32'h3F, "CTRL after the first-clock write");
+    expect_reg(RegStatus, 32'h1, 32'h1F, "STATUS after the first-clock write");
+    check_time_offset();
+    repeat (500) @(posedge clk);
+    end_capture();
+    check_capture_registers();
+    read_buffer(1'b0, 1'b0, 1'b1, lines, first_seq, first_count);
+  endtask
+
+  task automatic run_registers();
+    logic [31:0] value;
+    bit slverr;
+    logic [31:0] feature0;
+    logic [31:0] feature1;
+    feature0 = 32'(Cfg.NumSubch - 1) | (32'(Cfg.NumRanks - 1) << 4) | (32'(Cfg.NumBankGroups - 1) << 8) |
+               (32'(Cfg.NumBanksPerGroup == 4) << 11) | (32'(Cfg.TsWidth) << 12) |
+               (32'(Cfg.TrigStates - 1) << 19) | (32'(Cfg.TrigComparators - 1) << 23) |
+               (32'(Cfg.HasCodec) << 28) | (32'(Cfg.HasChecker) << 29) | (32'(Cfg.HasStats) << 30) |
+               (32'(Cfg.HasAxiDrain) << 31);
+    feature1 = 32'(Cfg.TopK) | (32'(Cfg.VictimDepth) << 7) | (32'(Cfg.BufferKiB) << 11) |
+               (32'(Cfg.AxiDataWidth / 256) << 22) | (32'(NumLanes) << 24);
+    expect_reg(RegId, IdValue, '1, "ID");
+    expect_reg(RegFeature0, feature0, '1, "FEATURE0");
+    expect_reg(RegFeature1, feature1, '1, "FEATURE1");
+    expect_reg(RegCtrl, 32'h0, '1, "CTRL reset value");
+    expect_reg(RegStatus, 32'h0, '1, "STATUS reset value");
+    expect_reg(RegRecords, 32'h0, '1, "RECORDS reset value");
+    expect_reg(RegTimeOffsetLo, 32'h0, '1, "TIME_OFFSET_LO reset value");
+    // checker registers read as zero in a build without the checker
+    expect_reg(RegRuleEnableLo, Cfg.HasChecker ? 32'hFFFF_FFFF : 32'h0, '1, "RULE_ENABLE_LO reset value");
+    expect_reg(RegRuleEnableHi, Cfg.HasChecker ? 32'h0000_07FF : 32'h0, '1, "RULE_ENABLE_HI reset value");
+    expect_reg(RegMarginMaskLo, Cfg.HasChecker ? 32'hFFFF_FFFF : 32'h0, '1, "MARGIN_MASK_LO reset value");
+    expect_reg(RegMarginMaskHi, Cfg.HasChecker ? 32'h0000_07FF : 32'h0, '1, "MARGIN_MASK_HI reset value");
+    for (int n = 0; n < NumTimingRegs; n += 7) begin
+      expect_reg(RegTiming0 + 16'(4 * n), 32'h0, '1, $sformatf("TIMING%0d reset value", n));
+      apb_write(RegTiming0 + 16'(4 * n), 32'hABCD_0000 | 32'(n * 37));
+      expect_reg(RegTiming0 + 16'(4 * n), Cfg.HasChecker ? 32'(n * 37) : 32'h0, '1,
+                 $sformatf("TIMING%0d keeps 16 bits", n));
+    end
+    apb_write(RegPretrigDepth, 32'hFF12_3456);
+    expect_reg(RegPretrigDepth, 32'h0012_3456, '1, "PRETRIG_DEPTH keeps 24 bits");
+    apb_write(RegIrqEnable, 32'hFFFF_FFFF);
+    expect_reg(RegIrqEnable, 32'h0000_007F, '1, "IRQ_ENABLE keeps its seven bits");
+    check(!irq, "irq_o high with no status bit set");
+    apb_write(RegIrqEnable, 32'h0);
+    expect_reg(RegSwTrigger, 32'h0, '1, "SW_TRIGGER reads zero");
+    apb_transfer(1'b0, 16'h0FF0, '0, value, slverr);
+    check(slverr && value == 0, $sformatf("read of an empty address: PSLVERR %0d data 0x%08h", slverr, value));
+    apb_transfer(1'b1, 16'h0FF0, 32'h1234_5678, value, slverr);
+    check(slverr, "write to an empty address completes without PSLVERR");
+    apb_transfer(1'b0, 16'h000C, '0, value, slverr);
+    check(slverr && value == 0, $sformatf("read of 0x000C: PSLVERR %0d data 0x%08h", slverr, value));
+    apb_write(RegCtrl, 32'h0000_0001);
+    apb_write(RegCtrl, 32'h0000_0003);
+    expect_reg(RegCtrl, 32'h0000_0001, 32'h0000_0003, "CTRL codec bit written while capturing");
+    apb_write(RegCtrl, 32'h0000_0000);
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic run_checker_parse();
+    logic [31:0] value;
+    longint unsigned counted;
+    traffic = TrafficRandom;
+    density = 250;
+    max_per_clock = 5;
+    skid_limit = SkidSafeLimit;
+    for (int n = 0; n < NumTimingRegs; n++) begin
+      apb_write(RegTiming0 + 16'(4 * n), 32'(4 + n % 9));
+    end
+    for (int rule = 0; rule < NumRules; rule++) begin
+      apb_write(RegViolCount0 + 16'(4 * rule), 32'h0);
+    end
+    begin_capture(32'h0000_0004);
+    repeat (1500) @(posedge clk);
+    end_capture();
+    counted = 0;
+    for (int rule = 0; rule < NumRules; rule++) begin
+      apb_read(RegViolCount0 + 16'(4 * rule), value);
+      counted += value;
+    end
+    apb_read(RegSideDrops, value);
+    $display("violations: %0d records, %0d counted, %0d side drops", pd_dpi_dec_count(mon_dec, CountViolations),
+             counted, value);
+    check(pd_dpi_dec_count(mon_dec, CountViolations) > 20, "random traffic with the checker on gave few violations");
+    check(counted >= pd_dpi_dec_count(mon_dec, CountViolations),
+          "VIOL_COUNT totals fewer pairs than violation records in the trace");
+  endtask
+
+  task automatic run_stress();
+    longint unsigned target;
+    logic [31:0] value;
+    if (!$value$plusargs("commands=%d", target)) target = 1000000;
+    traffic = TrafficFull;
+    skid_limit = SkidSafeLimit;
+    shadow_on = 1'b0;
+    begin_capture(32'h0000_0010);
+    while (logged_commands < target) begin
+      repeat (1000) @(posedge clk);
+    end
+    end_capture();
+    check_capture_registers();
+    check(pd_dpi_dec_count(mon_dec, CountGaps) == 0,
+          $sformatf("%0d gap records at minimum spacing", pd_dpi_dec_count(mon_dec, CountGaps)));
+    check(pd_dpi_dec_count(mon_dec, CountMatched) >= target,
+          $sformatf("%0d commands checked, target %0d", pd_dpi_dec_count(mon_dec, CountMatched), target));
+    $display("stress: %0d commands in %0d clocks, %0d lines, %0d laps of the buffer",
+             pd_dpi_dec_count(mon_dec, CountMatched), cycle, monitor_lines, monitor_lines / BufferLines);
+  endtask
+
+  initial begin
+    rst_ni = 1'b0;
+    apb_req = '0;
+    axi_rsp = '0;
+    tap = '0;
+    systime = '0;
+    systime_load = 1'b0;
+    trig_in = 1'b0;
+    traffic = TrafficIdle;
+    density = 0;
+    max_per_clock = 5;
+    burst_percent = 0;
+    skid_limit = 0;
+    monitor_limit = 64'hFFFF_FFFF_FFFF_FFFF;
+    shadow_on = 1'b1;
+    if (!$value$plusargs("max_clocks=%d", max_clocks)) max_clocks = 400000;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "top_random";
+    sb = pd_dpi_sb_new(NumSubch, TsWidth);
+    mon_dec = pd_dpi_dec_new(sb, NumSubch, TsWidth, "monitor");
+    buf_dec = pd_dpi_dec_new(sb, NumSubch, TsWidth, "readout");
+    $display("test %s: %0d subchannels, %0d ranks, %0d-bit timestamps, %0d KiB buffer", test_name, NumSubch,
+             Cfg.NumRanks, TsWidth, Cfg.BufferKiB);
+
+    reset_dut(4);
+    case (test_name)
+      "top_random": run_random();
+      "top_same_phase": run_same_phase();
+      "top_bursts": run_bursts();
+      "top_overload": run_overload();
+      "top_ts_wrap": run_ts_wrap();
+      "top_time_load": run_time_load();
+      "top_ring_wrap": run_ring_wrap();
+      "top_stop_full": run_stop_full();
+      "top_trigger": run_trigger();
+      "top_reset_mid": run_reset_mid();
+      "top_registers": run_registers();
+      "top_checker_parse": run_checker_parse();
+      "top_stress": run_stress();
+      default: check(1'b0, $sformatf("unknown test %s", test_name));
+    endcase
+
+    report_traffic();
+    if (stray_lines != 0) $display("note: %0d lines left the packer while the monitor was off", stray_lines);
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s with %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule
