@@ -1,0 +1,5 @@
+-f rtl/pd_checker.f
+dv/tb/pd_host_sched.sv
+dv/tb/tb_checker.sv
+dv/tb/tb_checker_cfg.sv
+dv/model/pd_timing_model.c

@@ -1,0 +1,1536 @@
+`timescale 1ns / 1ps
+
+module tb_checker #(
+  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+);
+
+  import pd_pkg::*;
+  import pd_host_sched_pkg::*;
+
+  // reference model
+  import "DPI-C" function int pdtm_new(input int num_subch, input int num_ranks,
+                                       input int num_groups, input int num_banks,
+                                       input int ts_width);
+  import "DPI-C" function void pdtm_reset(input int handle);
+  import "DPI-C" function void pdtm_set_timing(input int handle, input int index, input int value);
+  import "DPI-C" function void pdtm_set_rule_enable(input int handle, input longint mask);
+  import "DPI-C" function void pdtm_set_margin_mask(input int handle, input longint mask);
+  import "DPI-C" function void pdtm_set_enable(input int handle, input int enable);
+  import "DPI-C" function void pdtm_clock_begin(input int handle);
+  import "DPI-C" function void pdtm_load(input int handle, input longint load_itime);
+  import "DPI-C" function void pdtm_drop(input int handle, input int subch, input int ranks,
+                                         input longint first_itime, input longint last_itime);
+  import "DPI-C" function int pdtm_command(input int handle, input int subch, input int lane,
+                                           input int cmd, input int ap, input int rank,
+                                           input int group, input int bank, input int addr,
+                                           input longint itime, input longint ts,
+                                           output int row_known, output int row);
+  import "DPI-C" function void pdtm_released(input int handle, input int subch,
+                                             input longint released);
+  import "DPI-C" function void pdtm_clock_end(input int handle);
+  import "DPI-C" function int pdtm_event_count(input int handle);
+  import "DPI-C" function void pdtm_event(input int handle, input int index, output int subch,
+                                          output int lane, output int rule, output longint others,
+                                          output int rank, output int group, output int bank,
+                                          output int first_cmd, output int second_cmd,
+                                          output longint first_itime, output longint second_itime,
+                                          output longint first_ts, output longint second_ts,
+                                          output int straddle, output int measured,
+                                          output int programmed);
+  import "DPI-C" function int pdtm_viol_inc(input int handle, input int rule);
+  import "DPI-C" function int pdtm_skipped_inc(input int handle);
+  import "DPI-C" function longint pdtm_viol_total(input int handle, input int rule);
+  import "DPI-C" function longint pdtm_skipped_total(input int handle);
+  import "DPI-C" function longint pdtm_checked_total(input int handle, input int rule);
+  import "DPI-C" function longint pdtm_error_count(input int handle);
+  import "DPI-C" function int pdtm_min_margin(input int handle, input int rule, output int margin,
+                                              output int subch, output int rank, output int group,
+                                              output int bank, output longint ts);
+  import "DPI-C" function void pdtm_min_clear(input int handle, input int rule);
+  import "DPI-C" function int pdtm_margin_sample(input int handle, output int margin,
+                                                 output int rule, output int subch,
+                                                 output int rank, output int group,
+                                                 output int bank, output longint ts,
+                                                 output int ties);
+  import "DPI-C" function int pdtm_margin_sample_tie(input int handle, input int index,
+                                                     output longint ts);
+  import "DPI-C" function int pdtm_last_check(input int handle, input int rule, output int margin);
+  import "DPI-C" function longint pdtm_last_skips(input int handle);
+  import "DPI-C" function int pdtm_debt(input int handle, input int subch, input int rank,
+                                        output longint debt);
+
+  localparam int NumSubch = Cfg.NumSubch;
+  localparam int SkidDepth = 32;
+  localparam int TimeLanes = NumLanes;
+  localparam longint TsMask = Cfg.TsWidth >= 64 ? -64'sd1 : (64'sd1 <<< Cfg.TsWidth) - 1;
+  localparam int HistoryDepth = 64;
+
+  // clock and reset
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  always #1 clk = ~clk;
+
+  // checker ports
+  logic                                 enable;
+  pd_timing_t                           timing;
+  logic        [63:0]                   rule_enable;
+  logic        [63:0]                   margin_mask;
+  pd_lanes_t   [NumSubch-1:0]           lanes;
+  pd_drop_t    [NumSubch-1:0]           drop;
+  pd_itime_t   [NumSubch-1:0]           released;
+  logic                                 load_seen;
+  pd_itime_t                            load_itime;
+  pd_lanes_t   [NumSubch-1:0]           lanes_out;
+  pd_drop_t    [NumSubch-1:0]           drop_out;
+  pd_itime_t   [NumSubch-1:0]           released_out;
+  pd_viol_t    [NumSubch-1:0][NumLanes:0] viol;
+  pd_itime_t   [NumSubch-1:0]           viol_wm;
+  logic        [NumRules-1:0][7:0]      viol_inc;
+  logic        [15:0]                   skipped_inc;
+  pd_margin_t  [NumRules-1:0]           min_margin;
+  logic        [NumRules-1:0]           min_clear;
+  pd_margin_t                           margin_sample;
+
+  pd_checker #(
+    .Cfg(Cfg)
+  ) u_checker (
+    .clk_i          (clk),
+    .rst_ni         (rst_ni),
+    .enable_i       (enable),
+    .timing_i       (timing),
+    .rule_enable_i  (rule_enable),
+    .margin_mask_i  (margin_mask),
+    .lanes_i        (lanes),
+    .drop_i         (drop),
+    .released_i     (released),
+    .load_seen_i    (load_seen),
+    .load_itime_i   (load_itime),
+    .lanes_o        (lanes_out),
+    .drop_o         (drop_out),
+    .released_o     (released_out),
+    .viol_o         (viol),
+    .viol_wm_o      (viol_wm),
+    .viol_inc_o     (viol_inc),
+    .skipped_inc_o  (skipped_inc),
+    .min_margin_o   (min_margin),
+    .min_clear_i    (min_clear),
+    .margin_sample_o(margin_sample)
+  );
+
+  // expected events
+  typedef struct {
+    pd_viol_t viol;
+    int       lane;
+    longint   due;
+  } expect_t;
+
+  typedef struct {
+    pd_margin_t sample;
+    longint     cycle;
+    int         ties;
+    longint     tie_ts[16];
+  } sample_t;
+
+  typedef struct {
+    pd_lanes_t [NumSubch-1:0] lanes;
+    pd_drop_t  [NumSubch-1:0] drop;
+    pd_itime_t [NumSubch-1:0] released;
+    bit        [NumSubch-1:0][NumLanes-1:0] annotate;
+    logic      [NumSubch-1:0][NumLanes-1:0] row_known;
+    pd_row_t   [NumSubch-1:0][NumLanes-1:0] row;
+  } input_t;
+
+  typedef struct {
+    pd_slot_t slot;
+    longint   tap_clock;
+    longint   itime;
+    longint   ts;
+  } skid_entry_t;
+
+  typedef struct {
+    longint   ck;
+    int       subch;
+    pd_slot_t slot;
+  } script_entry_t;
+
+  typedef struct {
+    longint ck;
+    int     subch;
+    int     rule;
+    int     group;
+    int     bank;
+    longint measured;
+    longint programmed;
+  } script_expect_t;
+
+  expect_t        expected_lane[NumSubch][$];
+  expect_t        expected_time[NumSubch][$];
+  sample_t        expected_sample[$];
+  int             count_history[HistoryDepth][NumRules];
+  int             skipped_history[HistoryDepth];
+  string          skipped_detail[HistoryDepth];
+  input_t         input_history[HistoryDepth];
+  skid_entry_t    skid[NumSubch][$];
+  script_entry_t  script[$];
+  script_expect_t script_expected[$];
+  pd_viol_t       model_events[$];
+
+  // testbench state
+  int        model;
+  pd_host_sched sched;
+  string     test_name;
+  int unsigned seed;
+  longint    cycle;
+  longint    tap_clock;
+  longint    offset;
+  longint    sched_itime_base;
+  bit        use_sched;
+  bit        in_reset;
+  bit        release_reset;
+  logic [NumRules-1:0] clear_request;
+  bit        enable_now;
+  bit        load_request;
+  longint    load_value;
+  bit        load_held;
+  longint    load_at;
+  int        release_cap;
+  int        errors;
+  int        error_prints;
+  int        max_prints;
+  longint    max_cycles;
+
+  // measurements
+  longint    dut_events;
+  longint    model_event_total;
+  longint    lane_latency;
+  longint    time_latency;
+  longint    sample_latency;
+  int        output_delay;
+  longint    dut_viol_total[NumRules];
+  longint    dut_skipped_total;
+  longint    ref_viol_total[NumRules];
+  longint    ref_skipped_total;
+  pd_itime_t wm_prev[NumSubch];
+  bit        wm_valid;
+  longint    same_bank_clocks;
+  longint    drop_count;
+  longint    lanes_used[NumLanes+1];
+  int        count_latency;
+  longint    first_count_cycle;
+
+  // watched command of a directed operation
+  bit        watching;
+  int        watch_rule;
+  int        watch_state;
+  int        watch_margin;
+
+  function automatic void fail(string text);
+    errors++;
+    if (error_prints < max_prints) begin
+      error_prints++;
+      $display("[%0d] mismatch: %s", cycle, text);
+    end
+  endfunction
+
+  function automatic string viol_text(pd_viol_t v);
+    return $sformatf({"rule %0d others %h sub %0d rank %0d bg %0d bank %0d cmds %0d/%0d ",
+                      "itime %0d/%0d ts %0h/%0h straddle %0d measured %0d programmed %0d"},
+                     v.rule, v.others, v.subch, v.rank, v.bg, v.bank, v.first_cmd, v.second_cmd,
+                     v.first_itime, v.second_itime, v.first_ts, v.second_ts, v.straddle,
+                     v.measured, v.programmed);
+  endfunction
+
+  function automatic string margin_text(pd_margin_t m);
+    return $sformatf("margin %0d rule %0d sub %0d rank %0d bg %0d bank %0d ts %0h", m.margin,
+                     m.rule, m.subch, m.rank, m.bg, m.bank, m.ts);
+  endfunction
+
+  // configuration of the checker and the model together
+  task automatic set_timing_all(pd_timing_t values);
+    timing = values;
+    for (int i = 0; i < NumTimingRegs; i++) pdtm_set_timing(model, i, int'(values[i]));
+  endtask
+
+  task automatic set_rule_enable(logic [63:0] mask);
+    rule_enable = mask;
+    pdtm_set_rule_enable(model, longint'(mask));
+  endtask
+
+  task automatic set_margin_mask(logic [63:0] mask);
+    margin_mask = mask;
+    pdtm_set_margin_mask(model, longint'(mask));
+  endtask
+
+  // slots of one tap clock
+  function automatic void tap_slots(output pd_slot_t slots[MaxSubch][PhasesPerClock]);
+    pd_slot_t from_sched[MaxSubch][PhasesPerClock];
+    foreach (slots[s, p]) slots[s][p] = '0;
+    if (use_sched) begin
+      sched_itime_base = sched.clock_index * PhasesPerClock - tap_clock * PhasesPerClock;
+      sched.next_clock(from_sched);
+      slots = from_sched;
+    end
+    while (script.size() > 0 && script[0].ck < (tap_clock + 1) * PhasesPerClock) begin
+      script_entry_t entry;
+      entry = script.pop_front();
+      if (entry.ck >= tap_clock * PhasesPerClock) begin
+        slots[entry.subch][int'(entry.ck % PhasesPerClock)] = entry.slot;
+      end else begin
+        fail($sformatf("script entry at CK %0d came too late", entry.ck));
+      end
+    end
+  endfunction
+
+  // ingress: stamps, skid buffers released in step, drops and released times
+  task automatic ingress(input pd_slot_t slots[MaxSubch][PhasesPerClock],
+                         output pd_lanes_t [NumSubch-1:0] lanes_next,
+                         output pd_drop_t [NumSubch-1:0] drop_next,
+                         output pd_itime_t [NumSubch-1:0] released_next);
+    int count[NumSubch];
+    bit changed;
+    lanes_next = '0;
+    drop_next = '0;
+    released_next = '0;
+    for (int s = 0; s < NumSubch; s++) begin
+      for (int p = 0; p < PhasesPerClock; p++) begin
+        skid_entry_t entry;
+        if (!slots[s][p].valid) continue;
+        entry.slot = slots[s][p];
+        entry.tap_clock = tap_clock;
+        entry.itime = tap_clock * PhasesPerClock + p;
+        entry.ts = (entry.itime + offset) & TsMask;
+        if (skid[s].size() < SkidDepth) begin
+          skid[s].push_back(entry);
+        end else begin
+          if (!drop_next[s].valid) begin
+            drop_next[s].valid = 1'b1;
+            drop_next[s].first_itime = pd_itime_t'(entry.itime);
+            drop_next[s].first_ts = pd_ts_t'(entry.ts);
+          end
+          drop_next[s].count++;
+          drop_next[s].ranks[entry.slot.rank] = 1'b1;
+          drop_next[s].last_itime = pd_itime_t'(entry.itime);
+          drop_next[s].last_ts = pd_ts_t'(entry.ts);
+          drop_count++;
+        end
+      end
+      count[s] = skid[s].size();
+      if (count[s] > NumLanes) count[s] = NumLanes;
+      if (count[s] > release_cap) count[s] = release_cap;
+    end
+
+    // no record overtakes an earlier tap clock of another subchannel
+    do begin
+      longint oldest = 64'h7fffffffffffffff;
+      changed = 0;
+      for (int s = 0; s < NumSubch; s++) begin
+        if (count[s] < skid[s].size() && skid[s][count[s]].tap_clock < oldest) begin
+          oldest = skid[s][count[s]].tap_clock;
+        end
+      end
+      for (int s = 0; s < NumSubch; s++) begin
+        while (count[s] > 0 && skid[s][count[s]-1].tap_clock > oldest) begin
+          count[s]--;
+          changed = 1;
+        end
+      end
+    end while (changed);
+
+    for (int s = 0; s < NumSubch; s++) begin
+      for (int i = 0; i < count[s]; i++) begin
+        skid_entry_t entry = skid[s].pop_front();
+        lanes_next[s][i].valid = 1'b1;
+        lanes_next[s][i].cmd   = entry.slot.cmd;
+        lanes_next[s][i].ap    = entry.slot.ap;
+        lanes_next[s][i].rank  = entry.slot.rank;
+        lanes_next[s][i].bg    = entry.slot.bg;
+        lanes_next[s][i].bank  = entry.slot.bank;
+        lanes_next[s][i].addr  = entry.slot.addr;
+        lanes_next[s][i].itime = pd_itime_t'(entry.itime);
+        lanes_next[s][i].ts    = pd_ts_t'(entry.ts);
+      end
+      lanes_used[count[s]]++;
+      released_next[s] = skid[s].size() > 0 ? pd_itime_t'(skid[s][0].itime)
+                                            : pd_itime_t'((tap_clock + 1) * PhasesPerClock);
+    end
+  endtask
+
+  // the model sees what the checker sees
+  task automatic model_clock(input pd_lanes_t [NumSubch-1:0] lanes_next,
+                             input pd_drop_t [NumSubch-1:0] drop_next,
+                             input pd_itime_t [NumSubch-1:0] released_next,
+                             ref input_t record);
+    int count;
+    int margin, rule, subch, rank, group, bank, ties;
+    longint ts;
+    pdtm_clock_begin(model);
+    skipped_detail[cycle % HistoryDepth] = "";
+    if (load_request) pdtm_load(model, load_at);
+    for (int s = 0; s < NumSubch; s++) begin
+      if (drop_next[s].valid) begin
+        pdtm_drop(model, s, int'(drop_next[s].ranks), longint'(drop_next[s].first_itime),
+                  longint'(drop_next[s].last_itime));
+      end
+    end
+    for (int s = 0; s < NumSubch; s++) begin
+      bit [MaxRanks*MaxBankGroups*MaxBanks-1:0] banks_hit;
+      bit same_bank;
+      banks_hit = '0;
+      same_bank = 0;
+      for (int i = 0; i < NumLanes; i++) begin
+        int row_known, row;
+        pd_lane_t lane = lanes_next[s][i];
+        if (!lane.valid) continue;
+        void'(pdtm_command(model, s, i, int'(lane.cmd), int'(lane.ap), int'(lane.rank),
+                           int'(lane.bg), int'(lane.bank), int'(lane.addr), longint'(lane.itime),
+                           longint'(lane.ts), row_known, row));
+        skipped_detail[cycle % HistoryDepth] = {skipped_detail[cycle % HistoryDepth],
+            $sformatf(" %0d:%s@%0d skips %h", s, lane.cmd.name(), lane.itime,
+                      pdtm_last_skips(model))};
+        record.annotate[s][i] = enable_now && lane.cmd inside {CMD_RD, CMD_WR};
+        record.row_known[s][i] = row_known[0];
+        record.row[s][i] = pd_row_t'(row);
+        if (watching && sched.final_time >= 0 && s == sched.directed_subch &&
+            longint'(lane.itime) == sched.final_time - sched_itime_base) begin
+          watch_state = pdtm_last_check(model, watch_rule, watch_margin);
+        end
+        if (lane.cmd inside {CMD_ACT, CMD_RD, CMD_WR, CMD_PREPB}) begin
+          int key = (int'(lane.rank) * MaxBankGroups + int'(lane.bg)) * MaxBanks + int'(lane.bank);
+          if (banks_hit[key]) same_bank = 1;
+          banks_hit[key] = 1'b1;
+        end
+      end
+      if (same_bank) same_bank_clocks++;
+    end
+    for (int s = 0; s < NumSubch; s++) pdtm_released(model, s, longint'(released_next[s]));
+    pdtm_clock_end(model);
+
+    // events
+    count = pdtm_event_count(model);
+    for (int i = 0; i < count; i++) begin
+      expect_t e;
+      int m_subch, m_lane, m_rule, m_rank, m_group, m_bank, m_first, m_second;
+      int m_straddle, m_measured, m_programmed;
+      longint m_others, m_fi, m_si, m_fts, m_sts;
+      pdtm_event(model, i, m_subch, m_lane, m_rule, m_others, m_rank, m_group, m_bank, m_first,
+                 m_second, m_fi, m_si, m_fts, m_sts, m_straddle, m_measured, m_programmed);
+      e.viol = '0;
+      e.viol.valid = 1'b1;
+      e.viol.rule = pd_rule_e'(m_rule);
+      e.viol.others = pd_rule_mask_t'(m_others);
+      e.viol.subch = pd_subch_t'(m_subch);
+      e.viol.rank = pd_rank_t'(m_rank);
+      e.viol.bg = pd_bg_t'(m_group);
+      e.viol.bank = pd_bank_t'(m_bank);
+      e.viol.first_cmd = pd_cmd_e'(m_first);
+      e.viol.second_cmd = pd_cmd_e'(m_second);
+      e.viol.first_itime = pd_itime_t'(m_fi);
+      e.viol.second_itime = pd_itime_t'(m_si);
+      e.viol.first_ts = pd_ts_t'(m_fts);
+      e.viol.second_ts = pd_ts_t'(m_sts);
+      e.viol.straddle = m_straddle[0];
+      e.viol.measured = m_measured[SpacingWidth-1:0];
+      e.viol.programmed = m_programmed[SpacingWidth-1:0];
+      e.lane = m_lane;
+      e.due = cycle + 3;
+      model_events.push_back(e.viol);
+      model_event_total++;
+      if (m_lane == TimeLanes) expected_time[m_subch].push_back(e);
+      else expected_lane[m_subch].push_back(e);
+    end
+
+    // counts
+    for (int r = 0; r < NumRules; r++) begin
+      count_history[cycle % HistoryDepth][r] = pdtm_viol_inc(model, r);
+    end
+    skipped_history[cycle % HistoryDepth] = pdtm_skipped_inc(model);
+    if (first_count_cycle < 0) begin
+      int any = skipped_history[cycle % HistoryDepth];
+      for (int r = 0; r < NumRules; r++) any += count_history[cycle % HistoryDepth][r];
+      if (any != 0) first_count_cycle = cycle;
+    end
+
+    // margin sample
+    if (pdtm_margin_sample(model, margin, rule, subch, rank, group, bank, ts, ties)) begin
+      sample_t sample;
+      sample.sample = '0;
+      sample.sample.valid = 1'b1;
+      sample.sample.margin = margin[SpacingWidth:0];
+      sample.sample.rule = pd_rule_e'(rule);
+      sample.sample.subch = pd_subch_t'(subch);
+      sample.sample.rank = pd_rank_t'(rank);
+      sample.sample.bg = pd_bg_t'(group);
+      sample.sample.bank = pd_bank_t'(bank);
+      sample.sample.ts = pd_ts_t'(ts);
+      sample.cycle = cycle;
+      sample.ties = 0;
+      for (int i = 0; i < ties && i < 16; i++) begin
+        longint tie;
+        if (pdtm_margin_sample_tie(model, i, tie)) sample.tie_ts[sample.ties++] = tie;
+      end
+      expected_sample.push_back(sample);
+    end
+  endtask
+
+  // comparison of the checker's outputs with the model
+  function automatic bit viol_equal(pd_viol_t a, pd_viol_t b);
+    return a.valid == b.valid && a.rule == b.rule && a.others == b.others && a.subch == b.subch &&
+        a.rank == b.rank && a.bg == b.bg && a.bank == b.bank && a.first_cmd == b.first_cmd &&
+        a.second_cmd == b.second_cmd && a.first_itime == b.first_itime &&
+        a.second_itime == b.second_itime && a.first_ts == b.first_ts &&
+        a.second_ts == b.second_ts && a.straddle == b.straddle && a.measured == b.measured &&
+        a.programmed == b.programmed;
+  endfunction
+
+  task automatic check_events();
+    for (int s = 0; s < NumSubch; s++) begin
+      // events of commands, at their lane and clock
+      for (int i = 0; i < NumLanes; i++) begin
+        pd_viol_t got = viol[s][i];
+        if (got.valid !== 1'b0 && got.valid !== 1'b1) fail($sformatf("viol_o[%0d][%0d] valid is X", s, i));
+        if (got.valid === 1'b1) begin
+          dut_events++;
+          if (longint'(got.second_itime) < longint'(wm_prev[s]) && wm_valid) begin
+            fail($sformatf("event at itime %0d below the earlier watermark %0d", got.second_itime,
+                           wm_prev[s]));
+          end
+        end
+      end
+      for (int i = 0; i < NumLanes; i++) begin
+        pd_viol_t got = viol[s][i];
+        int found = -1;
+        for (int k = 0; k < expected_lane[s].size() && expected_lane[s][k].due <= cycle; k++) begin
+          if (expected_lane[s][k].due == cycle && expected_lane[s][k].lane == i) found = k;
+        end
+        if (found >= 0) begin
+          expect_t e = expected_lane[s][found];
+          if (got.valid !== 1'b1) begin
+            fail($sformatf("sub %0d lane %0d: no event, expected %s", s, i, viol_text(e.viol)));
+          end else if (!viol_equal(got, e.viol)) begin
+            fail($sformatf("sub %0d lane %0d:\n   got      %s\n   expected %s", s, i,
+                           viol_text(got), viol_text(e.viol)));
+          end
+          if (lane_latency < 0 && got.valid === 1'b1) lane_latency = e.due - cycle + 3;
+          expected_lane[s].delete(found);
+        end else if (got.valid === 1'b1) begin
+          string near = "";
+          for (int k = 0; k < expected_lane[s].size(); k++) begin
+            if (viol_equal(got, expected_lane[s][k].viol)) begin
+              near = $sformatf(" (the model has it on lane %0d %0d clocks from here)",
+                               expected_lane[s][k].lane, expected_lane[s][k].due - cycle);
+            end
+          end
+          fail($sformatf("sub %0d lane %0d: unexpected event %s%s", s, i, viol_text(got), near));
+        end
+      end
+      while (expected_lane[s].size() > 0 && expected_lane[s][0].due < cycle) begin
+        fail($sformatf("sub %0d: expected event never seen: %s", s,
+                       viol_text(expected_lane[s][0].viol)));
+        void'(expected_lane[s].pop_front());
+      end
+
+      // time-driven reports, in order
+      if (viol[s][TimeLanes].valid === 1'b1) begin
+        pd_viol_t got = viol[s][TimeLanes];
+        dut_events++;
+        if (expected_time[s].size() == 0) begin
+          fail($sformatf("sub %0d: unexpected time-driven report %s", s, viol_text(got)));
+        end else begin
+          expect_t e = expected_time[s].pop_front();
+          if (!viol_equal(got, e.viol)) begin
+            fail($sformatf("sub %0d time-driven:\n   got      %s\n   expected %s", s,
+                           viol_text(got), viol_text(e.viol)));
+          end
+          if (time_latency < 0) begin
+            time_latency = cycle - e.due + 3;
+            $display("time-driven report seen %0d clocks after the clock whose released passed it",
+                     time_latency);
+          end else if (cycle - e.due + 3 != time_latency) begin
+            fail($sformatf("time-driven report latency %0d, earlier %0d", cycle - e.due + 3,
+                           time_latency));
+          end
+        end
+      end
+      while (expected_time[s].size() > 0 && expected_time[s][0].due + 16 < cycle) begin
+        fail($sformatf("sub %0d: time-driven report never seen: %s", s,
+                       viol_text(expected_time[s][0].viol)));
+        void'(expected_time[s].pop_front());
+      end
+    end
+  endtask
+
+  // the counts' latency is not fixed by the specification: found once, then held
+  function automatic bit counts_at(int latency);
+    longint at = cycle - latency;
+    bit any = 0;
+    if (at < 0) return 0;
+    for (int r = 0; r < NumRules; r++) begin
+      if (int'(viol_inc[r]) != count_history[at % HistoryDepth][r]) return 0;
+      if (viol_inc[r] != 0) any = 1;
+    end
+    if (int'(skipped_inc) != skipped_history[at % HistoryDepth]) return 0;
+    return any || skipped_inc != 0;
+  endfunction
+
+  task automatic check_counts();
+    longint at;
+    if (count_latency < 0) begin
+      bit any = skipped_inc != 0;
+      for (int r = 0; r < NumRules; r++) if (viol_inc[r] != 0) any = 1;
+      if (!any) return;
+      if (first_count_cycle >= 0 && counts_at(int'(cycle - first_count_cycle))) begin
+        count_latency = int'(cycle - first_count_cycle);
+      end else begin
+        fail("viol_inc_o and skipped_inc_o match no recent clock of the model");
+        count_latency = 3;
+      end
+      $display("viol_inc_o and skipped_inc_o follow lanes_i by %0d clocks", count_latency);
+      // nothing the model counted earlier may have gone missing
+      for (int k = count_latency + 1; k <= count_latency + 8 && k <= cycle; k++) begin
+        int earlier = skipped_history[(cycle - k) % HistoryDepth];
+        for (int r = 0; r < NumRules; r++) earlier += count_history[(cycle - k) % HistoryDepth][r];
+        if (earlier != 0) fail("counts of the model before the first count of the checker");
+      end
+    end
+    at = cycle - count_latency;
+    for (int r = 0; r < NumRules; r++) begin
+      int expected = at >= 0 ? count_history[at % HistoryDepth][r] : 0;
+      if ($isunknown(viol_inc[r])) fail($sformatf("viol_inc_o[%0d] is X", r));
+      dut_viol_total[r] += viol_inc[r];
+      ref_viol_total[r] += expected;
+      if (int'(viol_inc[r]) != expected) begin
+        fail($sformatf("viol_inc_o[%0d] = %0d, expected %0d", r, viol_inc[r], expected));
+      end
+    end
+    if ($isunknown(skipped_inc)) fail("skipped_inc_o is X");
+    dut_skipped_total += skipped_inc;
+    ref_skipped_total += at >= 0 ? skipped_history[at % HistoryDepth] : 0;
+    if (int'(skipped_inc) != (at >= 0 ? skipped_history[at % HistoryDepth] : 0)) begin
+      fail($sformatf("skipped_inc_o = %0d, expected %0d;%s", skipped_inc,
+                     at >= 0 ? skipped_history[at % HistoryDepth] : 0,
+                     at >= 0 ? skipped_detail[at % HistoryDepth] : ""));
+    end
+  endtask
+
+  task automatic check_sample();
+    if (margin_sample.valid === 1'b1) begin
+      if (expected_sample.size() == 0) begin
+        fail($sformatf("unexpected margin sample %s", margin_text(margin_sample)));
+      end else begin
+        sample_t e = expected_sample.pop_front();
+        bit ts_ok = margin_sample.ts == e.sample.ts;
+        for (int i = 0; i < e.ties; i++) if (margin_sample.ts == pd_ts_t'(e.tie_ts[i])) ts_ok = 1;
+        if (margin_sample.margin != e.sample.margin || margin_sample.rule != e.sample.rule ||
+            margin_sample.subch != e.sample.subch || margin_sample.rank != e.sample.rank ||
+            margin_sample.bg != e.sample.bg || margin_sample.bank != e.sample.bank || !ts_ok) begin
+          fail($sformatf("margin sample:\n   got      %s\n   expected %s",
+                         margin_text(margin_sample), margin_text(e.sample)));
+        end
+        if (sample_latency < 0) begin
+          sample_latency = cycle - e.cycle;
+        end else if (cycle - e.cycle != sample_latency) begin
+          fail($sformatf("margin sample latency %0d, earlier %0d", cycle - e.cycle,
+                         sample_latency));
+        end
+      end
+    end else if (margin_sample.valid !== 1'b0) begin
+      fail("margin_sample_o valid is X");
+    end
+    while (expected_sample.size() > 0 && expected_sample[0].cycle + 16 < cycle) begin
+      fail($sformatf("margin sample never seen: %s", margin_text(expected_sample[0].sample)));
+      void'(expected_sample.pop_front());
+    end
+  endtask
+
+  // delayed copies of the lanes, drops and released times
+  task automatic check_copies();
+    input_t past;
+    if (output_delay < 0) begin
+      bit any = 0;
+      for (int s = 0; s < NumSubch; s++) if (lanes_out[s][0].valid === 1'b1) any = 1;
+      if (!any) return;
+      for (int d = 1; d < 16 && d <= cycle; d++) begin
+        bit same = 1;
+        past = input_history[(cycle - d) % HistoryDepth];
+        for (int s = 0; s < NumSubch; s++) begin
+          for (int i = 0; i < NumLanes; i++) begin
+            pd_lane_t a = lanes_out[s][i];
+            pd_lane_t b = past.lanes[s][i];
+            a.row_known = 0;
+            a.row = 0;
+            if (a !== b) same = 0;
+          end
+        end
+        if (same) begin
+          output_delay = d;
+          $display("lanes_o, drop_o and released_o follow their inputs by %0d clocks", d);
+          break;
+        end
+      end
+      if (output_delay < 0) fail("lanes_o matches no recent lanes_i");
+      return;
+    end
+    if (cycle < output_delay) return;
+    past = input_history[(cycle - output_delay) % HistoryDepth];
+    for (int s = 0; s < NumSubch; s++) begin
+      for (int i = 0; i < NumLanes; i++) begin
+        pd_lane_t a = lanes_out[s][i];
+        pd_lane_t b = past.lanes[s][i];
+        a.row_known = 0;
+        a.row = 0;
+        if (a !== b) begin
+          fail($sformatf("lanes_o[%0d][%0d] differs from its input (cmd %0d itime %0d, got cmd %0d itime %0d)",
+                         s, i, b.cmd, b.itime, lanes_out[s][i].cmd, lanes_out[s][i].itime));
+        end else if (b.valid && past.annotate[s][i]) begin
+          if (lanes_out[s][i].row_known !== past.row_known[s][i] ||
+              (past.row_known[s][i] && lanes_out[s][i].row !== past.row[s][i])) begin
+            fail($sformatf("lanes_o[%0d][%0d] %s itime %0d: row_known %0d row %0h, expected %0d %0h",
+                           s, i, b.cmd.name(), b.itime, lanes_out[s][i].row_known,
+                           lanes_out[s][i].row, past.row_known[s][i], past.row[s][i]));
+          end
+        end
+      end
+      if (drop_out[s] !== past.drop[s]) fail($sformatf("drop_o[%0d] differs from its input", s));
+      if (released_out[s] !== past.released[s]) begin
+        fail($sformatf("released_o[%0d] = %0d, expected %0d", s, released_out[s],
+                       past.released[s]));
+      end
+    end
+  endtask
+
+  task automatic check_watermark();
+    for (int s = 0; s < NumSubch; s++) begin
+      if ($isunknown(viol_wm[s])) fail($sformatf("viol_wm_o[%0d] is X", s));
+      if (wm_valid && viol_wm[s] < wm_prev[s]) begin
+        fail($sformatf("viol_wm_o[%0d] went back from %0d to %0d", s, wm_prev[s], viol_wm[s]));
+      end
+      wm_prev[s] = viol_wm[s];
+    end
+    wm_valid = 1;
+  endtask
+
+  task automatic check_reset_outputs();
+    for (int s = 0; s < NumSubch; s++) begin
+      for (int i = 0; i <= NumLanes; i++) begin
+        if (viol[s][i].valid !== 1'b0) fail($sformatf("viol_o[%0d][%0d] valid in reset", s, i));
+      end
+      for (int i = 0; i < NumLanes; i++) begin
+        if (lanes_out[s][i].valid !== 1'b0) fail($sformatf("lanes_o[%0d][%0d] valid in reset", s, i));
+      end
+      if (drop_out[s].valid !== 1'b0) fail($sformatf("drop_o[%0d] valid in reset", s));
+    end
+    if (viol_inc !== '0) fail("viol_inc_o not zero in reset");
+    if (skipped_inc !== '0) fail("skipped_inc_o not zero in reset");
+    if (margin_sample.valid !== 1'b0) fail("margin_sample_o valid in reset");
+  endtask
+
+  // one clock, at the falling edge
+  task automatic step();
+    pd_slot_t slots[MaxSubch][PhasesPerClock];
+    pd_lanes_t [NumSubch-1:0] lanes_next;
+    pd_drop_t [NumSubch-1:0] drop_next;
+    pd_itime_t [NumSubch-1:0] released_next;
+    input_t record;
+
+    @(negedge clk);
+    if (!rst_ni) begin
+      check_reset_outputs();
+    end else begin
+      check_events();
+      check_counts();
+      check_sample();
+      check_copies();
+      check_watermark();
+    end
+
+    if (release_reset) begin
+      release_reset = 0;
+      in_reset = 0;
+      rst_ni = 1'b1;
+      $display("[%0d] reset released", cycle);
+    end
+
+    // stimulus
+    if (use_sched) begin
+      if (in_reset) begin
+        sched.next_clock(slots);
+        foreach (slots[s, p]) slots[s][p] = '0;
+      end else begin
+        tap_slots(slots);
+      end
+    end else begin
+      tap_slots(slots);
+    end
+    record = '{default: '0};
+    if (load_request && !in_reset) begin
+      offset = load_value - tap_clock * PhasesPerClock;
+      load_at = tap_clock * PhasesPerClock;
+      load_held = 1;
+    end
+    if (in_reset) begin
+      lanes_next = '0;
+      drop_next = '0;
+      released_next = '0;
+      for (int r = 0; r < NumRules; r++) count_history[cycle % HistoryDepth][r] = 0;
+      skipped_history[cycle % HistoryDepth] = 0;
+    end else begin
+      ingress(slots, lanes_next, drop_next, released_next);
+      model_clock(lanes_next, drop_next, released_next, record);
+      tap_clock++;
+    end
+    load_request = 0;
+    record.lanes = lanes_next;
+    record.drop = drop_next;
+    record.released = released_next;
+    input_history[cycle % HistoryDepth] = record;
+
+    lanes = lanes_next;
+    drop = drop_next;
+    released = released_next;
+    enable = enable_now;
+    load_seen = load_held;
+    load_itime = pd_itime_t'(load_at);
+    min_clear = clear_request;
+    for (int r = 0; r < NumRules; r++) if (clear_request[r]) pdtm_min_clear(model, r);
+    clear_request = '0;
+    cycle++;
+    if (cycle > max_cycles) begin
+      fail($sformatf("cycle watchdog: the test ran past %0d clocks", max_cycles));
+      finish_test();
+    end
+  endtask
+
+  task automatic run(longint clocks);
+    for (longint i = 0; i < clocks; i++) step();
+  endtask
+
+  // idle clocks until every expected output has had time to appear
+  task automatic drain(int clocks = 24);
+    bit was_sched = use_sched;
+    use_sched = 0;
+    run(clocks);
+    use_sched = was_sched;
+  endtask
+
+  task automatic apply_reset(int clocks);
+    in_reset = 1;
+    rst_ni = 1'b0;
+    for (int s = 0; s < NumSubch; s++) begin
+      skid[s].delete();
+      expected_lane[s].delete();
+      expected_time[s].delete();
+    end
+    expected_sample.delete();
+    script.delete();
+    foreach (count_history[i, r]) count_history[i][r] = 0;
+    foreach (skipped_history[i]) skipped_history[i] = 0;
+    pdtm_reset(model);
+    tap_clock = 0;
+    offset = 0;
+    load_held = 0;
+    load_at = 0;
+    wm_valid = 0;
+    run(clocks);
+    // the first clock out of reset carries traffic
+    release_reset = 1;
+    step();
+  endtask
+
+  task automatic set_enable(bit value);
+    enable_now = value;
+    pdtm_set_enable(model, int'(value));
+  endtask
+
+  // end of a phase: totals, per-rule minima and the watermark's progress
+  task automatic compare_totals(string where);
+    drain();
+    for (int r = 0; r < NumRules; r++) begin
+      int margin, subch, rank, group, bank;
+      longint ts;
+      bit valid = pdtm_min_margin(model, r, margin, subch, rank, group, bank, ts);
+      if (dut_viol_total[r] != ref_viol_total[r]) begin
+        fail($sformatf("%s: rule %0d counted %0d, model %0d", where, r, dut_viol_total[r],
+                       ref_viol_total[r]));
+      end
+      if (min_margin[r].valid !== valid) begin
+        fail($sformatf("%s: MIN_MARGIN %0d valid %0d, model %0d", where, r, min_margin[r].valid,
+                       valid));
+      end else if (valid && (min_margin[r].margin != margin[SpacingWidth:0] ||
+                             min_margin[r].rule != pd_rule_e'(r) || min_margin[r].subch != subch ||
+                             min_margin[r].rank != rank || min_margin[r].bg != group ||
+                             min_margin[r].bank != bank || min_margin[r].ts != pd_ts_t'(ts))) begin
+        fail($sformatf("%s: MIN_MARGIN %0d is %s, model margin %0d sub %0d rank %0d bg %0d bank %0d ts %0h",
+                       where, r, margin_text(min_margin[r]), margin, subch, rank, group, bank, ts));
+      end
+    end
+    if (dut_skipped_total != ref_skipped_total) begin
+      fail($sformatf("%s: skipped checks %0d, model %0d", where, dut_skipped_total,
+                     ref_skipped_total));
+    end
+    for (int s = 0; s < NumSubch; s++) begin
+      longint bound = longint'(input_history[(cycle - 16) % HistoryDepth].released[s]);
+      if (longint'(viol_wm[s]) < bound) begin
+        fail($sformatf("%s: viol_wm_o[%0d] = %0d trails released %0d of 16 clocks ago", where, s,
+                       viol_wm[s], bound));
+      end
+    end
+    if (pdtm_error_count(model) != 0) fail("the model reported stimulus errors");
+  endtask
+
+  // counts since the last reset of the totals
+  function automatic void clear_totals();
+    foreach (dut_viol_total[r]) dut_viol_total[r] = 0;
+    foreach (ref_viol_total[r]) ref_viol_total[r] = 0;
+    dut_skipped_total = 0;
+    ref_skipped_total = 0;
+  endfunction
+
+  function automatic longint model_violations();
+    longint total;
+    total = 0;
+    for (int r = 0; r < NumRules; r++) total += pdtm_viol_total(model, r);
+    return total;
+  endfunction
+
+  task automatic check_sched(string where);
+    if (sched.errors != 0) begin
+      fail($sformatf("%s: the host scheduler broke rules on its own:\n%s", where,
+                     sched.error_text));
+    end
+  endtask
+
+  // scripted commands, CK counted from the last reset
+  function automatic void put(longint ck, pd_cmd_e cmd, int rank = 0, int group = 0, int bank = 0,
+                    bit ap = 0, int addr = 0, int subch = 0);
+    script_entry_t entry;
+    entry.ck = ck;
+    entry.subch = subch;
+    entry.slot = '0;
+    entry.slot.valid = 1'b1;
+    entry.slot.cmd = cmd;
+    entry.slot.ap = ap;
+    entry.slot.rank = pd_rank_t'(rank);
+    entry.slot.bg = pd_bg_t'(group);
+    entry.slot.bank = pd_bank_t'(bank);
+    entry.slot.addr = pd_addr_t'(addr);
+    script.push_back(entry);
+  endfunction
+
+  function automatic void want(longint ck, int rule, int group, int bank, longint measured,
+                     longint programmed, int subch = 0);
+    script_expect_t e;
+    e.ck = ck;
+    e.subch = subch;
+    e.rule = rule;
+    e.group = group;
+    e.bank = bank;
+    e.measured = measured;
+    e.programmed = programmed;
+    script_expected.push_back(e);
+  endfunction
+
+  function automatic void sort_script();
+    script.sort() with (item.ck * MaxSubch + item.subch);
+  endfunction
+
+  task automatic run_script(string where);
+    sort_script();
+    model_events.delete();
+    while (script.size() > 0) step();
+    drain();
+    // the model must agree with the hand-worked expectation
+    foreach (script_expected[i]) begin
+      int found = 0;
+      foreach (model_events[k]) begin
+        if (longint'(model_events[k].second_itime) == script_expected[i].ck &&
+            model_events[k].subch == script_expected[i].subch) begin
+          found = 1;
+          if (model_events[k].rule != pd_rule_e'(script_expected[i].rule) ||
+              model_events[k].bg != script_expected[i].group ||
+              model_events[k].bank != script_expected[i].bank ||
+              longint'(model_events[k].measured) != script_expected[i].measured ||
+              longint'(model_events[k].programmed) != script_expected[i].programmed) begin
+            fail($sformatf("%s: at CK %0d the model gave %s, the case expects rule %0d bg %0d bank %0d measured %0d programmed %0d",
+                           where, script_expected[i].ck, viol_text(model_events[k]),
+                           script_expected[i].rule, script_expected[i].group,
+                           script_expected[i].bank, script_expected[i].measured,
+                           script_expected[i].programmed));
+          end
+        end
+      end
+      if (!found) begin
+        fail($sformatf("%s: the model gave no event at CK %0d (rule %0d expected)", where,
+                       script_expected[i].ck, script_expected[i].rule));
+      end
+    end
+    if (model_events.size() != script_expected.size()) begin
+      fail($sformatf("%s: the model gave %0d events, the case expects %0d", where,
+                     model_events.size(), script_expected.size()));
+      foreach (model_events[k]) $display("   model event %s", viol_text(model_events[k]));
+    end
+    script_expected.delete();
+  endtask
+
+  // one directed operation of the scheduler, checked against the model
+  task automatic directed(int rule, bit inject_it, string where, int subch = 0,
+                          bit reported = 1);
+    longint events_before = model_event_total;
+    int event_index = model_events.size();
+    if (inject_it) sched.inject(rule, subch);
+    else sched.exact(rule, subch);
+    watch_rule = rule;
+    watch_state = 0;
+    watching = !(rule == R_REF_POSTPONE && inject_it);
+    while (sched.directed_busy()) step();
+    watching = 0;
+    if (!sched.directed_ok) begin
+      fail($sformatf("%s rule %0d: the scheduler could not run it: %s", where, rule,
+                     sched.directed_message));
+      return;
+    end
+    run(12);
+    if (inject_it && !reported) begin
+      if (model_events.size() != event_index) begin
+        fail($sformatf("%s rule %0d: the model reported a disabled rule", where, rule));
+      end
+    end else if (inject_it) begin
+      longint second = sched.final_time - sched_itime_base;
+      int count = model_events.size() - event_index;
+      if (count != 1) begin
+        fail($sformatf("%s rule %0d: the model gave %0d events, one expected", where, rule,
+                       count));
+        for (int k = event_index; k < model_events.size(); k++) begin
+          $display("   model event %s", viol_text(model_events[k]));
+        end
+      end else begin
+        pd_viol_t e = model_events[event_index];
+        if (e.rule != pd_rule_e'(rule) || longint'(e.second_itime) != second ||
+            (rule >= R_REF_POSTPONE &&
+             (longint'(e.measured) != sched.final_measured ||
+              longint'(e.programmed) != sched.final_programmed ||
+              longint'(e.first_itime) != sched.final_first_time - sched_itime_base))) begin
+          fail($sformatf("%s rule %0d: the model gave %s; the scheduler broke it at itime %0d, first %0d, measured %0d, programmed %0d",
+                         where, rule, viol_text(e), second, sched.final_first_time - sched_itime_base,
+                         sched.final_measured, sched.final_programmed));
+        end
+      end
+    end else begin
+      if (model_event_total != events_before) begin
+        fail($sformatf("%s rule %0d: the model reported a command that meets its limit", where,
+                       rule));
+        for (int k = event_index; k < model_events.size(); k++) begin
+          $display("   model event %s", viol_text(model_events[k]));
+        end
+      end
+      if (rule != R_REF_POSTPONE) begin
+        int expected_state = 2;
+        if (watch_state != expected_state) begin
+          fail($sformatf("%s rule %0d: the model did not check the command (state %0d)", where,
+                         rule, watch_state));
+        end else if (rule >= R_REF_PULLIN && watch_margin != 0) begin
+          fail($sformatf("%s rule %0d: margin %0d at the limit, 0 expected", where, rule,
+                         watch_margin));
+        end
+      end
+    end
+  endtask
+
+  // tests
+  task automatic test_rules(bit inject_it);
+    int only = -1;
+    void'($value$plusargs("rule=%d", only));
+    sched.random_traffic = 0;
+    run(20);
+    for (int rule = 0; rule < NumRules; rule++) begin
+      if (only >= 0 && rule != only) continue;
+      if (rule inside {R_RR_RANK, R_WW_RANK, R_RW_RANK, R_WR_RANK} && Cfg.NumRanks < 2) continue;
+      directed(rule, inject_it, inject_it ? "missed by one" : "met exactly");
+    end
+    compare_totals(inject_it ? "rules missed by one" : "rules met exactly");
+    if (!inject_it && model_violations() != 0) fail("the model reported legal traffic");
+  endtask
+
+  task automatic test_soak(longint commands, bit tight);
+    longint start = sched.total_issued;
+    while (sched.total_issued - start < commands) begin
+      run(1000);
+      check_sched("soak");
+    end
+    compare_totals("soak");
+    if (model_violations() != 0) fail("the model reported legal traffic");
+    $display("soak: %0d commands, %0d clocks, lanes per clock %p", sched.total_issued - start,
+             cycle, lanes_used);
+  endtask
+
+  task automatic test_same_bank();
+    pd_timing_t tight = '0;
+    tight[T_RCD] = 3;  tight[T_RP] = 2;  tight[T_RAS] = 5;  tight[T_RC] = 9;
+    tight[T_RTP] = 3;  tight[T_WRPRE] = 4; tight[T_CCD_L] = 3; tight[T_CCD_S] = 3;
+    tight[T_CCD_L_WR] = 4; tight[T_CCD_S_WR] = 3; tight[T_RRD_L] = 4; tight[T_RRD_S] = 3;
+    tight[T_FAW] = 14; tight[T_WTR_L] = 5; tight[T_WTR_S] = 4; tight[T_RTW] = 3;
+    tight[T_RR_RANK] = 3; tight[T_WW_RANK] = 3; tight[T_RW_RANK] = 4; tight[T_WR_RANK] = 5;
+    tight[T_PPD] = 2; tight[T_RFC] = 12; tight[T_RFCSB] = 6; tight[T_REFSBRD] = 3;
+    tight[T_REFI] = 400; tight[T_REF_POSTPONE] = 4; tight[T_REF_PULLIN] = 4;
+    tight[T_RFM] = 9; tight[T_RFMSB] = 5; tight[T_RAAIMT] = 4; tight[T_RAAMMT] = 12;
+    tight[T_RAA_REF_DEC] = 4; tight[T_MRD] = 3; tight[T_MRR] = 3; tight[T_XP] = 3;
+    tight[T_PD] = 3; tight[T_XS] = 12; tight[T_CSL] = 3;
+
+    // scripted commands to one bank inside one clock
+    set_timing_all(tight);
+    apply_reset(4);
+    put(16, CMD_PREAB);
+    put(24, CMD_REFAB);
+    put(64, CMD_ACT, 0, 2, 1, 0, 'h155);
+    put(67, CMD_RD, 0, 2, 1, 0, 'h10);
+    put(70, CMD_RD, 0, 2, 1);
+    put(72, CMD_WR, 0, 2, 1);
+    want(72, R_RTW, 2, 1, 2, 3);
+    put(80, CMD_ACT, 0, 3, 1);
+    put(82, CMD_RD, 0, 3, 1);
+    want(82, R_RCD, 3, 1, 2, 3);
+    put(84, CMD_PREPB, 0, 3, 1);
+    want(84, R_RAS, 3, 1, 4, 5);
+    put(86, CMD_ACT, 0, 3, 1);
+    want(86, R_RC, 3, 1, 6, 9);
+    put(88, CMD_PREPB, 0, 2, 1);
+    put(89, CMD_ACT, 0, 2, 1);
+    want(89, R_RP, 2, 1, 1, 2);
+    put(96, CMD_ACT, 0, 4, 0);
+    put(99, CMD_RD, 0, 4, 0, 1);
+    put(101, CMD_RD, 0, 4, 0);
+    want(101, R_ILL_CAS_CLOSED, 4, 0, 2, 0);
+    put(105, CMD_ACT, 0, 4, 0);
+    put(108, CMD_WR, 0, 4, 0, 1);
+    put(110, CMD_ACT, 0, 4, 0);
+    want(110, R_RC, 4, 0, 5, 9);
+    put(128, CMD_PREAB);
+    run_script("same bank, one clock");
+
+    // random traffic at these spacings, with violations of every rule
+    sched = new(Cfg, tight, seed);
+    sched.slack_percent = 5;
+    sched.refresh_low = 0;
+    sched.refresh_high = 1;
+    use_sched = 1;
+    apply_reset(4);
+    for (int round = 0; round < 4; round++) begin
+      run(2000);
+      check_sched("same bank");
+      for (int rule = 0; rule < NumRules; rule++) begin
+        if (rule inside {R_RR_RANK, R_WW_RANK, R_RW_RANK, R_WR_RANK} && Cfg.NumRanks < 2) continue;
+        if (rule == R_FAW && Cfg.NumBankGroups < 3) continue;
+        if ((rule + round) % 4 != 0) continue;
+        directed(rule, 1, "same bank injection", round % NumSubch);
+        run(50);
+      end
+    end
+    compare_totals("same bank");
+    $display("clocks with two lanes on one bank: %0d", same_bank_clocks);
+    if (same_bank_clocks < 100) fail("too few clocks with two lanes on one bank");
+  endtask
+
+  task automatic test_multibank();
+    longint t;
+    apply_reset(4);
+    put(8, CMD_PREAB);
+    put(16, CMD_REFAB);
+    put(24, CMD_PREAB, 1);
+    put(32, CMD_REFAB, 1);
+
+    // PREab against the latest of three ACTs
+    t = 2000;
+    put(t, CMD_ACT, 0, 0, 0);
+    put(t + 8, CMD_ACT, 0, 1, 1);
+    put(t + 16, CMD_ACT, 0, 2, 2);
+    put(t + 156, CMD_PREAB);
+    want(t + 156, R_RAS, 2, 2, 140, 141);
+
+    // PREsb against the later of two RDs, bank index 1
+    t = 4000;
+    put(t, CMD_ACT, 0, 0, 1);
+    put(t + 8, CMD_ACT, 0, 3, 1);
+    put(t + 70, CMD_RD, 0, 0, 1);
+    put(t + 150, CMD_RD, 0, 3, 1);
+    put(t + 182, CMD_PRESB, 0, 0, 1);
+    want(t + 182, R_RTP, 3, 1, 32, 33);
+
+    // PREab against the later of two WRs
+    t = 6000;
+    put(t, CMD_ACT, 0, 0, 0);
+    put(t + 8, CMD_ACT, 0, 1, 0);
+    put(t + 70, CMD_WR, 0, 0, 0);
+    put(t + 80, CMD_WR, 0, 1, 0);
+    put(t + 279, CMD_PREAB);
+    want(t + 279, R_WRPRE, 1, 0, 199, 200);
+
+    // PREab over closed banks changes nothing, so RP follows the earlier close
+    t = 8000;
+    put(t, CMD_ACT, 0, 5, 3);
+    put(t + 200, CMD_PREAB);
+    put(t + 210, CMD_ACT, 0, 6, 2);
+    put(t + 261, CMD_ACT, 0, 5, 3);
+    want(t + 261, R_RP, 5, 3, 61, 62);
+    put(t + 500, CMD_PREAB);
+
+    // REFab with two open banks: the later ACT is the reference
+    t = 10000;
+    put(t, CMD_ACT, 0, 0, 0);
+    put(t + 8, CMD_ACT, 0, 5, 3);
+    put(t + 300, CMD_REFAB);
+    want(t + 300, R_ILL_REF_OPEN, 5, 3, 292, 0);
+    put(t + 1600, CMD_PREAB);
+
+    // REFsb with its bank open in one group
+    t = 13000;
+    put(t, CMD_ACT, 0, 2, 1);
+    put(t + 200, CMD_REFSB, 0, 0, 1);
+    want(t + 200, R_ILL_REF_OPEN, 2, 1, 200, 0);
+    put(t + 400, CMD_PREAB);
+
+    // REFsb: ACT of an uncovered bank, then of a covered bank
+    t = 16000;
+    put(t, CMD_REFSB, 0, 0, 0);
+    put(t + 131, CMD_ACT, 0, 3, 1);
+    want(t + 131, R_REFSBRD, 3, 1, 131, 132);
+    put(t + 571, CMD_ACT, 0, 3, 0);
+    want(t + 571, R_RFCSB, 3, 0, 571, 572);
+    put(t + 800, CMD_PREAB);
+    put(t + 900, CMD_REFSB, 0, 0, 0);
+    want(t + 900, R_ILL_REFSB_SET, 0, 0, 900, 0);
+
+    // RFMab, then any command
+    t = 19000;
+    put(t, CMD_RFMAB);
+    put(t + 879, CMD_ACT, 0, 1, 2);
+    want(t + 879, R_RFM, 1, 2, 879, 880);
+    put(t + 1100, CMD_PREAB);
+
+    // RFMsb, then ACT of a covered and an uncovered bank
+    t = 22000;
+    put(t, CMD_RFMSB, 0, 0, 2);
+    put(t + 100, CMD_ACT, 0, 4, 1);
+    put(t + 439, CMD_ACT, 0, 4, 2);
+    want(t + 439, R_RFMSB, 4, 2, 439, 440);
+    put(t + 700, CMD_PREAB);
+
+    // RFMab and SRE with a bank open
+    t = 25000;
+    put(t, CMD_ACT, 0, 7, 3);
+    put(t + 300, CMD_RFMAB);
+    want(t + 300, R_ILL_REF_OPEN, 7, 3, 300, 0);
+    put(t + 1300, CMD_SRE);
+    want(t + 1300, R_ILL_REF_OPEN, 7, 3, 1300, 0);
+    put(t + 1400, CMD_SRX);
+    put(t + 2800, CMD_PREAB);
+
+    // REFab, then any command; other rank untouched
+    t = 29000;
+    put(t, CMD_REFAB);
+    put(t + 10, CMD_ACT, 1, 0, 0);
+    put(t + 1297, CMD_PREPB, 0, 3, 3);
+    want(t + 1297, R_RFC, 3, 3, 1297, 1298);
+
+    // a complete REFsb set counts as one refresh
+    t = 32000;
+    put(t, CMD_REFSB, 0, 0, 0);
+    put(t + 132, CMD_REFSB, 0, 0, 1);
+    put(t + 264, CMD_REFSB, 0, 0, 2);
+    put(t + 396, CMD_REFSB, 0, 0, 3);
+    put(t + 528, CMD_REFSB, 0, 0, 0);
+    put(t + 700, CMD_PREAB, 1);
+    run_script("multi-bank commands");
+    compare_totals("multi-bank commands");
+  endtask
+
+  task automatic test_refresh(bit skid_lag);
+    pd_timing_t values = team_timing();
+    values[T_REFI] = 17160;
+    values[T_REF_POSTPONE] = 4;
+    set_timing_all(values);
+    sched = new(Cfg, values, seed);
+    sched.random_traffic = 1;
+    use_sched = 1;
+    apply_reset(4);
+    run(200);
+    for (int round = 0; round < 2; round++) begin
+      bit inject_it = round == 1;
+      model_events.delete();
+      if (inject_it) sched.inject(R_REF_POSTPONE, 0);
+      else sched.exact(R_REF_POSTPONE, 0);
+      while (sched.directed_busy()) begin
+        // hold the skid buffer around the deadline so released lags the refresh
+        if (skid_lag && sched.target_time != pd_host_sched::Never &&
+            sched.clock_index * PhasesPerClock >= sched.target_time - 24 &&
+            sched.clock_index * PhasesPerClock <= sched.target_time + 8) begin
+          release_cap = 0;
+        end else begin
+          release_cap = NumLanes;
+        end
+        step();
+      end
+      release_cap = NumLanes;
+      if (!sched.directed_ok) fail({"refresh at the limit: ", sched.directed_message});
+      run(40);
+      begin
+        longint deadline = inject_it ? sched.final_time - sched_itime_base : -1;
+        int found = 0;
+        foreach (model_events[k]) begin
+          if (model_events[k].rule == R_REF_POSTPONE) begin
+            found++;
+            if (longint'(model_events[k].second_itime) != deadline ||
+                model_events[k].measured != 5 || model_events[k].programmed != 4) begin
+              fail($sformatf("postponement report %s, deadline %0d", viol_text(model_events[k]),
+                             deadline));
+            end
+          end
+        end
+        if (found != (inject_it ? 1 : 0)) begin
+          fail($sformatf("round %0d: %0d postponement reports from the model", round, found));
+        end
+        if (model_events.size() != found) fail("reports other than the postponement");
+      end
+      model_events.delete();
+      run(400);
+    end
+    // pulled-in refreshes exactly to the limit and one beyond
+    directed(R_REF_PULLIN, 0, "pull-in to the limit");
+    run(100);
+    directed(R_REF_PULLIN, 1, "pull-in one beyond");
+    run(200);
+    check_sched("refresh");
+    compare_totals("refresh");
+  endtask
+
+  task automatic test_reset_mid();
+    sched.refresh_low = 0;
+    sched.refresh_high = 1;
+    use_sched = 1;
+    apply_reset(4);
+    for (int round = 0; round < 6; round++) begin
+      run(3000 + sched.below(3000));
+      check_sched("reset in mid-traffic");
+      apply_reset(1 + sched.below(6));
+    end
+    run(4000);
+    compare_totals("reset in mid-traffic");
+    if (model_violations() != 0) fail("the model reported legal traffic after a reset");
+  endtask
+
+  task automatic test_enable_mid();
+    sched.refresh_low = 0;
+    sched.refresh_high = 1;
+    use_sched = 1;
+    apply_reset(4);
+    for (int round = 0; round < 6; round++) begin
+      run(3000 + sched.below(3000));
+      set_enable(0);
+      run(1 + sched.below(200));
+      set_enable(1);
+      check_sched("enable in mid-traffic");
+    end
+    run(4000);
+    compare_totals("enable in mid-traffic");
+    if (model_violations() != 0) fail("the model reported legal traffic after an enable");
+  endtask
+
+  task automatic test_straddle();
+    apply_reset(4);
+    put(8, CMD_PREAB);
+    put(16, CMD_REFAB);
+    put(2000, CMD_ACT, 0, 1, 2);
+    put(2061, CMD_RD, 0, 1, 2);
+    want(2061, R_RCD, 1, 2, 61, 62);
+    put(2100, CMD_ACT, 0, 3, 0);
+    put(2161, CMD_WR, 0, 3, 0);
+    want(2161, R_RCD, 3, 0, 61, 62);
+    sort_script();
+    model_events.delete();
+    // load between the ACT at 2000 and the RD at 2061; none between the second pair
+    while (tap_clock < 2000 / 8 + 3) step();
+    load_value = 64'h0000_7000_0000_0000 - 5;
+    load_request = 1;
+    while (script.size() > 0) step();
+    drain();
+    foreach (model_events[k]) begin
+      bit expect_straddle = model_events[k].second_itime == 2061;
+      if (model_events[k].straddle != expect_straddle) begin
+        fail($sformatf("straddle flag %0d on %s", model_events[k].straddle,
+                       viol_text(model_events[k])));
+      end
+      if (((model_events[k].second_ts - model_events[k].first_ts) & TsMask) !=
+          model_events[k].measured) begin
+        fail("second_ts - first_ts differs from the measured spacing");
+      end
+    end
+    if (model_events.size() != 2) fail("two RCD reports expected around the load");
+    script_expected.delete();
+    compare_totals("straddle");
+  endtask
+
+  task automatic test_skid_drop();
+    pd_timing_t values = team_timing();
+    values[T_PPD] = 1;
+    set_timing_all(values);
+    sched = new(Cfg, values, seed);
+    use_sched = 1;
+    apply_reset(4);
+    for (int round = 0; round < 4; round++) begin
+      run(3000);
+      // precharges on every CK overfill the skid buffer
+      sched.burst_precharge = 1;
+      run(30);
+      sched.burst_precharge = 0;
+      check_sched("skid drop");
+    end
+    run(6000);
+    compare_totals("skid drop");
+    $display("commands dropped at the skid buffer: %0d", drop_count);
+    if (drop_count == 0) fail("the burst dropped nothing");
+    if (model_violations() != 0) fail("the model reported legal traffic around drops");
+  endtask
+
+  task automatic test_margins();
+    use_sched = 1;
+    apply_reset(4);
+    run(3000);
+    compare_totals("margins before a clear");
+    for (int r = 0; r < NumRules; r += 3) clear_request[r] = 1'b1;
+    step();
+    drain();
+    compare_totals("margins just after a clear");
+    run(2000);
+    compare_totals("margins after a clear");
+
+    // disabled rules are neither checked nor counted; the mask only filters the sample
+    set_rule_enable(64'h7FF_FFFF_FFFF & ~((64'd1 << R_RCD) | (64'd1 << R_CCD_S) |
+                                          (64'd1 << R_ILL_ACT_OPEN)));
+    set_margin_mask((64'd1 << R_RCD) | (64'd1 << R_CCD_L) | (64'd1 << R_RRD_S) |
+                    (64'd1 << R_RAS));
+    run(100);
+    directed(R_RCD, 1, "disabled rule", 0, 0);
+    directed(R_ILL_ACT_OPEN, 1, "disabled rule", 0, 0);
+    directed(R_RAS, 1, "enabled rule, masked in");
+    run(3000);
+    compare_totals("rule enable and margin mask");
+    set_rule_enable('1);
+    set_margin_mask('1);
+  endtask
+
+  task automatic test_random_init();
+    // no traffic before the first reset; the checker starts from whatever state it has
+    use_sched = 1;
+    apply_reset(1);
+    for (int round = 0; round < 3; round++) begin
+      run(2000);
+      for (int k = 0; k < 4; k++) begin
+        directed(sched.below(NumRules - R_RFC) + R_RFC, 1, "random initial state");
+        run(30);
+      end
+    end
+    check_sched("random initial state");
+    compare_totals("random initial state");
+  endtask
+
+  task automatic finish_test();
+    $display("events: checker %0d, model %0d; skipped checks %0d", dut_events, model_event_total,
+             ref_skipped_total);
+    if (lane_latency >= 0) begin
+      $display("violation event %0d clocks after lanes_i, %0d after the sampling edge",
+               lane_latency, lane_latency + 2);
+    end
+    if (sample_latency >= 0) $display("margin sample %0d clocks after lanes_i", sample_latency);
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+    end else begin
+      $display("FAIL %s: %0d mismatches", test_name, errors);
+      $error("%s failed", test_name);
+    end
+    $finish;
+  endtask
+
+  initial begin
+    longint commands;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "soak";
+    // the simulator's seed drives the scheduler's own generator
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4_000_000;
+    if (!$value$plusargs("count_latency=%d", count_latency)) count_latency = -1;
+    if (!$value$plusargs("max_prints=%d", max_prints)) max_prints = 40;
+    model = pdtm_new(NumSubch, Cfg.NumRanks, Cfg.NumBankGroups, Cfg.NumBanksPerGroup,
+                     Cfg.TsWidth);
+    if (model < 0) $fatal(1, "model not created");
+    errors = 0;
+    error_prints = 0;
+    cycle = 0;
+    tap_clock = 0;
+    offset = 0;
+    release_cap = NumLanes;
+    first_count_cycle = -1;
+    lane_latency = -1;
+    time_latency = -1;
+    sample_latency = -1;
+    output_delay = -1;
+    watching = 0;
+    use_sched = 0;
+    in_reset = 1;
+    release_reset = 0;
+    clear_request = '0;
+    load_request = 0;
+    load_held = 0;
+    load_at = 0;
+    lanes = '0;
+    drop = '0;
+    released = '0;
+    load_seen = 0;
+    load_itime = '0;
+    min_clear = '0;
+    set_enable(1);
+    enable = 1'b1;
+    set_rule_enable('1);
+    set_margin_mask('1);
+    set_timing_all(team_timing());
+    sched = new(Cfg, team_timing(), seed);
+    clear_totals();
+    $display("test %s, seed %0d, %0d subchannels, %0d ranks, %0d x %0d banks", test_name, seed,
+             NumSubch, Cfg.NumRanks, Cfg.NumBankGroups, Cfg.NumBanksPerGroup);
+
+    case (test_name)
+      "rules_exact": begin
+        use_sched = 1;
+        apply_reset(4);
+        test_rules(0);
+      end
+      "rules_miss": begin
+        use_sched = 1;
+        apply_reset(4);
+        test_rules(1);
+      end
+      "same_bank": test_same_bank();
+      "multibank": test_multibank();
+      "refresh_limit": test_refresh(0);
+      "refresh_skid": test_refresh(1);
+      "reset_mid": test_reset_mid();
+      "enable_mid": test_enable_mid();
+      "straddle": test_straddle();
+      "skid_drop": test_skid_drop();
+      "margins": test_margins();
+      "random_init": test_random_init();
+      "soak": begin
+        if (!$value$plusargs("commands=%d", commands)) commands = 20000;
+        sched.slack_percent = 0;
+        use_sched = 1;
+        apply_reset(4);
+        test_soak(commands, 0);
+      end
+      "soak_slack": begin
+        if (!$value$plusargs("commands=%d", commands)) commands = 20000;
+        use_sched = 1;
+        apply_reset(4);
+        test_soak(commands, 0);
+      end
+      default: fail({"unknown test ", test_name});
+    endcase
+    finish_test();
+  end
+
+endmodule
