@@ -71,6 +71,15 @@ module pd_top #(
   pd_line_t                     packer_open_line;
   logic [31:0]                  packer_records;
   logic [31:0]                  packer_block_seq;
+  logic [5:0]                   packer_line_pos;
+  logic                         packer_block_start;
+  logic [31:0]                  packer_block_count;
+  logic                         packer_block_end;
+  logic                         packer_trigger;
+  logic [31:0]                  packer_trigger_count;
+  logic [5:0]                   packer_trigger_pos;
+  logic                         trigger_settled;
+  logic                         discard;
   logic                         capturing;
   logic                         rd_req;
   logic [19:0]                  rd_line;
@@ -197,12 +206,21 @@ module pd_top #(
     .in_recs_i  (merged_recs),
     .in_valid_i (merged_valid),
     .in_ready_o (merged_ready),
-    .capturing_i(capturing),
-    .codec_i    (ctrl.codec),
-    .lines_o    (packer_lines),
-    .open_line_o(packer_open_line),
-    .records_o  (packer_records),
-    .block_seq_o(packer_block_seq)
+    .capturing_i      (capturing),
+    .codec_i          (ctrl.codec),
+    .trigger_settled_i(trigger_settled),
+    .discard_i        (discard),
+    .lines_o          (packer_lines),
+    .open_line_o      (packer_open_line),
+    .records_o        (packer_records),
+    .block_seq_o      (packer_block_seq),
+    .line_pos_o       (packer_line_pos),
+    .block_start_o    (packer_block_start),
+    .block_count_o    (packer_block_count),
+    .block_end_o      (packer_block_end),
+    .trigger_o        (packer_trigger),
+    .trigger_count_o  (packer_trigger_count),
+    .trigger_pos_o    (packer_trigger_pos)
   );
 
   // trace buffer
@@ -213,7 +231,20 @@ module pd_top #(
     .rst_ni         (rst_ni),
     .ctrl_i         (ctrl),
     .pretrig_depth_i(pretrig_depth),
+    .lines_i        (packer_lines),
+    .open_line_i    (packer_open_line),
+    .line_pos_i     (packer_line_pos),
+    .block_seq_i    (packer_block_seq),
+    .block_start_i  (packer_block_start),
+    .block_count_i  (packer_block_count),
+    .block_end_i    (packer_block_end),
+    .trigger_i      (packer_trigger),
+    .trigger_count_i(packer_trigger_count),
+    .trigger_pos_i  (packer_trigger_pos),
+    .records_i      (packer_records),
     .capturing_o    (capturing),
+    .trigger_settled_o(trigger_settled),
+    .discard_o      (discard),
     .rd_req_i       (rd_req),
     .rd_line_i      (rd_line),
     .rd_ack_o       (rd_ack),

@@ -1,0 +1,34 @@
+rtl/pd_pkg.sv
+rtl/pd_chk_pkg.sv
+rtl/pd_fifo.sv
+rtl/pd_sram_1p.sv
+rtl/pd_sat_counter.sv
+rtl/pd_timebase.sv
+rtl/pd_ingress_skid.sv
+rtl/pd_ingress.sv
+rtl/pd_drop_queue.sv
+rtl/pd_bank_table.sv
+rtl/pd_rank_table.sv
+rtl/pd_refresh_track.sv
+rtl/pd_raa_track.sv
+rtl/pd_bank_tracker.sv
+rtl/pd_rule_eval.sv
+rtl/pd_timing_checker.sv
+rtl/pd_margin_min.sv
+rtl/pd_checker.sv
+rtl/pd_gap_tracker.sv
+rtl/pd_raw_format.sv
+rtl/pd_trace_fifo.sv
+rtl/pd_record_queue.sv
+rtl/pd_side_queue.sv
+rtl/pd_merge_buffer.sv
+rtl/pd_merge_leaf.sv
+rtl/pd_merge_node.sv
+rtl/pd_merger.sv
+rtl/pd_trace_path.sv
+rtl/pd_packer.sv
+rtl/pd_trace_ring.sv
+rtl/pd_trace_buffer.sv
+rtl/pd_counters.sv
+rtl/pd_regs.sv
+rtl/pd_top.sv
