@@ -1,0 +1,968 @@
+module tb_buffer #(
+  parameter int unsigned BufferKiB = 64
+);
+
+  import pd_pkg::*;
+
+  function automatic pd_cfg_t buffer_cfg(int unsigned kib);
+    pd_cfg_t cfg;
+    cfg           = PdDefaultCfg;
+    cfg.BufferKiB = kib;
+    return cfg;
+  endfunction
+
+  localparam pd_cfg_t Cfg = buffer_cfg(BufferKiB);
+  localparam int unsigned NumRecs = NumMergeOut;
+  localparam int unsigned NumLines = BufferKiB * 1024 / LineBytes;
+  localparam int unsigned NumBlocks = NumLines / LinesPerBlock;
+  localparam longint unsigned TsMask = (64'd1 << Cfg.TsWidth) - 1;
+  localparam int unsigned SyncBytes = 24;
+  localparam longint unsigned WatchdogCycles = 200000;
+
+  // clock and reset
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  longint unsigned phase_start = 0;
+
+  always #5 clk = ~clk;
+
+  // cycle watchdog, restarted by every capture
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle - phase_start > WatchdogCycles) begin
+      $fatal(1, "watchdog: capture phase still running after %0d clocks", WatchdogCycles);
+    end
+  end
+
+  // design under test
+
+  pd_rec_t  [      NumRecs-1:0] in_recs;
+  logic                         in_valid;
+  logic                         in_ready;
+  pd_ctrl_t                     ctrl;
+  logic     [             23:0] pretrig_depth;
+  logic                         rd_req;
+  logic     [             19:0] rd_line;
+  logic                         rd_ack;
+  logic     [            511:0] rd_data;
+  pd_line_t [LinesPerClock-1:0] lines;
+  pd_line_t                     open_line;
+  logic     [             31:0] records;
+  logic     [             31:0] block_seq;
+  logic     [              5:0] line_pos;
+  logic                         block_start;
+  logic     [             31:0] block_count;
+  logic                         block_end;
+  logic                         trigger;
+  logic     [             31:0] trigger_count;
+  logic     [              5:0] trigger_pos;
+  logic                         capturing;
+  logic                         trigger_settled;
+  logic                         discard;
+  logic                         triggered;
+  logic                         done;
+  logic                         wrapped;
+  logic                         frozen;
+  logic     [             19:0] write_line;
+  logic     [             19:0] oldest_line;
+  logic     [             19:0] trig_line;
+  logic     [             31:0] trig_count;
+  logic                         trigger_event;
+  logic                         done_event;
+
+  pd_packer #(
+    .Cfg(Cfg)
+  ) u_packer (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .in_recs_i        (in_recs),
+    .in_valid_i       (in_valid),
+    .in_ready_o       (in_ready),
+    .capturing_i      (capturing),
+    .codec_i          (ctrl.codec),
+    .trigger_settled_i(trigger_settled),
+    .discard_i        (discard),
+    .lines_o          (lines),
+    .open_line_o      (open_line),
+    .records_o        (records),
+    .block_seq_o      (block_seq),
+    .line_pos_o       (line_pos),
+    .block_start_o    (block_start),
+    .block_count_o    (block_count),
+    .block_end_o      (block_end),
+    .trigger_o        (trigger),
+    .trigger_count_o  (trigger_count),
+    .trigger_pos_o    (trigger_pos)
+  );
+
+  pd_trace_buffer #(
+    .Cfg(Cfg)
+  ) u_buffer (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .ctrl_i           (ctrl),
+    .pretrig_depth_i  (pretrig_depth),
+    .lines_i          (lines),
+    .open_line_i      (open_line),
+    .line_pos_i       (line_pos),
+    .block_seq_i      (block_seq),
+    .block_start_i    (block_start),
+    .block_count_i    (block_count),
+    .block_end_i      (block_end),
+    .trigger_i        (trigger),
+    .trigger_count_i  (trigger_count),
+    .trigger_pos_i    (trigger_pos),
+    .records_i        (records),
+    .capturing_o      (capturing),
+    .trigger_settled_o(trigger_settled),
+    .discard_o        (discard),
+    .rd_req_i         (rd_req),
+    .rd_line_i        (rd_line),
+    .rd_ack_o         (rd_ack),
+    .rd_data_o        (rd_data),
+    .triggered_o      (triggered),
+    .done_o           (done),
+    .wrapped_o        (wrapped),
+    .frozen_o         (frozen),
+    .write_line_o     (write_line),
+    .oldest_line_o    (oldest_line),
+    .trig_line_o      (trig_line),
+    .trig_count_o     (trig_count),
+    .trigger_event_o  (trigger_event),
+    .done_event_o     (done_event)
+  );
+
+  // error count
+
+  int unsigned errors = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%s", message);
+    if (errors > 20) begin
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // reference trace, built from the records the packer accepted
+
+  byte unsigned stream[$];
+  int unsigned block_fill;
+  longint unsigned model_records;
+  int unsigned model_seq;
+  longint unsigned model_last_ts;
+  int unsigned rec_block[$];
+  longint unsigned rec_end[$];
+  longint unsigned rec_line[$];
+  longint unsigned block_first_count[$];
+  longint trigger_index;
+  int unsigned depth;
+  bit trigger_mode;
+  bit codec_bit;
+  longint unsigned protect_block;
+  longint unsigned freeze_block;
+
+  function automatic void model_reset();
+    stream.delete();
+    rec_block.delete();
+    rec_end.delete();
+    rec_line.delete();
+    block_first_count.delete();
+    block_fill    = 0;
+    model_records = 0;
+    model_seq     = 0;
+    model_last_ts = 0;
+    trigger_index = -1;
+    protect_block = 0;
+    freeze_block  = 0;
+  endfunction
+
+  function automatic void push_le(longint unsigned value, int unsigned bytes);
+    for (int unsigned index = 0; index < bytes; index++) begin
+      stream.push_back(8'(value >> (8 * index)));
+    end
+  endfunction
+
+  function automatic void model_sync();
+    stream.push_back(8'h11);
+    stream.push_back(8'h02 | 8'(codec_bit));
+    push_le(0, 2);
+    push_le(model_seq, 4);
+    push_le(model_last_ts, 8);
+    push_le(model_records, 8);
+    block_first_count.push_back(model_records);
+    model_seq++;
+    block_fill = SyncBytes;
+  endfunction
+
+  function automatic void model_add(pd_rec_t rec);
+    int unsigned length = rec.len;
+    if (block_fill != 0 && block_fill + length > BlockBytes) begin
+      repeat (BlockBytes - block_fill) stream.push_back(8'h00);
+      block_fill = 0;
+    end
+    if (block_fill == 0) begin
+      model_sync();
+    end
+    rec_block.push_back(model_seq - 1);
+    rec_line.push_back(stream.size() / LineBytes);
+    for (int unsigned index = 0; index < length; index++) begin
+      stream.push_back(rec.data[8*index+:8]);
+    end
+    block_fill += length;
+    if (block_fill == BlockBytes) begin
+      block_fill = 0;
+    end
+    rec_end.push_back(stream.size());
+    if (rec.cls == CLS_TRIGGER && trigger_index < 0) begin
+      longint unsigned trigger_block = model_seq - 1;
+      longint unsigned oldest = (trigger_block >= NumBlocks) ? trigger_block - NumBlocks + 1 : 0;
+      longint unsigned kept_block;
+      trigger_index = model_records;
+      if (longint'(model_records) - longint'(depth) < 0) begin
+        kept_block = 0;
+      end else begin
+        kept_block = rec_block[model_records-depth];
+      end
+      protect_block = (kept_block > oldest) ? kept_block : oldest;
+      freeze_block  = protect_block + NumBlocks;
+    end
+    model_records++;
+    model_last_ts = rec.ts & TsMask;
+  endfunction
+
+  function automatic logic [511:0] model_line(longint unsigned line, longint unsigned written);
+    logic [511:0] data = '0;
+    for (int unsigned index = 0; index < LineBytes; index++) begin
+      longint unsigned offset = line * LineBytes + index;
+      if (offset < written && offset < stream.size()) begin
+        data[8*index+:8] = stream[offset];
+      end
+    end
+    return data;
+  endfunction
+
+  // stimulus
+
+  typedef enum int {
+    ProfileMixed,
+    ProfileFull,
+    ProfileHeavy,
+    ProfileTrickle
+  } profile_e;
+
+  typedef enum int {
+    AimIndex,
+    AimBlockEnd,
+    AimDepthEdge
+  } aim_e;
+
+  profile_e profile;
+  int unsigned valid_percent;
+
+  // The trigger record goes at trigger_plan, or at the first record from
+  // there on that lies near a block end (the freeze may be due at the next
+  // block) or whose pre-trigger record is the last of its block (the freeze
+  // point then depends on exactly which records precede the trigger).
+  longint unsigned trigger_plan;
+  longint unsigned second_trigger_plan;
+  aim_e trigger_aim;
+  bit trigger_in_bundle;
+  longint unsigned stimulus_ts;
+  pd_rec_t [NumRecs-1:0] bundle;
+  logic bundle_valid;
+  logic bundle_taken;
+  bit stimulus_on;
+
+  function automatic bit trigger_here(longint unsigned index, int unsigned fill,
+                                      bit last_in_bundle);
+    if (trigger_index >= 0 || trigger_in_bundle || index < trigger_plan) begin
+      return index == second_trigger_plan;
+    end
+    unique case (trigger_aim)
+      AimBlockEnd: return fill > BlockBytes - 160;
+      AimDepthEdge: begin
+        if (last_in_bundle || index < depth + 1 || index - depth + 1 >= model_records) begin
+          return 1'b0;
+        end
+        return rec_block[index-depth+1] != rec_block[index-depth];
+      end
+      default: return index == trigger_plan;
+    endcase
+  endfunction
+
+  function automatic pd_rec_t make_record(longint unsigned index, int unsigned fill,
+                                          bit last_in_bundle);
+    pd_rec_t rec;
+    int unsigned pick = $urandom_range(0, 99);
+    int unsigned length;
+    byte unsigned kind;
+    rec = '0;
+    for (int unsigned word = 0; word < MaxRecBytes / 4; word++) begin
+      rec.data[32*word+:32] = $urandom();
+    end
+    rec.cls = CLS_COMMAND;
+    unique case (profile)
+      ProfileFull: begin
+        length = RawRecBytes;
+        kind   = 8'($urandom_range(1, 16)) | 8'($urandom_range(0, 7) << 5);
+      end
+      ProfileHeavy: begin
+        length = (pick < 40) ? 32 : (pick < 70) ? 24 : 16;
+        kind   = (length == 32) ? 8'h14 : (length == 24) ? 8'h13 : 8'h12;
+      end
+      ProfileTrickle: begin
+        length = $urandom_range(1, 5);
+        kind   = 8'($urandom_range(1, 255));
+      end
+      default: begin
+        if (pick < 55) begin
+          length = RawRecBytes;
+          kind   = 8'($urandom_range(1, 16));
+        end else if (pick < 75) begin
+          length = $urandom_range(1, 16);
+          kind   = 8'($urandom_range(1, 255));
+        end else if (pick < 85) begin
+          length = 16;
+          kind   = 8'h12;
+        end else if (pick < 92) begin
+          length = 24;
+          kind   = 8'h13;
+        end else begin
+          length = 32;
+          kind   = 8'h14;
+        end
+      end
+    endcase
+    if (trigger_here(index, fill, last_in_bundle)) begin
+      length            = 16;
+      kind              = 8'h15;
+      rec.cls           = CLS_TRIGGER;
+      trigger_in_bundle = 1'b1;
+    end
+    rec.valid     = 1'b1;
+    rec.len       = 6'(length);
+    rec.data[7:0] = kind;
+    stimulus_ts += $urandom_range(0, 3);
+    rec.ts    = stimulus_ts;
+    rec.itime = stimulus_ts;
+    return rec;
+  endfunction
+
+  function automatic void make_bundle();
+    int unsigned count;
+    int unsigned fill;
+    unique case (profile)
+      ProfileFull: count = NumRecs;
+      ProfileHeavy: count = $urandom_range(6, NumRecs);
+      ProfileTrickle: count = $urandom_range(1, 2);
+      default: count = $urandom_range(1, NumRecs);
+    endcase
+    bundle = '0;
+    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+      // stale contents behind the valid records must be ignored
+      bundle[rec].data = {8{$urandom()}};
+      bundle[rec].len  = 6'($urandom());
+    end
+    trigger_in_bundle = 1'b0;
+    fill = block_fill;
+    for (int unsigned rec = 0; rec < count; rec++) begin
+      bundle[rec] = make_record(model_records + rec, fill, rec == count - 1);
+      fill += bundle[rec].len;
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n || !stimulus_on) begin
+      bundle_valid <= 1'b0;
+    end else if (!bundle_valid || bundle_taken) begin
+      if ($urandom_range(0, 99) < valid_percent) begin
+        make_bundle();
+        bundle_valid <= 1'b1;
+      end else begin
+        bundle_valid <= 1'b0;
+      end
+    end
+  end
+
+  assign in_valid = bundle_valid;
+  assign in_recs  = bundle;
+
+  // monitor
+
+  longint unsigned closed_lines;
+  longint unsigned line_writes;
+  longint unsigned last_written_line;
+  longint unsigned offered_clocks;
+  longint unsigned accepted_clocks;
+  longint unsigned lines_closed_total;
+  int unsigned trigger_outputs;
+  int unsigned trigger_events;
+  int unsigned done_events;
+  int unsigned block_starts_seen;
+  logic [511:0] ring_model[longint unsigned];
+  longint unsigned last_open_line;
+  bit capturing_before;
+
+  // read checks
+  bit read_waiting;
+  longint unsigned read_cycle;
+  bit read_conflict;
+  bit read_known;
+  logic [511:0] read_expect;
+  longint unsigned read_ring_line;
+  bit read_compare;
+  int unsigned reads_done;
+  int unsigned read_conflicts;
+  int unsigned read_defers;
+
+  function automatic void check_open_line(logic [511:0] data, longint unsigned line);
+    logic [511:0] expect_data = model_line(line, stream.size());
+    int last_nonzero = -1;
+    for (int index = 0; index < LineBytes; index++) begin
+      if (data[8*index+:8] != 8'h00) begin
+        last_nonzero = index;
+      end
+    end
+    for (int index = 0; index <= last_nonzero; index++) begin
+      if (data[8*index+:8] != expect_data[8*index+:8]) begin
+        fail($sformatf(
+             "open line %0d byte %0d is %02x, expected %02x",
+             line,
+             index,
+             data[8*index+:8],
+             expect_data[8*index+:8]
+             ));
+        break;
+      end
+    end
+    if (longint'(line * LineBytes) + longint'(last_nonzero) + 1 > longint'(stream.size())) begin
+      fail($sformatf(
+           "open line %0d holds bytes beyond the accepted records (%0d bytes accepted)\n  got    %h\n  expect %h",
+           line,
+           stream.size(),
+           data,
+           expect_data
+           ));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    logic [BufferBanks-1:0] banks_written;
+    longint unsigned line_index;
+    banks_written = '0;
+
+    if (!rst_n) begin
+      read_waiting = 1'b0;
+      read_compare = 1'b0;
+    end else begin
+      // accepted records
+      if (capturing) begin
+        offered_clocks += in_valid;
+        accepted_clocks += in_valid && in_ready;
+      end
+      bundle_taken = in_valid && in_ready;
+      if (in_valid && in_ready && capturing) begin
+        for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+          if (in_recs[rec].valid) begin
+            model_add(in_recs[rec]);
+          end
+        end
+      end
+
+      // closed lines and the open line against the reference
+      line_index = longint'(block_seq) * LinesPerBlock + line_pos;
+      if ((lines[0].valid || open_line.valid) && line_index != closed_lines) begin
+        fail($sformatf(
+             "lines of block %0d line %0d, expected line %0d", block_seq, line_pos, closed_lines));
+      end
+      for (int unsigned line = 0; line < LinesPerClock; line++) begin
+        if (lines[line].valid) begin
+          logic [511:0] expect_data;
+          expect_data = model_line(closed_lines, stream.size());
+          if ((closed_lines + 1) * LineBytes > stream.size()) begin
+            fail($sformatf("line %0d closed before its bytes were accepted", closed_lines));
+          end else if (lines[line].data != expect_data) begin
+            fail($sformatf(
+                 "line %0d differs from the reference\n  got    %h\n  expect %h",
+                 closed_lines,
+                 lines[line].data,
+                 expect_data
+                 ));
+          end
+          if (capturing && !discard) begin
+            ring_model[closed_lines%NumLines] = lines[line].data;
+            banks_written[closed_lines%BufferBanks] = 1'b1;
+            last_written_line = closed_lines;
+            line_writes++;
+          end
+          closed_lines++;
+          lines_closed_total++;
+        end
+      end
+      if (open_line.valid) begin
+        check_open_line(open_line.data, closed_lines);
+        if (capturing && !discard) begin
+          ring_model[closed_lines%NumLines] = open_line.data;
+          banks_written[closed_lines%BufferBanks] = 1'b1;
+          last_open_line = closed_lines % NumLines;
+        end
+      end
+      // the count restarts one clock after capture does
+      if (capturing && capturing_before && records > model_records) begin
+        fail($sformatf("%0d records packed, %0d accepted", records, model_records));
+      end
+      if (block_start) begin
+        block_starts_seen++;
+        if (block_seq >= block_first_count.size() || block_count != 32'(block_first_count[block_seq])) begin
+          fail($sformatf("block %0d starts at record %0d", block_seq, block_count));
+        end
+      end
+      if (trigger) begin
+        trigger_outputs++;
+        if (trigger_index < 0 || trigger_count != 32'(trigger_index)) begin
+          fail($sformatf("trigger at record %0d, expected %0d", trigger_count, trigger_index));
+        end else if (longint'(block_seq) * LinesPerBlock + trigger_pos != rec_line[trigger_index]) begin
+          fail($sformatf(
+               "trigger record placed in line %0d, expected %0d",
+               longint'(block_seq) * LinesPerBlock + trigger_pos,
+               rec_line[trigger_index]
+               ));
+        end
+      end
+      capturing_before = capturing;
+      trigger_events += trigger_event;
+      done_events += done_event;
+
+      // line readout
+      if (read_compare) begin
+        read_compare = 1'b0;
+        if (read_known && rd_data != read_expect) begin
+          fail($sformatf(
+               "line %0d read back\n  got    %h\n  expect %h", read_ring_line, rd_data, read_expect
+               ));
+        end
+      end
+      if (read_waiting && read_conflict && cycle == read_cycle + 1 &&
+          banks_written[read_ring_line%BufferBanks]) begin
+        read_defers++;
+      end
+      if (rd_ack) begin
+        if (!read_waiting) begin
+          fail("line copy acknowledged without a request");
+        end else if (cycle - read_cycle != (read_conflict ? 2 : 1)) begin
+          fail($sformatf(
+               "line %0d copied after %0d clocks, expected %0d (bank conflict %0d)",
+               read_ring_line,
+               cycle - read_cycle,
+               read_conflict ? 2 : 1,
+               read_conflict
+               ));
+        end
+        read_waiting = 1'b0;
+        read_compare = 1'b1;
+        reads_done++;
+      end else if (rd_req && !read_waiting) begin
+        read_waiting   = 1'b1;
+        read_cycle     = cycle;
+        read_ring_line = rd_line % NumLines;
+        read_conflict  = banks_written[read_ring_line%BufferBanks];
+        read_known     = ring_model.exists(read_ring_line);
+        if (read_known) begin
+          read_expect = ring_model[read_ring_line];
+        end
+        read_conflicts += read_conflict;
+      end
+    end
+  end
+
+  // line reads, as the register block issues them
+
+  bit reader_busy;
+  bit background_reads;
+  int unsigned background_percent;
+
+  task automatic read_line(longint unsigned line);
+    reader_busy = 1'b1;
+    @(negedge clk);
+    rd_req  = 1'b1;
+    rd_line = 20'(line);
+    do begin
+      @(posedge clk);
+    end while (!rd_ack && rst_n);
+    @(negedge clk);
+    rd_req      = 1'b0;
+    reader_busy = 1'b0;
+  endtask
+
+  initial begin
+    rd_req = 1'b0;
+    rd_line = '0;
+    reader_busy = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (background_reads && rst_n && $urandom_range(0, 99) < background_percent) begin
+        int unsigned pick;
+        pick = $urandom_range(0, 99);
+        if (pick < 35) begin
+          read_line(last_open_line);
+        end else if (pick < 55) begin
+          read_line((last_open_line + BufferBanks) % NumLines);
+        end else begin
+          read_line($urandom_range(0, NumLines - 1));
+        end
+      end
+    end
+  end
+
+  // capture scenarios
+
+  task automatic start_capture(bit mode, int unsigned pretrig, profile_e stimulus,
+                               bit immediate = 1'b0);
+    if (!immediate) begin
+      @(negedge clk);
+      ctrl.capture = 1'b0;
+      @(negedge clk);
+    end
+    phase_start = cycle;
+    model_reset();
+    depth             = pretrig;
+    trigger_mode      = mode;
+    codec_bit         = $urandom_range(0, 1);
+    profile           = stimulus;
+    closed_lines      = 0;
+    line_writes       = 0;
+    last_written_line = 0;
+    offered_clocks    = 0;
+    accepted_clocks   = 0;
+    trigger_outputs   = 0;
+    trigger_events    = 0;
+    done_events       = 0;
+    block_starts_seen = 0;
+    pretrig_depth     = 24'(pretrig);
+    ctrl.mode         = mode;
+    ctrl.codec        = codec_bit;
+    ctrl.capture      = 1'b1;
+    stimulus_on       = 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    if (!capturing) begin
+      fail("capture did not start");
+    end
+  endtask
+
+  task automatic wait_capture_end();
+    while (capturing) begin
+      @(posedge clk);
+    end
+    stimulus_on = 1'b0;
+    background_reads = 1'b0;
+    repeat (8) @(posedge clk);
+    while (reader_busy) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // every line of the buffer against the reference
+  task automatic check_buffer(longint unsigned end_byte, string name);
+    longint unsigned lines_written = (end_byte + LineBytes - 1) / LineBytes;
+    int unsigned mismatches = 0;
+    for (longint unsigned ring = 0; ring < NumLines; ring++) begin
+      longint unsigned absolute;
+      logic [511:0] expect_data;
+      bit known;
+      if (lines_written > ring) begin
+        absolute    = ring + ((lines_written - 1 - ring) / NumLines) * NumLines;
+        expect_data = model_line(absolute, end_byte);
+        known       = 1'b1;
+      end else begin
+        known = ring_model.exists(ring);
+        if (known) begin
+          expect_data = ring_model[ring];
+        end
+      end
+      read_line(ring);
+      @(posedge clk);
+      if (known && rd_data != expect_data && mismatches < 4) begin
+        mismatches++;
+        fail($sformatf(
+             "%s: buffer line %0d\n  got    %h\n  expect %h", name, ring, rd_data, expect_data));
+      end
+    end
+  endtask
+
+  function automatic void check_status(
+    string name, bit expect_triggered, bit expect_frozen, longint unsigned expect_records,
+    longint unsigned expect_write_line, longint unsigned expect_oldest);
+    longint unsigned expect_block = (expect_records == 0) ? 0 : rec_block[expect_records-1];
+    if (block_seq != 32'(expect_block)) begin
+      fail($sformatf("%s: block %0d, expected %0d", name, block_seq, expect_block));
+    end
+    if (!done) fail($sformatf("%s: done not set", name));
+    if (capturing) fail($sformatf("%s: still capturing", name));
+    if (triggered != expect_triggered) fail($sformatf("%s: triggered %0d", name, triggered));
+    if (frozen != expect_frozen) fail($sformatf("%s: frozen %0d", name, frozen));
+    if (records != 32'(expect_records)) begin
+      fail($sformatf("%s: %0d records, expected %0d", name, records, expect_records));
+    end
+    if (write_line != 20'(expect_write_line % NumLines)) begin
+      fail($sformatf(
+           "%s: write line %0d, expected %0d", name, write_line, expect_write_line % NumLines));
+    end
+    if (oldest_line != 20'(expect_oldest % NumLines)) begin
+      fail($sformatf(
+           "%s: oldest line %0d, expected %0d", name, oldest_line, expect_oldest % NumLines));
+    end
+  endfunction
+
+  function automatic longint unsigned records_before_block(longint unsigned block);
+    return (block < block_first_count.size()) ? block_first_count[block] : model_records;
+  endfunction
+
+  // stop mode: the ring fills once
+  task automatic run_stop(profile_e stimulus, bit reads);
+    string name = $sformatf("stop/%s", stimulus.name());
+    trigger_aim         = AimIndex;
+    trigger_plan        = $urandom_range(100, NumBlocks * 300);
+    second_trigger_plan = trigger_plan + $urandom_range(1, 40);
+    background_reads    = reads;
+    start_capture(1'b0, 0, stimulus);
+    wait_capture_end();
+    if (model_seq < NumBlocks + 1) begin
+      fail($sformatf("%s: capture ended in block %0d", name, model_seq));
+    end
+    check_status(name, trigger_index >= 0 && trigger_index < records_before_block(NumBlocks), 1'b0,
+                 records_before_block(NumBlocks), 0, 0);
+    if (wrapped) fail($sformatf("%s: wrapped in stop mode", name));
+    if (done_events != 1) fail($sformatf("%s: %0d done events", name, done_events));
+    if (last_written_line != NumLines - 1) begin
+      fail($sformatf("%s: last line written %0d", name, last_written_line));
+    end
+    check_buffer(longint'(NumBlocks) * BlockBytes, name);
+    $display("%s: %0d records, %0d lines, bundles accepted in %0d of %0d offered clocks (%0.3f)",
+             name, records, line_writes, accepted_clocks, offered_clocks,
+             real'(accepted_clocks) / real'(offered_clocks));
+  endtask
+
+  // trigger mode: wrap, then freeze behind the pre-trigger records
+  task automatic run_trigger(int unsigned pretrig, longint unsigned trigger_at, profile_e stimulus,
+                             bit reads, aim_e aim = AimIndex);
+    string name = $sformatf("trigger/%0d/%0d/%s", pretrig, trigger_at, aim.name());
+    longint unsigned trigger_ring_line;
+    trigger_aim         = aim;
+    trigger_plan        = trigger_at;
+    second_trigger_plan = trigger_at + $urandom_range(1, 200);
+    background_reads    = reads;
+    start_capture(1'b1, pretrig, stimulus);
+    wait_capture_end();
+    if (trigger_index < 0) begin
+      fail($sformatf("%s: no trigger record was accepted", name));
+      return;
+    end
+    if (model_seq < freeze_block + 1) begin
+      fail($sformatf(
+           "%s: froze in block %0d, expected before block %0d", name, model_seq - 1, freeze_block));
+    end
+    check_status(name, 1'b1, 1'b1, records_before_block(freeze_block), freeze_block * LinesPerBlock,
+                 protect_block * LinesPerBlock);
+    if (wrapped != (freeze_block - 1 >= NumBlocks)) begin
+      fail($sformatf("%s: wrapped %0d", name, wrapped));
+    end
+    if (trig_count != 32'(trigger_index)) begin
+      fail($sformatf("%s: trigger count %0d, expected %0d", name, trig_count, trigger_index));
+    end
+    trigger_ring_line = rec_line[trigger_index] % NumLines;
+    if (trig_line != 20'(trigger_ring_line)) begin
+      fail($sformatf("%s: trigger line %0d, expected %0d", name, trig_line, trigger_ring_line));
+    end
+    if (trigger_events != 1 || done_events != 1 || trigger_outputs != 1) begin
+      fail($sformatf(
+           "%s: %0d trigger events, %0d trigger outputs, %0d done events",
+           name,
+           trigger_events,
+           trigger_outputs,
+           done_events
+           ));
+    end
+    if (last_written_line != freeze_block * LinesPerBlock - 1) begin
+      fail($sformatf(
+           "%s: last line written %0d, expected %0d",
+           name,
+           last_written_line,
+           freeze_block * LinesPerBlock - 1
+           ));
+    end
+    // the pre-trigger records are still in the buffer unless the ring had lost them already
+    if (pretrig != 0 && trigger_index >= pretrig) begin
+      longint unsigned first_kept = trigger_index - pretrig;
+      longint unsigned trigger_block = rec_block[trigger_index];
+      longint unsigned oldest = (trigger_block >= NumBlocks) ? trigger_block - NumBlocks + 1 : 0;
+      if (rec_block[first_kept] >= oldest && rec_block[first_kept] < protect_block) begin
+        fail($sformatf("%s: record %0d in block %0d lost", name, first_kept, rec_block[first_kept]
+             ));
+      end
+    end
+    check_buffer(freeze_block * BlockBytes, name);
+    $display("%s: trigger record %0d in block %0d, kept from block %0d, froze before block %0d",
+             name, trigger_index, rec_block[trigger_index], protect_block, freeze_block);
+  endtask
+
+  // software stop part way through
+  task automatic run_soft_stop(profile_e stimulus, longint unsigned clocks, bit reads,
+                               int unsigned read_percent);
+    string name = $sformatf("soft/%s/%0d", stimulus.name(), clocks);
+    longint unsigned end_byte;
+    trigger_plan        = '1;
+    second_trigger_plan = '1;
+    background_reads    = reads;
+    background_percent  = read_percent;
+    start_capture(1'b0, 0, stimulus);
+    repeat (clocks) @(posedge clk);
+    @(negedge clk);
+    ctrl.capture = 1'b0;
+    wait_capture_end();
+    end_byte = (records == 0) ? 0 : rec_end[records-1];
+    check_status(name, 1'b0, 1'b0, records, (end_byte + LineBytes - 1) / LineBytes, 0);
+    if (done_events != 0) fail($sformatf("%s: done event on a software stop", name));
+    check_buffer(end_byte, name);
+    $display("%s: %0d records, %0d reads, %0d with a bank conflict, %0d writes deferred", name,
+             records, reads_done, read_conflicts, read_defers);
+  endtask
+
+  // reset in mid-capture, then a capture started in the first clock after it
+  task automatic run_reset(profile_e stimulus);
+    string name = $sformatf("reset/%s", stimulus.name());
+    trigger_plan        = '1;
+    second_trigger_plan = '1;
+    background_reads    = 1'b0;
+    start_capture(1'b0, 0, stimulus);
+    repeat ($urandom_range(50, 400)) @(posedge clk);
+    #2;
+    rst_n       = 1'b0;
+    stimulus_on = 1'b0;
+    #1;
+    if (capturing || done || in_ready || trigger_settled || rd_ack) begin
+      fail($sformatf(
+           "%s: in reset: capturing %0d done %0d ready %0d", name, capturing, done, in_ready));
+    end
+    repeat (3) @(negedge clk);
+    ctrl  = '0;
+    rst_n = 1'b1;
+    start_capture(1'b0, 0, stimulus, 1'b1);
+    wait_capture_end();
+    check_status(name, 1'b0, 1'b0, records_before_block(NumBlocks), 0, 0);
+    check_buffer(longint'(NumBlocks) * BlockBytes, name);
+    $display("%s: capture after reset filled the buffer with %0d records", name, records);
+  endtask
+
+  // test sequence
+
+  initial begin
+    string scenario;
+    in_recs_init();
+    ctrl                = '0;
+    pretrig_depth       = '0;
+    stimulus_on         = 1'b0;
+    background_reads    = 1'b0;
+    background_percent  = 20;
+    reads_done          = 0;
+    read_conflicts      = 0;
+    read_defers         = 0;
+    last_open_line      = 0;
+    profile             = ProfileMixed;
+    valid_percent       = 80;
+    stimulus_ts         = 64'hFFFF_FFF0_0000 + $urandom();
+    trigger_plan        = '1;
+    second_trigger_plan = '1;
+    trigger_aim         = AimIndex;
+    trigger_in_bundle   = 1'b0;
+    model_reset();
+    if (!$value$plusargs("scenario=%s", scenario)) begin
+      scenario = "mixed";
+    end
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1'b1;
+
+    case (scenario)
+      "stop": begin
+        valid_percent = 85;
+        run_stop(ProfileMixed, 1'b1);
+        run_stop(ProfileHeavy, 1'b0);
+      end
+      "full": begin
+        valid_percent = 100;
+        run_stop(ProfileFull, 1'b0);
+        // Bundles of ten raw records (120 bytes) fit a clock except where a
+        // block ends or starts: the bundle that meets the block end waits
+        // once for its pad and once more if the rest and the sync record
+        // exceed the 104 bytes left beside the sync.
+        if (offered_clocks - accepted_clocks > 2 * block_starts_seen) begin
+          fail($sformatf("full rate: %0d stalled clocks in %0d blocks, over two a block",
+                         offered_clocks - accepted_clocks, block_starts_seen));
+        end
+      end
+      "trigger": begin
+        valid_percent = 85;
+        run_trigger(0, $urandom_range(10, 200), ProfileMixed, 1'b1);
+        run_trigger($urandom_range(1, 30), $urandom_range(NumBlocks * 250, NumBlocks * 600),
+                    ProfileMixed, 1'b0);
+        run_trigger($urandom_range(NumBlocks * 100, NumBlocks * 250), $urandom_range(
+                    NumBlocks * 400, NumBlocks * 900), ProfileMixed, 1'b1);
+        run_trigger(NumBlocks * 2000, $urandom_range(NumBlocks * 400, NumBlocks * 900),
+                    ProfileHeavy, 1'b0);
+        run_trigger($urandom_range(200, 2000), $urandom_range(50, 300), ProfileFull, 1'b0);
+        repeat (4) begin
+          run_trigger(NumBlocks * 2000, $urandom_range(NumBlocks * 400, NumBlocks * 600),
+                      ProfileMixed, 1'b0, AimBlockEnd);
+          run_trigger($urandom_range(20, 400), $urandom_range(NumBlocks * 100, NumBlocks * 600),
+                      ProfileFull, 1'b0, AimDepthEdge);
+          run_trigger($urandom_range(20, 400), $urandom_range(NumBlocks * 100, NumBlocks * 600),
+                      ProfileMixed, 1'b0, AimDepthEdge);
+        end
+      end
+      "soft": begin
+        valid_percent = 60;
+        repeat (6) begin
+          run_soft_stop(ProfileMixed, $urandom_range(20, 900), 1'b1, 25);
+          run_soft_stop(ProfileHeavy, $urandom_range(100, 350), 1'b1, 25);
+        end
+        run_soft_stop(ProfileMixed, 3, 1'b0, 0);
+      end
+      "trickle": begin
+        valid_percent = 70;
+        run_soft_stop(ProfileTrickle, 3000, 1'b1, 60);
+        if (read_conflicts == 0 || read_defers == 0) begin
+          fail($sformatf(
+               "trickle: %0d bank conflicts and %0d deferred writes, expected both",
+               read_conflicts,
+               read_defers
+               ));
+        end
+      end
+      "reset": begin
+        valid_percent = 90;
+        run_reset(ProfileMixed);
+        run_reset(ProfileFull);
+        run_trigger($urandom_range(0, 500), $urandom_range(100, 3000), ProfileMixed, 1'b0);
+      end
+      default: begin
+        fail($sformatf("unknown scenario %s", scenario));
+      end
+    endcase
+
+    if (errors != 0) begin
+      $fatal(1, "%s: %0d errors", scenario, errors);
+    end
+    $display("PASS %s after %0d clocks", scenario, cycle);
+    $finish;
+  end
+
+  function automatic void in_recs_init();
+    bundle       = '0;
+    bundle_valid = 1'b0;
+    bundle_taken = 1'b0;
+  endfunction
+
+endmodule

@@ -1,0 +1,5 @@
+module tb_buffer_256;
+
+  tb_buffer #(.BufferKiB(256)) u_tb ();
+
+endmodule

@@ -1,0 +1,3 @@
++define+SYNTHESIS
+syn/fakeram_models.sv
+-f dv/tb/tb_buffer.f

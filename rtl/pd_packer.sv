@@ -1,0 +1,717 @@
+module pd_packer #(
+  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+) (
+  input  logic                                         clk_i,
+  // the reset also disables the assertions
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                                         rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input  pd_pkg::pd_rec_t  [  pd_pkg::NumMergeOut-1:0] in_recs_i,
+  input  logic                                         in_valid_i,
+  output logic                                         in_ready_o,
+  input  logic                                         capturing_i,
+  input  logic                                         codec_i,
+  input  logic                                         trigger_settled_i,
+  input  logic                                         discard_i,
+  output pd_pkg::pd_line_t [pd_pkg::LinesPerClock-1:0] lines_o,
+  output pd_pkg::pd_line_t                             open_line_o,
+  output logic             [                     31:0] records_o,
+  output logic             [                     31:0] block_seq_o,
+  output logic             [                      5:0] line_pos_o,
+  output logic                                         block_start_o,
+  output logic             [                     31:0] block_count_o,
+  output logic                                         block_end_o,
+  output logic                                         trigger_o,
+  output logic             [                     31:0] trigger_count_o,
+  output logic             [                      5:0] trigger_pos_o
+);
+
+  import pd_pkg::*;
+
+  localparam int unsigned NumRecs = NumMergeOut;
+  localparam int unsigned RecBits = MaxRecBytes * 8;
+  localparam int unsigned ChunkBytes = LinesPerClock * LineBytes;
+  localparam int unsigned ChunkBits = ChunkBytes * 8;
+  localparam int unsigned WindowBits = ChunkBits + LineBits;
+  localparam int unsigned SyncBytes = 24;
+  localparam int unsigned SyncBits = SyncBytes * 8;
+  localparam int unsigned OffsetWidth = $clog2(NumRecs * MaxRecBytes + 1);
+  localparam int unsigned LimitWidth = $clog2(BlockBytes + NumRecs * MaxRecBytes + 1);
+  localparam int unsigned PlaceWidth = $clog2(ChunkBytes);
+  localparam int unsigned BytesWidth = $clog2(ChunkBytes + 1);
+  localparam int unsigned FillWidth = $clog2(LineBytes);
+  localparam int unsigned TotalWidth = $clog2(ChunkBytes + LineBytes);
+  localparam int unsigned LinePosWidth = $clog2(LinesPerBlock);
+  localparam int unsigned IndexWidth = $clog2(NumRecs + 1);
+  localparam int unsigned LenWidth = 6;
+  localparam pd_ts_t TsMask = (Cfg.TsWidth >= TsMaxWidth) ? '1 : ((pd_ts_t'(1) << Cfg.TsWidth) - 1);
+
+  // room for records in a chunk, and in a block behind its sync record
+  localparam logic [OffsetWidth-1:0] ChunkRoom = OffsetWidth'(ChunkBytes);
+  localparam logic [OffsetWidth-1:0] SyncChunkRoom = OffsetWidth'(ChunkBytes - SyncBytes);
+  localparam logic [LimitWidth-1:0] BlockRoom = LimitWidth'(BlockBytes - SyncBytes);
+
+  localparam logic [7:0] SyncFlags = {3'b000, Cfg.TsWidth > RawTsWidth, 3'(Cfg.NumSubch - 1), 1'b0};
+
+  typedef logic [OffsetWidth-1:0] offset_t;
+  typedef logic [LimitWidth-1:0] limit_t;
+  typedef logic [PlaceWidth-1:0] place_t;
+  typedef logic [NumRecs-1:0] mask_t;
+
+  typedef struct packed {
+    logic                trigger;
+    logic [LenWidth-1:0] len;
+    pd_ts_t              ts;
+    logic [RecBits-1:0]  data;
+  } slot_t;
+
+  logic run_q;
+  logic settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q     <= 1'b0;
+      settled_q <= 1'b0;
+    end else begin
+      run_q     <= 1'b1;
+      settled_q <= trigger_settled_i;
+    end
+  end
+
+  // input register
+
+  logic                in_valid_q;
+  mask_t               in_mask_q;
+  slot_t [NumRecs-1:0] in_slots_q;
+  logic                bundle_load;
+  logic                in_take;
+
+  assign in_ready_o = run_q && (!capturing_i || !in_valid_q || bundle_load);
+  assign in_take    = in_valid_i && in_ready_o && capturing_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_mask_q  <= '0;
+    end else if (!capturing_i) begin
+      in_valid_q <= 1'b0;
+      in_mask_q  <= '0;
+    end else if (in_take) begin
+      in_valid_q <= 1'b1;
+      for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+        in_mask_q[rec] <= in_recs_i[rec].valid;
+      end
+    end else if (bundle_load) begin
+      in_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_take) begin
+      for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+        in_slots_q[rec].trigger <= in_recs_i[rec].cls == CLS_TRIGGER;
+        in_slots_q[rec].len     <= in_recs_i[rec].len;
+        in_slots_q[rec].ts      <= in_recs_i[rec].ts & TsMask;
+        in_slots_q[rec].data    <= in_recs_i[rec].data;
+      end
+    end
+  end
+
+  // bundle offsets
+
+  logic [NumRecs-1:0][LenWidth-1:0] in_len;
+  offset_t [NumRecs-1:0] in_end;
+  logic [NumRecs-1:0][RecBits-1:0] in_data;
+  mask_t in_trigger;
+  mask_t in_first_trigger;
+  logic [IndexWidth-1:0] in_count;
+
+  always_comb begin
+    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+      in_len[rec]     = in_mask_q[rec] ? in_slots_q[rec].len : '0;
+      in_trigger[rec] = in_mask_q[rec] && in_slots_q[rec].trigger;
+      for (int unsigned byte_index = 0; byte_index < MaxRecBytes; byte_index++) begin
+        in_data[rec][byte_index*8+:8] = (byte_index < in_len[rec]) ?
+            in_slots_q[rec].data[byte_index*8+:8] : 8'h00;
+      end
+    end
+  end
+
+  // end offsets, written as plain sums so that synthesis builds one
+  // carry-save tree for each
+  always_comb begin
+    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+      in_end[rec] = '0;
+      for (int unsigned prior = 0; prior <= rec; prior++) begin
+        in_end[rec] += offset_t'(in_len[prior]);
+      end
+    end
+  end
+
+  always_comb begin
+    in_first_trigger = in_trigger & ~(in_trigger - 1'b1);
+    in_count = '0;
+    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+      in_count += IndexWidth'(in_mask_q[rec]);
+    end
+  end
+
+  // bundle register and the packing loop
+
+  mask_t pending_q;
+  mask_t first_trigger_q;
+  logic [NumRecs-1:0][RecBits-1:0] data_q;
+  pd_ts_t [NumRecs-1:0] ts_q;
+  offset_t [NumRecs-1:0] end_q;
+  logic [NumRecs-1:0][LenWidth-1:0] len_q;
+  offset_t total_q;
+  logic [IndexWidth-1:0] count_q;
+  offset_t base_q;
+  offset_t chunk_limit_q;
+  limit_t block_limit_q;
+  logic sync_due_q;
+  logic [63:0] bundle_records_q;
+  pd_ts_t last_ts_q;
+  logic [31:0] sync_seq_q;
+  logic trigger_seen_q;
+
+  logic hold_start;
+  mask_t fits;
+  mask_t ends_block;
+  mask_t take;
+  mask_t left;
+  mask_t last;
+  logic any_take;
+  logic finish;
+  logic block_within_chunk;
+  logic pad;
+  logic fill;
+  logic block_end;
+  logic sync_now;
+  logic sync_due_next;
+  offset_t end_last;
+  offset_t base_after;
+  offset_t room_next;
+
+  // A trigger record holds back the next block start until the buffer has
+  // placed its freeze point, because that point decides whether the new
+  // block may be written at all.
+  assign hold_start = sync_due_q && trigger_seen_q && !settled_q;
+
+  always_comb begin
+    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+      fits[rec] = (end_q[rec] <= chunk_limit_q) && (limit_t'(end_q[rec]) <= block_limit_q);
+      ends_block[rec] = limit_t'(end_q[rec]) == block_limit_q;
+    end
+  end
+
+  assign block_within_chunk = block_limit_q <= limit_t'(chunk_limit_q);
+  assign take = pending_q & fits & {NumRecs{!hold_start}};
+  assign left = pending_q & ~take;
+  assign last = take & ~(take >> 1);
+  assign any_take = |take;
+  // the bundle is done when its last record fits, which keeps the ready path short
+  assign finish = pending_q == '0 ||
+      (!hold_start && total_q <= chunk_limit_q && limit_t'(total_q) <= block_limit_q);
+  assign pad = |left && !hold_start && block_within_chunk;
+  assign fill = |(last & ends_block);
+  assign block_end = pad || fill;
+  assign sync_now = sync_due_q && !hold_start && |pending_q;
+  assign sync_due_next = block_end || (sync_due_q && !sync_now);
+  assign room_next = sync_due_next ? SyncChunkRoom : ChunkRoom;
+  assign bundle_load = capturing_i && finish && in_valid_q;
+
+  always_comb begin
+    end_last = '0;
+    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+      end_last |= last[rec] ? end_q[rec] : '0;
+    end
+  end
+
+  assign base_after = any_take ? end_last : base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q        <= '0;
+      first_trigger_q  <= '0;
+      end_q            <= '0;
+      len_q            <= '0;
+      total_q          <= '0;
+      count_q          <= '0;
+      base_q           <= '0;
+      chunk_limit_q    <= SyncChunkRoom;
+      block_limit_q    <= BlockRoom;
+      sync_due_q       <= 1'b1;
+      bundle_records_q <= '0;
+      last_ts_q        <= '0;
+      sync_seq_q       <= '0;
+      trigger_seen_q   <= 1'b0;
+    end else if (!capturing_i) begin
+      pending_q        <= '0;
+      first_trigger_q  <= '0;
+      total_q          <= '0;
+      count_q          <= '0;
+      base_q           <= '0;
+      chunk_limit_q    <= SyncChunkRoom;
+      block_limit_q    <= BlockRoom;
+      sync_due_q       <= 1'b1;
+      bundle_records_q <= '0;
+      last_ts_q        <= '0;
+      sync_seq_q       <= '0;
+      trigger_seen_q   <= 1'b0;
+    end else begin
+      sync_due_q <= sync_due_next;
+      if (sync_now) begin
+        sync_seq_q <= sync_seq_q + 1'b1;
+      end
+      if (|(take & first_trigger_q)) begin
+        trigger_seen_q <= 1'b1;
+      end
+
+      if (finish) begin
+        bundle_records_q <= bundle_records_q + 64'(count_q);
+        for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+          if (count_q == IndexWidth'(rec + 1)) begin
+            last_ts_q <= ts_q[rec];
+          end
+        end
+        base_q        <= '0;
+        chunk_limit_q <= room_next;
+        block_limit_q <= fill ? BlockRoom : block_limit_q - limit_t'(total_q);
+        if (bundle_load) begin
+          pending_q       <= in_mask_q;
+          first_trigger_q <= in_first_trigger;
+          end_q           <= in_end;
+          len_q           <= in_len;
+          total_q         <= in_end[NumRecs-1];
+          count_q         <= in_count;
+        end else begin
+          pending_q       <= '0;
+          first_trigger_q <= '0;
+          total_q         <= '0;
+          count_q         <= '0;
+        end
+      end else begin
+        pending_q     <= left;
+        base_q        <= base_after;
+        chunk_limit_q <= base_after + room_next;
+        if (block_end) begin
+          block_limit_q <= limit_t'(base_after) + BlockRoom;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bundle_load) begin
+      data_q <= in_data;
+      for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+        ts_q[rec] <= in_slots_q[rec].ts;
+      end
+    end
+  end
+
+  // sync record and per-record offsets in the chunk
+
+  logic [IndexWidth-1:0] head;
+  logic [IndexWidth-1:0] consumed;
+  logic [IndexWidth-1:0] trigger_index;
+  pd_ts_t sync_ts;
+  logic [63:0] sync_count;
+  logic [SyncBits-1:0] sync_record;
+  offset_t place_base;
+  place_t [NumRecs-1:0] place_offset;
+  place_t trigger_offset;
+  logic [BytesWidth-1:0] pad_bytes;
+
+  always_comb begin
+    head = IndexWidth'(NumRecs);
+    consumed = count_q;
+    trigger_index = '0;
+    for (int rec = NumRecs - 1; rec >= 0; rec--) begin
+      if (pending_q[rec]) begin
+        head = IndexWidth'(rec);
+      end
+      if (left[rec]) begin
+        consumed = IndexWidth'(rec);
+      end
+      if (first_trigger_q[rec]) begin
+        trigger_index = IndexWidth'(rec);
+      end
+    end
+  end
+
+  always_comb begin
+    sync_ts = last_ts_q;
+    for (int unsigned rec = 1; rec < NumRecs; rec++) begin
+      if (head == IndexWidth'(rec)) begin
+        sync_ts = ts_q[rec-1];
+      end
+    end
+  end
+
+  assign sync_count = bundle_records_q + 64'(head);
+  assign sync_record = {
+    sync_count, sync_ts, sync_seq_q, 16'h0000, SyncFlags | 8'(codec_i), KIND_SYNC
+  };
+  assign place_base = (sync_now ? offset_t'(SyncBytes) : '0) - base_q;
+
+  always_comb begin
+    trigger_offset = '0;
+    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+      place_offset[rec] = place_t'(end_q[rec] - offset_t'(len_q[rec]) + place_base);
+      trigger_offset |= first_trigger_q[rec] ? place_offset[rec] : '0;
+    end
+  end
+
+  // a pad clock ends exactly at the block end
+  assign pad_bytes = BytesWidth'(block_limit_q - limit_t'(base_q));
+
+  // placement register
+
+  logic place_valid_q;
+  mask_t place_take_q;
+  logic [NumRecs-1:0][RecBits-1:0] place_data_q;
+  place_t [NumRecs-1:0] place_offset_q;
+  logic place_sync_q;
+  logic [SyncBits-1:0] place_sync_record_q;
+  logic place_pad_q;
+  logic [BytesWidth-1:0] place_pad_bytes_q;
+  offset_t place_end_q;
+  offset_t place_base_q;
+  logic [BytesWidth-1:0] place_bytes;
+  logic place_block_end_q;
+  logic [31:0] place_records_base_q;
+  logic [IndexWidth-1:0] place_consumed_q;
+  logic place_trigger_q;
+  logic [31:0] place_trigger_count_q;
+  place_t place_trigger_offset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      place_valid_q     <= 1'b0;
+      place_take_q      <= '0;
+      place_sync_q      <= 1'b0;
+      place_block_end_q <= 1'b0;
+      place_trigger_q   <= 1'b0;
+    end else begin
+      place_valid_q     <= capturing_i && (any_take || pad);
+      place_take_q      <= capturing_i ? take : '0;
+      place_sync_q      <= capturing_i && sync_now;
+      place_block_end_q <= capturing_i && block_end;
+      place_trigger_q   <= capturing_i && |(take & first_trigger_q) && !trigger_seen_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (any_take) begin
+      place_data_q <= data_q;
+    end
+    place_offset_q         <= place_offset;
+    place_sync_record_q    <= sync_record;
+    place_pad_q            <= pad;
+    place_pad_bytes_q      <= pad_bytes;
+    place_end_q            <= end_last;
+    place_base_q           <= place_base;
+    place_records_base_q   <= bundle_records_q[31:0];
+    place_consumed_q       <= consumed;
+    place_trigger_count_q  <= bundle_records_q[31:0] + 32'(trigger_index);
+    place_trigger_offset_q <= trigger_offset;
+  end
+
+  assign place_bytes = place_pad_q ? place_pad_bytes_q : BytesWidth'(place_end_q + place_base_q);
+
+  // byte placement into the chunk
+
+  logic [ChunkBits-1:0] chunk;
+
+  always_comb begin
+    chunk = ChunkBits'(place_sync_q ? place_sync_record_q : '0);
+    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+      if (place_take_q[rec]) begin
+        chunk |= ChunkBits'(place_data_q[rec]) << (8 * place_offset_q[rec]);
+      end
+    end
+  end
+
+  // chunk register
+
+  logic chunk_valid_q;
+  logic [ChunkBits-1:0] chunk_q;
+  logic [BytesWidth-1:0] chunk_bytes_q;
+  logic chunk_sync_q;
+  logic [31:0] chunk_sync_seq_q;
+  logic [31:0] chunk_block_count_q;
+  logic chunk_block_end_q;
+  logic [31:0] chunk_records_q;
+  logic chunk_trigger_q;
+  logic [31:0] chunk_trigger_count_q;
+  place_t chunk_trigger_offset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chunk_valid_q     <= 1'b0;
+      chunk_sync_q      <= 1'b0;
+      chunk_block_end_q <= 1'b0;
+      chunk_trigger_q   <= 1'b0;
+    end else begin
+      chunk_valid_q     <= capturing_i && place_valid_q;
+      chunk_sync_q      <= capturing_i && place_sync_q;
+      chunk_block_end_q <= capturing_i && place_block_end_q;
+      chunk_trigger_q   <= capturing_i && place_trigger_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    chunk_q                <= chunk;
+    chunk_bytes_q          <= place_bytes;
+    chunk_sync_seq_q       <= place_sync_record_q[63:32];
+    chunk_block_count_q    <= place_sync_record_q[159:128];
+    chunk_records_q        <= place_records_base_q + 32'(place_consumed_q);
+    chunk_trigger_count_q  <= place_trigger_count_q;
+    chunk_trigger_offset_q <= place_trigger_offset_q;
+  end
+
+  // merge with the open line and close full lines
+
+  logic [FillWidth-1:0] fill_q;
+  logic [LinePosWidth-1:0] line_pos_q;
+  logic [LineBits-1:0] open_q;
+  logic [TotalWidth-1:0] total;
+  logic [1:0] closed;
+  logic [WindowBits-1:0] window;
+  logic [LineBits-1:0] open_next;
+  logic [1:0] trigger_step;
+  logic capture_start;
+  logic capturing_q;
+
+  assign total  = TotalWidth'(fill_q) + chunk_bytes_q;
+  assign closed = total[TotalWidth-1:FillWidth];
+  assign window = WindowBits'(open_q) | (WindowBits'(chunk_q) << (8 * fill_q));
+  always_comb begin
+    case (closed)
+      2'd0: open_next = window[0+:LineBits];
+      2'd1: open_next = window[LineBits+:LineBits];
+      default: open_next = window[2*LineBits+:LineBits];
+    endcase
+  end
+  assign trigger_step = 2'((TotalWidth'(fill_q) + TotalWidth'(chunk_trigger_offset_q)) >> FillWidth);
+  assign capture_start = capturing_i && !capturing_q;
+
+  // output register
+
+  logic [LinesPerClock-1:0] line_valid_q;
+  logic [LinesPerClock-1:0][LineBits-1:0] line_data_q;
+  logic open_valid_q;
+  logic [LinePosWidth-1:0] line_pos_out_q;
+  logic [31:0] block_seq_q;
+  logic [31:0] block_seq_prev_q;
+  logic [31:0] records_q;
+  logic [31:0] records_prev_q;
+  logic block_start_q;
+  logic [31:0] block_count_q;
+  logic block_end_q;
+  logic trigger_q;
+  logic [31:0] trigger_count_q;
+  logic [LinePosWidth-1:0] trigger_pos_q;
+
+  logic update;
+  logic updated_q;
+
+  assign update = capturing_i && chunk_valid_q && !discard_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capturing_q      <= 1'b0;
+      updated_q        <= 1'b0;
+      line_valid_q     <= '0;
+      open_valid_q     <= 1'b0;
+      fill_q           <= '0;
+      line_pos_q       <= '0;
+      line_pos_out_q   <= '0;
+      block_seq_q      <= '0;
+      block_seq_prev_q <= '0;
+      records_q        <= '0;
+      records_prev_q   <= '0;
+      block_start_q    <= 1'b0;
+      block_count_q    <= '0;
+      block_end_q      <= 1'b0;
+      trigger_q        <= 1'b0;
+      trigger_count_q  <= '0;
+      trigger_pos_q    <= '0;
+    end else begin
+      capturing_q   <= capturing_i;
+      line_valid_q  <= update ? {closed == 2'd2, closed != 2'd0} : '0;
+      open_valid_q  <= update && total[FillWidth-1:0] != '0;
+      block_start_q <= update && chunk_sync_q;
+      block_end_q   <= update && chunk_block_end_q;
+      trigger_q     <= update && chunk_trigger_q;
+      updated_q     <= update;
+      // a dropped output takes back its count and block
+      if (discard_i) begin
+        if (updated_q) begin
+          records_q   <= records_prev_q;
+          block_seq_q <= block_seq_prev_q;
+        end
+      end else if (capture_start) begin
+        fill_q           <= '0;
+        line_pos_q       <= '0;
+        line_pos_out_q   <= '0;
+        block_seq_q      <= '0;
+        block_seq_prev_q <= '0;
+        records_q        <= '0;
+        records_prev_q   <= '0;
+        block_count_q    <= '0;
+        trigger_count_q  <= '0;
+        trigger_pos_q    <= '0;
+      end else if (update) begin
+        fill_q           <= total[FillWidth-1:0];
+        line_pos_out_q   <= line_pos_q;
+        line_pos_q       <= line_pos_q + LinePosWidth'(closed);
+        records_q        <= chunk_records_q;
+        records_prev_q   <= records_q;
+        block_seq_prev_q <= block_seq_q;
+        if (chunk_sync_q) begin
+          block_seq_q   <= chunk_sync_seq_q;
+          block_count_q <= chunk_block_count_q;
+        end
+        if (chunk_trigger_q) begin
+          trigger_count_q <= chunk_trigger_count_q;
+          trigger_pos_q   <= line_pos_q + LinePosWidth'(trigger_step);
+        end
+      end
+    end
+  end
+
+  // line data carries no reset; the open line is cleared when capture starts
+  always_ff @(posedge clk_i) begin
+    if (capture_start) begin
+      open_q <= '0;
+    end else if (update) begin
+      line_data_q[0] <= window[0+:LineBits];
+      line_data_q[1] <= window[LineBits+:LineBits];
+      open_q         <= open_next;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned line = 0; line < LinesPerClock; line++) begin
+      lines_o[line].valid = line_valid_q[line];
+      lines_o[line].data  = line_data_q[line];
+    end
+  end
+
+  assign open_line_o.valid = open_valid_q;
+  assign open_line_o.data  = open_q;
+  assign records_o         = records_q;
+  assign block_seq_o       = block_seq_q;
+  assign line_pos_o        = line_pos_out_q;
+  assign block_start_o     = block_start_q;
+  assign block_count_o     = block_count_q;
+  assign block_end_o       = block_end_q;
+  assign trigger_o         = trigger_q;
+  assign trigger_count_o   = trigger_count_q;
+  assign trigger_pos_o     = trigger_pos_q;
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (Cfg.TsWidth >= RawTsWidth && Cfg.TsWidth <= TsMaxWidth);
+    assert (LinesPerClock == 2);
+  end
+
+  // input handshake
+  ap_input_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i && !in_ready_o |=> in_valid_i && $stable(
+    in_recs_i
+  ))
+  else $error("pd_packer: bundle changed while stalled");
+
+  ap_input_packed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> in_mask_prefix_ok(
+    in_recs_i
+  ))
+  else $error("pd_packer: valid records not packed from index 0");
+
+  ap_input_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> in_lengths_ok(in_recs_i))
+  else $error("pd_packer: valid record of 0 or over %0d bytes", MaxRecBytes);
+
+  ap_ready_in_reset :
+  assert property (@(posedge clk_i) !run_q |-> !in_ready_o)
+  else $error("pd_packer: ready during or right after reset");
+
+  // packing loop
+  ap_pending_one_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((pending_q + (pending_q & -pending_q)) & pending_q) == '0)
+  else $error("pd_packer: pending records are not one run");
+
+  ap_take_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    left == '0 || (take & ~((left & -left) - 1'b1)) == '0)
+  else $error("pd_packer: a record was taken behind one left over");
+
+  ap_finish_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) finish == (left == '0))
+  else $error("pd_packer: bundle end and records left disagree");
+
+  ap_no_take_on_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_start |-> take == '0 && !pad)
+  else $error("pd_packer: block started before the trigger settled");
+
+  ap_chunk_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    place_valid_q |-> place_bytes <= BytesWidth'(ChunkBytes) && place_bytes != '0)
+  else $error("pd_packer: chunk of %0d bytes", place_bytes);
+
+  ap_sync_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sync_now |-> any_take && !block_end)
+  else $error("pd_packer: sync record without a record behind it");
+
+  // lines
+  ap_open_zero_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    capturing_q |-> (open_q >> (8 * fill_q)) == '0)
+  else $error("pd_packer: open line holds bytes past its fill");
+
+  ap_sync_at_block_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    chunk_valid_q && chunk_sync_q |-> fill_q == '0 && line_pos_q == '0)
+  else $error("pd_packer: sync record not at the start of a block");
+
+  ap_lines_in_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    chunk_valid_q |-> 7'(line_pos_q) + 7'(closed) <= 7'(LinesPerBlock) &&
+      ((7'(line_pos_q) + 7'(closed) == 7'(LinesPerBlock)) == chunk_block_end_q))
+  else $error("pd_packer: lines of one clock cross a block end");
+
+  ap_block_end_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    chunk_valid_q && chunk_block_end_q |-> total[FillWidth-1:0] == '0)
+  else $error("pd_packer: block ends inside a line");
+
+  ap_closed_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lines_o[1].valid |-> lines_o[0].valid)
+  else $error("pd_packer: second line closed without the first");
+
+  function automatic logic in_mask_prefix_ok(pd_rec_t [NumRecs-1:0] recs);
+    for (int unsigned rec = 1; rec < NumRecs; rec++) begin
+      if (recs[rec].valid && !recs[rec-1].valid) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic in_lengths_ok(pd_rec_t [NumRecs-1:0] recs);
+    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+      if (recs[rec].valid && (recs[rec].len == '0 || recs[rec].len > LenWidth'(MaxRecBytes))) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+`endif
+
+endmodule

@@ -1,0 +1,406 @@
+module pd_trace_ring #(
+  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+) (
+  input  logic        clk_i,
+  // the reset also disables the assertions
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic        rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input  logic        capture_i,
+  input  logic        trigger_mode_i,
+  input  logic [23:0] pretrig_depth_i,
+  input  logic [ 1:0] closed_i,
+  input  logic        open_valid_i,
+  input  logic [ 5:0] line_pos_i,
+  input  logic [31:0] block_seq_i,
+  input  logic        block_start_i,
+  input  logic [31:0] block_count_i,
+  input  logic        block_end_i,
+  input  logic        trigger_i,
+  input  logic [31:0] trigger_count_i,
+  input  logic [ 5:0] trigger_pos_i,
+  input  logic [31:0] records_i,
+  output logic        capturing_o,
+  output logic        write_enable_o,
+  output logic        discard_o,
+  output logic        trigger_settled_o,
+  output logic        triggered_o,
+  output logic        done_o,
+  output logic        wrapped_o,
+  output logic        frozen_o,
+  output logic [19:0] write_line_o,
+  output logic [19:0] oldest_line_o,
+  output logic [19:0] trig_line_o,
+  output logic [31:0] trig_count_o,
+  output logic        trigger_event_o,
+  output logic        done_event_o
+);
+
+  import pd_pkg::*;
+
+  localparam int unsigned NumLines = Cfg.BufferKiB * 1024 / LineBytes;
+  localparam int unsigned LineIndexWidth = $clog2(NumLines);
+  localparam int unsigned NumBlocks = NumLines / LinesPerBlock;
+  localparam int unsigned BlockIndexWidth = $clog2(NumBlocks);
+  localparam int unsigned LinePosWidth = $clog2(LinesPerBlock);
+
+  // Record counts are compared only as differences, which stay below the
+  // pre-trigger depth plus the records a full buffer can hold (2^24 + 2^20),
+  // so the block table keeps 26 bits.
+  localparam int unsigned CountWidth = 26;
+
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [31:0] seq_t;
+
+  initial begin
+    if (Cfg.BufferKiB < 64 || Cfg.BufferKiB > 1024 || (Cfg.BufferKiB & (Cfg.BufferKiB - 1)) != 0) begin
+      $fatal(1, "pd_trace_ring: BufferKiB %0d is not a power of two from 64 to 1024",
+             Cfg.BufferKiB);
+    end
+  end
+
+  // capture control
+
+  logic capture_q;
+  logic capturing_q;
+  logic trigger_mode_q;
+  logic [23:0] depth_q;
+  logic start;
+  logic software_stop;
+  logic full_stop;
+  logic freeze;
+  logic write_enable;
+  logic commit_start;
+  logic table_write;
+  logic commit_trigger;
+  logic armed_q;
+  seq_t stop_block_q;
+  logic last_block_q;
+  logic next_is_stop_q;
+
+  // The next block is always the one after the newest, so both ends of
+  // capture are compared a clock ahead and the write enable stays shallow.
+  assign start          = capture_i && !capture_q && !capturing_q;
+  assign software_stop  = capturing_q && !capture_i;
+  assign full_stop      = capturing_q && !trigger_mode_q && block_end_i && last_block_q;
+  assign freeze         = capturing_q && armed_q && block_start_i && next_is_stop_q;
+  assign write_enable   = capturing_q && !freeze;
+  assign commit_start   = write_enable && block_start_i;
+  assign table_write    = capturing_q && block_start_i;
+  assign commit_trigger = write_enable && trigger_i && !triggered_o;
+
+  logic done_q;
+  logic frozen_q;
+  logic done_event_q;
+  logic ended_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_q      <= 1'b0;
+      capturing_q    <= 1'b0;
+      trigger_mode_q <= 1'b0;
+      depth_q        <= '0;
+      done_q         <= 1'b0;
+      frozen_q       <= 1'b0;
+      done_event_q   <= 1'b0;
+      ended_q        <= 1'b0;
+    end else begin
+      capture_q    <= capture_i;
+      done_event_q <= full_stop || freeze;
+      ended_q      <= software_stop || full_stop || freeze;
+      if (start) begin
+        capturing_q    <= 1'b1;
+        trigger_mode_q <= trigger_mode_i;
+        depth_q        <= pretrig_depth_i;
+        done_q         <= 1'b0;
+        frozen_q       <= 1'b0;
+      end else if (software_stop || full_stop || freeze) begin
+        capturing_q <= 1'b0;
+        done_q      <= 1'b1;
+        frozen_q    <= freeze;
+      end
+    end
+  end
+
+  // blocks written in this capture
+
+  logic started_q;
+  seq_t newest_q;
+  seq_t oldest_q;
+  logic wrapped_q;
+  count_t [NumBlocks-1:0] start_count_q;
+  logic block_wraps;
+
+  assign block_wraps = block_seq_i >= seq_t'(NumBlocks);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_block_q   <= 1'b0;
+      next_is_stop_q <= 1'b0;
+    end else begin
+      last_block_q   <= started_q && newest_q == seq_t'(NumBlocks - 1);
+      next_is_stop_q <= started_q && newest_q + 1'b1 == stop_block_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+      newest_q  <= '0;
+      oldest_q  <= '0;
+      wrapped_q <= 1'b0;
+    end else if (start) begin
+      started_q <= 1'b0;
+      newest_q  <= '0;
+      oldest_q  <= '0;
+      wrapped_q <= 1'b0;
+    end else if (commit_start) begin
+      started_q <= 1'b1;
+      newest_q  <= block_seq_i;
+      if (block_wraps) begin
+        oldest_q  <= block_seq_i - seq_t'(NumBlocks - 1);
+        wrapped_q <= 1'b1;
+      end
+    end
+  end
+
+  // The table is read only for blocks started in this capture, so it needs
+  // no reset. The entry of a block dropped by a freeze is never read.
+  for (genvar block = 0; block < NumBlocks; block++) begin : g_table
+    always_ff @(posedge clk_i) begin
+      if (table_write && block_seq_i[BlockIndexWidth-1:0] == BlockIndexWidth'(block)) begin
+        start_count_q[block] <= block_count_i[CountWidth-1:0];
+      end
+    end
+  end
+
+  // trigger
+
+  logic triggered_q;
+  logic [31:0] trig_count_q;
+  logic [LineIndexWidth-1:0] trig_line_q;
+  count_t protect_target_q;
+  logic settling_q;
+  logic settled_q;
+  logic trigger_event_q;
+  count_t trigger_target;
+  count_t records_target_q;
+
+  assign trigger_target = trigger_count_i[CountWidth-1:0] - CountWidth'(depth_q);
+
+  // pre-trigger pointer, stepped in rounds of three clocks (read, compare, step)
+  typedef enum logic [1:0] {
+    RoundRead,
+    RoundCompare,
+    RoundStep
+  } round_e;
+
+  round_e round_q;
+  seq_t   protect_q;
+  seq_t   protect_next;
+  count_t next_count_q;
+  logic   next_ok_q;
+  count_t target_q;
+  logic   final_round_q;
+  logic   advance_q;
+  logic   behind_q;
+  seq_t   oldest_seen_q;
+  logic   round_clean;
+
+  assign protect_next = protect_q + 1'b1;
+  assign round_clean  = !advance_q && !behind_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      triggered_q      <= 1'b0;
+      trig_count_q     <= '0;
+      trig_line_q      <= '0;
+      protect_target_q <= '0;
+      settling_q       <= 1'b0;
+      settled_q        <= 1'b0;
+      armed_q          <= 1'b0;
+      stop_block_q     <= '0;
+      trigger_event_q  <= 1'b0;
+      records_target_q <= '0;
+      round_q          <= RoundRead;
+      protect_q        <= '0;
+      next_count_q     <= '0;
+      next_ok_q        <= 1'b0;
+      target_q         <= '0;
+      final_round_q    <= 1'b0;
+      advance_q        <= 1'b0;
+      behind_q         <= 1'b0;
+      oldest_seen_q    <= '0;
+    end else if (start) begin
+      triggered_q      <= 1'b0;
+      trig_count_q     <= '0;
+      trig_line_q      <= '0;
+      protect_target_q <= '0;
+      settling_q       <= 1'b0;
+      settled_q        <= 1'b0;
+      armed_q          <= 1'b0;
+      stop_block_q     <= '0;
+      trigger_event_q  <= 1'b0;
+      round_q          <= RoundRead;
+      protect_q        <= '0;
+      next_ok_q        <= 1'b0;
+      final_round_q    <= 1'b0;
+      advance_q        <= 1'b0;
+      behind_q         <= 1'b0;
+    end else begin
+      trigger_event_q  <= commit_trigger;
+      // A clock late, so it never counts records packed behind the trigger
+      // in the clock that commits it.
+      records_target_q <= records_i[CountWidth-1:0] - CountWidth'(depth_q);
+      if (commit_trigger) begin
+        triggered_q      <= 1'b1;
+        trig_count_q     <= trigger_count_i;
+        trig_line_q      <= {block_seq_i[BlockIndexWidth-1:0], trigger_pos_i};
+        protect_target_q <= trigger_target;
+        settling_q       <= trigger_mode_q;
+        settled_q        <= !trigger_mode_q;
+      end
+
+      case (round_q)
+        RoundRead: begin
+          round_q       <= RoundCompare;
+          next_count_q  <= start_count_q[protect_next[BlockIndexWidth-1:0]];
+          next_ok_q     <= started_q && $signed(newest_q - protect_next) >= 0;
+          target_q      <= triggered_q ? protect_target_q : records_target_q;
+          final_round_q <= settling_q;
+        end
+        RoundCompare: begin
+          round_q       <= RoundStep;
+          advance_q     <= next_ok_q && $signed(target_q - next_count_q) >= 0;
+          behind_q      <= $signed(protect_q - oldest_q) < 0;
+          oldest_seen_q <= oldest_q;
+        end
+        default: begin
+          round_q <= RoundRead;
+          if (behind_q) begin
+            protect_q <= oldest_seen_q;
+          end else if (advance_q) begin
+            protect_q <= protect_next;
+          end
+          if (final_round_q && round_clean) begin
+            settling_q   <= 1'b0;
+            settled_q    <= 1'b1;
+            armed_q      <= 1'b1;
+            stop_block_q <= protect_q + seq_t'(NumBlocks);
+          end
+        end
+      endcase
+    end
+  end
+
+  // write pointer
+
+  logic [LineIndexWidth-1:0] base_line;
+  logic [LineIndexWidth-1:0] fill_line_q;
+  logic open_dirty_q;
+
+  assign base_line = {block_seq_i[BlockIndexWidth-1:0], line_pos_i};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_line_q  <= '0;
+      open_dirty_q <= 1'b0;
+    end else if (start) begin
+      fill_line_q  <= '0;
+      open_dirty_q <= 1'b0;
+    end else if (write_enable) begin
+      if (closed_i != 2'd0) begin
+        fill_line_q  <= base_line + LineIndexWidth'(closed_i);
+        open_dirty_q <= open_valid_i;
+      end else if (open_valid_i) begin
+        open_dirty_q <= 1'b1;
+      end
+    end
+  end
+
+  // counts above the compared width are not needed
+  logic unused_counts;
+  assign unused_counts     = ^{block_count_i[31:CountWidth], records_i[31:CountWidth]};
+
+  // outputs
+
+  assign capturing_o       = capturing_q;
+  assign write_enable_o    = write_enable;
+  // The packer's output in the clock after capture ends was made while it
+  // still ran, and is dropped like the output of the freeze clock.
+  assign discard_o         = freeze || ended_q;
+  assign trigger_settled_o = settled_q;
+  assign triggered_o       = triggered_q;
+  assign done_o            = done_q;
+  assign wrapped_o         = wrapped_q;
+  assign frozen_o          = frozen_q;
+  assign write_line_o      = 20'(fill_line_q + LineIndexWidth'(!capturing_q && open_dirty_q));
+  assign oldest_line_o     = 20'({oldest_q[BlockIndexWidth-1:0], LinePosWidth'(0)});
+  assign trig_line_o       = 20'(trig_line_q);
+  assign trig_count_o      = trig_count_q;
+  assign trigger_event_o   = trigger_event_q;
+  assign done_event_o      = done_event_q;
+
+`ifndef SYNTHESIS
+  ap_blocks_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_start && started_q |-> block_seq_i == newest_q + 1'b1)
+  else $error("pd_trace_ring: block %0d started after block %0d", block_seq_i, newest_q);
+
+  ap_full_stop_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    capturing_q && block_end_i |-> last_block_q == (block_seq_i == seq_t'(NumBlocks - 1)))
+  else $error("pd_trace_ring: last block of the buffer misjudged at block %0d", block_seq_i);
+
+  ap_freeze_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    capturing_q && armed_q && block_start_i |-> next_is_stop_q == (block_seq_i == stop_block_q))
+  else $error("pd_trace_ring: freeze block misjudged at block %0d", block_seq_i);
+
+  ap_first_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_start && !started_q |-> block_seq_i == '0)
+  else $error("pd_trace_ring: capture started at block %0d", block_seq_i);
+
+  ap_writes_in_current_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_enable && (closed_i != 2'd0 || open_valid_i) && !block_start_i |-> started_q &&
+      block_seq_i == newest_q)
+  else $error("pd_trace_ring: lines of block %0d outside the current block", block_seq_i);
+
+  ap_oldest_before_newest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $signed(
+    newest_q - oldest_q
+  ) >= 0 && $signed(
+    newest_q - oldest_q
+  ) < NumBlocks)
+  else $error("pd_trace_ring: oldest block %0d, newest %0d", oldest_q, newest_q);
+
+  ap_protect_not_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !started_q || $signed(
+    newest_q - protect_q
+  ) >= 0)
+  else $error("pd_trace_ring: pre-trigger pointer %0d ahead of block %0d", protect_q, newest_q);
+
+  ap_stop_block_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) armed_q && capturing_q |-> $signed(
+    stop_block_q - newest_q
+  ) >= 1)
+  else $error("pd_trace_ring: freeze block %0d not ahead of block %0d", stop_block_q, newest_q);
+
+  ap_no_block_while_settling :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settling_q |-> !commit_start)
+  else $error("pd_trace_ring: block started while the trigger settles");
+
+  ap_settle_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+    settling_q
+  ) |-> ##[1:15] !settling_q)
+  else $error("pd_trace_ring: trigger not settled within 15 clocks");
+
+  ap_full_stop_first_lap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) capturing_q && !trigger_mode_q |-> !block_wraps || !block_start_i)
+  else $error("pd_trace_ring: stop mode wrote past the end of the buffer");
+`endif
+
+endmodule
