@@ -5,3 +5,4 @@ rtl/pd_trace_ring.sv
 rtl/pd_trace_buffer.sv
 dv/tb/tb_buffer.sv
 dv/tb/tb_buffer_256.sv
+dv/tb/tb_buffer_1024.sv
