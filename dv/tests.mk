@@ -35,7 +35,7 @@ include $(TEST_DIR)/tests.mk
 endif
 
 test-summary: $(TESTS:%=$(TEST_DIR)/%/sim.result) $(TESTS:%=$(TEST_DIR)/%/verilator.result)
-	@sh dv/test_summary.sh $(TEST_DIR) $(KNOWN_ISSUES) $(TESTS)
+	@sh dv/test_summary.sh $(TEST_DIR) '$(KNOWN_ISSUES)' $(TESTS)
 
 # simulator
 $(TEST_DIR)/%/sim.result: FORCE
@@ -53,6 +53,8 @@ $(TEST_DIR)/%/sim.result: FORCE
 	fi
 
 # Verilator, one build for each pair of top and file list
+# The build's own make runs outside the job server of this one, because a
+# time-out that ends it while it holds job slots would lose them.
 VERILATOR_ROOT_DIR = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 CC      ?= gcc
 C_FLAGS ?= -O2 -std=gnu11 -fPIC -Wall -I$(CMODEL_DIR) -I$(VERILATOR_ROOT_DIR)/include/vltstd
@@ -70,18 +72,26 @@ $(VERILATOR_DIR)/%/build.result: FORCE
 	  objects="$$objects $$object"; \
 	done; \
 	if [ $$status -eq 0 ]; then \
-	  timeout $(BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --top-module $(build.$*.top) \
+	  timeout $(BUILD_TIMEOUT) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+	    $(VERILATOR) $(VERILATOR_TEST_FLAGS) --top-module $(build.$*.top) \
 	    -f $(@D)/sources.f $$objects --Mdir $(@D)/obj -o simv >> $(@D)/build.log 2>&1 || status=$$?; \
 	fi; \
-	if [ $$status -eq 0 ]; then echo PASS > $@; else echo "FAIL build error $$status" > $@; fi
+	if [ $$status -eq 0 ]; then \
+	  echo PASS > $@; \
+	elif [ $$status -eq 124 ]; then \
+	  echo "FAIL build time-out after $(BUILD_TIMEOUT) s" > $@; \
+	else \
+	  echo "FAIL build error" > $@; \
+	fi
 
 $(TEST_DIR)/%/verilator.result: FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
 	@status=0; \
 	build=$(VERILATOR_DIR)/$($*.build); \
-	if [ "$$(cat $$build/build.result 2> /dev/null)" != PASS ]; then \
-	  echo "FAIL build error, see $$build/build.log" > $@; \
+	built=$$(cat $$build/build.result 2> /dev/null || echo "FAIL no build"); \
+	if [ "$$built" != PASS ]; then \
+	  echo "$$built, see $$build/build.log" > $@; \
 	else \
 	  timeout $(TEST_TIMEOUT) $$build/obj/simv +verilator+seed+$($*.seed) $(VERILATOR_RUN_FLAGS) \
 	    $($*.args) > $(@D)/verilator.log 2>&1 || status=$$?; \
