@@ -1,0 +1,2 @@
+rtl/pd_fifo.sv
+dv/tb/tb_fifo.sv

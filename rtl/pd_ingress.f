@@ -1,0 +1,2 @@
+rtl/pd_ingress_skid.sv
+rtl/pd_ingress.sv
