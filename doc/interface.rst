@@ -313,8 +313,12 @@ Mode      Behaviour
 ========= =====================================================================
 
 A trigger is the packing of a trigger record. Only the first trigger of a
-capture counts. ``TRIG_COUNT`` gives the record count of the trigger record
-and ``TRIG_LINE`` its line. ``OLDEST_LINE`` gives the first line of the oldest
+capture counts. ``TRIG_COUNT`` gives the number of records packed before the
+trigger record and ``TRIG_LINE`` its line. ``CTRL.mode`` and ``PRETRIG_DEPTH``
+are sampled when capture starts. In trigger mode the last block before the
+kept one is filled until the next record would start a new block, and then
+capture ends. Records still inside the packer when software clears
+``CTRL.capture`` are dropped and not counted. ``OLDEST_LINE`` gives the first line of the oldest
 block still in the buffer, where a decoder should start. A trigger record that
 reaches the buffer after the end of capture is discarded.
 
@@ -379,12 +383,14 @@ Address  Name             Acc  Fields
 0x001C   IRQ_ENABLE       RW   same bits as IRQ_STATUS
 0x0020   SW_TRIGGER       WO   writing 1 to bit 0 triggers while capturing, reads zero
 0x0024   PRETRIG_DEPTH    RW   23:0 records kept before the trigger
-0x0030   WRITE_LINE       RO   line being filled (the line after the last one, once done)
+0x0030   WRITE_LINE       RO   line being filled, or the line after the last one written
+                                (modulo the line count) once done
 0x0034   OLDEST_LINE      RO   first line of the oldest block in the buffer
 0x0038   TRIG_LINE        RO   line holding the first byte of the trigger record
 0x003C   TRIG_COUNT       RO   record count of the trigger record
 0x0040   READ_LINE        RW   line index for the next LINE_DATA0 read
 0x0044   RECORDS          RO   records packed since capture was enabled, low 32 bits
+                                (restarts one clock after capture starts)
 0x0048   BLOCK_SEQ        RO   sequence number of the block being filled
 0x0050   TIME_OFFSET_LO   RO   time offset, bits 31:0
 0x0054   TIME_OFFSET_HI   RO   time offset, bits 63:32
@@ -427,8 +433,9 @@ Case                                                 Outcome
 ==================================================== ================================================
 APB line copy of a bank that the packer writes       the write goes first, PREADY is low one clock,
 in the same clock                                    the copy holds the new data
-Software trigger in the clock the ring freezes or    the trigger record is discarded, ``TRIG_*`` and
-stops                                                ``STATUS.triggered`` do not change
+Software trigger in the clock the ring freezes or    the trigger counts only if its record is packed
+stops                                                before capture ends, otherwise it is discarded
+                                                     and ``TRIG_*`` do not change
 Software trigger while capture is off                ignored, no record
 System-time load in the clock a command is stamped   the command is stamped in the new base
 Two loads in consecutive clocks                      two time-load records, each in its own clock
