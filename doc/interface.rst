@@ -127,7 +127,10 @@ clock may therefore leave over several clocks, but no record overtakes an
 earlier tap clock of another subchannel. Terms that refer to "the same clock"
 (cross-subchannel trigger terms) mean the same tap clock.
 
-A command that finds the skid buffer full is dropped. Drops are counted per
+A command that finds the skid buffer full is dropped. Room is judged against
+the occupancy at the start of the clock, so the records released in the same
+clock make no room for that clock's arrivals, and the arrivals of one clock
+are taken in phase order until the buffer is full. Drops are counted per
 subchannel (``SKID_DROPS``), reported in the trace by a gap record of source
 0, and make the dropped command's rank unknown to the tracker. With the skid
 buffer empty, a command leaves on its record lane two clocks after the edge
