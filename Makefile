@@ -45,6 +45,7 @@ SYNTH_DIR := $(BUILD)/synth
 
 include tools/tools.mk
 include dv/tests.mk
+include dv/mutants/mutants.mk
 
 help:
 	@echo "make lint         Verilator and slang on the minimum, default and maximum builds"
@@ -52,6 +53,7 @@ help:
 	@echo "make test         every test of dv/tests/*.list in the simulator and in Verilator"
 	@echo "make synth        default build at the ASAP7 slow corner into $(SYNTH_DIR)"
 	@echo "make cmodel-test  C unit tests of the reference models"
+	@echo "make mutants      mutants of the units in MUTANT_UNITS against their own tests"
 
 # inputs
 check-rtl-list:
@@ -127,7 +129,7 @@ cmodel-test:
 	exit $$failed
 
 # not yet available
-model pnr coverage formal mutants:
+model pnr coverage formal:
 	@echo "make $@: not yet available" >&2
 	@exit 1
 

@@ -1,0 +1,246 @@
+#!/usr/bin/env bash
+# usage: run.sh all | UNIT...
+# A unit is named by its test list in dv/tests. make mutants sets
+# SIM_ERROR_LINES from the simulator's make include.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.tsv
+work=${MUTANT_DIR:-build/mutants}
+jobs=${MUTANT_JOBS:-1}
+make_command=${MAKE:-make}
+: "${SIM_ERROR_LINES:?SIM_ERROR_LINES is not set: run this through make mutants}"
+
+fail() {
+  echo "run.sh: $*" >&2
+  exit 1
+}
+
+[ -f "$table" ] || fail "$table: not found"
+[ -f "$waivers" ] || fail "$waivers: not found"
+[ $# -gt 0 ] || fail "no unit is enabled: name units of dv/tests or all"
+units=("$@")
+[ "$*" = all ] && units=()
+for unit in "${units[@]}"; do
+  [ -f "dv/tests/$unit.list" ] || fail "unit $unit has no test list dv/tests/$unit.list"
+done
+
+unit_of() {
+  local list
+  for list in dv/tests/*.list; do
+    if awk -v name="$1" '{ sub(/#.*/, "") } $1 == name { found = 1 } END { exit !found }' "$list"; then
+      basename "$list" .list
+      return
+    fi
+  done
+}
+
+enabled() {
+  local unit
+  [ ${#units[@]} -eq 0 ] && return 0
+  for unit in "${units[@]}"; do
+    [ "$unit" = "$1" ] && return 0
+  done
+  return 1
+}
+
+# table rows
+declare -A row_file row_line row_class row_old row_new row_test row_unit
+ids=()
+skipped=0
+while IFS=$'\t' read -r id file line class old new test extra; do
+  case "$id" in
+    '#'* | '' | id) continue ;;
+  esac
+  [ -n "$test" ] && [ -z "${extra:-}" ] || fail "$table: row $id does not have exactly 7 fields"
+  [ -z "${row_file[$id]:-}" ] || fail "$table: id $id appears twice"
+  unit=$(unit_of "$test")
+  if ! enabled "$unit"; then
+    skipped=$((skipped + 1))
+    continue
+  fi
+  ids+=("$id")
+  row_file[$id]=$file
+  row_line[$id]=$line
+  row_class[$id]=$class
+  row_old[$id]=$old
+  row_new[$id]=$new
+  row_test[$id]=$test
+  row_unit[$id]=${unit:-none}
+done < "$table"
+
+# waivers, at most two, each with its reason
+declare -A waiver=()
+waived=0
+while IFS=$'\t' read -r id reason; do
+  case "$id" in
+    '#'* | '' | id) continue ;;
+  esac
+  [ -n "${reason// /}" ] || fail "$waivers: waiver of $id gives no reason"
+  grep -q "^$id	" "$table" || fail "$waivers: $id is not in $table"
+  waiver[$id]=$reason
+  waived=$((waived + 1))
+done < "$waivers"
+[ "$waived" -le 2 ] || fail "$waivers: $waived waivers, at most 2 are allowed"
+
+if [ ${#ids[@]} -eq 0 ]; then
+  echo "no mutant of the table is enabled (units: ${units[*]:-all})"
+  echo "0 passed, 0 failed"
+  exit 1
+fi
+
+# a copy of the tree with its own build folder
+make_copy() {
+  local target=$1 entry
+  rm -rf "$target"
+  mkdir -p "$target"
+  for entry in *; do
+    case "$entry" in
+      "${work%%/*}" | build | obj_dir) continue ;;
+    esac
+    cp -R "$entry" "$target/"
+  done
+}
+
+# runs one test in a copy and prints its result line
+run_test() {
+  local copy=$1 test=$2 unit=$3 status=0
+  awk -v name="$test" '{ sub(/#.*/, "") } $1 == name' "dv/tests/$unit.list" > "$copy/mutant.list"
+  mkdir -p "$copy/build/test"
+  (cd "$copy" && awk -f dv/testlist.awk /dev/null mutant.list > build/test/tests.mk)
+  $make_command -C "$copy" --no-print-directory BUILD=build TEST_RUN=1 TEST_LISTS=mutant.list \
+    ${MUTANT_TIMEOUT:+TEST_TIMEOUT=$MUTANT_TIMEOUT} "build/test/$test/sim.result" \
+    > "$copy/make.log" 2>&1 || status=$?
+  if [ -s "$copy/build/test/$test/sim.result" ]; then
+    head -n 1 "$copy/build/test/$test/sim.result"
+  else
+    echo "FAIL no result, make exit $status"
+  fi
+}
+
+# plain tree first, so that a failing test is never counted as a kill
+mkdir -p "$work"
+make_copy "$work/base"
+declare -A base_result
+tests=()
+for id in "${ids[@]}"; do
+  case " ${tests[*]} " in
+    *" ${row_test[$id]} "*) ;;
+    *) tests+=("${row_test[$id]}") ;;
+  esac
+done
+for test in "${tests[@]}"; do
+  start=$(date +%s)
+  for id in "${ids[@]}"; do
+    if [ "${row_test[$id]}" = "$test" ]; then
+      unit=${row_unit[$id]}
+      break
+    fi
+  done
+  if [ "$unit" = none ]; then
+    base_result[$test]="FAIL test is in no dv/tests/*.list"
+  else
+    base_result[$test]=$(run_test "$work/base" "$test" "$unit")
+  fi
+  echo "plain tree, $test: ${base_result[$test]} ($(($(date +%s) - start)) s)"
+done
+
+# A testbench that goes on after its first error can write gigabytes before
+# its watchdog ends it, so only the head of a long log is kept.
+trim_log() {
+  local log=$1
+  [ -f "$log" ] && [ "$(stat -c %s "$log")" -gt 1000000 ] || return 0
+  head -n 2000 "$log" > "$log.head"
+  echo "(log cut after 2000 lines)" >> "$log.head"
+  mv "$log.head" "$log"
+}
+
+# one mutant: outcome, seconds and detail into its folder
+run_mutant() {
+  local id=$1 copy=$work/$1 start found count target result outcome detail=
+  start=$(date +%s)
+  make_copy "$copy"
+  target="$copy/${row_file[$id]}"
+  found=
+  if [ -f "$target" ]; then
+    found=$(OLD=${row_old[$id]} awk -v line="${row_line[$id]}" '
+      { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text) }
+      text == ENVIRON["OLD"] { if (NR == line) here = NR; hits[++count] = NR }
+      END { if (here) print here; else if (count == 1) print hits[1]; else print "x" count }' "$target")
+  fi
+  if [ -z "$found" ] || [ "${found:0:1}" = x ]; then
+    outcome="line gone"
+    count=${found#x}
+    [ -n "$found" ] && [ "${count:-0}" -gt 1 ] && detail="the old text is on $count lines"
+  elif [ "${base_result[${row_test[$id]}]}" != PASS ]; then
+    outcome="plain test fails"
+    detail=${base_result[${row_test[$id]}]}
+  else
+    [ "$found" != "${row_line[$id]}" ] && detail="line moved to $found"
+    NEW=${row_new[$id]} awk -v line="$found" '
+      NR == line { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] }
+      { print }' "$target" > "$target.new"
+    mv "$target.new" "$target"
+    result=$(run_test "$copy" "${row_test[$id]}" "${row_unit[$id]}")
+    case "$result" in
+      PASS) outcome=survived ;;
+      "FAIL time-out"*) outcome=time-out; detail=$result ;;
+      "FAIL file list"* | "FAIL no result"*) outcome="build error"; detail=$result ;;
+      FAIL*)
+        if grep -qE "$SIM_ERROR_LINES" "$copy/build/test/${row_test[$id]}/sim.log"; then
+          outcome=killed
+        else
+          outcome="build error"
+          detail="$result, no error line of the testbench: $(head -n 1 "$copy/build/test/${row_test[$id]}/sim.log")"
+        fi
+        ;;
+      *) outcome="build error"; detail=$result ;;
+    esac
+    trim_log "$copy/build/test/${row_test[$id]}/sim.log"
+  fi
+  printf '%s\t%s\t%s\n' "$outcome" "$(($(date +%s) - start))" "$detail" > "$copy/outcome"
+}
+
+running=0
+for id in "${ids[@]}"; do
+  run_mutant "$id" &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n || true
+    running=$((running - 1))
+  fi
+done
+wait
+
+# summary
+passed=0
+failed=0
+unwaived=0
+printf '%-6s %-14s %-8s %-32s %-20s %-16s %7s  %s\n' id unit class line test outcome seconds detail
+for id in "${ids[@]}"; do
+  outcome="no outcome"
+  seconds=0
+  detail=
+  if [ -s "$work/$id/outcome" ]; then
+    IFS=$'\t' read -r outcome seconds detail < "$work/$id/outcome"
+  fi
+  if [ "$outcome" = killed ]; then
+    passed=$((passed + 1))
+    [ -n "${waiver[$id]:-}" ] && detail="${detail:+$detail, }waiver no longer needed"
+  else
+    failed=$((failed + 1))
+    if [ "$outcome" = survived ] && [ -n "${waiver[$id]:-}" ]; then
+      detail="${detail:+$detail, }waived: ${waiver[$id]}"
+    else
+      unwaived=$((unwaived + 1))
+    fi
+  fi
+  printf '%-6s %-14s %-8s %-32s %-20s %-16s %7s  %s\n' "$id" "${row_unit[$id]}" "${row_class[$id]}" \
+    "${row_file[$id]#rtl/}:${row_line[$id]}" "${row_test[$id]}" "$outcome" "$seconds" "$detail"
+done
+if [ "$skipped" -ne 0 ]; then
+  echo "$skipped rows of the table belong to units that are not enabled (enabled: ${units[*]})"
+fi
+echo "$passed passed, $failed failed"
+[ "$unwaived" -eq 0 ]
