@@ -142,12 +142,10 @@ module pd_bank_table #(
         end
       end
       // drop barrier before lane j
-      if (barrier_i.drop && barrier_i.pos == LaneSrcWidth'(j)) begin
-        for (int unsigned i = 0; i < Banks; i++) begin
-          if (barrier_i.ranks[i / BanksPerRank]) begin
-            state[i]        = BANK_UNKNOWN;
-            closer_known[i] = 1'b0;
-          end
+      for (int unsigned i = 0; i < Banks; i++) begin
+        if (drop_at(barrier_i, i / BanksPerRank, j)) begin
+          state[i]        = BANK_UNKNOWN;
+          closer_known[i] = 1'b0;
         end
       end
       state_v[j]        = state;
@@ -163,7 +161,7 @@ module pd_bank_table #(
     for (int unsigned k = 0; k < Lanes; k++) begin
       int unsigned rank;
       int unsigned index;
-      logic hit;
+      logic [NumDrops-1:0] hit;
       logic tbl_ok;
       logic [Lanes-1:0] act_mask;
       logic [Lanes-1:0] rd_mask;
@@ -180,7 +178,7 @@ module pd_bank_table #(
       // dec_i is only valid inside the build; the guards keep other lanes in range
       rank   = int'(lanes_i[k].rank) < Ranks ? int'(lanes_i[k].rank) : 0;
       index  = rank * BanksPerRank + (int'(lane_bank[k]) < BanksPerRank ? int'(lane_bank[k]) : 0);
-      hit    = barrier_i.ranks[rank];
+      hit    = drop_hit(barrier_i, rank);
       tbl_ok = table_usable(barrier_i, hit, k);
 
       bank_ref_o[k]   = '0;
@@ -246,6 +244,10 @@ module pd_bank_table #(
           BANK_CLOSED: close_ref_o[k].st = closer_known_v[k][index] ? CHK_CHECK : CHK_SKIP;
           default:     close_ref_o[k].st = CHK_SKIP;
         endcase
+        // an unknown closer counts as one skipped tRP check
+        if (close_ref_o[k].st != CHK_CHECK) begin
+          close_ref_o[k].cmd = pd_pkg::CMD_NONE;
+        end
 
         if (dec_i[k].act) begin
           unique case (state_v[k][index])
@@ -335,14 +337,14 @@ module pd_bank_table #(
       wr_newer_q     <= '0;
     end else begin
       for (int unsigned i = 0; i < Banks; i++) begin
-        logic hit;
+        logic [NumDrops-1:0] hit;
         logic [Lanes-1:0] act_lanes;
         logic [Lanes-1:0] rd_lanes;
         logic [Lanes-1:0] wr_lanes;
         logic [LaneSrcWidth:0] pick;
         logic [LaneSrcWidth-1:0] src;
 
-        hit = barrier_i.ranks[i / BanksPerRank];
+        hit = drop_hit(barrier_i, i / BanksPerRank);
         for (int unsigned j = 0; j < Lanes; j++) begin
           logic target;
           target      = dec_i[j].valid && !dec_i[j].all_banks && !dec_i[j].index_banks &&

@@ -13,6 +13,7 @@ module pd_bank_tracker #(
   input  pd_pkg::pd_itime_t                                       released_i,
   output pd_chk_pkg::pd_chk_lane_t [pd_pkg::NumLanes-1:0]         lanes_o,
   output pd_chk_pkg::pd_post_t                                    post_o,
+  output pd_chk_pkg::pd_rise_t [Cfg.NumRanks-1:0]                 rise_o,
   output pd_pkg::pd_ts_t                                          offset_o,
   output pd_pkg::pd_itime_t                                       wm_o,
   output pd_pkg::pd_drop_t                                        drop_o,
@@ -74,6 +75,7 @@ module pd_bank_tracker #(
   pd_chk_st_e [Lanes-1:0]             pullin;
   logic [Lanes-1:0][CountWidth-1:0]   ahead;
   pd_post_t                           post;
+  pd_rise_t [Cfg.NumRanks-1:0]        rise;
   logic                               hold;
 
   pd_bank_table #(
@@ -123,6 +125,7 @@ module pd_bank_tracker #(
     .pullin_o  (pullin),
     .ahead_o   (ahead),
     .post_o    (post),
+    .rise_o    (rise),
     .hold_o    (hold)
   );
 
@@ -195,6 +198,7 @@ module pd_bank_tracker #(
     if (!rst_ni) begin
       enable_q   <= 1'b0;
       lanes_o    <= '0;
+      rise_o     <= '0;
       offset_o   <= '0;
       wm_o       <= '0;
       drop_o     <= '0;
@@ -202,6 +206,10 @@ module pd_bank_tracker #(
     end else begin
       enable_q   <= enable_i;
       lanes_o    <= lanes_d;
+      for (int unsigned r = 0; r < Cfg.NumRanks; r++) begin
+        rise_o[r]       <= rise[r];
+        rise_o[r].valid <= rise[r].valid && enable_i;
+      end
       offset_o   <= offset_d;
       drop_o     <= drop_i;
       released_o <= released_i;

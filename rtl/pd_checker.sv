@@ -33,28 +33,22 @@ module pd_checker #(
   localparam int unsigned Lanes  = pd_pkg::NumLanes;
   localparam int unsigned Rules  = pd_pkg::NumRules;
 
-  // settings, registered once for every subchannel
+  // Settings are copied from the register block every clock, in reset too, so
+  // the copy is valid when reset ends. Every check uses the copy, so a
+  // register write reaches every rule on the same clock.
   pd_pkg::pd_timing_t timing_q;
   logic [63:0]        rule_enable_q;
   logic [63:0]        margin_mask_q;
   logic [Lanes:0][CountWidth+2:0] dec_step_q;
   logic [Lanes:0][CountWidth+2:0] imt_step_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      timing_q      <= '0;
-      rule_enable_q <= '0;
-      margin_mask_q <= '0;
-      dec_step_q    <= '0;
-      imt_step_q    <= '0;
-    end else begin
-      timing_q      <= timing_i;
-      rule_enable_q <= rule_enable_i;
-      margin_mask_q <= margin_mask_i;
-      for (int unsigned n = 0; n <= Lanes; n++) begin
-        dec_step_q[n] <= (CountWidth+3)'(timing_q[pd_pkg::T_RAA_REF_DEC]) * (CountWidth+3)'(n);
-        imt_step_q[n] <= (CountWidth+3)'(timing_q[pd_pkg::T_RAAIMT]) * (CountWidth+3)'(n);
-      end
+  always_ff @(posedge clk_i) begin
+    timing_q      <= timing_i;
+    rule_enable_q <= rule_enable_i;
+    margin_mask_q <= margin_mask_i;
+    for (int unsigned n = 0; n <= Lanes; n++) begin
+      dec_step_q[n] <= (CountWidth+3)'(timing_i[pd_pkg::T_RAA_REF_DEC]) * (CountWidth+3)'(n);
+      imt_step_q[n] <= (CountWidth+3)'(timing_i[pd_pkg::T_RAAIMT]) * (CountWidth+3)'(n);
     end
   end
 
@@ -73,12 +67,14 @@ module pd_checker #(
   // one tracker and one checker per subchannel
   logic [Subchs-1:0][Lanes:0][Rules-1:0] broken;
   logic [Subchs-1:0][8:0]                skipped;
+  logic [Subchs-1:0][4:0]                postpone_count;
   pd_mcand_t [Subchs-1:0][Rules-1:0]     rule_min;
   pd_mcand_t [Subchs-1:0]                sample;
 
   for (genvar s = 0; s < Subchs; s++) begin : g_subch
     pd_chk_lane_t [Lanes-1:0]        tracked;
     pd_post_t                        post;
+    pd_rise_t [Cfg.NumRanks-1:0]     rise;
     pd_pkg::pd_ts_t                  offset;
     pd_pkg::pd_itime_t               wm;
     pd_pkg::pd_drop_t                drop;
@@ -101,6 +97,7 @@ module pd_checker #(
       .released_i (released_i[s]),
       .lanes_o    (tracked),
       .post_o     (post),
+      .rise_o     (rise),
       .offset_o   (offset),
       .wm_o       (wm),
       .drop_o     (drop),
@@ -121,6 +118,7 @@ module pd_checker #(
       .loads_i      (loads_q),
       .lanes_i      (tracked),
       .post_i       (post),
+      .rise_i       (rise),
       .offset_i     (offset),
       .wm_i         (wm),
       .drop_i       (drop),
@@ -133,6 +131,7 @@ module pd_checker #(
       .viol_o       (viol_o[s]),
       .viol_wm_o    (viol_wm_o[s]),
       .broken_o     (broken[s]),
+      .postpone_count_o(postpone_count[s]),
       .skipped_o    (skipped[s]),
       .rule_min_o   (rule_min[s]),
       .sample_o     (sample[s])
@@ -149,8 +148,11 @@ module pd_checker #(
         logic [7:0] count;
         count = '0;
         for (int unsigned s = 0; s < Subchs; s++) begin
-          for (int unsigned k = 0; k <= Lanes; k++) begin
+          for (int unsigned k = 0; k < Lanes; k++) begin
             count = count + 8'(broken[s][k][r]);
+          end
+          if (r == int'(pd_pkg::R_REF_POSTPONE)) begin
+            count = count + 8'(postpone_count[s]);
           end
         end
         viol_inc_o[r] <= count;

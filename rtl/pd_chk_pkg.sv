@@ -83,12 +83,19 @@ package pd_chk_pkg;
     logic index_banks;
   } pd_cmd_dec_t;
 
-  // lane positions at which tracker fields become unknown
+  // lane positions at which tracker fields become unknown: every field before
+  // lane 0 (clear), and the ranks of up to two skid drops each before its lane
+  localparam int unsigned NumDrops = 2;
+
   typedef struct packed {
-    logic                             clear;
-    logic                             drop;
+    logic                             valid;
     logic [LaneSrcWidth-1:0]          pos;
     logic [pd_pkg::MaxRanks-1:0]      ranks;
+  } pd_drop_mark_t;
+
+  typedef struct packed {
+    logic                             clear;
+    pd_drop_mark_t [NumDrops-1:0]     drop;
   } pd_barrier_t;
 
   // one lane after the tracker
@@ -99,7 +106,7 @@ package pd_chk_pkg;
     pd_ref_t [NumSlots-1:0]         slot;
     pd_chk_st_e [NumLegal-1:0]      legal;
     pd_chk_st_e                     pullin;
-    logic [CountWidth-1:0]          ahead;
+    logic signed [CountWidth-1:0]   ahead;
   } pd_chk_lane_t;
 
   // time-driven postponement check of one rank
@@ -110,8 +117,23 @@ package pd_chk_pkg;
     pd_pkg::pd_itime_t itime;
     pd_pkg::pd_itime_t ref_itime;
     pd_pkg::pd_cmd_e   ref_cmd;
-    logic [CountWidth-1:0] debt;
+    logic signed [CountWidth-1:0] debt;
   } pd_post_t;
+
+  // a rise of one rank's refresh debt, and the same after evaluation
+  typedef struct packed {
+    logic                         valid;
+    logic signed [CountWidth-1:0] debt;
+    pd_pkg::pd_itime_t            itime;
+  } pd_rise_t;
+
+  typedef struct packed {
+    logic                         valid;
+    logic                         broken;
+    logic signed [CountWidth-1:0] debt;
+    pd_pkg::pd_itime_t            itime;
+    pd_pkg::pd_ts_t               ts;
+  } pd_rise_eval_t;
 
   // one checked pair offered to the margin minimum
   typedef struct packed {
@@ -151,7 +173,7 @@ package pd_chk_pkg;
     logic                                             load_valid;
     pd_pkg::pd_itime_t                                load_itime;
     logic [pd_pkg::SpacingWidth-1:0]                  load_gap;
-    logic [CountWidth-1:0]                            ahead;
+    logic signed [CountWidth-1:0]                     ahead;
   } pd_eval_t;
 
   // postponement check after evaluation
@@ -164,7 +186,7 @@ package pd_chk_pkg;
     pd_pkg::pd_ts_t        ts;
     pd_pkg::pd_itime_t     ref_itime;
     pd_pkg::pd_cmd_e       ref_cmd;
-    logic [CountWidth-1:0] debt;
+    logic signed [CountWidth-1:0] debt;
     pd_pkg::pd_ts_t        offset;
     logic                  straddle;
   } pd_post_eval_t;
@@ -220,24 +242,75 @@ package pd_chk_pkg;
     return dec;
   endfunction
 
-  // lane j can serve lane k as a reference in a scope that the barrier hits
-  function automatic logic lane_usable(pd_barrier_t barrier, logic hit, int unsigned j,
-                                       int unsigned k);
-    return (j < k) && !(barrier.drop && hit && j < int'(barrier.pos) && int'(barrier.pos) <= k);
+  // drops that hit one rank, or any rank (scopes across ranks)
+  function automatic logic [NumDrops-1:0] drop_hit(pd_barrier_t barrier, int unsigned rank);
+    logic [NumDrops-1:0] hit;
+    for (int unsigned d = 0; d < NumDrops; d++) begin
+      hit[d] = barrier.drop[d].valid && barrier.drop[d].ranks[rank];
+    end
+    return hit;
+  endfunction
+
+  function automatic logic [NumDrops-1:0] drop_any(pd_barrier_t barrier);
+    logic [NumDrops-1:0] hit;
+    for (int unsigned d = 0; d < NumDrops; d++) begin
+      hit[d] = barrier.drop[d].valid && |barrier.drop[d].ranks;
+    end
+    return hit;
+  endfunction
+
+  // a drop of the rank falls just before lane position pos
+  function automatic logic drop_at(pd_barrier_t barrier, int unsigned rank, int unsigned pos);
+    logic result;
+    result = 1'b0;
+    for (int unsigned d = 0; d < NumDrops; d++) begin
+      result = result || (barrier.drop[d].valid && barrier.drop[d].ranks[rank] &&
+                          int'(barrier.drop[d].pos) == pos);
+    end
+    return result;
+  endfunction
+
+  // lane j can serve lane k as a reference in a scope that the drops hit
+  function automatic logic lane_usable(pd_barrier_t barrier, logic [NumDrops-1:0] hit,
+                                       int unsigned j, int unsigned k);
+    logic result;
+    result = j < k;
+    for (int unsigned d = 0; d < NumDrops; d++) begin
+      if (hit[d] && j < int'(barrier.drop[d].pos) && int'(barrier.drop[d].pos) <= k) begin
+        result = 1'b0;
+      end
+    end
+    return result;
   endfunction
 
   // the table can serve lane k
-  function automatic logic table_usable(pd_barrier_t barrier, logic hit, int unsigned k);
-    return !barrier.clear && !(barrier.drop && hit && int'(barrier.pos) <= k);
+  function automatic logic table_usable(pd_barrier_t barrier, logic [NumDrops-1:0] hit,
+                                        int unsigned k);
+    logic result;
+    result = !barrier.clear;
+    for (int unsigned d = 0; d < NumDrops; d++) begin
+      if (hit[d] && int'(barrier.drop[d].pos) <= k) begin
+        result = 1'b0;
+      end
+    end
+    return result;
   endfunction
 
   // a write by lane j survives the end of the clock
-  function automatic logic lane_survives(pd_barrier_t barrier, logic hit, int unsigned j);
-    return !(barrier.drop && hit && j < int'(barrier.pos));
+  function automatic logic lane_survives(pd_barrier_t barrier, logic [NumDrops-1:0] hit,
+                                         int unsigned j);
+    logic result;
+    result = 1'b1;
+    for (int unsigned d = 0; d < NumDrops; d++) begin
+      if (hit[d] && j < int'(barrier.drop[d].pos)) begin
+        result = 1'b0;
+      end
+    end
+    return result;
   endfunction
 
-  function automatic logic marked(pd_barrier_t barrier, logic hit);
-    return barrier.clear || (barrier.drop && hit);
+  function automatic logic marked(pd_barrier_t barrier, logic [NumDrops-1:0] hit);
+    return barrier.clear || |hit;
   endfunction
 
   // slot that holds the reference of a rule

@@ -33,57 +33,78 @@ module pd_drop_queue #(
   pd_pkg::pd_itime_t   poison_itime_q;
   pd_pkg::pd_itime_t   released_q;
 
-  logic   incoming;
-  logic   bypass;
-  entry_t head;
-  logic   head_valid;
+  // the oldest drops, with the incoming one behind the queued ones
+  logic                          incoming;
+  entry_t [NumDrops-1:0]         cand;
+  logic [NumDrops-1:0]           cand_valid;
+  logic [NumDrops-1:0]           cand_queued;
 
   always_comb begin
-    incoming       = drop_i.valid && |drop_i.ranks;
-    bypass         = count_q == '0 && incoming;
-    head.ranks     = drop_i.ranks;
-    head.first     = drop_i.first_itime;
-    head.last      = drop_i.last_itime;
-    if (!bypass) begin
-      head = entry_q[head_q];
-    end
-    head_valid = count_q != '0 || incoming;
-  end
-
-  // a drop takes effect before the first lane that is younger than it, or at
-  // the end of the clock once every older command has arrived
-  logic                    apply;
-  logic [LaneSrcWidth-1:0] pos;
-
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    pos   = LaneSrcWidth'(Lanes);
-    for (int j = Lanes - 1; j >= 0; j--) begin
-      logic [OrderWidth-1:0] diff;
-      diff = lanes_i[j].itime[OrderWidth-1:0] - head.first[OrderWidth-1:0];
-      if (lanes_i[j].valid && !diff[OrderWidth-1]) begin
-        found = 1'b1;
-        pos   = LaneSrcWidth'(j);
+    incoming = drop_i.valid && |drop_i.ranks;
+    for (int unsigned d = 0; d < NumDrops; d++) begin
+      cand[d]        = entry_q[head_q + PtrWidth'(d)];
+      cand_valid[d]  = count_q > (PtrWidth+1)'(d);
+      cand_queued[d] = cand_valid[d];
+      if (count_q == (PtrWidth+1)'(d) && incoming) begin
+        cand[d].ranks = drop_i.ranks;
+        cand[d].first = drop_i.first_itime;
+        cand[d].last  = drop_i.last_itime;
+        cand_valid[d] = 1'b1;
       end
     end
-    apply = head_valid && (found || released_i > head.last);
+  end
+
+  // A drop takes effect before the first lane that is younger than it, or at
+  // the end of the clock once every older command has arrived.
+  logic [NumDrops-1:0]                   apply;
+  logic [NumDrops-1:0][LaneSrcWidth-1:0] pos;
+
+  always_comb begin
+    logic earlier;
+    earlier = 1'b1;
+    for (int unsigned d = 0; d < NumDrops; d++) begin
+      logic found;
+      found  = 1'b0;
+      pos[d] = LaneSrcWidth'(Lanes);
+      for (int j = Lanes - 1; j >= 0; j--) begin
+        logic [OrderWidth-1:0] diff;
+        diff = lanes_i[j].itime[OrderWidth-1:0] - cand[d].first[OrderWidth-1:0];
+        if (lanes_i[j].valid && !diff[OrderWidth-1]) begin
+          found  = 1'b1;
+          pos[d] = LaneSrcWidth'(j);
+        end
+      end
+      apply[d] = earlier && cand_valid[d] && (found || released_i >= cand[d].first);
+      earlier  = apply[d];
+    end
 
     barrier_o       = '0;
     barrier_o.clear = enable_rise_i || poison_q;
-    barrier_o.drop  = apply;
-    barrier_o.pos   = pos;
-    barrier_o.ranks = apply ? head.ranks : '0;
+    for (int unsigned d = 0; d < NumDrops; d++) begin
+      barrier_o.drop[d].valid = apply[d];
+      barrier_o.drop[d].pos   = pos[d];
+      barrier_o.drop[d].ranks = apply[d] ? cand[d].ranks : '0;
+    end
   end
 
   // queue
-  logic push;
-  logic pop;
-  logic overflow;
+  logic [PtrWidth:0] pops;
+  logic              push;
+  logic              overflow;
 
-  assign pop      = apply && !bypass;
-  assign push     = incoming && !(bypass && apply);
-  assign overflow = push && !pop && count_q == (PtrWidth+1)'(Depth);
+  always_comb begin
+    pops = '0;
+    push = incoming;
+    for (int unsigned d = 0; d < NumDrops; d++) begin
+      if (apply[d] && cand_queued[d]) begin
+        pops = pops + 1'b1;
+      end
+      if (apply[d] && !cand_queued[d]) begin
+        push = 1'b0;
+      end
+    end
+    overflow = push && count_q - pops == (PtrWidth+1)'(Depth);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,10 +132,8 @@ module pd_drop_queue #(
           entry_q[tail_q].last  <= drop_i.last_itime;
           tail_q                <= tail_q + 1'b1;
         end
-        if (pop) begin
-          head_q <= head_q + 1'b1;
-        end
-        count_q <= count_q + (PtrWidth+1)'(push) - (PtrWidth+1)'(pop);
+        head_q  <= head_q + PtrWidth'(pops);
+        count_q <= count_q + (PtrWidth+1)'(push) - pops;
         if (poison_q && released_q > poison_itime_q) begin
           poison_q <= 1'b0;
         end
@@ -124,7 +143,7 @@ module pd_drop_queue #(
 
 `ifndef SYNTHESIS
   ap_no_pop_empty: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pop |-> count_q != '0);
+    pops <= count_q);
   ap_count_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
     count_q <= (PtrWidth+1)'(Depth));
 `endif

@@ -72,9 +72,7 @@ module pd_raa_track #(
     for (int unsigned p = 0; p <= Lanes; p++) begin
       logic zero;
       sum_t floor;
-      zero  = p <= to && ((p == 0 && barrier_i.clear) ||
-                          (barrier_i.drop && barrier_i.ranks[rank] &&
-                           barrier_i.pos == LaneSrcWidth'(p)));
+      zero  = p <= to && ((p == 0 && barrier_i.clear) || drop_at(barrier_i, rank, p));
       floor = steps(inc, ref_dec, rfm_dec, p, to);
       result.forget = result.forget || zero;
       if (zero && (!result.floor_valid || floor > result.floor)) begin
@@ -126,7 +124,7 @@ module pd_raa_track #(
       end
     end
     for (int unsigned r = 0; r < Ranks; r++) begin
-      forget_d[r] = barrier_i.clear || (barrier_i.drop && barrier_i.ranks[r]);
+      forget_d[r] = marked(barrier_i, drop_hit(barrier_i, r));
       for (int unsigned b = 0; b < Indexes; b++) begin
         logic [Lanes-1:0] ref_dec;
         logic [Lanes-1:0] rfm_dec;

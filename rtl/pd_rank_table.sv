@@ -61,12 +61,25 @@ module pd_rank_table #(
     pd_pkg::pd_itime_t itime;
   } stamp_t;
 
+  // A drop of rank q hides rank q's RD and WR from the other ranks until rank
+  // q issues one again or one of another rank arrives: a lane of rank r can
+  // trust its cross-rank reference once a command of a rank other than r and
+  // q has come since the drop, so the first such rank and whether there were
+  // several are kept.
+  typedef struct packed {
+    logic       hidden;
+    logic       first_valid;
+    logic [3:0] first_rank;
+    logic       several;
+  } cross_t;
+
   entry_t [RankFields-1:0][Ranks-1:0]    rank_q;
-  pd_pkg::pd_bank_t [Ranks-1:0]          refsb_index_q;
+  pair_t [Ranks-1:0]                     refsb_pair_q;
   entry_t [1:0][Ranks-1:0][Indexes-1:0]  index_q;
   entry_t [Kinds-1:0][Ranks-1:0][Groups-1:0] group_q;
   pair_t [Kinds-1:0][Ranks-1:0]          pair_q;
   pair_t [Kinds-1:1]                     cross_q;
+  cross_t [Kinds-1:1][Ranks-1:0]         cross_state_q;
   stamp_t [Ranks-1:0][3:0]               faw_q;
   pd_power_e [Ranks-1:0]                 power_q;
   logic [Ranks-1:0]                      set_known_q;
@@ -76,7 +89,6 @@ module pd_rank_table #(
   logic [RankFields-1:0][Lanes-1:0] rank_hit;
   logic [Kinds-1:0][Lanes-1:0]      kind_hit;
   logic [Lanes-1:0]                 any_hit;
-  logic                             any_drop;
 
   always_comb begin
     for (int unsigned j = 0; j < Lanes; j++) begin
@@ -96,7 +108,6 @@ module pd_rank_table #(
       kind_hit[K_WR][j]    = dec_i[j].wr;
       any_hit[j]           = dec_i[j].valid;
     end
-    any_drop = barrier_i.drop && |barrier_i.ranks;
   end
 
   // helpers take whole structs and read a few fields
@@ -215,17 +226,62 @@ module pd_rank_table #(
           end
         end
       end
-      if (barrier_i.drop && barrier_i.pos == LaneSrcWidth'(j)) begin
-        for (int unsigned r = 0; r < Ranks; r++) begin
-          if (barrier_i.ranks[r]) begin
-            known[r] = 1'b0;
-          end
+      for (int unsigned r = 0; r < Ranks; r++) begin
+        if (drop_at(barrier_i, r, j)) begin
+          known[r] = 1'b0;
         end
       end
       set_known_v[j] = known;
       set_v[j]       = set;
     end
   end
+
+  // cross-rank state seen by each lane
+  cross_t [Lanes:0][Kinds-1:1][Ranks-1:0] cross_v;
+
+  always_comb begin
+    cross_t [Kinds-1:1][Ranks-1:0] state;
+    state = barrier_i.clear ? '0 : cross_state_q;
+    for (int unsigned j = 0; j <= Lanes; j++) begin
+      if (j > 0) begin
+        for (int unsigned t = 1; t < Kinds; t++) begin
+          for (int unsigned q = 0; q < Ranks; q++) begin
+            if (kind_hit[t][j-1] && state[t][q].hidden) begin
+              if (rank_of(j-1) == q) begin
+                state[t][q] = '0;
+              end else if (!state[t][q].first_valid) begin
+                state[t][q].first_valid = 1'b1;
+                state[t][q].first_rank  = 4'(rank_of(j-1));
+              end else if (int'(state[t][q].first_rank) != rank_of(j-1)) begin
+                state[t][q].several = 1'b1;
+              end
+            end
+          end
+        end
+      end
+      for (int unsigned q = 0; q < Ranks; q++) begin
+        if (drop_at(barrier_i, q, j)) begin
+          for (int unsigned t = 1; t < Kinds; t++) begin
+            state[t][q]        = '0;
+            state[t][q].hidden = 1'b1;
+          end
+        end
+      end
+      cross_v[j] = state;
+    end
+  end
+
+  function automatic logic cross_hidden(cross_t [Ranks-1:0] state, int unsigned rank);
+    logic hidden;
+    hidden = 1'b0;
+    for (int unsigned q = 0; q < Ranks; q++) begin
+      if (q != rank && state[q].hidden && !state[q].several &&
+          !(state[q].first_valid && int'(state[q].first_rank) != rank)) begin
+        hidden = 1'b1;
+      end
+    end
+    return hidden;
+  endfunction
 
   // per-lane references
   always_comb begin
@@ -239,7 +295,7 @@ module pd_rank_table #(
       int unsigned rank;
       int unsigned group;
       int unsigned index;
-      logic hit;
+      logic [NumDrops-1:0] hit;
       logic table_ok;
       logic cross_ok;
       logic [Lanes-1:0] usable;
@@ -258,18 +314,16 @@ module pd_rank_table #(
       pd_power_e power;
       logic [LaneSrcWidth:0] pick;
       logic [LaneSrcWidth-1:0] count;
-      logic refsb_same;
-      refsb_same = 1'b0;
 
       rank     = rank_of(k);
       group    = group_of(k);
       index    = index_of(k);
-      hit      = barrier_i.ranks[rank];
+      hit      = drop_hit(barrier_i, rank);
       table_ok = table_usable(barrier_i, hit, k);
-      cross_ok = table_usable(barrier_i, any_drop, k);
+      cross_ok = !barrier_i.clear;
       for (int unsigned j = 0; j < Lanes; j++) begin
         usable[j]       = lane_usable(barrier_i, hit, j, k);
-        cross_usable[j] = lane_usable(barrier_i, any_drop, j, k);
+        cross_usable[j] = j < k;
         same_rank[j]    = lanes_i[j].rank == lanes_i[k].rank;
         same_group[j]   = same_rank[j] && lanes_i[j].bg == lanes_i[k].bg;
         same_index[j]   = same_rank[j] && lanes_i[j].bank == lanes_i[k].bank;
@@ -290,6 +344,9 @@ module pd_rank_table #(
       for (int unsigned t = 1; t < Kinds; t++) begin
         cross_ref[t] = read_pair(cross_usable & ~same_rank & kind_hit[t], cross_q[t], cross_ok,
                                  4'(rank), k, t == K_RD ? pd_pkg::CMD_RD : pd_pkg::CMD_WR);
+        if (cross_ref[t].st == CHK_CHECK && cross_hidden(cross_v[k][t], rank)) begin
+          cross_ref[t].st = CHK_SKIP;
+        end
       end
       sb_ref    = read_entry(usable & same_index & rank_hit[F_REFSB], index_q[0][rank][index],
                              table_ok, k);
@@ -336,12 +393,9 @@ module pd_rank_table #(
         slot_o[k][3] = other_ref[K_ACT];
         slot_o[k][4] = faw_ref;
         slot_o[k][5] = sb_ref;
-        slot_o[k][6] = field[F_REFSB];
-        refsb_same   = pick_refsb_index(usable & same_rank & rank_hit[F_REFSB], rank) ==
-                       lanes_i[k].bank;
-        if (field[F_REFSB].st == CHK_CHECK && refsb_same) begin
-          slot_o[k][6].st = CHK_NONE;
-        end
+        // the latest REFsb of the rank to another bank index
+        slot_o[k][6] = read_pair(usable & same_rank & ~same_index & rank_hit[F_REFSB],
+                                 refsb_pair_q[rank], table_ok, 4'(index), k, pd_pkg::CMD_REFSB);
         slot_o[k][7] = rfmsb_ref;
       end else if (dec_i[k].rd) begin
         slot_o[k][2] = group_ref[K_RD];
@@ -426,26 +480,20 @@ module pd_rank_table #(
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // bank index of the rank's latest REFsb
-  function automatic pd_pkg::pd_bank_t pick_refsb_index(logic [Lanes-1:0] mask, int unsigned rank);
-    logic [LaneSrcWidth:0] pick;
-    pick = newest(mask);
-    return pick[LaneSrcWidth] ? lanes_i[pick[LaneSrcWidth-1:0]].bank : refsb_index_q[rank];
-  endfunction
-
   // end of clock
   pd_ref_t [Kinds-1:0][Ranks-1:0] pair_second;
   pd_ref_t [Kinds-1:1]            cross_second;
+  pd_ref_t [Ranks-1:0]            refsb_second;
 
   always_comb begin
     for (int unsigned t = 0; t < Kinds; t++) begin
       for (int unsigned r = 0; r < Ranks; r++) begin
         logic [LaneSrcWidth:0] pick;
-        logic hit;
+        logic [NumDrops-1:0] hit;
         logic [Lanes-1:0] mask;
         logic [Lanes-1:0] usable;
         int unsigned last;
-        hit = barrier_i.ranks[r];
+        hit = drop_hit(barrier_i, r);
         for (int unsigned j = 0; j < Lanes; j++) begin
           mask[j] = kind_hit[t][j] && rank_of(j) == r;
         end
@@ -462,6 +510,28 @@ module pd_rank_table #(
         end
       end
     end
+    for (int unsigned r = 0; r < Ranks; r++) begin
+      logic [LaneSrcWidth:0] pick;
+      logic [NumDrops-1:0] hit;
+      logic [Lanes-1:0] mask;
+      logic [Lanes-1:0] usable;
+      int unsigned last;
+      hit = drop_hit(barrier_i, r);
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        mask[j] = rank_hit[F_REFSB][j] && rank_of(j) == r;
+      end
+      pick = newest(mask);
+      last = int'(pick[LaneSrcWidth-1:0]);
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        usable[j] = lane_usable(barrier_i, hit, j, last) && mask[j] &&
+                    lanes_i[j].bank != lanes_i[last].bank;
+      end
+      refsb_second[r] = read_pair(usable, refsb_pair_q[r], table_usable(barrier_i, hit, last),
+                                  4'(index_of(last)), last, pd_pkg::CMD_NONE);
+      if (!pick[LaneSrcWidth]) begin
+        refsb_second[r].st = CHK_NONE;
+      end
+    end
     for (int unsigned t = 1; t < Kinds; t++) begin
       logic [LaneSrcWidth:0] pick;
       logic [Lanes-1:0] usable;
@@ -469,10 +539,9 @@ module pd_rank_table #(
       pick = newest(kind_hit[t]);
       last = int'(pick[LaneSrcWidth-1:0]);
       for (int unsigned j = 0; j < Lanes; j++) begin
-        usable[j] = lane_usable(barrier_i, any_drop, j, last) && kind_hit[t][j] &&
-                    lanes_i[j].rank != lanes_i[last].rank;
+        usable[j] = j < last && kind_hit[t][j] && lanes_i[j].rank != lanes_i[last].rank;
       end
-      cross_second[t] = read_pair(usable, cross_q[t], table_usable(barrier_i, any_drop, last),
+      cross_second[t] = read_pair(usable, cross_q[t], !barrier_i.clear,
                                   4'(rank_of(last)), last, pd_pkg::CMD_NONE);
       if (!pick[LaneSrcWidth]) begin
         cross_second[t].st = CHK_NONE;
@@ -483,27 +552,29 @@ module pd_rank_table #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rank_q        <= '0;
-      refsb_index_q <= '0;
+      refsb_pair_q  <= '0;
       index_q       <= '0;
       group_q       <= '0;
       pair_q        <= '0;
       cross_q       <= '0;
+      cross_state_q <= '0;
       faw_q         <= '0;
       power_q       <= '{default: POWER_UNKNOWN};
       set_known_q   <= '0;
       set_q         <= '0;
     end else begin
-      set_known_q <= set_known_v[Lanes];
+      set_known_q   <= set_known_v[Lanes];
+      cross_state_q <= cross_v[Lanes];
       set_q       <= set_v[Lanes];
 
       for (int unsigned r = 0; r < Ranks; r++) begin
-        logic hit;
+        logic [NumDrops-1:0] hit;
         logic gone;
         logic [Lanes-1:0] in_rank;
         logic [Lanes-1:0] acts;
         logic [LaneSrcWidth:0] pick;
         logic [LaneSrcWidth-1:0] count;
-        hit  = barrier_i.ranks[r];
+        hit  = drop_hit(barrier_i, r);
         gone = marked(barrier_i, hit);
         for (int unsigned j = 0; j < Lanes; j++) begin
           in_rank[j] = rank_of(j) == r;
@@ -515,7 +586,17 @@ module pd_rank_table #(
         end
         pick = newest(in_rank & rank_hit[F_REFSB]);
         if (pick[LaneSrcWidth]) begin
-          refsb_index_q[r] <= lanes_i[pick[LaneSrcWidth-1:0]].bank;
+          refsb_pair_q[r].known        <= lane_survives(barrier_i, hit,
+                                                        int'(pick[LaneSrcWidth-1:0]));
+          refsb_pair_q[r].itime        <= lanes_i[pick[LaneSrcWidth-1:0]].itime;
+          refsb_pair_q[r].key          <= 4'(index_of(pick[LaneSrcWidth-1:0]));
+          refsb_pair_q[r].second_known <= refsb_second[r].st == CHK_CHECK &&
+                                          lane_survives(barrier_i, hit,
+                                                        int'(pick[LaneSrcWidth-1:0]));
+          refsb_pair_q[r].second_itime <= refsb_second[r].itime;
+        end else if (gone) begin
+          refsb_pair_q[r].known        <= 1'b0;
+          refsb_pair_q[r].second_known <= 1'b0;
         end
         for (int unsigned b = 0; b < Indexes; b++) begin
           logic [Lanes-1:0] same_index;
@@ -573,13 +654,12 @@ module pd_rank_table #(
         logic [LaneSrcWidth:0] pick;
         pick = newest(kind_hit[t]);
         if (pick[LaneSrcWidth]) begin
-          cross_q[t].known        <= lane_survives(barrier_i, any_drop, int'(pick[LaneSrcWidth-1:0]));
+          cross_q[t].known        <= 1'b1;
           cross_q[t].itime        <= lanes_i[pick[LaneSrcWidth-1:0]].itime;
           cross_q[t].key          <= 4'(rank_of(pick[LaneSrcWidth-1:0]));
-          cross_q[t].second_known <= cross_second[t].st == CHK_CHECK &&
-                                     lane_survives(barrier_i, any_drop, int'(pick[LaneSrcWidth-1:0]));
+          cross_q[t].second_known <= cross_second[t].st == CHK_CHECK;
           cross_q[t].second_itime <= cross_second[t].itime;
-        end else if (marked(barrier_i, any_drop)) begin
+        end else if (barrier_i.clear) begin
           cross_q[t].known        <= 1'b0;
           cross_q[t].second_known <= 1'b0;
         end
@@ -587,7 +667,8 @@ module pd_rank_table #(
     end
   end
 
-  function automatic entry_t write_entry(entry_t entry, logic [Lanes-1:0] mask, logic hit);
+  function automatic entry_t write_entry(entry_t entry, logic [Lanes-1:0] mask,
+                                         logic [NumDrops-1:0] hit);
     entry_t result;
     logic [LaneSrcWidth:0] pick;
     pick   = newest(mask);

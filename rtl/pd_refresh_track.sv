@@ -13,6 +13,7 @@ module pd_refresh_track #(
   output pd_chk_pkg::pd_chk_st_e [pd_pkg::NumLanes-1:0]        pullin_o,
   output logic [pd_pkg::NumLanes-1:0][pd_chk_pkg::CountWidth-1:0] ahead_o,
   output pd_chk_pkg::pd_post_t                                 post_o,
+  output pd_chk_pkg::pd_rise_t [Cfg.NumRanks-1:0]              rise_o,
   output logic                                                 hold_o
 );
 
@@ -95,7 +96,7 @@ module pd_refresh_track #(
       restart[r]      = 1'b0;
       restart_lane[r] = '0;
       for (int unsigned j = 0; j <= Lanes; j++) begin
-        if (barrier_i.drop && barrier_i.ranks[r] && barrier_i.pos == LaneSrcWidth'(j)) begin
+        if (drop_at(barrier_i, r, j)) begin
           known = 1'b0;
         end
         if (rise_pos == LaneSrcWidth'(j) && due[r] && known && from_table) begin
@@ -141,7 +142,7 @@ module pd_refresh_track #(
       prev_o[k].bg    = lanes_i[k].bg;
       prev_o[k].bank  = lanes_i[k].bank;
       pullin_o[k]     = CHK_NONE;
-      ahead_o[k]      = after < 0 ? CountWidth'(-after) : '0;
+      ahead_o[k]      = CountWidth'(-after);
       if (lane_src[k] == '0) begin
         prev_o[k].itime = last_itime_q[rank];
         prev_o[k].cmd   = last_cmd_q[rank];
@@ -180,6 +181,9 @@ module pd_refresh_track #(
         rising[r].ref_cmd   = lanes_i[rise_src[r]-1].cmd;
       end
       waiting[r] = pending_q[r].valid ? pending_q[r] : rising[r];
+      rise_o[r].valid = rise[r];
+      rise_o[r].debt  = rising[r].debt;
+      rise_o[r].itime = deadline_q[r];
     end
     emit = '0;
     for (int r = Ranks - 1; r >= 0; r--) begin

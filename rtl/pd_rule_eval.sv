@@ -8,9 +8,11 @@ module pd_rule_eval #(
   input  pd_chk_pkg::pd_loads_t                           loads_i,
   input  pd_chk_pkg::pd_chk_lane_t [pd_pkg::NumLanes-1:0] lanes_i,
   input  pd_chk_pkg::pd_post_t                            post_i,
+  input  pd_chk_pkg::pd_rise_t [Cfg.NumRanks-1:0]         rise_i,
   input  pd_pkg::pd_ts_t                                  offset_i,
   output pd_chk_pkg::pd_eval_t [pd_pkg::NumLanes-1:0]     eval_o,
-  output pd_chk_pkg::pd_post_eval_t                       post_o
+  output pd_chk_pkg::pd_post_eval_t                       post_o,
+  output pd_chk_pkg::pd_rise_eval_t [Cfg.NumRanks-1:0]    rise_o
 );
 
   import pd_chk_pkg::*;
@@ -73,7 +75,7 @@ module pd_rule_eval #(
         eval_d[k].skip[pd_pkg::R_REF_PULLIN]    = lane.pullin == CHK_SKIP;
         eval_d[k].broken[pd_pkg::R_REF_PULLIN]  =
           lane.pullin == CHK_CHECK &&
-          lane.ahead > CountWidth'(timing_i[pd_pkg::T_REF_PULLIN]);
+          lane.ahead > $signed({2'b00, timing_i[pd_pkg::T_REF_PULLIN]});
       end
       if (lane.check && rule_enable_i[pd_pkg::R_RAA_MMT] && lane.dec.act) begin
         eval_d[k].checked[pd_pkg::R_RAA_MMT] = lane.slot[SlotBank].st == CHK_CHECK;
@@ -121,7 +123,7 @@ module pd_rule_eval #(
     post_d.valid     = post_i.valid;
     post_d.check     = post_i.check && rule_enable_i[pd_pkg::R_REF_POSTPONE];
     post_d.broken    = post_d.check &&
-                       post_i.debt == CountWidth'(timing_i[pd_pkg::T_REF_POSTPONE]) + 1'b1;
+                       post_i.debt == $signed({2'b00, timing_i[pd_pkg::T_REF_POSTPONE]}) + CountWidth'(1);
     post_d.rank      = post_i.rank;
     post_d.itime     = post_i.itime;
     post_d.ts        = (post_i.itime + offset_i) & TsMask;
@@ -133,13 +135,30 @@ module pd_rule_eval #(
     post_d.straddle  = load[pd_pkg::ITimeWidth] && post_i.ref_itime < load[pd_pkg::ITimeWidth-1:0];
   end
 
+  // every rise of the clock, for counts and margins
+  pd_rise_eval_t [Cfg.NumRanks-1:0] rise_d;
+
+  always_comb begin
+    for (int unsigned r = 0; r < Cfg.NumRanks; r++) begin
+      rise_d[r].valid  = rise_i[r].valid && rule_enable_i[pd_pkg::R_REF_POSTPONE];
+      rise_d[r].broken = rise_d[r].valid &&
+                         rise_i[r].debt == $signed({2'b00, timing_i[pd_pkg::T_REF_POSTPONE]}) +
+                                           CountWidth'(1);
+      rise_d[r].debt   = rise_i[r].debt;
+      rise_d[r].itime  = rise_i[r].itime;
+      rise_d[r].ts     = (rise_i[r].itime + offset_i) & TsMask;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eval_o <= '0;
       post_o <= '0;
+      rise_o <= '0;
     end else begin
       eval_o <= eval_d;
       post_o <= post_d;
+      rise_o <= rise_d;
     end
   end
 

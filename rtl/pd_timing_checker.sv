@@ -10,6 +10,7 @@ module pd_timing_checker #(
   input  pd_chk_pkg::pd_loads_t                                   loads_i,
   input  pd_chk_pkg::pd_chk_lane_t [pd_pkg::NumLanes-1:0]         lanes_i,
   input  pd_chk_pkg::pd_post_t                                    post_i,
+  input  pd_chk_pkg::pd_rise_t [Cfg.NumRanks-1:0]                 rise_i,
   input  pd_pkg::pd_ts_t                                          offset_i,
   input  pd_pkg::pd_itime_t                                       wm_i,
   input  pd_pkg::pd_drop_t                                        drop_i,
@@ -22,6 +23,7 @@ module pd_timing_checker #(
   output pd_pkg::pd_viol_t [pd_pkg::NumLanes:0]                   viol_o,
   output pd_pkg::pd_itime_t                                       viol_wm_o,
   output logic [pd_pkg::NumLanes:0][pd_pkg::NumRules-1:0]         broken_o,
+  output logic [4:0]                                              postpone_count_o,
   output logic [8:0]                                              skipped_o,
   output pd_chk_pkg::pd_mcand_t [pd_pkg::NumRules-1:0]            rule_min_o,
   output pd_chk_pkg::pd_mcand_t                                   sample_o
@@ -40,6 +42,7 @@ module pd_timing_checker #(
   // rule evaluation
   pd_eval_t [Lanes-1:0] eval;
   pd_post_eval_t        post;
+  pd_rise_eval_t [Cfg.NumRanks-1:0] rise;
   pd_pkg::pd_itime_t    wm_q;
   pd_pkg::pd_drop_t     drop_q;
   pd_pkg::pd_itime_t    released_q;
@@ -54,9 +57,11 @@ module pd_timing_checker #(
     .loads_i      (loads_i),
     .lanes_i      (lanes_i),
     .post_i       (post_i),
+    .rise_i       (rise_i),
     .offset_i     (offset_i),
     .eval_o       (eval),
-    .post_o       (post)
+    .post_o       (post),
+    .rise_o       (rise)
   );
 
   // earlier part of a time: the high part drops by one when the low part borrows
@@ -180,9 +185,17 @@ module pd_timing_checker #(
     viol_d[Lanes].programmed   = SpWidth'(timing_i[pd_pkg::T_REF_POSTPONE]);
     margin[Lanes]       = '0;
     margin_valid[Lanes] = '0;
-    margin[Lanes][pd_pkg::R_REF_POSTPONE] = margin_t'(timing_i[pd_pkg::T_REF_POSTPONE]) -
-                                            margin_t'(post.debt);
-    margin_valid[Lanes][pd_pkg::R_REF_POSTPONE] = post.valid && post.check;
+  end
+
+  // every debt rise of the clock is counted and gives a margin, even when its
+  // report waits for the time-driven slot
+  logic [4:0] postpone_count_d;
+
+  always_comb begin
+    postpone_count_d = '0;
+    for (int unsigned r = 0; r < Cfg.NumRanks; r++) begin
+      postpone_count_d = postpone_count_d + 5'(rise[r].broken);
+    end
   end
 
   // skipped checks
@@ -223,25 +236,21 @@ module pd_timing_checker #(
 
   lane_min_t [Rules-1:0] rule_min_d;
   lane_min_t [Rules-1:0] sample_min_d;
+  int unsigned rise_min_rank;
+  int unsigned rise_sample_rank;
 
   always_comb begin
     for (int unsigned r = 0; r < Rules; r++) begin
       rule_min_d[r]   = '0;
       sample_min_d[r] = '0;
-      for (int unsigned k = 0; k <= Lanes; k++) begin
+      for (int unsigned k = 0; k < Lanes; k++) begin
         lane_min_t entry;
         entry.valid  = margin_valid[k][r];
         entry.margin = margin[k][r];
         entry.lane   = LaneSrcWidth'(k);
-        if (k == Lanes) begin
-          entry.rank = post.rank;
-          entry.bg   = '0;
-          entry.bank = '0;
-        end else begin
-          entry.rank = eval[k].lane.rank;
-          entry.bg   = eval[k].bg[rule_slot(pd_pkg::pd_rule_e'(r))];
-          entry.bank = eval[k].bank[rule_slot(pd_pkg::pd_rule_e'(r))];
-        end
+        entry.rank   = eval[k].lane.rank;
+        entry.bg     = eval[k].bg[rule_slot(pd_pkg::pd_rule_e'(r))];
+        entry.bank   = eval[k].bank[rule_slot(pd_pkg::pd_rule_e'(r))];
         if (ordered_before(entry, rule_min_d[r], 1'b0)) begin
           rule_min_d[r] = entry;
         end
@@ -251,11 +260,38 @@ module pd_timing_checker #(
         end
       end
     end
+
+    // postponement: the earliest rise wins a tie, so ranks are taken in
+    // deadline order through the lane field
+    rise_min_rank    = 0;
+    rise_sample_rank = 0;
+    for (int unsigned q = 0; q < Cfg.NumRanks; q++) begin
+      lane_min_t entry;
+      entry.valid  = rise[q].valid;
+      entry.margin = margin_t'(timing_i[pd_pkg::T_REF_POSTPONE]) - margin_t'(rise[q].debt);
+      entry.lane   = LaneSrcWidth'(Lanes);
+      entry.rank   = pd_pkg::pd_rank_t'(q);
+      entry.bg     = '0;
+      entry.bank   = '0;
+      if (ordered_before(entry, rule_min_d[pd_pkg::R_REF_POSTPONE], 1'b0) ||
+          (entry.valid && rule_min_d[pd_pkg::R_REF_POSTPONE].valid &&
+           entry.margin == rule_min_d[pd_pkg::R_REF_POSTPONE].margin &&
+           rise[q].itime < rise[rise_min_rank].itime)) begin
+        rule_min_d[pd_pkg::R_REF_POSTPONE] = entry;
+        rise_min_rank = q;
+      end
+      entry.lane  = LaneSrcWidth'(Lanes + 1);
+      entry.valid = entry.valid && margin_mask_i[pd_pkg::R_REF_POSTPONE];
+      if (ordered_before(entry, sample_min_d[pd_pkg::R_REF_POSTPONE], 1'b1)) begin
+        sample_min_d[pd_pkg::R_REF_POSTPONE] = entry;
+        rise_sample_rank = q;
+      end
+    end
   end
 
   // output stage
-  pd_pkg::pd_itime_t [Lanes:0] itime_q;
-  pd_pkg::pd_ts_t [Lanes:0]    ts_q;
+  pd_pkg::pd_itime_t [Lanes+1:0] itime_q;
+  pd_pkg::pd_ts_t [Lanes+1:0]    ts_q;
   lane_min_t [Rules-1:0]       rule_min_q;
   lane_min_t [Rules-1:0]       sample_min_q;
 
@@ -270,6 +306,7 @@ module pd_timing_checker #(
       viol_o       <= '0;
       viol_wm_o    <= '0;
       broken_o     <= '0;
+      postpone_count_o <= '0;
       skipped_o    <= '0;
       itime_q      <= '0;
       ts_q         <= '0;
@@ -284,13 +321,16 @@ module pd_timing_checker #(
         itime_q[k] <= eval[k].lane.itime;
         ts_q[k]    <= eval[k].lane.ts;
       end
-      itime_q[Lanes] <= post.itime;
-      ts_q[Lanes]    <= post.ts;
+      itime_q[Lanes]   <= rise[rise_min_rank].itime;
+      ts_q[Lanes]      <= rise[rise_min_rank].ts;
+      itime_q[Lanes+1] <= rise[rise_sample_rank].itime;
+      ts_q[Lanes+1]    <= rise[rise_sample_rank].ts;
       drop_o         <= drop_q;
       released_o     <= released_q;
       viol_o         <= viol_d;
       viol_wm_o      <= wm_q;
       broken_o       <= broken;
+      postpone_count_o <= postpone_count_d;
       skipped_o      <= skipped_d;
       rule_min_q     <= rule_min_d;
       sample_min_q   <= sample_min_d;
@@ -361,6 +401,8 @@ module pd_timing_checker #(
     ap_lane_time_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
       lanes_o[k].valid |-> lanes_o[k-1].valid && lanes_o[k-1].itime < lanes_o[k].itime);
   end
+  ap_post_checked: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    post.broken |-> post.valid && post.check);
   ap_wm_monotone: assert property (@(posedge clk_i) disable iff (!rst_ni)
     viol_wm_o >= $past(viol_wm_o));
 `endif
