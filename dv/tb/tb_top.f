@@ -1,5 +1,6 @@
 -f rtl/pd_top.f
 dv/tb/pd_tb_pkg.sv
+dv/tb/pd_host_sched.sv
 dv/tb/tb_top.sv
 dv/tb/pd_tb_builds.sv
 dv/model/pd_trace_model.c
