@@ -601,7 +601,9 @@ module tb_top #(
     lines = monitor_lines + (open_line_used() ? 1 : 0);
     expect_reg(RegRecords, 32'(pd_dpi_dec_count(mon_dec, CountRecords)), '1, "RECORDS");
     apb_read(RegWriteLine, value);
-    check(value == 32'(lines % BufferLines),
+    // with the open line empty at the stop, an all-padding end line may or may not be written
+    check(value == 32'(lines % BufferLines) ||
+            (open_pending && !open_line_used() && value == 32'((lines + 1) % BufferLines)),
           $sformatf("WRITE_LINE reads %0d, expected %0d (%0d closed lines at the packer, open line %s)", value,
                     lines % BufferLines, monitor_lines,
                     open_pending ? (open_line_used() ? "holds records" : "changed to empty") : "not changed"));
