@@ -1527,6 +1527,11 @@ void pd_dpi_dec_reference(void *dec, uint64_t ts)
   pd_dec_set_reference(dec, ts);
 }
 
+void pd_dpi_dec_verbose(void *dec, int verbose)
+{
+  pd_dec_set_verbose(dec, verbose);
+}
+
 void pd_dpi_dec_free(void *dec)
 {
   pd_dec_destroy(dec);

@@ -188,6 +188,7 @@ void pd_dpi_sb_trigger(void *sb, uint64_t itime, uint64_t ts, int optional);
 void *pd_dpi_dec_new(void *sb, int num_subch, int ts_width, const char *name);
 void pd_dpi_dec_begin(void *dec, int at_capture_start, int offset_known, uint64_t offset);
 void pd_dpi_dec_reference(void *dec, uint64_t ts);
+void pd_dpi_dec_verbose(void *dec, int verbose);
 void pd_dpi_dec_free(void *dec);
 int pd_dpi_dec_line(void *dec, const uint32_t *line);
 int pd_dpi_dec_tail(void *dec, const uint32_t *line);

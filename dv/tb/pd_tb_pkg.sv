@@ -101,6 +101,7 @@ package pd_tb_pkg;
   import "DPI-C" function void pd_dpi_dec_begin(input chandle dec, input int at_capture_start,
                                                 input int offset_known, input longint unsigned offset);
   import "DPI-C" function void pd_dpi_dec_reference(input chandle dec, input longint unsigned ts);
+  import "DPI-C" function void pd_dpi_dec_verbose(input chandle dec, input int verbose);
   import "DPI-C" function int pd_dpi_dec_line(input chandle dec, input bit [511:0] line);
   import "DPI-C" function int pd_dpi_dec_tail(input chandle dec, input bit [511:0] line);
   import "DPI-C" function int pd_dpi_dec_finish(input chandle dec, input int head_open, input int tail_open);

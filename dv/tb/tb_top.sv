@@ -1152,6 +1152,8 @@ module tb_top #(
     apb_read(RegSideDrops, value);
     $display("violations: %0d records, %0d counted, %0d side drops", pd_dpi_dec_count(mon_dec, CountViolations),
              counted, value);
+    check(value == 32'(pd_dpi_dec_count(mon_dec, CountSideLost)),
+          $sformatf("SIDE_DROPS %0d, side-queue gap records count %0d", value, pd_dpi_dec_count(mon_dec, CountSideLost)));
     check(pd_dpi_dec_count(mon_dec, CountViolations) > 20, "random traffic with the checker on gave few violations");
     check(counted >= pd_dpi_dec_count(mon_dec, CountViolations),
           "VIOL_COUNT totals fewer pairs than violation records in the trace");
@@ -1249,6 +1251,7 @@ module tb_top #(
     sb = pd_dpi_sb_new(NumSubch, TsWidth);
     mon_dec = pd_dpi_dec_new(sb, NumSubch, TsWidth, "monitor");
     buf_dec = pd_dpi_dec_new(sb, NumSubch, TsWidth, "readout");
+    if ($test$plusargs("decoder_verbose")) pd_dpi_dec_verbose(mon_dec, 1);
     $display("test %s: %0d subchannels, %0d ranks, %0d-bit timestamps, %0d KiB buffer", test_name, NumSubch,
              Cfg.NumRanks, TsWidth, Cfg.BufferKiB);
 
