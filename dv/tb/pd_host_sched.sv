@@ -1262,7 +1262,7 @@ package pd_host_sched_pkg;
                             ref pd_slot_t slots[MaxSubch][PhasesPerClock]);
       int rule = directed_rule;
       longint others;
-      longint reference;
+      longint first_time;
       evaluate(s, r, step.cmd, step.group, step.bank, step.ap, t);
 
       if (rule == R_REF_POSTPONE) begin
@@ -1338,10 +1338,10 @@ package pd_host_sched_pkg;
         retry($sformatf("rule %0d: the CK at its limit was taken", rule));
         return 0;
       end
-      reference = need[rule] - programmed_of(rule, s, r, step);
-      final_first_time = reference;
+      first_time = need[rule] - programmed_of(rule, s, r, step);
+      final_first_time = first_time;
       final_programmed = programmed_of(rule, s, r, step);
-      final_measured = t - reference;
+      final_measured = t - first_time;
       finish_final(s, r, step, t, slots);
       return 1;
     endfunction

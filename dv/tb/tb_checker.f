@@ -1,4 +1,5 @@
 -f rtl/pd_checker.f
+dv/tb/pd_checker_model_pkg.sv
 dv/tb/pd_host_sched.sv
 dv/tb/tb_checker.sv
 dv/tb/tb_checker_cfg.sv

@@ -1,63 +1,10 @@
-`timescale 1ns / 1ps
-
 module tb_checker #(
   parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
 );
 
   import pd_pkg::*;
   import pd_host_sched_pkg::*;
-
-  // reference model
-  import "DPI-C" function int pdtm_new(input int num_subch, input int num_ranks,
-                                       input int num_groups, input int num_banks,
-                                       input int ts_width);
-  import "DPI-C" function void pdtm_reset(input int handle);
-  import "DPI-C" function void pdtm_set_timing(input int handle, input int index, input int value);
-  import "DPI-C" function void pdtm_set_rule_enable(input int handle, input longint mask);
-  import "DPI-C" function void pdtm_set_margin_mask(input int handle, input longint mask);
-  import "DPI-C" function void pdtm_set_enable(input int handle, input int enable);
-  import "DPI-C" function void pdtm_clock_begin(input int handle);
-  import "DPI-C" function void pdtm_load(input int handle, input longint load_itime);
-  import "DPI-C" function void pdtm_drop(input int handle, input int subch, input int ranks,
-                                         input longint first_itime, input longint last_itime);
-  import "DPI-C" function int pdtm_command(input int handle, input int subch, input int lane,
-                                           input int cmd, input int ap, input int rank,
-                                           input int group, input int bank, input int addr,
-                                           input longint itime, input longint ts,
-                                           output int row_known, output int row);
-  import "DPI-C" function void pdtm_released(input int handle, input int subch,
-                                             input longint released);
-  import "DPI-C" function void pdtm_clock_end(input int handle);
-  import "DPI-C" function int pdtm_event_count(input int handle);
-  import "DPI-C" function void pdtm_event(input int handle, input int index, output int subch,
-                                          output int lane, output int rule, output longint others,
-                                          output int rank, output int group, output int bank,
-                                          output int first_cmd, output int second_cmd,
-                                          output longint first_itime, output longint second_itime,
-                                          output longint first_ts, output longint second_ts,
-                                          output int straddle, output int measured,
-                                          output int programmed);
-  import "DPI-C" function int pdtm_viol_inc(input int handle, input int rule);
-  import "DPI-C" function int pdtm_skipped_inc(input int handle);
-  import "DPI-C" function longint pdtm_viol_total(input int handle, input int rule);
-  import "DPI-C" function longint pdtm_skipped_total(input int handle);
-  import "DPI-C" function longint pdtm_checked_total(input int handle, input int rule);
-  import "DPI-C" function longint pdtm_error_count(input int handle);
-  import "DPI-C" function int pdtm_min_margin(input int handle, input int rule, output int margin,
-                                              output int subch, output int rank, output int group,
-                                              output int bank, output longint ts);
-  import "DPI-C" function void pdtm_min_clear(input int handle, input int rule);
-  import "DPI-C" function int pdtm_margin_sample(input int handle, output int margin,
-                                                 output int rule, output int subch,
-                                                 output int rank, output int group,
-                                                 output int bank, output longint ts,
-                                                 output int ties);
-  import "DPI-C" function int pdtm_margin_sample_tie(input int handle, input int index,
-                                                     output longint ts);
-  import "DPI-C" function int pdtm_last_check(input int handle, input int rule, output int margin);
-  import "DPI-C" function longint pdtm_last_skips(input int handle);
-  import "DPI-C" function int pdtm_debt(input int handle, input int subch, input int rank,
-                                        output longint debt);
+  import pd_checker_model_pkg::*;
 
   localparam int NumSubch = Cfg.NumSubch;
   localparam int SkidDepth = 32;
@@ -185,6 +132,7 @@ module tb_checker #(
   longint    offset;
   longint    sched_itime_base;
   bit        use_sched;
+  bit        bench_started = 1'b0;
   bit        in_reset;
   bit        release_reset;
   logic [NumRules-1:0] clear_request;
@@ -216,6 +164,7 @@ module tb_checker #(
   longint    drop_count;
   longint    lanes_used[NumLanes+1];
   int        count_latency;
+  bit        show_refresh;
   longint    first_count_cycle;
 
   // watched command of a directed operation
@@ -387,6 +336,12 @@ module tb_checker #(
         skipped_detail[cycle % HistoryDepth] = {skipped_detail[cycle % HistoryDepth],
             $sformatf(" %0d:%s@%0d skips %h", s, lane.cmd.name(), lane.itime,
                       pdtm_last_skips(model))};
+        if (show_refresh && lane.cmd inside {CMD_REFAB, CMD_REFSB}) begin
+          longint debt;
+          int known = pdtm_debt(model, s, int'(lane.rank), debt);
+          $display("[%0d] sub %0d rank %0d %s bank %0d at %0d: debt %0d (known %0d)", cycle, s,
+                   lane.rank, lane.cmd.name(), lane.bank, lane.itime, debt, known);
+        end
         record.annotate[s][i] = enable_now && lane.cmd inside {CMD_RD, CMD_WR};
         record.row_known[s][i] = row_known[0];
         record.row[s][i] = pd_row_t'(row);
@@ -724,15 +679,14 @@ module tb_checker #(
     if (margin_sample.valid !== 1'b0) fail("margin_sample_o valid in reset");
   endtask
 
-  // one clock, at the falling edge
-  task automatic step();
+  // one clock, at the falling edge: outputs checked, next inputs driven
+  task automatic bench_clock();
     pd_slot_t slots[MaxSubch][PhasesPerClock];
     pd_lanes_t [NumSubch-1:0] lanes_next;
     pd_drop_t [NumSubch-1:0] drop_next;
     pd_itime_t [NumSubch-1:0] released_next;
     input_t record;
 
-    @(negedge clk);
     if (!rst_ni) begin
       check_reset_outputs();
     end else begin
@@ -800,6 +754,18 @@ module tb_checker #(
     end
   endtask
 
+  // the work of a clock sits in one process, so that the simulator builds it once
+  event clock_done;
+
+  always @(negedge clk) begin
+    if (bench_started) bench_clock();
+    ->clock_done;
+  end
+
+  task automatic step();
+    @(clock_done);
+  endtask
+
   task automatic run(longint clocks);
     for (longint i = 0; i < clocks; i++) step();
   endtask
@@ -824,6 +790,8 @@ module tb_checker #(
     script.delete();
     foreach (count_history[i, r]) count_history[i][r] = 0;
     foreach (skipped_history[i]) skipped_history[i] = 0;
+    // inputs in flight are lost with the reset
+    foreach (input_history[i]) input_history[i] = '{default: '0};
     pdtm_reset(model);
     tap_clock = 0;
     offset = 0;
@@ -1043,7 +1011,9 @@ module tb_checker #(
     run(20);
     for (int rule = 0; rule < NumRules; rule++) begin
       if (only >= 0 && rule != only) continue;
+      // the other rules of the build cannot make these binding alone
       if (rule inside {R_RR_RANK, R_WW_RANK, R_RW_RANK, R_WR_RANK} && Cfg.NumRanks < 2) continue;
+      if (rule == R_FAW && Cfg.NumBankGroups < 3) continue;
       directed(rule, inject_it, inject_it ? "missed by one" : "met exactly");
     end
     compare_totals(inject_it ? "rules missed by one" : "rules met exactly");
@@ -1240,6 +1210,35 @@ module tb_checker #(
     put(t + 700, CMD_PREAB, 1);
     run_script("multi-bank commands");
     compare_totals("multi-bank commands");
+  endtask
+
+  // refreshes pulled in, then a debt rise that leaves the debt below zero
+  task automatic test_postpone_margin();
+    apply_reset(4);
+    put(8, CMD_PREAB);
+    put(16, CMD_REFAB);
+    put(1314, CMD_REFAB);
+    put(2612, CMD_REFAB);
+    put(3910, CMD_REFAB);
+    // rank 1 pulls in two complete REFsb sets
+    put(24, CMD_PREAB, 1);
+    put(32, CMD_REFAB, 1);
+    for (int i = 0; i < 8; i++) put(1400 + 132 * i, CMD_REFSB, 1, 0, i % 4);
+    // commands after each rise in the same clock: one on the rank, one on the other rank
+    put(16 + 17160 + 1, CMD_MRR, 0);
+    put(32 + 17160 + 3, CMD_MRR, 0);
+    put(32 + 17160 + 400, CMD_MRR);
+    run_script("postpone margin");
+    begin
+      int margin, subch, rank, group, bank;
+      longint ts;
+      if (!pdtm_min_margin(model, R_REF_POSTPONE, margin, subch, rank, group, bank, ts) ||
+          margin != 5 || rank != 1) begin
+        fail($sformatf("the model's postponement margin is %0d on rank %0d, 4 - (-1) on rank 1 expected",
+                       margin, rank));
+      end
+    end
+    compare_totals("postpone margin");
   endtask
 
   task automatic test_refresh(bit skid_lag);
@@ -1456,6 +1455,7 @@ module tb_checker #(
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4_000_000;
     if (!$value$plusargs("count_latency=%d", count_latency)) count_latency = -1;
     if (!$value$plusargs("max_prints=%d", max_prints)) max_prints = 40;
+    show_refresh = $test$plusargs("show_refresh");
     model = pdtm_new(NumSubch, Cfg.NumRanks, Cfg.NumBankGroups, Cfg.NumBanksPerGroup,
                      Cfg.TsWidth);
     if (model < 0) $fatal(1, "model not created");
@@ -1491,6 +1491,7 @@ module tb_checker #(
     set_timing_all(team_timing());
     sched = new(Cfg, team_timing(), seed);
     clear_totals();
+    bench_started = 1;
     $display("test %s, seed %0d, %0d subchannels, %0d ranks, %0d x %0d banks", test_name, seed,
              NumSubch, Cfg.NumRanks, Cfg.NumBankGroups, Cfg.NumBanksPerGroup);
 
@@ -1508,6 +1509,7 @@ module tb_checker #(
       "same_bank": test_same_bank();
       "multibank": test_multibank();
       "refresh_limit": test_refresh(0);
+      "postpone_margin": test_postpone_margin();
       "refresh_skid": test_refresh(1);
       "reset_mid": test_reset_mid();
       "enable_mid": test_enable_mid();

@@ -1,0 +1,7 @@
+-f rtl/pd_top.f
+dv/tb/pd_tb_pkg.sv
+dv/tb/pd_checker_model_pkg.sv
+dv/tb/pd_host_sched.sv
+dv/tb/tb_top_checker.sv
+dv/model/pd_trace_model.c
+dv/model/pd_timing_model.c
