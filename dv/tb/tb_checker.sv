@@ -1241,6 +1241,29 @@ module tb_checker #(
     compare_totals("postpone margin");
   endtask
 
+  // Legal refresh traffic across a reset: four refreshes pulled in before it, one more at
+  // the next rise after it, then none until the true debt reaches the limit. The debt the
+  // checker rebuilds from its first REFab after the reset passes the limit first.
+  task automatic test_reset_refresh();
+    apply_reset(4);
+    put(8, CMD_PREAB);
+    put(16, CMD_REFAB);
+    for (int i = 1; i <= 4; i++) put(16 + 1298 * i, CMD_REFAB);
+    run_script("refresh before the reset");
+    // the reset ends at 6100 of the old count; the true debt is -4 and rises next at 17176
+    run(6100 / 8 - tap_clock);
+    apply_reset(4);
+    put(8, CMD_PREAB);
+    put(17176 - 6100 + 24, CMD_REFAB);
+    put(17176 - 6100 + 24 + 6 * 17160, CMD_REFAB);
+    run_script("refresh after the reset");
+    run(200);
+    compare_totals("refresh across a reset");
+    if (model_violations() != 0) begin
+      fail("legal refresh traffic across a reset was reported");
+    end
+  endtask
+
   task automatic test_refresh(bit skid_lag);
     pd_timing_t values = team_timing();
     values[T_REFI] = 17160;
@@ -1510,6 +1533,7 @@ module tb_checker #(
       "multibank": test_multibank();
       "refresh_limit": test_refresh(0);
       "postpone_margin": test_postpone_margin();
+      "reset_refresh": test_reset_refresh();
       "refresh_skid": test_refresh(1);
       "reset_mid": test_reset_mid();
       "enable_mid": test_enable_mid();
