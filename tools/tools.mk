@@ -25,14 +25,21 @@ SIM_ERROR_LINES := ^(ERROR|FATAL):
 elab_command = $(SYNTH_TOOL) --no-guess lint --top $(1) --rules chip \
   --no-latches --portable --clock clk_i --reset rst_ni --ours $(3) $(2)
 
-# Synthesis stops at the first memory over 4,096 bits. The RAM wrapper is a
-# black box here, and the design is read twice, as gatesyn reads arrays and
-# as Yosys does (--names slang), because the second takes more arrays for
-# memories.
-# $(1) top, $(2) sources, $(3) RAM wrapper module
+# Memories over 4,096 bits, which the flow refuses, may sit only in the RAM
+# wrapper. The design is read as gatesyn reads arrays and as Yosys does
+# (--names slang, which takes more arrays for memories), with the wrapper as
+# a black box, and the flattened design is dumped. A dump without its header
+# or a module counts as a failed check.
+# $(1) top, $(2) sources, $(3) RAM wrapper module, $(4) dump prefix
 elab_memory_command = for names in verilog slang; do \
-    $(SYNTH_TOOL) --top $(1) --names $$names --mem-max-bits 4096 \
-      --blackbox $(3) --stop-after wopt $(2) || exit 1; \
+    $(SYNTH_TOOL) --top $(1) --names $$names --blackbox $(3) \
+      --stop-after flat --dump flat=$(4).$$names.wir $(2) || exit 1; \
+    awk -v limit=4096 -v names=$$names \
+      '$$1 == "wir" { header = 1 } \
+       $$1 == "module" { modules++ } \
+       $$1 == "mem" && $$3 * $$4 > limit { print "memory " $$2 " of " $$3 * $$4 " bits (" names " reading)"; over++ } \
+       END { if (!header || !modules) { print "unreadable dump"; exit 1 } exit over > 0 }' \
+      $(4).$$names.wir || exit 1; \
   done
 
 # synthesis
