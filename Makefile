@@ -72,10 +72,14 @@ check-flow-home:
 # lint
 lint: $(BUILDS:%=lint-%)
 
+# Both tools run on each build, and the build fails if either finds anything.
 lint-%: check-rtl-list check-verilator
 	@echo "lint: $* build ($($*.top))"
-	$(VERILATOR) --lint-only -Wall --quiet --top-module $($*.top) lint/verilator.vlt -f $(RTL_FLIST) $($*.wrapper)
-	$(SLANG) -q -f lint/slang.f -f $(RTL_FLIST) $($*.wrapper) --top $($*.top)
+	@status=0; \
+	$(VERILATOR) --lint-only -Wall --quiet --top-module $($*.top) lint/verilator.vlt \
+	  -f $(RTL_FLIST) $($*.wrapper) || status=1; \
+	$(SLANG) -q -f lint/slang.f -f $(RTL_FLIST) $($*.wrapper) --top $($*.top) || status=1; \
+	exit $$status
 
 # elaboration
 MACRO_PORTS := $(FLOW_DIR)/macro_ports.sv
@@ -88,8 +92,10 @@ elab: $(BUILDS:%=elab-%)
 
 elab-%: check-rtl-list $(MACRO_PORTS)
 	@echo "elab: $* build ($($*.top))"
-	$(call elab_command,$($*.top),-f $(RTL_FLIST) $($*.wrapper),$(MACRO_PORTS))
-	$(call elab_memory_command,$($*.top),-f $(RTL_FLIST) $($*.wrapper),$(RAM_WRAPPER))
+	@status=0; \
+	$(call elab_command,$($*.top),-f $(RTL_FLIST) $($*.wrapper),$(MACRO_PORTS)) || status=1; \
+	( $(call elab_memory_command,$($*.top),-f $(RTL_FLIST) $($*.wrapper),$(RAM_WRAPPER),$(FLOW_DIR)/$*) ) || status=1; \
+	exit $$status
 
 # synthesis
 synth: check-rtl-list check-flow-home
