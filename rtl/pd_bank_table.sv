@@ -174,11 +174,63 @@ module pd_bank_table #(
       bank_mask_t sel;
       logic unknown_any;
       logic [LaneSrcWidth-1:0] src;
+      // the lane's rank, taken with constant indices
+      pd_bank_st_e [BanksPerRank-1:0]                 rank_state;
+      logic [BanksPerRank-1:0]                        rank_rd_seen;
+      logic [BanksPerRank-1:0]                        rank_wr_seen;
+      logic [BanksPerRank-1:0]                        rank_closer_known;
+      logic [BanksPerRank-1:0][LaneSrcWidth-1:0]      rank_closer_src;
+      logic [BanksPerRank-1:0]                        rank_act_known;
+      pd_pkg::pd_itime_t [BanksPerRank-1:0]           rank_act_itime;
+      pd_pkg::pd_itime_t [BanksPerRank-1:0]           rank_rd_itime;
+      pd_pkg::pd_itime_t [BanksPerRank-1:0]           rank_wr_itime;
+      pd_pkg::pd_itime_t [BanksPerRank-1:0]           rank_closer_itime;
+      pd_pkg::pd_cmd_e [BanksPerRank-1:0]             rank_closer_cmd;
+      pd_pkg::pd_row_t [BanksPerRank-1:0]             rank_row;
+      age_t                                           rank_act_newer;
+      age_t                                           rank_rd_newer;
+      age_t                                           rank_wr_newer;
 
       // dec_i is only valid inside the build; the guards keep other lanes in range
       rank   = int'(lanes_i[k].rank) < Ranks ? int'(lanes_i[k].rank) : 0;
-      index  = rank * BanksPerRank + (int'(lane_bank[k]) < BanksPerRank ? int'(lane_bank[k]) : 0);
+      index  = int'(lane_bank[k]) < BanksPerRank ? int'(lane_bank[k]) : 0;
       hit    = drop_hit(barrier_i, rank);
+      rank_state        = '{default: BANK_UNKNOWN};
+      rank_rd_seen      = '0;
+      rank_wr_seen      = '0;
+      rank_closer_known = '0;
+      rank_closer_src   = '0;
+      rank_act_known    = '0;
+      rank_act_itime    = '0;
+      rank_rd_itime     = '0;
+      rank_wr_itime     = '0;
+      rank_closer_itime = '0;
+      rank_closer_cmd   = '{default: pd_pkg::CMD_NONE};
+      rank_row          = '0;
+      rank_act_newer    = '0;
+      rank_rd_newer     = '0;
+      rank_wr_newer     = '0;
+      for (int unsigned r = 0; r < Ranks; r++) begin
+        if (r == rank) begin
+          rank_act_newer = act_newer_q[r];
+          rank_rd_newer  = rd_newer_q[r];
+          rank_wr_newer  = wr_newer_q[r];
+          for (int unsigned b = 0; b < BanksPerRank; b++) begin
+            rank_state[b]        = state_v[k][r*BanksPerRank+b];
+            rank_rd_seen[b]      = rd_seen_v[k][r*BanksPerRank+b];
+            rank_wr_seen[b]      = wr_seen_v[k][r*BanksPerRank+b];
+            rank_closer_known[b] = closer_known_v[k][r*BanksPerRank+b];
+            rank_closer_src[b]   = closer_src_v[k][r*BanksPerRank+b];
+            rank_act_known[b]    = act_known_q[r*BanksPerRank+b];
+            rank_act_itime[b]    = act_itime_q[r*BanksPerRank+b];
+            rank_rd_itime[b]     = rd_itime_q[r*BanksPerRank+b];
+            rank_wr_itime[b]     = wr_itime_q[r*BanksPerRank+b];
+            rank_closer_itime[b] = closer_itime_q[r*BanksPerRank+b];
+            rank_closer_cmd[b]   = closer_cmd_q[r*BanksPerRank+b];
+            rank_row[b]          = row_q[r*BanksPerRank+b];
+          end
+        end
+      end
       tbl_ok = table_usable(barrier_i, hit, k);
 
       bank_ref_o[k]   = '0;
@@ -194,11 +246,10 @@ module pd_bank_table #(
       unknown_any = 1'b0;
       for (int unsigned b = 0; b < BanksPerRank; b++) begin
         covered[b]  = covers(dec_i[k], lanes_i[k], rank, b);
-        open_set[b] = covered[b] && state_v[k][rank*BanksPerRank+b] == BANK_OPEN;
-        rd_set[b]   = open_set[b] && rd_seen_v[k][rank*BanksPerRank+b];
-        wr_set[b]   = open_set[b] && wr_seen_v[k][rank*BanksPerRank+b];
-        unknown_any = unknown_any ||
-                      (covered[b] && state_v[k][rank*BanksPerRank+b] == BANK_UNKNOWN);
+        open_set[b] = covered[b] && rank_state[b] == BANK_OPEN;
+        rd_set[b]   = open_set[b] && rank_rd_seen[b];
+        wr_set[b]   = open_set[b] && rank_wr_seen[b];
+        unknown_any = unknown_any || (covered[b] && rank_state[b] == BANK_UNKNOWN);
       end
 
       // earlier lanes of the same clock
@@ -220,28 +271,28 @@ module pd_bank_table #(
         bank_ref_o[k].cmd  = pd_pkg::CMD_ACT;
         if (pick[LaneSrcWidth]) begin
           bank_ref_o[k].st    = CHK_CHECK;
-          bank_ref_o[k].itime = lanes_i[pick[LaneSrcWidth-1:0]].itime;
-        end else if (tbl_ok && act_known_q[index]) begin
+          bank_ref_o[k].itime = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
+        end else if (tbl_ok && rank_act_known[index]) begin
           bank_ref_o[k].st    = CHK_CHECK;
-          bank_ref_o[k].itime = act_itime_q[index];
+          bank_ref_o[k].itime = rank_act_itime[index];
         end else begin
           bank_ref_o[k].st = CHK_SKIP;
         end
 
         // the command that closed the bank
-        src = closer_src_v[k][index];
+        src = rank_closer_src[index];
         close_ref_o[k].bg   = lanes_i[k].bg;
         close_ref_o[k].bank = lanes_i[k].bank;
         if (src == '0) begin
-          close_ref_o[k].itime = closer_itime_q[index];
-          close_ref_o[k].cmd   = closer_cmd_q[index];
+          close_ref_o[k].itime = rank_closer_itime[index];
+          close_ref_o[k].cmd   = rank_closer_cmd[index];
         end else begin
-          close_ref_o[k].itime = lanes_i[src-1].itime;
-          close_ref_o[k].cmd   = lanes_i[src-1].cmd;
+          close_ref_o[k].itime = lane_at(lanes_i, src - 1'b1).itime;
+          close_ref_o[k].cmd   = lane_at(lanes_i, src - 1'b1).cmd;
         end
-        unique case (state_v[k][index])
+        unique case (rank_state[index])
           BANK_OPEN:   close_ref_o[k].st = CHK_NONE;
-          BANK_CLOSED: close_ref_o[k].st = closer_known_v[k][index] ? CHK_CHECK : CHK_SKIP;
+          BANK_CLOSED: close_ref_o[k].st = rank_closer_known[index] ? CHK_CHECK : CHK_SKIP;
           default:     close_ref_o[k].st = CHK_SKIP;
         endcase
         // an unknown closer counts as one skipped tRP check
@@ -250,32 +301,32 @@ module pd_bank_table #(
         end
 
         if (dec_i[k].act) begin
-          unique case (state_v[k][index])
+          unique case (rank_state[index])
             BANK_OPEN:   act_open_o[k] = CHK_CHECK;
             BANK_CLOSED: act_open_o[k] = CHK_NONE;
             default:     act_open_o[k] = CHK_SKIP;
           endcase
         end else begin
           cas_closed_o[k] = close_ref_o[k].st;
-          if (state_v[k][index] == BANK_OPEN) begin
+          if (rank_state[index] == BANK_OPEN) begin
             row_known_o[k] = 1'b1;
-            row_o[k]       = pick[LaneSrcWidth] ? lanes_i[pick[LaneSrcWidth-1:0]].addr : row_q[index];
+            row_o[k]       = pick[LaneSrcWidth] ? lane_at(lanes_i, pick[LaneSrcWidth-1:0]).addr : rank_row[index];
           end
         end
       end else if (dec_i[k].valid && (dec_i[k].pre || dec_i[k].all_banks || dec_i[k].index_banks)) begin
         // newest ACT of a covered open bank
         pick = newest(act_mask & lane_in_set(open_set));
-        sel  = newest_bank(open_set, act_newer_q[rank]);
-        bank_ref_o[k]     = select_ref(pick, sel, open_set, unknown_any, rank, act_itime_q);
+        sel  = newest_bank(open_set, rank_act_newer);
+        bank_ref_o[k]     = select_ref(pick, sel, open_set, unknown_any, rank_act_itime);
         bank_ref_o[k].cmd = pd_pkg::CMD_ACT;
         if (dec_i[k].pre) begin
           pick = newest(rd_mask & lane_in_set(rd_set));
-          sel  = newest_bank(rd_set, rd_newer_q[rank]);
-          rd_ref_o[k]     = select_ref(pick, sel, rd_set, unknown_any, rank, rd_itime_q);
+          sel  = newest_bank(rd_set, rank_rd_newer);
+          rd_ref_o[k]     = select_ref(pick, sel, rd_set, unknown_any, rank_rd_itime);
           rd_ref_o[k].cmd = pd_pkg::CMD_RD;
           pick = newest(wr_mask & lane_in_set(wr_set));
-          sel  = newest_bank(wr_set, wr_newer_q[rank]);
-          wr_ref_o[k]     = select_ref(pick, sel, wr_set, unknown_any, rank, wr_itime_q);
+          sel  = newest_bank(wr_set, rank_wr_newer);
+          wr_ref_o[k]     = select_ref(pick, sel, wr_set, unknown_any, rank_wr_itime);
           wr_ref_o[k].cmd = pd_pkg::CMD_WR;
         end
       end
@@ -293,22 +344,22 @@ module pd_bank_table #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic pd_ref_t select_ref(logic [LaneSrcWidth:0] pick, bank_mask_t sel,
-                                         bank_mask_t set, logic unknown_any, int unsigned rank,
-                                         pd_pkg::pd_itime_t [Banks-1:0] itimes);
+                                         bank_mask_t set, logic unknown_any,
+                                         pd_pkg::pd_itime_t [BanksPerRank-1:0] itimes);
     pd_ref_t result;
     result = '0;
     if (unknown_any) begin
       result.st = CHK_SKIP;
     end else if (pick[LaneSrcWidth]) begin
       result.st    = CHK_CHECK;
-      result.itime = lanes_i[pick[LaneSrcWidth-1:0]].itime;
-      result.bg    = lanes_i[pick[LaneSrcWidth-1:0]].bg;
-      result.bank  = lanes_i[pick[LaneSrcWidth-1:0]].bank;
+      result.itime = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
+      result.bg    = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).bg;
+      result.bank  = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).bank;
     end else if (|set) begin
       result.st = CHK_CHECK;
       for (int unsigned b = 0; b < BanksPerRank; b++) begin
         if (sel[b]) begin
-          result.itime = result.itime | itimes[rank*BanksPerRank+b];
+          result.itime = result.itime | itimes[b];
           result.bg    = pd_pkg::pd_bg_t'(b / Cfg.NumBanksPerGroup);
           result.bank  = pd_pkg::pd_bank_t'(b % Cfg.NumBanksPerGroup);
         end
@@ -360,25 +411,25 @@ module pd_bank_table #(
         wr_seen_q[i]      <= wr_seen_v[Lanes][i];
         src = closer_src_v[Lanes][i];
         if (src != '0) begin
-          closer_itime_q[i] <= lanes_i[src-1].itime;
-          closer_cmd_q[i]   <= lanes_i[src-1].cmd;
+          closer_itime_q[i] <= lane_at(lanes_i, src - 1'b1).itime;
+          closer_cmd_q[i]   <= lane_at(lanes_i, src - 1'b1).cmd;
         end
 
         pick = newest(act_lanes);
         if (pick[LaneSrcWidth]) begin
-          act_itime_q[i] <= lanes_i[pick[LaneSrcWidth-1:0]].itime;
-          row_q[i]       <= lanes_i[pick[LaneSrcWidth-1:0]].addr;
+          act_itime_q[i] <= lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
+          row_q[i]       <= lane_at(lanes_i, pick[LaneSrcWidth-1:0]).addr;
         end
         act_known_q[i] <= (pick[LaneSrcWidth] &&
                            lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]))) ||
                           (act_known_q[i] && !marked(barrier_i, hit));
         pick = newest(rd_lanes);
         if (pick[LaneSrcWidth]) begin
-          rd_itime_q[i] <= lanes_i[pick[LaneSrcWidth-1:0]].itime;
+          rd_itime_q[i] <= lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
         end
         pick = newest(wr_lanes);
         if (pick[LaneSrcWidth]) begin
-          wr_itime_q[i] <= lanes_i[pick[LaneSrcWidth-1:0]].itime;
+          wr_itime_q[i] <= lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
         end
       end
 

@@ -412,6 +412,19 @@ package pd_chk_pkg;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // one lane by a computed index; an index past the lanes reads an empty lane
+  function automatic pd_pkg::pd_lane_t lane_at(pd_pkg::pd_lanes_t lanes,
+                                               logic [LaneSrcWidth-1:0] index);
+    pd_pkg::pd_lane_t lane;
+    lane = '0;
+    for (int unsigned j = 0; j < NumLanes; j++) begin
+      if (index == LaneSrcWidth'(j)) begin
+        lane = lanes[j];
+      end
+    end
+    return lane;
+  endfunction
+
   // the newest lane of a mask, {found, index}
   function automatic logic [LaneSrcWidth:0] newest(logic [NumLanes-1:0] mask);
     logic [LaneSrcWidth:0] result;

@@ -114,15 +114,21 @@ module pd_rank_table #(
   /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_off VARHIDDEN */
   function automatic int unsigned rank_of(int unsigned j);
-    return int'(lanes_i[j].rank) < Ranks ? int'(lanes_i[j].rank) : 0;
+    pd_pkg::pd_lane_t lane;
+    lane = lane_at(lanes_i, LaneSrcWidth'(j));
+    return int'(lane.rank) < Ranks ? int'(lane.rank) : 0;
   endfunction
 
   function automatic int unsigned group_of(int unsigned j);
-    return int'(lanes_i[j].bg) < Groups ? int'(lanes_i[j].bg) : 0;
+    pd_pkg::pd_lane_t lane;
+    lane = lane_at(lanes_i, LaneSrcWidth'(j));
+    return int'(lane.bg) < Groups ? int'(lane.bg) : 0;
   endfunction
 
   function automatic int unsigned index_of(int unsigned j);
-    return int'(lanes_i[j].bank) < Indexes ? int'(lanes_i[j].bank) : 0;
+    pd_pkg::pd_lane_t lane;
+    lane = lane_at(lanes_i, LaneSrcWidth'(j));
+    return int'(lane.bank) < Indexes ? int'(lane.bank) : 0;
   endfunction
 
   // latest earlier lane in `mask`, else the table entry
@@ -132,12 +138,12 @@ module pd_rank_table #(
     logic [LaneSrcWidth:0] pick;
     pick         = newest(mask);
     result       = '0;
-    result.bg    = lanes_i[k].bg;
-    result.bank  = lanes_i[k].bank;
+    result.bg    = lane_at(lanes_i, LaneSrcWidth'(k)).bg;
+    result.bank  = lane_at(lanes_i, LaneSrcWidth'(k)).bank;
     if (pick[LaneSrcWidth]) begin
       result.st    = CHK_CHECK;
-      result.itime = lanes_i[pick[LaneSrcWidth-1:0]].itime;
-      result.cmd   = lanes_i[pick[LaneSrcWidth-1:0]].cmd;
+      result.itime = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
+      result.cmd   = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).cmd;
     end else if (table_ok && entry.known) begin
       result.st    = CHK_CHECK;
       result.itime = entry.itime;
@@ -155,13 +161,13 @@ module pd_rank_table #(
     logic [LaneSrcWidth:0] pick;
     pick        = newest(mask);
     result      = '0;
-    result.bg   = lanes_i[k].bg;
-    result.bank = lanes_i[k].bank;
+    result.bg   = lane_at(lanes_i, LaneSrcWidth'(k)).bg;
+    result.bank = lane_at(lanes_i, LaneSrcWidth'(k)).bank;
     result.cmd  = cmd;
     result.st   = CHK_SKIP;
     if (pick[LaneSrcWidth]) begin
       result.st    = CHK_CHECK;
-      result.itime = lanes_i[pick[LaneSrcWidth-1:0]].itime;
+      result.itime = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
     end else if (table_ok && pair.known && pair.key != key) begin
       result.st    = CHK_CHECK;
       result.itime = pair.itime;
@@ -184,6 +190,31 @@ module pd_rank_table #(
           result = {1'b1, LaneSrcWidth'(j)};
         end
         seen++;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic pd_cmd_dec_t dec_at(logic [LaneSrcWidth-1:0] index);
+    pd_cmd_dec_t result;
+    result = '0;
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      if (index == LaneSrcWidth'(j)) begin
+        result = dec_i[j];
+      end
+    end
+    return result;
+  endfunction
+
+  // the table's entry of the fourth newest ACT when `count` newer ones came in this clock
+  function automatic stamp_t faw_entry(int unsigned rank, logic [LaneSrcWidth-1:0] count);
+    stamp_t result;
+    result = '0;
+    for (int unsigned r = 0; r < Ranks; r++) begin
+      for (int unsigned n = 0; n < 4; n++) begin
+        if (r == rank && int'(count) == 3 - n) begin
+          result = faw_q[r][n];
+        end
       end
     end
     return result;
@@ -362,10 +393,10 @@ module pd_rank_table #(
       if (count >= 3'd4) begin
         pick          = nth_newest(usable & same_rank & kind_hit[K_ACT], 3);
         faw_ref.st    = CHK_CHECK;
-        faw_ref.itime = lanes_i[pick[LaneSrcWidth-1:0]].itime;
-      end else if (table_ok && faw_q[rank][3-int'(count)].known) begin
+        faw_ref.itime = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
+      end else if (table_ok && faw_entry(rank, count).known) begin
         faw_ref.st    = CHK_CHECK;
-        faw_ref.itime = faw_q[rank][3-int'(count)].itime;
+        faw_ref.itime = faw_entry(rank, count).itime;
       end else begin
         faw_ref.st = CHK_SKIP;
       end
@@ -373,7 +404,7 @@ module pd_rank_table #(
       // power state
       pick = newest(usable & same_rank & any_hit);
       if (pick[LaneSrcWidth]) begin
-        power = power_after(dec_i[pick[LaneSrcWidth-1:0]]);
+        power = power_after(dec_at(pick[LaneSrcWidth-1:0]));
       end else if (table_ok) begin
         power = power_q[rank];
       end else begin
@@ -501,7 +532,7 @@ module pd_rank_table #(
         last = int'(pick[LaneSrcWidth-1:0]);
         for (int unsigned j = 0; j < Lanes; j++) begin
           usable[j] = lane_usable(barrier_i, hit, j, last) && kind_hit[t][j] && rank_of(j) == r &&
-                      lanes_i[j].bg != lanes_i[last].bg;
+                      lanes_i[j].bg != lane_at(lanes_i, LaneSrcWidth'(last)).bg;
         end
         pair_second[t][r] = read_pair(usable, pair_q[t][r], table_usable(barrier_i, hit, last),
                                       4'(group_of(last)), last, pd_pkg::CMD_NONE);
@@ -524,7 +555,7 @@ module pd_rank_table #(
       last = int'(pick[LaneSrcWidth-1:0]);
       for (int unsigned j = 0; j < Lanes; j++) begin
         usable[j] = lane_usable(barrier_i, hit, j, last) && mask[j] &&
-                    lanes_i[j].bank != lanes_i[last].bank;
+                    lanes_i[j].bank != lane_at(lanes_i, LaneSrcWidth'(last)).bank;
       end
       refsb_second[r] = read_pair(usable, refsb_pair_q[r], table_usable(barrier_i, hit, last),
                                   4'(index_of(last)), last, pd_pkg::CMD_NONE);
@@ -539,7 +570,7 @@ module pd_rank_table #(
       pick = newest(kind_hit[t]);
       last = int'(pick[LaneSrcWidth-1:0]);
       for (int unsigned j = 0; j < Lanes; j++) begin
-        usable[j] = j < last && kind_hit[t][j] && lanes_i[j].rank != lanes_i[last].rank;
+        usable[j] = j < last && kind_hit[t][j] && lanes_i[j].rank != lane_at(lanes_i, LaneSrcWidth'(last)).rank;
       end
       cross_second[t] = read_pair(usable, cross_q[t], !barrier_i.clear,
                                   4'(rank_of(last)), last, pd_pkg::CMD_NONE);
@@ -588,7 +619,7 @@ module pd_rank_table #(
         if (pick[LaneSrcWidth]) begin
           refsb_pair_q[r].known        <= lane_survives(barrier_i, hit,
                                                         int'(pick[LaneSrcWidth-1:0]));
-          refsb_pair_q[r].itime        <= lanes_i[pick[LaneSrcWidth-1:0]].itime;
+          refsb_pair_q[r].itime        <= lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
           refsb_pair_q[r].key          <= 4'(index_of(pick[LaneSrcWidth-1:0]));
           refsb_pair_q[r].second_known <= refsb_second[r].st == CHK_CHECK &&
                                           lane_survives(barrier_i, hit,
@@ -617,7 +648,7 @@ module pd_rank_table #(
           pick = newest(in_rank & kind_hit[t]);
           if (pick[LaneSrcWidth]) begin
             pair_q[t][r].known        <= lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]));
-            pair_q[t][r].itime        <= lanes_i[pick[LaneSrcWidth-1:0]].itime;
+            pair_q[t][r].itime        <= lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
             pair_q[t][r].key          <= 4'(group_of(pick[LaneSrcWidth-1:0]));
             pair_q[t][r].second_known <= pair_second[t][r].st == CHK_CHECK &&
                                          lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]));
@@ -634,17 +665,21 @@ module pd_rank_table #(
           if (n < count) begin
             pick = nth_newest(acts, n);
             faw_q[r][n].known <= 1'b1;
-            faw_q[r][n].itime <= lanes_i[pick[LaneSrcWidth-1:0]].itime;
+            faw_q[r][n].itime <= lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
           end else if (gone) begin
             faw_q[r][n].known <= 1'b0;
           end else begin
-            faw_q[r][n] <= faw_q[r][n-int'(count)];
+            for (int unsigned m = 0; m < n; m++) begin
+              if (int'(count) == n - m) begin
+                faw_q[r][n] <= faw_q[r][m];
+              end
+            end
           end
         end
 
         pick = newest(in_rank & any_hit);
         if (pick[LaneSrcWidth] && lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]))) begin
-          power_q[r] <= power_after(dec_i[pick[LaneSrcWidth-1:0]]);
+          power_q[r] <= power_after(dec_at(pick[LaneSrcWidth-1:0]));
         end else if (gone) begin
           power_q[r] <= POWER_UNKNOWN;
         end
@@ -655,7 +690,7 @@ module pd_rank_table #(
         pick = newest(kind_hit[t]);
         if (pick[LaneSrcWidth]) begin
           cross_q[t].known        <= 1'b1;
-          cross_q[t].itime        <= lanes_i[pick[LaneSrcWidth-1:0]].itime;
+          cross_q[t].itime        <= lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
           cross_q[t].key          <= 4'(rank_of(pick[LaneSrcWidth-1:0]));
           cross_q[t].second_known <= cross_second[t].st == CHK_CHECK;
           cross_q[t].second_itime <= cross_second[t].itime;
@@ -675,8 +710,8 @@ module pd_rank_table #(
     result = entry;
     if (pick[LaneSrcWidth]) begin
       result.known = lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]));
-      result.itime = lanes_i[pick[LaneSrcWidth-1:0]].itime;
-      result.cmd   = lanes_i[pick[LaneSrcWidth-1:0]].cmd;
+      result.itime = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
+      result.cmd   = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).cmd;
     end else if (marked(barrier_i, hit)) begin
       result.known = 1'b0;
     end

@@ -147,8 +147,8 @@ module pd_refresh_track #(
         prev_o[k].itime = last_itime_q[rank];
         prev_o[k].cmd   = last_cmd_q[rank];
       end else begin
-        prev_o[k].itime = lanes_i[lane_src[k]-1].itime;
-        prev_o[k].cmd   = lanes_i[lane_src[k]-1].cmd;
+        prev_o[k].itime = lane_at(lanes_i, lane_src[k] - 1'b1).itime;
+        prev_o[k].cmd   = lane_at(lanes_i, lane_src[k] - 1'b1).cmd;
       end
       if (done_i[k]) begin
         pullin_o[k]  = lane_known[k] ? CHK_CHECK : CHK_SKIP;
@@ -177,8 +177,8 @@ module pd_refresh_track #(
         rising[r].ref_itime = last_itime_q[r];
         rising[r].ref_cmd   = last_cmd_q[r];
       end else begin
-        rising[r].ref_itime = lanes_i[rise_src[r]-1].itime;
-        rising[r].ref_cmd   = lanes_i[rise_src[r]-1].cmd;
+        rising[r].ref_itime = lane_at(lanes_i, rise_src[r] - 1'b1).itime;
+        rising[r].ref_cmd   = lane_at(lanes_i, rise_src[r] - 1'b1).cmd;
       end
       waiting[r] = pending_q[r].valid ? pending_q[r] : rising[r];
       rise_o[r].valid = rise[r];
@@ -208,13 +208,13 @@ module pd_refresh_track #(
         known_q[r] <= known_end[r];
         debt_q[r]  <= (from_table_end[r] ? debt_q[r] : debt_t'(0)) + debt_t'(delta_end[r]);
         if (restart[r]) begin
-          deadline_q[r] <= lanes_i[restart_lane[r]].itime + pd_pkg::pd_itime_t'(refi_i);
+          deadline_q[r] <= lane_at(lanes_i, restart_lane[r]).itime + pd_pkg::pd_itime_t'(refi_i);
         end else if (rise[r]) begin
           deadline_q[r] <= deadline_q[r] + pd_pkg::pd_itime_t'(refi_i);
         end
         if (last_src_end[r] != '0) begin
-          last_itime_q[r] <= lanes_i[last_src_end[r]-1].itime;
-          last_cmd_q[r]   <= lanes_i[last_src_end[r]-1].cmd;
+          last_itime_q[r] <= lane_at(lanes_i, last_src_end[r] - 1'b1).itime;
+          last_cmd_q[r]   <= lane_at(lanes_i, last_src_end[r] - 1'b1).cmd;
         end
         if (emit[r]) begin
           post_o <= waiting[r];

@@ -238,6 +238,7 @@ module pd_timing_checker #(
   lane_min_t [Rules-1:0] sample_min_d;
   int unsigned rise_min_rank;
   int unsigned rise_sample_rank;
+  pd_pkg::pd_itime_t rule_min_itime;
 
   always_comb begin
     for (int unsigned r = 0; r < Rules; r++) begin
@@ -265,6 +266,7 @@ module pd_timing_checker #(
     // deadline order through the lane field
     rise_min_rank    = 0;
     rise_sample_rank = 0;
+    rule_min_itime   = '0;
     for (int unsigned q = 0; q < Cfg.NumRanks; q++) begin
       lane_min_t entry;
       entry.valid  = rise[q].valid;
@@ -276,9 +278,10 @@ module pd_timing_checker #(
       if (ordered_before(entry, rule_min_d[pd_pkg::R_REF_POSTPONE], 1'b0) ||
           (entry.valid && rule_min_d[pd_pkg::R_REF_POSTPONE].valid &&
            entry.margin == rule_min_d[pd_pkg::R_REF_POSTPONE].margin &&
-           rise[q].itime < rise[rise_min_rank].itime)) begin
+           rise[q].itime < rule_min_itime)) begin
         rule_min_d[pd_pkg::R_REF_POSTPONE] = entry;
-        rise_min_rank = q;
+        rise_min_rank  = q;
+        rule_min_itime = rise[q].itime;
       end
       entry.lane  = LaneSrcWidth'(Lanes + 1);
       entry.valid = entry.valid && margin_mask_i[pd_pkg::R_REF_POSTPONE];
@@ -290,8 +293,8 @@ module pd_timing_checker #(
   end
 
   // output stage
-  pd_pkg::pd_itime_t [Lanes+1:0] itime_q;
-  pd_pkg::pd_ts_t [Lanes+1:0]    ts_q;
+  pd_pkg::pd_itime_t [2**LaneSrcWidth-1:0] itime_q;
+  pd_pkg::pd_ts_t [2**LaneSrcWidth-1:0]    ts_q;
   lane_min_t [Rules-1:0]       rule_min_q;
   lane_min_t [Rules-1:0]       sample_min_q;
 
@@ -321,10 +324,16 @@ module pd_timing_checker #(
         itime_q[k] <= eval[k].lane.itime;
         ts_q[k]    <= eval[k].lane.ts;
       end
-      itime_q[Lanes]   <= rise[rise_min_rank].itime;
-      ts_q[Lanes]      <= rise[rise_min_rank].ts;
-      itime_q[Lanes+1] <= rise[rise_sample_rank].itime;
-      ts_q[Lanes+1]    <= rise[rise_sample_rank].ts;
+      for (int unsigned q = 0; q < Cfg.NumRanks; q++) begin
+        if (q == rise_min_rank) begin
+          itime_q[Lanes] <= rise[q].itime;
+          ts_q[Lanes]    <= rise[q].ts;
+        end
+        if (q == rise_sample_rank) begin
+          itime_q[Lanes+1] <= rise[q].itime;
+          ts_q[Lanes+1]    <= rise[q].ts;
+        end
+      end
       drop_o         <= drop_q;
       released_o     <= released_q;
       viol_o         <= viol_d;
