@@ -1017,6 +1017,7 @@ module tb_top #(
   endtask
 
   task automatic run_reset_mid();
+    logic [31:0] early_value;
     longint unsigned first_value;
     longint unsigned lines;
     longint unsigned first_seq;
@@ -1076,6 +1077,21 @@ module tb_top #(
     end_capture();
     check_capture_registers();
     read_buffer(1'b0, 1'b0, 1'b1, lines, first_seq, first_count);
+
+    // a reset with a read already in its setup phase, taken in the first clock after reset
+    apb_write(RegPretrigDepth, 32'h55);
+    #3;
+    rst_ni = 1'b0;
+    fork
+      apb_read(RegPretrigDepth, early_value);
+    join_none
+    repeat (4) @(posedge clk);
+    rst_ni <= 1'b1;
+    @(posedge clk);
+    while (apb_busy) @(posedge clk);
+    check(early_value == 32'h0, $sformatf("read set up during reset returned 0x%08h, PRETRIG_DEPTH resets to zero",
+                                          early_value));
+    expect_reg(RegId, IdValue, '1, "ID after the second reset");
   endtask
 
   task automatic run_registers();
