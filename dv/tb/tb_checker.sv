@@ -857,6 +857,11 @@ module tb_checker #(
     longint total;
     total = 0;
     for (int r = 0; r < NumRules; r++) total += pdtm_viol_total(model, r);
+    if (total != 0) begin
+      for (int k = 0; k < model_events.size() && k < 10; k++) begin
+        $display("   model event %s", viol_text(model_events[k]));
+      end
+    end
     return total;
   endfunction
 
@@ -1394,6 +1399,9 @@ module tb_checker #(
     values[T_PPD] = 1;
     set_timing_all(values);
     sched = new(Cfg, values, seed);
+    // a drop restarts the checker's refresh debt, so refreshes stay near their schedule
+    sched.refresh_low = 0;
+    sched.refresh_high = 1;
     use_sched = 1;
     apply_reset(4);
     for (int round = 0; round < 4; round++) begin
@@ -1416,9 +1424,12 @@ module tb_checker #(
     apply_reset(4);
     run(3000);
     compare_totals("margins before a clear");
+    // no pair may be in flight when the minimum is cleared
+    use_sched = 0;
     for (int r = 0; r < NumRules; r += 3) clear_request[r] = 1'b1;
     step();
     drain();
+    use_sched = 1;
     compare_totals("margins just after a clear");
     run(2000);
     compare_totals("margins after a clear");
