@@ -13,7 +13,13 @@ TEAM_TOOLS := $(SYNTH_TOOL) $(SIM_TOOL) $(ROUTER_TOOL) $(EQUIV_TOOL)
 # $(1) top, $(2) flat file list, $(3) C sources, $(4) seed, $(5) plusargs
 SIM_THREADS ?= 1
 sim_command = $(SIM_TOOL) sim --threads $(SIM_THREADS) -f $(2) $(3) \
-  --top $(1) --seed $(4) $(5)
+  --top $(1) --seed $(4) $(call sim_random_start,$(5),$(4)) $(5)
+
+# A test marked +random_init starts pd_top, or the module named as in
+# +random_init=MODULE, from values drawn from its seed, in two states.
+sim_random_start = $(if $(filter +random_init +random_init=%,$(1)),\
+  --two-state=random:$(2) --two-state-module \
+  $(or $(patsubst +random_init=%,%,$(filter +random_init=%,$(1))),pd_top))
 
 # lines by which the simulator reports $error, $fatal and failed assertions
 SIM_ERROR_LINES := ^(ERROR|FATAL):
