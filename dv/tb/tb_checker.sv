@@ -162,6 +162,7 @@ module tb_checker #(
   bit        wm_valid;
   longint    same_bank_clocks;
   longint    drop_count;
+  longint    refresh_lag;
   longint    lanes_used[NumLanes+1];
   int        count_latency;
   bit        show_refresh;
@@ -288,6 +289,9 @@ module tb_checker #(
     for (int s = 0; s < NumSubch; s++) begin
       for (int i = 0; i < count[s]; i++) begin
         skid_entry_t entry = skid[s].pop_front();
+        if (entry.slot.cmd == CMD_REFAB && tap_clock - entry.tap_clock > refresh_lag) begin
+          refresh_lag = tap_clock - entry.tap_clock;
+        end
         lanes_next[s][i].valid = 1'b1;
         lanes_next[s][i].cmd   = entry.slot.cmd;
         lanes_next[s][i].ap    = entry.slot.ap;
@@ -488,6 +492,10 @@ module tb_checker #(
       if (viol[s][TimeLanes].valid === 1'b1) begin
         pd_viol_t got = viol[s][TimeLanes];
         dut_events++;
+        if (wm_valid && got.second_itime < wm_prev[s]) begin
+          fail($sformatf("time-driven report at itime %0d below the earlier watermark %0d",
+                         got.second_itime, wm_prev[s]));
+        end
         if (expected_time[s].size() == 0) begin
           fail($sformatf("sub %0d: unexpected time-driven report %s", s, viol_text(got)));
         end else begin
@@ -1295,6 +1303,8 @@ module tb_checker #(
         end
         step();
       end
+      // the refresh stays in the skid buffer a few clocks past its deadline
+      if (skid_lag) run(5);
       release_cap = NumLanes;
       if (!sched.directed_ok) fail({"refresh at the limit: ", sched.directed_message});
       run(40);
@@ -1318,6 +1328,10 @@ module tb_checker #(
       end
       model_events.delete();
       run(400);
+    end
+    if (skid_lag) begin
+      $display("a REFab left the skid buffer up to %0d clocks after its tap clock", refresh_lag);
+      if (refresh_lag < 3) fail("the refresh at the deadline did not wait in the skid buffer");
     end
     // pulled-in refreshes exactly to the limit and one beyond
     directed(R_REF_PULLIN, 0, "pull-in to the limit");
