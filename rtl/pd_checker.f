@@ -7,6 +7,7 @@ rtl/pd_refresh_track.sv
 rtl/pd_raa_track.sv
 rtl/pd_bank_tracker.sv
 rtl/pd_rule_eval.sv
+rtl/pd_margin_lanes.sv
 rtl/pd_timing_checker.sv
 rtl/pd_margin_min.sv
 rtl/pd_checker.sv

@@ -14,43 +14,29 @@ module pd_margin_min #(
 
   localparam int unsigned Subchs     = Cfg.NumSubch;
   localparam int unsigned Rules      = pd_pkg::NumRules;
-  localparam int unsigned OrderWidth = 16;
 
-  // helpers take whole structs and read a few fields
+  localparam int unsigned Width = 2 ** $clog2(Subchs < 2 ? 2 : Subchs);
+
+  // Keys order candidates as plain unsigned numbers: invalid last, then by
+  // signed margin, then by time and subchannel for the rule minimum, by tag
+  // for the sample.
+  function automatic logic [MarginWidth:0] margin_key(logic valid,
+                                                      logic signed [MarginWidth-1:0] margin);
+    return {!valid, !margin[MarginWidth-1], margin[MarginWidth-2:0]};
+  endfunction
+
+  function automatic pd_mcand_t first_by_time(pd_mcand_t a, pd_mcand_t b);
+    return {margin_key(a.valid, a.margin), a.itime, a.subch} <=
+           {margin_key(b.valid, b.margin), b.itime, b.subch} ? a : b;
+  endfunction
+
+  function automatic pd_mcand_t first_by_tag(pd_mcand_t a, pd_mcand_t b);
+    return {margin_key(a.valid, a.margin), a.rule, a.subch, a.rank, a.bg, a.bank} <=
+           {margin_key(b.valid, b.margin), b.rule, b.subch, b.rank, b.bg, b.bank} ? a : b;
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */
-
-  // Candidates of one clock lie within a few clocks of each other, so a
-  // narrow time compare orders them.
-  function automatic logic earlier(pd_pkg::pd_itime_t a, pd_pkg::pd_itime_t b);
-    logic [OrderWidth-1:0] diff;
-    diff = a[OrderWidth-1:0] - b[OrderWidth-1:0];
-    return diff[OrderWidth-1];
-  endfunction
-
-  function automatic logic first_of_clock(pd_mcand_t a, pd_mcand_t b);
-    if (!b.valid) begin
-      return a.valid;
-    end else if (!a.valid) begin
-      return 1'b0;
-    end else if (a.margin != b.margin) begin
-      return a.margin < b.margin;
-    end else if (a.itime != b.itime) begin
-      return earlier(a.itime, b.itime);
-    end
-    return a.subch < b.subch;
-  endfunction
-
-  function automatic logic sample_before(pd_mcand_t a, pd_mcand_t b);
-    if (!b.valid) begin
-      return a.valid;
-    end else if (!a.valid) begin
-      return 1'b0;
-    end else if (a.margin != b.margin) begin
-      return a.margin < b.margin;
-    end
-    return {a.rule, a.subch, a.rank, a.bg, a.bank} < {b.rule, b.subch, b.rank, b.bg, b.bank};
-  endfunction
-
+  // the readout carries no internal time
   function automatic pd_pkg::pd_margin_t to_margin(pd_mcand_t cand);
     pd_pkg::pd_margin_t result;
     result.valid  = cand.valid;
@@ -70,25 +56,36 @@ module pd_margin_min #(
   pd_mcand_t             sample_d;
 
   always_comb begin
+    pd_mcand_t [Width-1:0] level;
     for (int unsigned r = 0; r < Rules; r++) begin
-      clock_min_d[r] = '0;
+      level = '0;
       for (int unsigned s = 0; s < Subchs; s++) begin
-        if (first_of_clock(rule_min_i[s][r], clock_min_d[r])) begin
-          clock_min_d[r] = rule_min_i[s][r];
+        level[s] = rule_min_i[s][r];
+      end
+      for (int unsigned width = Width; width > 1; width = width / 2) begin
+        for (int unsigned i = 0; i < width / 2; i++) begin
+          level[i] = first_by_time(level[2*i], level[2*i+1]);
         end
       end
+      clock_min_d[r] = level[0];
     end
-    sample_d = '0;
+    level = '0;
     for (int unsigned s = 0; s < Subchs; s++) begin
-      if (sample_before(sample_i[s], sample_d)) begin
-        sample_d = sample_i[s];
+      level[s] = sample_i[s];
+    end
+    for (int unsigned width = Width; width > 1; width = width / 2) begin
+      for (int unsigned i = 0; i < width / 2; i++) begin
+        level[i] = first_by_tag(level[2*i], level[2*i+1]);
       end
     end
+    sample_d = level[0];
   end
 
   pd_mcand_t [Rules-1:0] clock_min_q;
   pd_mcand_t [Rules-1:0] min_q;
 
+  // A clear and a candidate of the same clock leave the candidate as the new
+  // minimum, as a counter's clear meets its event.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clock_min_q     <= '0;
@@ -98,18 +95,15 @@ module pd_margin_min #(
       clock_min_q     <= clock_min_d;
       margin_sample_o <= to_margin(sample_d);
       for (int unsigned r = 0; r < Rules; r++) begin
-        pd_mcand_t held;
-        pd_mcand_t cand;
-        held = min_clear_i[r] ? '0 : min_q[r];
-        cand = clock_min_q[r];
-        // strictly smaller, or equal and earlier, replaces the held minimum
-        if (cand.valid && (!held.valid || cand.margin < held.margin ||
-                           (cand.margin == held.margin &&
-                            (cand.itime < held.itime ||
-                             (cand.itime == held.itime && cand.subch < held.subch))))) begin
-          min_q[r] <= cand;
-        end else begin
-          min_q[r] <= held;
+        logic below;
+        below = clock_min_q[r].valid &&
+                {margin_key(1'b1, clock_min_q[r].margin), clock_min_q[r].itime,
+                 clock_min_q[r].subch} <
+                {margin_key(min_q[r].valid, min_q[r].margin), min_q[r].itime, min_q[r].subch};
+        if (below || (min_clear_i[r] && clock_min_q[r].valid)) begin
+          min_q[r] <= clock_min_q[r];
+        end else if (min_clear_i[r]) begin
+          min_q[r] <= '0;
         end
       end
     end

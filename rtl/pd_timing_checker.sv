@@ -79,14 +79,10 @@ module pd_timing_checker #(
   // broken rules, winner and event
   logic [Lanes:0][Rules-1:0] broken;
   pd_pkg::pd_viol_t [Lanes:0] viol_d;
-  margin_t [Lanes:0][Rules-1:0] margin;
-  logic [Lanes:0][Rules-1:0]    margin_valid;
 
   always_comb begin
     broken       = '0;
     viol_d       = '0;
-    margin       = '0;
-    margin_valid = '0;
     for (int unsigned k = 0; k < Lanes; k++) begin
       logic [LaneSrcWidth+3:0] pick;
       logic full;
@@ -150,20 +146,6 @@ module pd_timing_checker #(
         viol_d[k].programmed  = SpWidth'(value);
       end
 
-      // margins of the checked pairs
-      for (int unsigned r = 0; r < Rules; r++) begin
-        pd_pkg::pd_rule_e rule;
-        rule               = pd_pkg::pd_rule_e'(r);
-        margin_valid[k][r] = eval[k].checked[r];
-        if (rule == pd_pkg::R_RAA_MMT) begin
-          margin[k][r] = margin_t'(timing_i[pd_pkg::T_RAAMMT]) - margin_t'(raa_count_i[k]);
-        end else if (rule == pd_pkg::R_REF_PULLIN) begin
-          margin[k][r] = margin_t'(timing_i[pd_pkg::T_REF_PULLIN]) - margin_t'(eval[k].ahead);
-        end else begin
-          margin[k][r] = margin_t'(eval[k].spacing[rule_slot(rule)]) -
-                         margin_t'(rule_reg(rule, timing_i, eval[k].cmd[rule_slot(rule)]));
-        end
-      end
     end
 
     // postponement
@@ -183,8 +165,6 @@ module pd_timing_checker #(
     viol_d[Lanes].straddle     = post.straddle;
     viol_d[Lanes].measured     = saturate_count(post.debt);
     viol_d[Lanes].programmed   = SpWidth'(timing_i[pd_pkg::T_REF_POSTPONE]);
-    margin[Lanes]       = '0;
-    margin_valid[Lanes] = '0;
   end
 
   // every debt rise of the clock is counted and gives a margin, even when its
@@ -210,93 +190,7 @@ module pd_timing_checker #(
     end
   end
 
-  // per-rule minimum over the lanes of the clock: the smallest margin, the
-  // earliest lane on a tie; the sample also orders by location
-  typedef struct packed {
-    logic                      valid;
-    margin_t                   margin;
-    logic [LaneSrcWidth-1:0]   lane;
-    pd_pkg::pd_rank_t          rank;
-    pd_pkg::pd_bg_t            bg;
-    pd_pkg::pd_bank_t          bank;
-  } lane_min_t;
-
-  function automatic logic ordered_before(lane_min_t a, lane_min_t b, logic by_place);
-    if (!b.valid) begin
-      return a.valid;
-    end else if (!a.valid) begin
-      return 1'b0;
-    end else if (a.margin != b.margin) begin
-      return a.margin < b.margin;
-    end else if (by_place && {a.rank, a.bg, a.bank} != {b.rank, b.bg, b.bank}) begin
-      return {a.rank, a.bg, a.bank} < {b.rank, b.bg, b.bank};
-    end
-    return a.lane < b.lane;
-  endfunction
-
-  lane_min_t [Rules-1:0] rule_min_d;
-  lane_min_t [Rules-1:0] sample_min_d;
-  int unsigned rise_min_rank;
-  int unsigned rise_sample_rank;
-  pd_pkg::pd_itime_t rule_min_itime;
-
-  always_comb begin
-    for (int unsigned r = 0; r < Rules; r++) begin
-      rule_min_d[r]   = '0;
-      sample_min_d[r] = '0;
-      for (int unsigned k = 0; k < Lanes; k++) begin
-        lane_min_t entry;
-        entry.valid  = margin_valid[k][r];
-        entry.margin = margin[k][r];
-        entry.lane   = LaneSrcWidth'(k);
-        entry.rank   = eval[k].lane.rank;
-        entry.bg     = eval[k].bg[rule_slot(pd_pkg::pd_rule_e'(r))];
-        entry.bank   = eval[k].bank[rule_slot(pd_pkg::pd_rule_e'(r))];
-        if (ordered_before(entry, rule_min_d[r], 1'b0)) begin
-          rule_min_d[r] = entry;
-        end
-        entry.valid = entry.valid && margin_mask_i[r];
-        if (ordered_before(entry, sample_min_d[r], 1'b1)) begin
-          sample_min_d[r] = entry;
-        end
-      end
-    end
-
-    // postponement: the earliest rise wins a tie, so ranks are taken in
-    // deadline order through the lane field
-    rise_min_rank    = 0;
-    rise_sample_rank = 0;
-    rule_min_itime   = '0;
-    for (int unsigned q = 0; q < Cfg.NumRanks; q++) begin
-      lane_min_t entry;
-      entry.valid  = rise[q].valid;
-      entry.margin = margin_t'(timing_i[pd_pkg::T_REF_POSTPONE]) - margin_t'(rise[q].debt);
-      entry.lane   = LaneSrcWidth'(Lanes);
-      entry.rank   = pd_pkg::pd_rank_t'(q);
-      entry.bg     = '0;
-      entry.bank   = '0;
-      if (ordered_before(entry, rule_min_d[pd_pkg::R_REF_POSTPONE], 1'b0) ||
-          (entry.valid && rule_min_d[pd_pkg::R_REF_POSTPONE].valid &&
-           entry.margin == rule_min_d[pd_pkg::R_REF_POSTPONE].margin &&
-           rise[q].itime < rule_min_itime)) begin
-        rule_min_d[pd_pkg::R_REF_POSTPONE] = entry;
-        rise_min_rank  = q;
-        rule_min_itime = rise[q].itime;
-      end
-      entry.lane  = LaneSrcWidth'(Lanes + 1);
-      entry.valid = entry.valid && margin_mask_i[pd_pkg::R_REF_POSTPONE];
-      if (ordered_before(entry, sample_min_d[pd_pkg::R_REF_POSTPONE], 1'b1)) begin
-        sample_min_d[pd_pkg::R_REF_POSTPONE] = entry;
-        rise_sample_rank = q;
-      end
-    end
-  end
-
   // output stage
-  pd_pkg::pd_itime_t [2**LaneSrcWidth-1:0] itime_q;
-  pd_pkg::pd_ts_t [2**LaneSrcWidth-1:0]    ts_q;
-  lane_min_t [Rules-1:0]       rule_min_q;
-  lane_min_t [Rules-1:0]       sample_min_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -311,28 +205,12 @@ module pd_timing_checker #(
       broken_o     <= '0;
       postpone_count_o <= '0;
       skipped_o    <= '0;
-      itime_q      <= '0;
-      ts_q         <= '0;
-      rule_min_q   <= '0;
-      sample_min_q <= '0;
     end else begin
       wm_q       <= wm_i;
       drop_q     <= drop_i;
       released_q <= released_i;
       for (int unsigned k = 0; k < Lanes; k++) begin
         lanes_o[k] <= eval[k].lane;
-        itime_q[k] <= eval[k].lane.itime;
-        ts_q[k]    <= eval[k].lane.ts;
-      end
-      for (int unsigned q = 0; q < Cfg.NumRanks; q++) begin
-        if (q == rise_min_rank) begin
-          itime_q[Lanes] <= rise[q].itime;
-          ts_q[Lanes]    <= rise[q].ts;
-        end
-        if (q == rise_sample_rank) begin
-          itime_q[Lanes+1] <= rise[q].itime;
-          ts_q[Lanes+1]    <= rise[q].ts;
-        end
       end
       drop_o         <= drop_q;
       released_o     <= released_q;
@@ -341,55 +219,24 @@ module pd_timing_checker #(
       broken_o       <= broken;
       postpone_count_o <= postpone_count_d;
       skipped_o      <= skipped_d;
-      rule_min_q     <= rule_min_d;
-      sample_min_q   <= sample_min_d;
     end
   end
 
-  // margin outputs, one clock behind the events
-  pd_mcand_t [Rules-1:0] rule_min_d2;
-  pd_mcand_t             sample_d;
-
-  function automatic pd_mcand_t candidate(lane_min_t entry, logic [5:0] rule);
-    pd_mcand_t result;
-    result        = '0;
-    result.valid  = entry.valid;
-    result.margin = entry.margin;
-    result.rule   = pd_pkg::pd_rule_e'(rule);
-    result.subch  = pd_pkg::pd_subch_t'(Subch);
-    result.rank   = entry.rank;
-    result.bg     = entry.bg;
-    result.bank   = entry.bank;
-    result.itime  = itime_q[entry.lane];
-    result.ts     = ts_q[entry.lane];
-    return result;
-  endfunction
-
-  always_comb begin
-    lane_min_t best;
-    logic [5:0] best_rule;
-    best      = '0;
-    best_rule = '0;
-    for (int unsigned r = 0; r < Rules; r++) begin
-      rule_min_d2[r] = candidate(rule_min_q[r], 6'(r));
-      // rules in ascending order, so a tie keeps the smaller rule
-      if (sample_min_q[r].valid && (!best.valid || sample_min_q[r].margin < best.margin)) begin
-        best      = sample_min_q[r];
-        best_rule = 6'(r);
-      end
-    end
-    sample_d = candidate(best, best_rule);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rule_min_o <= '0;
-      sample_o   <= '0;
-    end else begin
-      rule_min_o <= rule_min_d2;
-      sample_o   <= sample_d;
-    end
-  end
+  // margins
+  pd_margin_lanes #(
+    .Cfg  (Cfg),
+    .Subch(Subch)
+  ) u_margin_lanes (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .timing_i     (timing_i),
+    .margin_mask_i(margin_mask_i),
+    .eval_i       (eval),
+    .raa_count_i  (raa_count_i),
+    .rise_i       (rise),
+    .rule_min_o   (rule_min_o),
+    .sample_o     (sample_o)
+  );
 
 `ifndef SYNTHESIS
   for (genvar k = 0; k <= Lanes; k++) begin : g_assert
