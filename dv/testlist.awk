@@ -1,7 +1,8 @@
 # Turns the test lists into make variables. A line is
 #   name top filelist seed [plusargs...]
 # and # starts a comment. The seed must be above zero, because a seed of
-# zero makes Verilator draw its own.
+# zero makes Verilator draw its own. Each Verilator build waits for the one
+# that came slots builds before it, so that no more than slots run at once.
 
 function fail(message) {
   printf "%s:%d: %s\n", FILENAME, FNR, message > "/dev/stderr"
@@ -51,9 +52,16 @@ $4 !~ /^[0-9]+$/ || $4 + 0 == 0 {
   print $1 ".seed := " $4
   print $1 ".args :=" args
   print $1 ".build := " key
-  print "BUILD_KEYS += " key
-  print "build." key ".top := " $2
-  print "build." key ".flist := " $3
+  if (!(key in builds)) {
+    builds[key] = ++build_count
+    keys[build_count] = key
+    print "BUILD_KEYS += " key
+    print "build." key ".top := " $2
+    print "build." key ".flist := " $3
+    if (slots > 0 && build_count > slots) {
+      print "build." key ".after := " keys[build_count - slots]
+    }
+  }
 }
 
 END {

@@ -5,6 +5,9 @@ KNOWN_ISSUES  ?= dv/tests/known_issues.list
 TEST_TIMEOUT  ?= 600
 BUILD_TIMEOUT ?= 900
 
+# A Verilator build of the top level takes about 4 GB at its peak.
+VERILATOR_SLOTS ?= 3
+
 VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --quiet -j 2
 VERILATOR_RUN_FLAGS  := +verilator+rand+reset+2
@@ -27,7 +30,7 @@ endef
 
 test:
 	@mkdir -p $(TEST_DIR)
-	@awk -f dv/testlist.awk /dev/null $(TEST_LISTS) > $(TEST_DIR)/tests.mk
+	@awk -v slots=$(VERILATOR_SLOTS) -f dv/testlist.awk /dev/null $(TEST_LISTS) > $(TEST_DIR)/tests.mk
 	@$(MAKE) --no-print-directory -j$(JOBS) TEST_RUN=1 test-summary
 
 ifeq ($(TEST_RUN),1)
@@ -99,6 +102,8 @@ $(TEST_DIR)/%/verilator.result: FORCE
 	fi
 
 $(foreach test,$(TESTS),$(eval $(TEST_DIR)/$(test)/verilator.result: $(VERILATOR_DIR)/$($(test).build)/build.result))
+$(foreach key,$(BUILD_KEYS),$(if $(build.$(key).after),$(eval \
+  $(VERILATOR_DIR)/$(key)/build.result: | $(VERILATOR_DIR)/$(build.$(key).after)/build.result)))
 
 FORCE:
 
