@@ -1094,8 +1094,8 @@ module tb_checker #(
     sched.slack_percent = 5;
     sched.refresh_low = 0;
     sched.refresh_high = 1;
-    use_sched = 1;
     apply_reset(4);
+    use_sched = 1;
     for (int round = 0; round < 4; round++) begin
       run(2000);
       check_sched("same bank");
@@ -1284,8 +1284,8 @@ module tb_checker #(
     set_timing_all(values);
     sched = new(Cfg, values, seed);
     sched.random_traffic = 1;
-    use_sched = 1;
     apply_reset(4);
+    use_sched = 1;
     run(200);
     for (int round = 0; round < 2; round++) begin
       bit inject_it = round == 1;
@@ -1345,8 +1345,8 @@ module tb_checker #(
   task automatic test_reset_mid();
     sched.refresh_low = 0;
     sched.refresh_high = 1;
-    use_sched = 1;
     apply_reset(4);
+    use_sched = 1;
     for (int round = 0; round < 6; round++) begin
       run(3000 + sched.below(3000));
       check_sched("reset in mid-traffic");
@@ -1360,8 +1360,8 @@ module tb_checker #(
   task automatic test_enable_mid();
     sched.refresh_low = 0;
     sched.refresh_high = 1;
-    use_sched = 1;
     apply_reset(4);
+    use_sched = 1;
     for (int round = 0; round < 6; round++) begin
       run(3000 + sched.below(3000));
       set_enable(0);
@@ -1416,8 +1416,8 @@ module tb_checker #(
     // a drop restarts the checker's refresh debt, so refreshes stay near their schedule
     sched.refresh_low = 0;
     sched.refresh_high = 1;
-    use_sched = 1;
     apply_reset(4);
+    use_sched = 1;
     for (int round = 0; round < 4; round++) begin
       run(3000);
       // precharges on every CK overfill the skid buffer
@@ -1434,8 +1434,8 @@ module tb_checker #(
   endtask
 
   task automatic test_margins();
-    use_sched = 1;
     apply_reset(4);
+    use_sched = 1;
     run(3000);
     compare_totals("margins before a clear");
     // no pair may be in flight when the minimum is cleared
@@ -1465,8 +1465,8 @@ module tb_checker #(
 
   task automatic test_random_init();
     // no traffic before the first reset; the checker starts from whatever state it has
-    use_sched = 1;
     apply_reset(1);
+    use_sched = 1;
     for (int round = 0; round < 3; round++) begin
       run(2000);
       for (int k = 0; k < 4; k++) begin
@@ -1545,13 +1545,13 @@ module tb_checker #(
 
     case (test_name)
       "rules_exact": begin
-        use_sched = 1;
         apply_reset(4);
+        use_sched = 1;
         test_rules(0);
       end
       "rules_miss": begin
-        use_sched = 1;
         apply_reset(4);
+        use_sched = 1;
         test_rules(1);
       end
       "same_bank": test_same_bank();
@@ -1569,14 +1569,14 @@ module tb_checker #(
       "soak": begin
         if (!$value$plusargs("commands=%d", commands)) commands = 20000;
         sched.slack_percent = 0;
-        use_sched = 1;
         apply_reset(4);
+        use_sched = 1;
         test_soak(commands, 0);
       end
       "soak_slack": begin
         if (!$value$plusargs("commands=%d", commands)) commands = 20000;
-        use_sched = 1;
         apply_reset(4);
+        use_sched = 1;
         test_soak(commands, 0);
       end
       default: fail({"unknown test ", test_name});
