@@ -1,0 +1,871 @@
+module tb_merger #(
+  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+);
+
+  import pd_pkg::*;
+
+  localparam int unsigned NumSubch = Cfg.NumSubch;
+  localparam int unsigned Events = NumLanes + 1;
+  localparam int unsigned SkidDepth = Cfg.SkidDepth;
+  localparam int unsigned ViolDelay = 3;
+  localparam int unsigned HalfPeriod = 5;
+  localparam int unsigned GapField = 65535;
+  localparam int unsigned NumSources = 4;
+  localparam pd_ts_t TsMask = (Cfg.TsWidth >= TsMaxWidth) ? '1 : ((pd_ts_t'(1) << Cfg.TsWidth) - 1);
+
+  // design under test
+  logic                                    clk;
+  logic                                    rst_n;
+  logic                                    capture;
+  pd_lanes_t [   NumSubch-1:0]             lanes;
+  pd_drop_t  [   NumSubch-1:0]             drops;
+  pd_itime_t [   NumSubch-1:0]             released;
+  pd_viol_t  [   NumSubch-1:0][NumLanes:0] viol;
+  pd_itime_t [   NumSubch-1:0]             viol_wm;
+  pd_rec_t                                 tl_rec;
+  pd_itime_t                               now;
+  pd_ts_t                                  offset;
+  logic                                    sw_trigger;
+  pd_rec_t   [NumMergeOut-1:0]             out_recs;
+  logic                                    out_valid;
+  logic                                    out_ready;
+  logic      [   NumSubch-1:0][       7:0] trace_drop_inc;
+  logic      [            7:0]             side_drop_inc;
+  logic                                    gap_event;
+
+  pd_trace_path #(
+    .Cfg(Cfg)
+  ) dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .capture_i       (capture),
+    .lanes_i         (lanes),
+    .drop_i          (drops),
+    .released_i      (released),
+    .viol_i          (viol),
+    .viol_wm_i       (viol_wm),
+    .tl_rec_i        (tl_rec),
+    .now_i           (now),
+    .offset_i        (offset),
+    .sw_trigger_i    (sw_trigger),
+    .out_recs_o      (out_recs),
+    .out_valid_o     (out_valid),
+    .out_ready_i     (out_ready),
+    .trace_drop_inc_o(trace_drop_inc),
+    .side_drop_inc_o (side_drop_inc),
+    .gap_event_o     (gap_event)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #HalfPeriod clk = ~clk;
+  end
+
+  // scenario settings, from plusargs
+  string           mode;
+  int unsigned     run_clocks;
+  int unsigned     density;
+  int unsigned     release_pct;
+  int unsigned     viol_pct;
+  int unsigned     trig_pct;
+  int unsigned     load_pct;
+  int unsigned     ready_pct;
+  int unsigned     stall_pct;
+  int unsigned     stall_clocks;
+  int unsigned     stall_at;
+  int unsigned     lanes_per_clock;
+  int unsigned     active_subch;
+  int unsigned     jump_pct;
+  int unsigned     wm_lag;
+  int unsigned     capture_off_pct;
+  int unsigned     reset_at;
+  int unsigned     expect_no_loss;
+  int unsigned     min_rate;
+  int unsigned     max_latency;
+  longint unsigned time_base;
+
+  // checking state
+  int unsigned     clock_index;
+  int unsigned     errors;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("clock %0d: %s", clock_index, message);
+  endfunction
+
+  function automatic int unsigned chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // record formats, as the specification gives them
+  function automatic pd_rec_t raw_record(pd_lane_t lane, int unsigned subch);
+    pd_rec_t rec;
+    logic    column;
+    column          = lane.cmd inside {CMD_RD, CMD_WR};
+    rec             = '0;
+    rec.valid       = 1'b1;
+    rec.itime       = lane.itime;
+    rec.ts          = lane.ts;
+    rec.cls         = CLS_COMMAND;
+    rec.subch       = pd_subch_t'(subch);
+    rec.len         = 6'd12;
+    rec.data[4:0]   = lane.cmd;
+    rec.data[5]     = lane.ap;
+    rec.data[8:6]   = 3'(subch);
+    rec.data[12:9]  = lane.rank;
+    rec.data[15:13] = lane.bg;
+    rec.data[17:16] = lane.bank;
+    if (lane.cmd == CMD_ACT) begin
+      rec.data[35:18] = lane.addr;
+    end else if (column) begin
+      rec.data[35:18] = lane.row_known ? lane.row : '0;
+      rec.data[46:36] = lane.addr[10:0];
+      rec.data[95]    = lane.row_known;
+    end else begin
+      rec.data[35:18] = lane.addr;
+    end
+    rec.data[94:47] = lane.ts[47:0];
+    return rec;
+  endfunction
+
+  function automatic pd_rec_t violation_record(pd_viol_t event_in);
+    pd_rec_t rec;
+    rec               = '0;
+    rec.valid         = 1'b1;
+    rec.itime         = event_in.second_itime;
+    rec.ts            = event_in.second_ts;
+    rec.cls           = CLS_VIOLATION;
+    rec.subch         = event_in.subch;
+    rec.len           = 6'd32;
+    rec.data[7:0]     = 8'h14;
+    rec.data[15:8]    = 8'(event_in.rule);
+    rec.data[18:16]   = event_in.subch;
+    rec.data[19]      = event_in.straddle;
+    rec.data[23:20]   = event_in.rank;
+    rec.data[26:24]   = event_in.bg;
+    rec.data[28:27]   = event_in.bank;
+    rec.data[95:32]   = event_in.others;
+    rec.data[143:96]  = event_in.first_ts[47:0];
+    rec.data[191:144] = event_in.second_ts[47:0];
+    rec.data[215:192] = event_in.measured;
+    rec.data[239:216] = event_in.programmed;
+    rec.data[247:240] = 8'(event_in.first_cmd);
+    rec.data[255:248] = 8'(event_in.second_cmd);
+    return rec;
+  endfunction
+
+  function automatic pd_rec_t trigger_record(pd_itime_t itime, pd_ts_t ts);
+    pd_rec_t rec;
+    rec             = '0;
+    rec.valid       = 1'b1;
+    rec.itime       = itime;
+    rec.ts          = ts;
+    rec.cls         = CLS_TRIGGER;
+    rec.len         = 6'd16;
+    rec.data[7:0]   = 8'h15;
+    rec.data[79:32] = ts[47:0];
+    return rec;
+  endfunction
+
+  function automatic pd_rec_t load_record(pd_itime_t itime, pd_ts_t new_ts, pd_ts_t old_ts);
+    pd_rec_t rec;
+    rec               = '0;
+    rec.valid         = 1'b1;
+    rec.itime         = itime;
+    rec.ts            = new_ts;
+    rec.cls           = CLS_TIME_LOAD;
+    rec.len           = 6'd24;
+    rec.data[7:0]     = 8'h13;
+    rec.data[127:64]  = new_ts;
+    rec.data[191:128] = old_ts;
+    return rec;
+  endfunction
+
+  // Reference: every record offered while capturing waits in a queue per
+  // internal time, so the lowest key is always the first one.
+  pd_rec_t pending[longint unsigned][$];
+  longint unsigned pending_count;
+  longint unsigned offered_clock[longint unsigned];
+
+  // what the reference found missing, by gap source and subchannel
+  pd_rec_t lost[NumSources][NumSubch][$];
+  pd_rec_t gaps[NumSources][NumSubch][$];
+  pd_rec_t skid_lost[NumSubch][$];
+
+  function automatic logic [5:0] order_tag(pd_rec_t rec);
+    return {rec.cls, rec.subch};
+  endfunction
+
+  function automatic int unsigned source_of(pd_rec_t rec);
+    case (rec.cls)
+      CLS_COMMAND:   return 1;
+      CLS_VIOLATION: return 2;
+      default:       return 3;
+    endcase
+  endfunction
+
+  function automatic void offer(pd_rec_t rec);
+    pending[rec.itime].push_back(rec);
+    pending_count++;
+  endfunction
+
+  function automatic void mark_lost(pd_rec_t rec);
+    int unsigned source;
+    source = source_of(rec);
+    if (source == 3) begin
+      lost[source][0].push_back(rec);
+    end else begin
+      lost[source][rec.subch].push_back(rec);
+    end
+  endfunction
+
+  // records below the key can no longer come out, so they were lost
+  function automatic void settle_below(pd_itime_t itime, logic [5:0] tag);
+    longint unsigned key;
+    while (pending.first(
+        key
+    ) && key <= itime) begin
+      pd_rec_t keep[$];
+      pd_rec_t held[$];
+      held = pending[key];
+      foreach (held[index]) begin
+        if (key < itime || order_tag(held[index]) < tag) begin
+          mark_lost(held[index]);
+          pending_count--;
+        end else begin
+          keep.push_back(held[index]);
+        end
+      end
+      if (keep.size() == 0) begin
+        pending.delete(key);
+      end else begin
+        pending[key] = keep;
+        break;
+      end
+    end
+  endfunction
+
+  // output side
+  longint unsigned                  out_total;
+  longint unsigned                  out_class          [       8];
+  longint unsigned                  gap_total;
+  longint unsigned                  gap_events;
+  longint unsigned                  base_jumps;
+  longint unsigned                  base_steps;
+  longint unsigned                  trace_drop_total   [NumSubch];
+  longint unsigned                  side_drop_total;
+  logic            [ITimeWidth+5:0] last_key;
+  longint unsigned                  latency_sum;
+  longint unsigned                  latency_count;
+  longint unsigned                  latency_min;
+  longint unsigned                  latency_max;
+  longint unsigned                  out_window_records;
+  longint unsigned                  out_window_clocks;
+  logic                             measuring;
+
+  function automatic void take_output(pd_rec_t rec);
+    logic [ITimeWidth+5:0] key;
+    key = {rec.itime, rec.cls, rec.subch};
+    if (key < last_key) begin
+      fail($sformatf(
+           "record out of order: itime %0d class %0d subchannel %0d after itime %0d",
+           rec.itime,
+           rec.cls,
+           rec.subch,
+           last_key[ITimeWidth+5:6]
+           ));
+    end
+    last_key = key;
+    out_total++;
+    out_class[rec.cls]++;
+    if (rec.cls == CLS_GAP) begin
+      int unsigned source;
+      source = rec.data[13:11];
+      gap_total++;
+      if (rec.data[7:0] != 8'h12 || rec.len != 6'd16 || source > 3 || rec.data[10:8] != rec.subch) begin
+        fail($sformatf("malformed gap record %h", rec.data[127:0]));
+      end else begin
+        gaps[source][rec.subch].push_back(rec);
+      end
+      return;
+    end
+    settle_below(rec.itime, order_tag(rec));
+    begin
+      logic found;
+      found = 1'b0;
+      if (pending.exists(rec.itime)) begin
+        pd_rec_t held[$];
+        held = pending[rec.itime];
+        foreach (held[index]) begin
+          if (held[index] == rec) begin
+            pending[rec.itime].delete(index);
+            pending_count--;
+            found = 1'b1;
+            break;
+          end
+        end
+        if (pending[rec.itime].size() == 0) begin
+          pending.delete(rec.itime);
+        end
+      end
+      if (!found) begin
+        fail($sformatf(
+             "unexpected record: itime %0d class %0d subchannel %0d data %h",
+             rec.itime,
+             rec.cls,
+             rec.subch,
+             rec.data
+             ));
+      end else if (rec.cls == CLS_COMMAND && offered_clock.exists(rec.itime * 8 + rec.subch)) begin
+        longint unsigned latency;
+        latency = clock_index - offered_clock[rec.itime*8+rec.subch];
+        offered_clock.delete(rec.itime * 8 + rec.subch);
+        latency_sum += latency;
+        latency_count++;
+        if (latency < latency_min) latency_min = latency;
+        if (latency > latency_max) latency_max = latency;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (out_valid && out_ready) begin
+        for (int slot = 0; slot < NumMergeOut; slot++) begin
+          if (out_recs[slot].valid) begin
+            take_output(out_recs[slot]);
+            if (measuring) out_window_records++;
+          end
+        end
+      end
+      if (measuring) out_window_clocks++;
+      for (int subch = 0; subch < NumSubch; subch++) begin
+        trace_drop_total[subch] += trace_drop_inc[subch];
+      end
+      side_drop_total += side_drop_inc;
+      gap_events += gap_event;
+      base_jumps += dut.u_merger.jump;
+      base_steps += dut.u_merger.step;
+    end
+  end
+
+  // Losses are covered by gap records of their source and subchannel, in
+  // order. Parts of one run carry the same first record.
+  function automatic void check_cover(string name, pd_rec_t missing[$], pd_rec_t covers[$]);
+    int unsigned next;
+    int unsigned index;
+    next  = 0;
+    index = 0;
+    while (index < covers.size()) begin
+      longint unsigned count;
+      pd_rec_t first;
+      first = covers[index];
+      count = 0;
+      while (index < covers.size() && covers[index].itime == first.itime) begin
+        count += covers[index].data[31:16];
+        if (covers[index].data[31:16] == 0) fail($sformatf("%s gap with count zero", name));
+        if (covers[index].data[79:32] != first.data[79:32])
+          fail($sformatf("%s parts disagree", name));
+        index++;
+      end
+      if (next + count > missing.size()) begin
+        fail($sformatf(
+             "%s gap at itime %0d counts %0d, only %0d lost records left",
+             name,
+             first.itime,
+             count,
+             missing.size() - next
+             ));
+        return;
+      end
+      if (missing[next].itime != first.itime || first.data[79:32] != missing[next].ts[47:0]) begin
+        fail($sformatf(
+             "%s gap at itime %0d, first lost record at itime %0d",
+             name,
+             first.itime,
+             missing[next].itime
+             ));
+      end
+      if (covers[index-1].data[127:80] != missing[next+count-1].ts[47:0]) begin
+        fail($sformatf(
+             "%s gap at itime %0d: last ts %h, lost %h",
+             name,
+             first.itime,
+             covers[index-1].data[127:80],
+             missing[next+count-1].ts[47:0]
+             ));
+      end
+      next += count;
+    end
+    if (next != missing.size()) begin
+      fail($sformatf(
+           "%s: %0d records lost without a gap record, first at itime %0d",
+           name,
+           missing.size() - next,
+           missing[next].itime
+           ));
+    end
+  endfunction
+
+  // ingress model: tap arrivals, a skid buffer, lanes released in order
+  pd_lane_t        skid               [NumSubch] [$];
+  pd_viol_t        viol_due           [NumSubch] [$];
+  longint unsigned viol_due_clock     [NumSubch] [$];
+  pd_itime_t       released_history   [NumSubch] [$];
+  pd_ts_t          offset_now;
+  logic            load_pending;
+  pd_rec_t         load_next;
+  longint unsigned offered_total;
+  longint unsigned offered_class      [       8];
+  longint unsigned skid_dropped_total;
+
+  function automatic pd_lane_t random_lane(pd_itime_t itime);
+    pd_lane_t lane;
+    lane           = '0;
+    lane.valid     = 1'b1;
+    lane.cmd       = pd_cmd_e'(1 + $urandom % 16);
+    lane.ap        = 1'($urandom);
+    lane.rank      = 4'($urandom);
+    lane.bg        = 3'($urandom);
+    lane.bank      = 2'($urandom);
+    lane.addr      = 18'($urandom);
+    lane.itime     = itime;
+    lane.ts        = (itime + offset_now) & TsMask;
+    lane.row_known = 1'($urandom);
+    lane.row       = 18'($urandom);
+    return lane;
+  endfunction
+
+  function automatic pd_viol_t random_violation(int unsigned subch, pd_itime_t itime, pd_ts_t ts);
+    pd_viol_t event_out;
+    event_out              = '0;
+    event_out.valid        = 1'b1;
+    event_out.rule         = pd_rule_e'($urandom % NumRules);
+    event_out.others       = {$urandom, $urandom};
+    event_out.subch        = pd_subch_t'(subch);
+    event_out.rank         = 4'($urandom);
+    event_out.bg           = 3'($urandom);
+    event_out.bank         = 2'($urandom);
+    event_out.first_cmd    = pd_cmd_e'($urandom % 17);
+    event_out.second_cmd   = pd_cmd_e'($urandom % 17);
+    event_out.second_itime = itime;
+    event_out.first_itime  = itime - ($urandom % 100);
+    event_out.second_ts    = ts;
+    event_out.first_ts     = (ts - ($urandom % 100)) & TsMask;
+    event_out.straddle     = 1'($urandom);
+    event_out.measured     = 24'($urandom);
+    event_out.programmed   = 24'($urandom);
+    return event_out;
+  endfunction
+
+  int unsigned stall_left;
+
+  // drive one clock of inputs; called just after a falling edge
+  task automatic drive_clock(logic active);
+    pd_itime_t clock_time;
+    clock_time = time_base + 8 * longint'(clock_index);
+    now        = clock_time;
+
+    // capture and the packer
+    if (capture && active && chance(capture_off_pct)) begin
+      capture = 1'b0;
+    end else if (!capture && chance(20)) begin
+      capture = 1'b1;
+    end
+    if (!active) begin
+      capture = 1'b1;
+    end
+    if (stall_left != 0) begin
+      stall_left--;
+      out_ready = 1'b0;
+    end else if (active && (chance(stall_pct) || clock_index == stall_at)) begin
+      stall_left = stall_clocks;
+      out_ready  = 1'b0;
+    end else begin
+      out_ready = active ? chance(ready_pct) : 1'b1;
+    end
+
+    // a load shows the next clock, in the base it sets for this one
+    tl_rec = '0;
+    if (load_pending) begin
+      tl_rec = load_next;
+      if (capture) offer(load_next);
+      load_pending = 1'b0;
+    end
+    offset = offset_now;
+    if (active && chance(load_pct)) begin
+      pd_ts_t new_ts;
+      pd_ts_t old_ts;
+      new_ts       = {$urandom, $urandom} & TsMask;
+      old_ts       = (clock_time + offset_now) & TsMask;
+      load_next    = load_record(clock_time, new_ts, old_ts);
+      load_pending = 1'b1;
+      offset_now   = (new_ts - clock_time) & TsMask;
+    end
+
+    // software trigger, stamped with the offset register as it stands
+    sw_trigger = active && chance(trig_pct);
+    if (sw_trigger && capture) begin
+      offer(trigger_record(clock_time, (clock_time + offset) & TsMask));
+    end
+
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      pd_lane_t arrivals[$];
+      int unsigned count;
+      int unsigned release_count;
+      pd_itime_t released_now;
+
+      // arrivals of this tap clock
+      if (active && subch < int'(active_subch)) begin
+        for (int phase = 0; phase < PhasesPerClock; phase++) begin
+          if (lanes_per_clock != 0) begin
+            if (phase < int'(lanes_per_clock)) begin
+              arrivals.push_back(random_lane(clock_time + pd_itime_t'(phase)));
+            end
+          end else if (chance(density)) begin
+            arrivals.push_back(random_lane(clock_time + pd_itime_t'(phase)));
+          end
+        end
+      end
+
+      // the last arrivals that find the skid buffer full are dropped
+      drops[subch] = '0;
+      count        = 0;
+      foreach (arrivals[index]) begin
+        if (skid[subch].size() < SkidDepth) begin
+          skid[subch].push_back(arrivals[index]);
+        end else begin
+          if (count == 0) begin
+            drops[subch].first_itime = arrivals[index].itime;
+            drops[subch].first_ts    = arrivals[index].ts;
+          end
+          drops[subch].last_itime = arrivals[index].itime;
+          drops[subch].last_ts    = arrivals[index].ts;
+          count++;
+          if (capture) begin
+            pd_rec_t gone;
+            gone       = '0;
+            gone.itime = arrivals[index].itime;
+            gone.ts    = arrivals[index].ts;
+            skid_lost[subch].push_back(gone);
+          end
+        end
+      end
+      if (count != 0) begin
+        drops[subch].valid = 1'b1;
+        drops[subch].count = 4'(count);
+        skid_dropped_total += count;
+      end
+
+      // release up to five, oldest first
+      release_count = chance(release_pct) ? NumLanes : $urandom % (NumLanes + 1);
+      if (lanes_per_clock != 0) release_count = NumLanes;
+      lanes[subch] = '0;
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (lane < int'(release_count) && skid[subch].size() != 0) begin
+          lanes[subch][lane] = skid[subch].pop_front();
+          if (capture) begin
+            offer(raw_record(lanes[subch][lane], subch));
+            offered_clock[lanes[subch][lane].itime*8+subch] = clock_index;
+          end
+          if (active && chance(viol_pct)) begin
+            viol_due[subch].push_back(random_violation(
+                                      subch, lanes[subch][lane].itime, lanes[subch][lane].ts));
+            viol_due_clock[subch].push_back(clock_index + ViolDelay);
+          end
+        end
+      end
+      released_now    = (skid[subch].size() != 0) ? skid[subch][0].itime : clock_time + 8;
+      released[subch] = released_now;
+
+      // A time-driven event sits at the end of the released span, so it
+      // follows every lane event of the clock and precedes later ones.
+      if (active && released_history[subch].size() != 0
+          && released_now > released_history[subch][$] && chance(
+              viol_pct / 4
+          )) begin
+        viol_due[subch].push_back(
+            random_violation(subch, released_now - 1, (released_now - 1 + offset_now) & TsMask));
+        viol_due_clock[subch].push_back(clock_index + ViolDelay);
+      end
+      released_history[subch].push_back(released_now);
+
+      // checker output, ViolDelay clocks behind the lanes
+      viol[subch] = '0;
+      begin
+        int unsigned slot;
+        slot = 0;
+        while (viol_due[subch].size() != 0 && viol_due_clock[subch][0] <= clock_index && slot < Events) begin
+          viol[subch][slot] = viol_due[subch].pop_front();
+          void'(viol_due_clock[subch].pop_front());
+          if (capture) offer(violation_record(viol[subch][slot]));
+          slot++;
+        end
+      end
+      // a watermark may trail further than it must, which leaves it below
+      // violations already delivered
+      viol_wm[subch] = (released_history[subch].size() > ViolDelay + wm_lag)
+          ? released_history[subch][released_history[subch].size()-1-ViolDelay-wm_lag] : time_base;
+      if (viol_due[subch].size() != 0 && viol_due[subch][0].second_itime < viol_wm[subch]) begin
+        viol_wm[subch] = viol_due[subch][0].second_itime;
+      end
+      while (released_history[subch].size() > ViolDelay + wm_lag + 2) begin
+        void'(released_history[subch].pop_front());
+      end
+    end
+  endtask
+
+  // a long idle stretch moves time far ahead while nothing is held
+  function automatic logic idle_everywhere();
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      if (skid[subch].size() != 0 || viol_due[subch].size() != 0) return 1'b0;
+    end
+    return !load_pending;
+  endfunction
+
+  task automatic run(int unsigned clocks, logic active);
+    repeat (clocks) begin
+      @(negedge clk);
+      clock_index++;
+      if (active && chance(jump_pct) && idle_everywhere()) begin
+        time_base += 64'd1 << (20 + $urandom % 24);
+      end
+      drive_clock(active);
+    end
+  endtask
+
+  // inputs as the units upstream hold them in reset
+  function automatic void quiet_inputs();
+    capture    = 1'b1;
+    lanes      = '0;
+    drops      = '0;
+    released   = '0;
+    viol       = '0;
+    viol_wm    = '0;
+    tl_rec     = '0;
+    now        = '0;
+    offset     = '0;
+    sw_trigger = 1'b0;
+    out_ready  = 1'b0;
+  endfunction
+
+  function automatic void clear_reference();
+    pending.delete();
+    pending_count = 0;
+    offered_clock.delete();
+    for (int source = 0; source < NumSources; source++) begin
+      for (int subch = 0; subch < NumSubch; subch++) begin
+        lost[source][subch].delete();
+        gaps[source][subch].delete();
+      end
+    end
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      skid[subch].delete();
+      skid_lost[subch].delete();
+      viol_due[subch].delete();
+      viol_due_clock[subch].delete();
+      released_history[subch].delete();
+      trace_drop_total[subch] = 0;
+    end
+    side_drop_total = 0;
+    gap_events      = 0;
+    gap_total       = 0;
+    load_pending    = 1'b0;
+    last_key        = '0;
+  endfunction
+
+  // drain with the packer ready and time moving, then settle the rest
+  task automatic drain_and_check();
+    longint unsigned lost_records[NumSources];
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < 64 + wm_lag) begin
+      longint unsigned out_before;
+      out_before = out_total;
+      run(1, 1'b0);
+      quiet = (out_total == out_before && !out_valid) ? quiet + 1 : 0;
+      if (clock_index > run_clocks + 200000) begin
+        fail("drain did not finish");
+        break;
+      end
+    end
+    settle_below('1, '1);
+    if (pending_count != 0) fail($sformatf("%0d records neither out nor lost", pending_count));
+
+    for (int source = 0; source < NumSources; source++) begin
+      lost_records[source] = 0;
+      for (int subch = 0; subch < NumSubch; subch++) begin
+        lost_records[source] += lost[source][subch].size();
+      end
+    end
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      check_cover($sformatf("skid subchannel %0d", subch), skid_lost[subch], gaps[0][subch]);
+      check_cover($sformatf("trace subchannel %0d", subch), lost[1][subch], gaps[1][subch]);
+      check_cover($sformatf("violation subchannel %0d", subch), lost[2][subch], gaps[2][subch]);
+      if (trace_drop_total[subch] != lost[1][subch].size()) begin
+        fail($sformatf(
+             "subchannel %0d: %0d trace drops counted, %0d lost",
+             subch,
+             trace_drop_total[subch],
+             lost[1][subch].size()
+             ));
+      end
+    end
+    begin
+      pd_rec_t triggers[$];
+      pd_rec_t loads[$];
+      pd_rec_t trigger_gaps[$];
+      pd_rec_t load_gaps[$];
+      // a gap of source 3 covers a run of its own queue; the first record tells which
+      pd_rec_t side_lost[$];
+      pd_rec_t side_gaps[$];
+      side_lost = lost[3][0];
+      side_gaps = gaps[3][0];
+      foreach (side_lost[index]) begin
+        if (side_lost[index].cls == CLS_TRIGGER) triggers.push_back(side_lost[index]);
+        else loads.push_back(side_lost[index]);
+      end
+      foreach (side_gaps[index]) begin
+        logic is_trigger;
+        is_trigger = 1'b0;
+        foreach (triggers[other]) begin
+          if (triggers[other].itime == side_gaps[index].itime
+              && triggers[other].ts[47:0] == side_gaps[index].data[79:32])
+            is_trigger = 1'b1;
+        end
+        if (is_trigger) trigger_gaps.push_back(side_gaps[index]);
+        else load_gaps.push_back(side_gaps[index]);
+      end
+      check_cover("trigger queue", triggers, trigger_gaps);
+      check_cover("time-load queue", loads, load_gaps);
+    end
+    if (side_drop_total != lost_records[2] + lost_records[3]) begin
+      fail($sformatf(
+           "%0d side drops counted, %0d lost", side_drop_total, lost_records[2] + lost_records[3]));
+    end
+    // the event is one bit, so gaps queued in one clock show once
+    if (gap_events > gap_total || (gap_total != 0) != (gap_events != 0)) begin
+      fail($sformatf("%0d clocks with a gap event, %0d gap records", gap_events, gap_total));
+    end
+    if (expect_no_loss != 0 && (lost_records[1] + lost_records[2] + lost_records[3] != 0)) begin
+      fail($sformatf(
+           "records lost where none may be: trace %0d, violation %0d, trigger and load %0d",
+           lost_records[1],
+           lost_records[2],
+           lost_records[3]
+           ));
+    end
+    $display(
+        "tb_merger: lost at the trace FIFO %0d, violation queues %0d, trigger and load queues %0d, skid %0d",
+        lost_records[1], lost_records[2], lost_records[3], skid_dropped_total);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    if (!$value$plusargs("clocks=%d", run_clocks)) run_clocks = 20000;
+    if (!$value$plusargs("density=%d", density)) density = 50;
+    if (!$value$plusargs("release=%d", release_pct)) release_pct = 80;
+    if (!$value$plusargs("viol=%d", viol_pct)) viol_pct = 5;
+    if (!$value$plusargs("trig=%d", trig_pct)) trig_pct = 1;
+    if (!$value$plusargs("load=%d", load_pct)) load_pct = 1;
+    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 90;
+    if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 0;
+    if (!$value$plusargs("stall_clocks=%d", stall_clocks)) stall_clocks = 40;
+    if (!$value$plusargs("stall_at=%d", stall_at)) stall_at = 0;
+    if (!$value$plusargs("lanes=%d", lanes_per_clock)) lanes_per_clock = 0;
+    if (!$value$plusargs("active=%d", active_subch)) active_subch = NumSubch;
+    if (!$value$plusargs("jump=%d", jump_pct)) jump_pct = 0;
+    if (!$value$plusargs("wm_lag=%d", wm_lag)) wm_lag = 0;
+    if (!$value$plusargs("capture_off=%d", capture_off_pct)) capture_off_pct = 0;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("no_loss=%d", expect_no_loss)) expect_no_loss = 0;
+    if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 0;
+    if (!$value$plusargs("max_latency=%d", max_latency)) max_latency = 0;
+    if (!$value$plusargs("time_base=%d", time_base)) time_base = 0;
+
+    errors             = 0;
+    base_jumps         = 0;
+    base_steps         = 0;
+    clock_index        = 0;
+    out_total          = 0;
+    offered_total      = 0;
+    skid_dropped_total = 0;
+    latency_sum        = 0;
+    latency_count      = 0;
+    latency_min        = '1;
+    latency_max        = 0;
+    out_window_records = 0;
+    out_window_clocks  = 0;
+    measuring          = 1'b0;
+    stall_left         = 0;
+    offset_now         = '0;
+    foreach (out_class[index]) out_class[index] = 0;
+    clear_reference();
+
+    rst_n = 1'b0;
+    quiet_inputs();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    $display("tb_merger: %0d subchannels, mode %s, %0d clocks", NumSubch, mode, run_clocks);
+    if (reset_at != 0) begin
+      // traffic, a reset in the middle of it, and traffic from the first clock after
+      run(reset_at, 1'b1);
+      @(negedge clk);
+      rst_n = 1'b0;
+      quiet_inputs();
+      clear_reference();
+      offset_now = '0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      run(run_clocks - reset_at, 1'b1);
+    end else begin
+      measuring = 1'b1;
+      run(run_clocks, 1'b1);
+      measuring = 1'b0;
+    end
+    drain_and_check();
+
+    $display(
+        "tb_merger: %0d records out (%0d commands, %0d violations, %0d triggers, %0d time loads, %0d gaps)",
+        out_total, out_class[CLS_COMMAND], out_class[CLS_VIOLATION], out_class[CLS_TRIGGER],
+        out_class[CLS_TIME_LOAD], out_class[CLS_GAP]);
+    if (out_window_clocks != 0) begin
+      $display("tb_merger: %0d records in %0d clocks while driven, %0d.%02d per clock",
+               out_window_records, out_window_clocks, out_window_records / out_window_clocks,
+               (out_window_records * 100 / out_window_clocks) % 100);
+      // the rate target is given in hundredths of a record per clock
+      if (out_window_records * 100 < longint'(min_rate) * out_window_clocks) begin
+        fail($sformatf(
+             "%0d records per 100 clocks, below the %0d required",
+             out_window_records * 100 / out_window_clocks,
+             min_rate
+             ));
+      end
+    end
+    if (max_latency != 0 && latency_max > max_latency) begin
+      fail($sformatf("command latency reached %0d clocks, above %0d", latency_max, max_latency));
+    end
+    $display("tb_merger: merge base stepped %0d times and jumped %0d times", base_steps,
+             base_jumps);
+    if (latency_count != 0) begin
+      $display("tb_merger: command latency from the lanes %0d to %0d clocks, mean %0d.%02d",
+               latency_min, latency_max, latency_sum / latency_count,
+               (latency_sum * 100 / latency_count) % 100);
+    end
+    if (errors != 0) begin
+      $error("tb_merger: FAIL, %0d errors", errors);
+    end else begin
+      $display("tb_merger: PASS");
+    end
+    $finish;
+  end
+
+  // cycle watchdog
+  initial begin
+    #(64'd2 * HalfPeriod * 64'd2000000);
+    $error("tb_merger: watchdog, no end after 2000000 clocks");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,200 @@
+module pd_merge_leaf #(
+  parameter  type         entry_t    = logic,
+  parameter  int unsigned KeyWidth   = 18,
+  parameter  int unsigned RelBits    = 10,
+  parameter  int unsigned Width      = 1,
+  localparam int unsigned HiWidth    = pd_pkg::ITimeWidth - RelBits,
+  localparam int unsigned CountWidth = $clog2(Width + 1)
+) (
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+  input  logic                               step_i,
+  input  logic                               jump_i,
+  input  logic              [   HiWidth-1:0] base_hi_i,
+  input  logic              [   HiWidth-1:0] base_next_hi_i,
+  input  pd_pkg::pd_rec_t   [     Width-1:0] recs_i,
+  input  pd_pkg::pd_itime_t                  bound_i,
+  output logic              [CountWidth-1:0] take_o,
+  input  logic                               ready_i,
+  output entry_t            [     Width-1:0] out_entries_o,
+  output logic              [CountWidth-1:0] out_count_o,
+  output logic              [  KeyWidth-1:0] out_bound_o,
+  output logic              [   HiWidth-1:0] wm_hi_o
+);
+
+  import pd_pkg::*;
+
+  localparam int unsigned RelWidth = RelBits + 2;
+  localparam int unsigned TagWidth = KeyWidth - RelWidth;
+
+  typedef logic [KeyWidth-1:0] key_t;
+  typedef logic [RelWidth-1:0] rel_t;
+
+  // Internal time relative to the merge base, exact inside the two windows
+  // of 2^RelBits CK that start at the base. Anything later reads as the end
+  // of the second window, which is a valid lower bound for it.
+  function automatic logic in_window(logic [HiWidth-1:0] high, logic [HiWidth-1:0] base,
+                                     logic [HiWidth-1:0] base_next);
+    return high == base || high == base_next;
+  endfunction
+
+  function automatic rel_t relative(pd_itime_t itime, logic [HiWidth-1:0] base,
+                                    logic [HiWidth-1:0] base_next);
+    logic [HiWidth-1:0] high;
+    high = itime[ITimeWidth-1:RelBits];
+    if (high == base) begin
+      return {2'b00, itime[RelBits-1:0]};
+    end else if (high == base_next) begin
+      return {2'b01, itime[RelBits-1:0]};
+    end
+    return {2'b10, RelBits'(0)};
+  endfunction
+
+  function automatic key_t rebase(key_t key);
+    rel_t rel;
+    rel = key[KeyWidth-1-:RelWidth];
+    if (rel[RelWidth-1]) begin
+      return {rel_t'(1) << RelBits, TagWidth'(0)};
+    end else if (rel[RelBits]) begin
+      return {2'b00, rel[RelBits-1:0], key[TagWidth-1:0]};
+    end
+    return '0;
+  endfunction
+
+  // record keys and how many lead with the merge window
+  key_t [Width-1:0] rec_key;
+  logic [Width-1:0] rec_near;
+  logic [CountWidth-1:0] near_count;
+
+  always_comb begin
+    logic leading;
+    leading    = 1'b1;
+    near_count = '0;
+    for (int index = 0; index < Width; index++) begin
+      rec_key[index] = {
+        relative(recs_i[index].itime, base_hi_i, base_next_hi_i),
+        recs_i[index].cls,
+        recs_i[index].subch
+      };
+      rec_near[index] = recs_i[index].valid &&
+          in_window(recs_i[index].itime[ITimeWidth-1:RelBits], base_hi_i, base_next_hi_i);
+      leading = leading && rec_near[index];
+      if (leading) begin
+        near_count = CountWidth'(index + 1);
+      end
+    end
+  end
+
+  assign take_o = (ready_i && !jump_i) ? near_count : '0;
+
+  // Lower bound of everything not yet in the node's buffer. It never falls
+  // below a record already handed on, which the node relies on.
+  //
+  // A source's bound may lag its last record and so lie below the base. It
+  // is registered first, so that the magnitude compare that finds this case
+  // has a clock to itself, and it then reads as the bottom of the window.
+  // While nothing is shown, the bound of the clock before still covers all
+  // that is to come.
+  pd_itime_t bound_q;
+  logic      bound_below;
+  key_t      bound_key;
+  key_t      last_taken_q;
+  key_t      last_taken;
+  key_t      bound_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_q <= '0;
+    end else begin
+      bound_q <= bound_i;
+    end
+  end
+
+  assign bound_below = bound_q[ITimeWidth-1:RelBits] < base_hi_i;
+
+  always_comb begin
+    if (recs_i[0].valid) begin
+      bound_key = rec_key[0];
+    end else if (bound_below) begin
+      bound_key = '0;
+    end else begin
+      bound_key = {relative(bound_q, base_hi_i, base_next_hi_i), TagWidth'(0)};
+    end
+  end
+
+  always_comb begin
+    last_taken = last_taken_q;
+    for (int index = 0; index < Width; index++) begin
+      if (CountWidth'(index) < take_o) begin
+        last_taken = rec_key[index];
+      end
+    end
+    bound_next = (bound_key > last_taken_q) ? bound_key : last_taken_q;
+  end
+
+  logic   [Width-1:0] valid_q;
+  entry_t [Width-1:0] entries_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= '0;
+      out_count_o  <= '0;
+      out_bound_o  <= '0;
+      last_taken_q <= '0;
+    end else begin
+      out_count_o <= take_o;
+      if (jump_i) begin
+        out_bound_o  <= '0;
+        last_taken_q <= '0;
+      end else begin
+        out_bound_o  <= step_i ? rebase(bound_next) : bound_next;
+        last_taken_q <= step_i ? rebase(last_taken) : last_taken;
+      end
+      for (int index = 0; index < Width; index++) begin
+        valid_q[index] <= CountWidth'(index) < take_o;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int index = 0; index < Width; index++) begin
+      entries_q[index].key <= step_i ? rebase(rec_key[index]) : rec_key[index];
+      entries_q[index].rec <= recs_i[index];
+    end
+  end
+
+  always_comb begin
+    out_entries_o = entries_q;
+    for (int index = 0; index < Width; index++) begin
+      out_entries_o[index].rec.valid = valid_q[index];
+    end
+  end
+
+  // full-width watermark for the base
+  assign wm_hi_o = recs_i[0].valid ? recs_i[0].itime[ITimeWidth-1:RelBits]
+                                   : bound_i[ITimeWidth-1:RelBits];
+
+`ifndef SYNTHESIS
+  ap_record_not_below_base :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    recs_i[0].valid |-> recs_i[0].itime[ITimeWidth-1:RelBits] >= base_hi_i);
+
+  ap_taken_rebase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step_i && take_o != '0 |-> rec_key[0][KeyWidth-1-:2] == 2'b01);
+
+  ap_no_take_on_jump :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jump_i |-> take_o == '0);
+
+  for (genvar index = 1; index < Width; index++) begin : g_checks
+    ap_packed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      recs_i[index].valid |-> recs_i[index-1].valid);
+
+    ap_ordered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      recs_i[index].valid |-> recs_i[index].itime >= recs_i[index-1].itime);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,318 @@
+module pd_record_queue #(
+  parameter  int unsigned         NumIn     = 6,
+  parameter  int unsigned         NumOut    = 2,
+  parameter  int unsigned         Depth     = 16,
+  parameter  pd_pkg::pd_gap_src_e Source    = pd_pkg::GAP_VIOLATION,
+  parameter  int unsigned         Subch     = 0,
+  localparam int unsigned         TakeWidth = $clog2(NumOut + 1)
+) (
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  logic                              capture_i,
+  input  pd_pkg::pd_rec_t   [    NumIn-1:0] in_recs_i,
+  input  pd_pkg::pd_itime_t                 in_bound_i,
+  output pd_pkg::pd_rec_t   [   NumOut-1:0] out_recs_o,
+  output pd_pkg::pd_itime_t                 out_bound_o,
+  input  logic              [TakeWidth-1:0] take_i,
+  output logic              [          7:0] drop_count_o,
+  output logic                              gap_event_o
+);
+
+  import pd_pkg::*;
+
+  // one bank per push slot of a clock, the gap record included
+  localparam int unsigned BankBits = $clog2(NumIn + 1);
+  localparam int unsigned Banks = 1 << BankBits;
+  localparam int unsigned BankDepth = Depth / Banks;
+  localparam int unsigned Slots = NumIn + 1;
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned InCountWidth = $clog2(NumIn + 1);
+
+  typedef logic [BankBits-1:0] bank_t;
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [InCountWidth-1:0] in_count_t;
+
+  logic      [CountWidth-1:0] count_q;
+  bank_t                      write_bank_q;
+  bank_t                      read_bank_q;
+
+  // arriving records
+  in_count_t                  in_count;
+  logic      [RawTsWidth-1:0] in_last_ts;
+
+  always_comb begin
+    in_count   = '0;
+    in_last_ts = in_recs_i[0].ts[RawTsWidth-1:0];
+    for (int index = 0; index < NumIn; index++) begin
+      if (capture_i && in_recs_i[index].valid) begin
+        in_count   = in_count_t'(index + 1);
+        in_last_ts = in_recs_i[index].ts[RawTsWidth-1:0];
+      end
+    end
+  end
+
+  // room, gap first, then as many records as fit
+  logic      gap_pending;
+  logic      gap_split;
+  logic      gap_take;
+  pd_itime_t gap_first;
+  pd_rec_t   gap_rec;
+  count_t    room;
+  count_t    room_after_gap;
+  in_count_t accepted;
+  in_count_t lost;
+  logic      gap_add;
+
+  assign room           = count_t'(Depth) - count_q;
+  assign gap_take       = capture_i && gap_pending && room != '0;
+  assign room_after_gap = room - count_t'(gap_take);
+
+  always_comb begin
+    if (gap_pending && (!gap_take || gap_split)) begin
+      accepted = '0;
+    end else if (count_t'(in_count) > room_after_gap) begin
+      accepted = in_count_t'(room_after_gap);
+    end else begin
+      accepted = in_count;
+    end
+  end
+
+  assign lost    = in_count - accepted;
+  assign gap_add = lost != '0;
+
+  // the first record that did not fit
+  pd_itime_t first_lost_itime;
+  pd_ts_t    first_lost_ts;
+
+  always_comb begin
+    first_lost_itime = in_recs_i[0].itime;
+    first_lost_ts    = in_recs_i[0].ts;
+    for (int index = 1; index < NumIn; index++) begin
+      if (in_count_t'(index) == accepted) begin
+        first_lost_itime = in_recs_i[index].itime;
+        first_lost_ts    = in_recs_i[index].ts;
+      end
+    end
+  end
+
+  pd_gap_tracker #(
+    .Source  (Source),
+    .Subch   (Subch),
+    .AddWidth(InCountWidth)
+  ) u_gap (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .clear_i          (!capture_i),
+    .add_i            (gap_add),
+    .add_count_i      (lost),
+    .add_first_itime_i(first_lost_itime),
+    .add_first_ts_i   (first_lost_ts),
+    .add_last_ts_i    (in_last_ts),
+    .take_i           (gap_take),
+    .pending_o        (gap_pending),
+    .split_o          (gap_split),
+    .first_itime_o    (gap_first),
+    .rec_o            (gap_rec)
+  );
+
+  // push slots in queue order
+  pd_rec_t [Slots-1:0] slot_rec;
+  logic    [BankBits:0] push_count;
+
+  always_comb begin
+    slot_rec = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (gap_take) begin
+        if (slot == 0) begin
+          slot_rec[slot] = gap_rec;
+        end else if (in_count_t'(slot - 1) < accepted) begin
+          slot_rec[slot] = in_recs_i[slot-1];
+        end
+      end else if (slot < NumIn && in_count_t'(slot) < accepted) begin
+        slot_rec[slot] = in_recs_i[slot];
+      end
+    end
+  end
+
+  assign push_count = (BankBits + 1)'(gap_take) + (BankBits + 1)'(accepted);
+
+  // banks
+  logic    [Banks-1:0] bank_push;
+  logic    [Banks-1:0] bank_pop;
+  logic    [Banks-1:0] bank_push_ready;
+  logic    [Banks-1:0] bank_pop_valid;
+  pd_rec_t [Banks-1:0] bank_push_rec;
+  pd_rec_t [Banks-1:0] bank_head;
+  logic    [Banks-1:0][$clog2(BankDepth+1)-1:0] bank_count;
+
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      bank_t offset;
+      offset              = bank_t'(bank) - write_bank_q;
+      bank_push[bank]     = (BankBits + 1)'(offset) < push_count;
+      bank_push_rec[bank] = (int'(offset) < Slots) ? slot_rec[offset] : '0;
+      offset              = bank_t'(bank) - read_bank_q;
+      bank_pop[bank]      = (BankBits + 1)'(offset) < (BankBits + 1)'(take_i);
+    end
+  end
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    pd_fifo #(
+      .T    (pd_rec_t),
+      .Depth(BankDepth)
+    ) u_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(bank_push[bank]),
+      .push_ready_o(bank_push_ready[bank]),
+      .push_data_i (bank_push_rec[bank]),
+      .pop_valid_o (bank_pop_valid[bank]),
+      .pop_ready_i (bank_pop[bank]),
+      .pop_data_o  (bank_head[bank]),
+      .count_o     (bank_count[bank])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q      <= '0;
+      write_bank_q <= '0;
+      read_bank_q  <= '0;
+    end else begin
+      count_q      <= count_q + count_t'(push_count) - count_t'(take_i);
+      write_bank_q <= write_bank_q + bank_t'(push_count);
+      read_bank_q  <= read_bank_q + bank_t'(take_i);
+    end
+  end
+
+  // records shown to the merger, oldest first
+  always_comb begin
+    for (int index = 0; index < NumOut; index++) begin
+      out_recs_o[index] = '0;
+      if (count_t'(index) < count_q) begin
+        out_recs_o[index] = bank_head[read_bank_q+bank_t'(index)];
+      end
+    end
+  end
+
+  always_comb begin
+    if (count_q > count_t'(NumOut)) begin
+      out_bound_o = out_recs_o[NumOut-1].itime;
+    end else if (gap_pending) begin
+      out_bound_o = gap_first;
+    end else if (in_count != '0) begin
+      out_bound_o = in_recs_i[0].itime;
+    end else begin
+      out_bound_o = in_bound_i;
+    end
+  end
+
+  assign drop_count_o = 8'(lost);
+  assign gap_event_o  = gap_take;
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (Depth % Banks == 0 && BankDepth >= 1);
+    assert (NumOut <= Banks);
+  end
+
+  int unsigned bank_total;
+
+  always_comb begin
+    bank_total = 0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      bank_total += int'(bank_count[bank]);
+    end
+  end
+
+  ap_banks_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_total == int'(count_q));
+
+  ap_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= count_t'(Depth));
+
+  ap_take_shown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_t'(take_i) <= count_q);
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_checks
+    ap_push_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_push[bank] |-> bank_push_ready[bank]);
+
+    ap_pop_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_pop[bank] |-> bank_pop_valid[bank]);
+  end
+
+  for (genvar index = 0; index < NumOut; index++) begin : g_out_checks
+    ap_shown_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_t'(index) < count_q |-> out_recs_o[index].valid);
+
+    if (index > 0) begin : g_order
+      ap_shown_ordered :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_recs_o[index].valid |-> out_recs_o[index].itime >= out_recs_o[index-1].itime);
+    end
+  end
+
+  for (genvar index = 1; index < NumIn; index++) begin : g_in_checks
+    ap_in_packed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_recs_i[index].valid |-> in_recs_i[index-1].valid);
+
+    ap_in_ordered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_recs_i[index].valid |-> in_recs_i[index].itime >= in_recs_i[index-1].itime);
+  end
+
+  // arrivals keep their order across clocks too
+  pd_itime_t last_in_q;
+  logic      last_in_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_in_valid_q <= 1'b0;
+      last_in_q       <= '0;
+    end else if (in_count != '0) begin
+      last_in_valid_q <= 1'b1;
+      last_in_q       <= in_recs_i[in_count-1'b1].itime;
+    end
+  end
+
+  ap_in_after_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_count != '0 && last_in_valid_q |-> in_recs_i[0].itime >= last_in_q);
+
+  ap_in_after_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    1'b1 |=> !(capture_i && in_recs_i[0].valid) || in_recs_i[0].itime >= $past(
+      in_bound_i
+  ));
+
+  ap_bound_monotone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> in_bound_i >= $past(in_bound_i));
+
+  // every arriving record is queued or counted
+  longint unsigned arrived_total;
+  longint unsigned queued_total;
+  longint unsigned lost_total;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrived_total <= 0;
+      queued_total  <= 0;
+      lost_total    <= 0;
+    end else begin
+      arrived_total <= arrived_total + longint'(in_count);
+      queued_total  <= queued_total + longint'(accepted);
+      lost_total    <= lost_total + longint'(lost);
+    end
+  end
+
+  ap_records_conserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    arrived_total == queued_total + lost_total);
+`endif
+
+endmodule

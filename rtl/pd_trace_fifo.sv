@@ -1,0 +1,490 @@
+module pd_trace_fifo #(
+  parameter pd_pkg::pd_cfg_t Cfg   = pd_pkg::PdDefaultCfg,
+  parameter int unsigned     Subch = 0
+) (
+  input  logic                                   clk_i,
+  input  logic                                   rst_ni,
+  input  logic                                   capture_i,
+  input  pd_pkg::pd_lanes_t                      lanes_i,
+  input  pd_pkg::pd_drop_t                       drop_i,
+  input  pd_pkg::pd_itime_t                      released_i,
+  output pd_pkg::pd_rec_t   [pd_pkg::NumLanes:0] cmd_recs_o,
+  output pd_pkg::pd_itime_t                      cmd_bound_o,
+  input  logic              [               2:0] cmd_take_i,
+  output pd_pkg::pd_rec_t                        skid_rec_o,
+  output pd_pkg::pd_itime_t                      skid_bound_o,
+  input  logic                                   skid_take_i,
+  output logic              [               7:0] drop_inc_o,
+  output logic                                   gap_event_o
+);
+
+  import pd_pkg::*;
+
+  localparam int unsigned Depth = Cfg.TraceFifoDepth;
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned Records = NumLanes + 1;
+  localparam int unsigned RecordIndexWidth = $clog2(Records + 1);
+  localparam int unsigned GapBytes = 16;
+
+  typedef struct packed {
+    logic                  valid;
+    pd_itime_t             itime;
+    pd_ts_t                ts;
+    logic [GapBytes*8-1:0] data;
+  } gap_slot_t;
+
+  typedef struct packed {
+    gap_slot_t gap;
+    pd_lanes_t lanes;
+  } bundle_t;
+
+  typedef logic [RecordIndexWidth-1:0] record_index_t;
+
+  // input stage
+  logic                       capture_q;
+  logic      [  NumLanes-1:0] lane_valid_q;
+  pd_lanes_t                  lanes_q;
+  logic                       drop_valid_q;
+  logic      [           3:0] drop_count_q;
+  pd_itime_t                  drop_first_itime_q;
+  pd_ts_t                     drop_first_ts_q;
+  logic      [RawTsWidth-1:0] drop_last_ts_q;
+  pd_itime_t                  released_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_q    <= 1'b0;
+      lane_valid_q <= '0;
+      drop_valid_q <= 1'b0;
+      released_q   <= '0;
+    end else begin
+      capture_q <= capture_i;
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        lane_valid_q[lane] <= lanes_i[lane].valid;
+      end
+      drop_valid_q <= drop_i.valid;
+      released_q   <= released_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lanes_q            <= lanes_i;
+    drop_count_q       <= drop_i.count;
+    drop_first_itime_q <= drop_i.first_itime;
+    drop_first_ts_q    <= drop_i.first_ts;
+    drop_last_ts_q     <= drop_i.last_ts[RawTsWidth-1:0];
+  end
+
+  // arriving lanes
+  pd_lanes_t                      arrived;
+  logic                           has_lanes;
+  record_index_t                  lane_count;
+  logic          [RawTsWidth-1:0] last_lane_ts;
+
+  always_comb begin
+    arrived      = lanes_q;
+    lane_count   = '0;
+    last_lane_ts = lanes_q[0].ts[RawTsWidth-1:0];
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      arrived[lane].valid = lane_valid_q[lane] && capture_q;
+      if (arrived[lane].valid) begin
+        lane_count   = record_index_t'(lane + 1);
+        last_lane_ts = lanes_q[lane].ts[RawTsWidth-1:0];
+      end
+    end
+  end
+
+  assign has_lanes = arrived[0].valid;
+
+  // trace FIFO losses
+  logic      trace_gap_pending;
+  logic      trace_gap_split;
+  logic      trace_gap_take;
+  logic      trace_lost;
+  pd_itime_t trace_gap_first;
+  pd_rec_t   trace_gap_rec;
+
+  pd_gap_tracker #(
+    .Source  (GAP_TRACE),
+    .Subch   (Subch),
+    .AddWidth(RecordIndexWidth)
+  ) u_trace_gap (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .clear_i          (!capture_q),
+    .add_i            (trace_lost),
+    .add_count_i      (lane_count),
+    .add_first_itime_i(lanes_q[0].itime),
+    .add_first_ts_i   (lanes_q[0].ts),
+    .add_last_ts_i    (last_lane_ts),
+    .take_i           (trace_gap_take),
+    .pending_o        (trace_gap_pending),
+    .split_o          (trace_gap_split),
+    .first_itime_o    (trace_gap_first),
+    .rec_o            (trace_gap_rec)
+  );
+
+  // skid-buffer losses, a merger source of their own
+  logic      skid_gap_pending;
+  logic      skid_gap_split;
+  logic      skid_gap_add;
+  pd_itime_t skid_gap_first;
+  pd_rec_t   skid_gap_rec;
+
+  assign skid_gap_add = capture_q && drop_valid_q;
+
+  pd_gap_tracker #(
+    .Source  (GAP_SKID),
+    .Subch   (Subch),
+    .AddWidth(4)
+  ) u_skid_gap (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .clear_i          (!capture_q),
+    .add_i            (skid_gap_add),
+    .add_count_i      (drop_count_q),
+    .add_first_itime_i(drop_first_itime_q),
+    .add_first_ts_i   (drop_first_ts_q),
+    .add_last_ts_i    (drop_last_ts_q),
+    .take_i           (skid_take_i),
+    .pending_o        (skid_gap_pending),
+    .split_o          (skid_gap_split),
+    .first_itime_o    (skid_gap_first),
+    .rec_o            (skid_gap_rec)
+  );
+
+  // The tail bundle collects lanes while the FIFO is backed up and leaves
+  // with five, so that a backlog drains faster than one clock of lanes per
+  // clock. Without a backlog the lanes pass it in the clock they arrive.
+  localparam int unsigned Joined = 2 * NumLanes;
+
+  logic                                 push_valid;
+  logic                                 push_ready;
+  logic                                 lanes_go;
+  bundle_t                              push_bundle;
+  logic          [      CountWidth-1:0] count;
+  logic                                 backed_up;
+  logic                                 tail_gap_valid_q;
+  gap_slot_t                            tail_gap_q;
+  pd_lane_t      [        NumLanes-1:0] tail_lanes_q;
+  record_index_t                        tail_count_q;
+  logic                                 tail_empty;
+  bundle_t                              tail;
+  gap_slot_t                            taken_gap;
+  pd_lane_t      [          Joined-1:0] joined;
+  logic          [$clog2(Joined+1)-1:0] joined_count;
+  logic                                 next_gap_valid;
+  gap_slot_t                            next_gap;
+  pd_lane_t      [        NumLanes-1:0] next_lanes;
+  record_index_t                        next_count;
+
+  assign backed_up  = count > CountWidth'(1);
+  assign tail_empty = !tail_gap_valid_q && tail_count_q == '0;
+
+  always_comb begin
+    tail.gap       = tail_gap_q;
+    tail.gap.valid = tail_gap_valid_q;
+    tail.lanes     = tail_lanes_q;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      tail.lanes[lane].valid = record_index_t'(lane) < tail_count_q;
+    end
+    taken_gap       = '0;
+    taken_gap.valid = 1'b1;
+    taken_gap.itime = trace_gap_rec.itime;
+    taken_gap.ts    = trace_gap_rec.ts;
+    taken_gap.data  = trace_gap_rec.data[GapBytes*8-1:0];
+  end
+
+  // held lanes followed by the arriving ones
+  always_comb begin
+    joined = '0;
+    for (int lane = 0; lane < Joined; lane++) begin
+      if (lane < NumLanes && record_index_t'(lane) < tail_count_q) begin
+        joined[lane] = tail.lanes[lane];
+      end
+      for (int slot = 0; slot < NumLanes; slot++) begin
+        if (lane >= slot && lane - slot == int'(tail_count_q) && arrived[slot].valid) begin
+          joined[lane] = arrived[slot];
+        end
+      end
+    end
+    joined_count = ($clog2(Joined + 1))'(tail_count_q) + ($clog2(Joined + 1))'(lane_count);
+  end
+
+  // A gap follows every lane already held, so it only starts an empty tail,
+  // and the lanes of its clock follow it. One that must leave in parts holds
+  // back the lanes, so that no command overtakes the rest of its run, and
+  // those lanes join the run.
+  always_comb begin
+    push_valid     = 1'b0;
+    push_bundle    = tail;
+    trace_gap_take = 1'b0;
+    lanes_go       = 1'b0;
+    next_gap_valid = tail_gap_valid_q;
+    next_gap       = tail_gap_q;
+    next_lanes     = tail_lanes_q;
+    next_count     = tail_count_q;
+
+    if (trace_gap_pending && capture_q) begin
+      if (tail_empty || push_ready) begin
+        push_valid     = !tail_empty;
+        trace_gap_take = 1'b1;
+        lanes_go       = has_lanes && !trace_gap_split;
+        next_gap_valid = 1'b1;
+        next_gap       = taken_gap;
+        next_lanes     = lanes_go ? arrived : '0;
+        next_count     = lanes_go ? lane_count : '0;
+        if (tail_empty && push_ready
+            && (!backed_up || trace_gap_split || lane_count == record_index_t'(NumLanes))) begin
+          push_valid        = 1'b1;
+          push_bundle.gap   = taken_gap;
+          push_bundle.lanes = next_lanes;
+          next_gap_valid    = 1'b0;
+          next_count        = '0;
+        end
+      end
+    end else if (!(has_lanes && !push_ready && 32'(joined_count) > NumLanes)) begin
+      lanes_go = has_lanes;
+      if (push_ready && 32'(joined_count) >= NumLanes) begin
+        push_valid        = 1'b1;
+        push_bundle.gap   = tail.gap;
+        push_bundle.lanes = joined[NumLanes-1:0];
+        next_gap_valid    = 1'b0;
+        next_lanes        = joined[Joined-1:NumLanes];
+        next_count        = record_index_t'(32'(joined_count) - NumLanes);
+      end else if (push_ready && !backed_up && (tail_gap_valid_q || joined_count != '0)) begin
+        push_valid        = 1'b1;
+        push_bundle.gap   = tail.gap;
+        push_bundle.lanes = joined[NumLanes-1:0];
+        next_gap_valid    = 1'b0;
+        next_count        = '0;
+      end else begin
+        next_lanes = joined[NumLanes-1:0];
+        next_count = record_index_t'(joined_count);
+      end
+    end
+  end
+
+  assign trace_lost = has_lanes && !lanes_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_gap_valid_q <= 1'b0;
+      tail_count_q     <= '0;
+    end else begin
+      tail_gap_valid_q <= next_gap_valid;
+      tail_count_q     <= next_count;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tail_gap_q   <= next_gap;
+    tail_lanes_q <= next_lanes;
+  end
+
+  // bundle queue
+  logic    pop_valid;
+  logic    pop_ready;
+  bundle_t head;
+
+  pd_fifo #(
+    .T    (bundle_t),
+    .Depth(Depth)
+  ) u_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(push_valid),
+    .push_ready_o(push_ready),
+    .push_data_i (push_bundle),
+    .pop_valid_o (pop_valid),
+    .pop_ready_i (pop_ready),
+    .pop_data_o  (head),
+    .count_o     (count)
+  );
+
+  // records of the head bundle
+  pd_rec_t                     head_gap;
+  pd_rec_t       [Records-1:0] head_recs;
+  record_index_t               head_count;
+  pd_itime_t                   head_last_itime;
+
+  always_comb begin
+    head_gap                      = '0;
+    head_gap.valid                = head.gap.valid;
+    head_gap.itime                = head.gap.itime;
+    head_gap.ts                   = head.gap.ts;
+    head_gap.cls                  = CLS_GAP;
+    head_gap.subch                = pd_subch_t'(Subch);
+    head_gap.len                  = 6'(GapBytes);
+    head_gap.data[GapBytes*8-1:0] = head.gap.data;
+  end
+
+  pd_raw_format #(
+    .Subch(Subch)
+  ) u_format (
+    .gap_i  (head_gap),
+    .lanes_i(head.lanes),
+    .recs_o (head_recs)
+  );
+
+  always_comb begin
+    head_count      = '0;
+    head_last_itime = head_recs[0].itime;
+    for (int index = 0; index < Records; index++) begin
+      if (head_recs[index].valid) begin
+        head_count      = record_index_t'(index + 1);
+        head_last_itime = head_recs[index].itime;
+      end
+    end
+  end
+
+  // records not yet taken by the merger, from the first one on
+  record_index_t consumed_q;
+  record_index_t consumed_next;
+  logic          head_done;
+
+  always_comb begin
+    cmd_recs_o = '0;
+    for (int slot = 0; slot < Records; slot++) begin
+      for (int index = slot; index < Records; index++) begin
+        if (pop_valid && record_index_t'(index - slot) == consumed_q) begin
+          cmd_recs_o[slot] = head_recs[index];
+        end
+      end
+    end
+  end
+
+  assign head_done     = pop_valid && (consumed_q + record_index_t'(cmd_take_i) == head_count);
+  assign pop_ready     = head_done;
+  assign consumed_next = head_done ? '0 : consumed_q + record_index_t'(cmd_take_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      consumed_q <= '0;
+    end else begin
+      consumed_q <= consumed_next;
+    end
+  end
+
+  // Bound on the records not shown. Behind a second bundle it is the last
+  // record of the head, so that no compare is needed here.
+  always_comb begin
+    if (pop_valid && backed_up) begin
+      cmd_bound_o = head_last_itime;
+    end else if (tail_gap_valid_q) begin
+      cmd_bound_o = tail_gap_q.itime;
+    end else if (tail_count_q != '0) begin
+      cmd_bound_o = tail_lanes_q[0].itime;
+    end else if (trace_gap_pending) begin
+      cmd_bound_o = trace_gap_first;
+    end else if (has_lanes) begin
+      cmd_bound_o = lanes_q[0].itime;
+    end else begin
+      cmd_bound_o = released_q;
+    end
+  end
+
+  assign skid_rec_o = skid_gap_rec;
+
+  always_comb begin
+    if (skid_gap_pending) begin
+      skid_bound_o = skid_gap_first;
+    end else if (skid_gap_add) begin
+      skid_bound_o = drop_first_itime_q;
+    end else begin
+      skid_bound_o = released_q;
+    end
+  end
+
+  assign drop_inc_o  = trace_lost ? 8'(lane_count) : '0;
+  assign gap_event_o = trace_gap_take || skid_take_i;
+
+  // fields that the skid reports for the tracker, and the gap's fixed fields
+  logic unused;
+  assign unused = ^{drop_i.ranks, drop_i.last_itime, drop_i.last_ts[TsMaxWidth-1:RawTsWidth], trace_gap_rec.valid, trace_gap_rec.cls,
+                    trace_gap_rec.subch, trace_gap_rec.len, trace_gap_rec.data[255:GapBytes*8]};
+
+`ifndef SYNTHESIS
+  ap_count_shown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid == (count != '0));
+
+  ap_push_accepted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid |-> push_ready);
+
+  ap_tail_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(tail_count_q) <= NumLanes);
+
+  ap_lost_only_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trace_lost |-> !push_ready || trace_gap_pending);
+
+  ap_take_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(consumed_q) + 32'(cmd_take_i) <= (pop_valid ? 32'(head_count) : 0));
+
+  ap_head_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop_valid |-> head_count != '0 && consumed_q < head_count);
+
+  ap_released_monotone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> released_q >= $past(released_q));
+
+  ap_lanes_after_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lanes_i[0].valid |-> lanes_i[0].itime >= released_q);
+
+  ap_drop_after_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drop_i.valid |-> drop_i.first_itime >= released_q && drop_i.count != '0);
+
+  ap_bound_not_below_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop_valid |-> cmd_bound_o >= head_last_itime);
+
+  ap_skid_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    skid_gap_pending |-> skid_bound_o == skid_rec_o.itime);
+
+  ap_skid_split_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    skid_gap_split |-> skid_gap_pending && skid_rec_o.data[31:16] == 16'hFFFF);
+
+  for (genvar lane = 1; lane < NumLanes; lane++) begin : g_lane_checks
+    ap_lanes_packed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lanes_i[lane].valid |-> lanes_i[lane-1].valid);
+
+    ap_lanes_ordered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lanes_i[lane].valid |-> lanes_i[lane].itime > lanes_i[lane-1].itime);
+  end
+
+  for (genvar index = 1; index < Records; index++) begin : g_head_checks
+    ap_head_ordered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop_valid && head_recs[index].valid |-> head_recs[index].itime > head_recs[index-1].itime);
+  end
+
+  // every arriving lane is kept or counted
+  longint unsigned arrived_total;
+  longint unsigned pushed_total;
+  longint unsigned lost_total;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrived_total <= 0;
+      pushed_total  <= 0;
+      lost_total    <= 0;
+    end else begin
+      arrived_total <= arrived_total + longint'(lane_count);
+      pushed_total  <= pushed_total + (lanes_go ? longint'(lane_count) : 0);
+      lost_total    <= lost_total + longint'(drop_inc_o);
+    end
+  end
+
+  ap_lanes_conserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    arrived_total == pushed_total + lost_total);
+`endif
+
+endmodule

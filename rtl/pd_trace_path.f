@@ -1,0 +1,11 @@
+rtl/pd_fifo.sv
+rtl/pd_gap_tracker.sv
+rtl/pd_raw_format.sv
+rtl/pd_trace_fifo.sv
+rtl/pd_record_queue.sv
+rtl/pd_side_queue.sv
+rtl/pd_merge_buffer.sv
+rtl/pd_merge_leaf.sv
+rtl/pd_merge_node.sv
+rtl/pd_merger.sv
+rtl/pd_trace_path.sv

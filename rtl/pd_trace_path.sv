@@ -1,0 +1,148 @@
+module pd_trace_path #(
+  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+) (
+  input  logic                                                            clk_i,
+  // Only the assertions' disable iff reads the reset at the clock.
+  // verilator lint_off SYNCASYNCNET
+  input  logic                                                            rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  input  logic                                                            capture_i,
+  input  pd_pkg::pd_lanes_t [       Cfg.NumSubch-1:0]                     lanes_i,
+  input  pd_pkg::pd_drop_t  [       Cfg.NumSubch-1:0]                     drop_i,
+  input  pd_pkg::pd_itime_t [       Cfg.NumSubch-1:0]                     released_i,
+  input  pd_pkg::pd_viol_t  [       Cfg.NumSubch-1:0][pd_pkg::NumLanes:0] viol_i,
+  input  pd_pkg::pd_itime_t [       Cfg.NumSubch-1:0]                     viol_wm_i,
+  input  pd_pkg::pd_rec_t                                                 tl_rec_i,
+  input  pd_pkg::pd_itime_t                                               now_i,
+  input  pd_pkg::pd_ts_t                                                  offset_i,
+  input  logic                                                            sw_trigger_i,
+  output pd_pkg::pd_rec_t   [pd_pkg::NumMergeOut-1:0]                     out_recs_o,
+  output logic                                                            out_valid_o,
+  input  logic                                                            out_ready_i,
+  output logic              [       Cfg.NumSubch-1:0][               7:0] trace_drop_inc_o,
+  output logic              [                    7:0]                     side_drop_inc_o,
+  output logic                                                            gap_event_o
+);
+
+  import pd_pkg::*;
+
+  localparam int unsigned NumSubch = Cfg.NumSubch;
+  localparam int unsigned ViolOut = 2;
+  localparam int unsigned ViolTakeWidth = $clog2(ViolOut + 1);
+  localparam int unsigned NumLeaves = 3 * NumSubch + 2;
+  localparam int unsigned LeafMax = NumLanes + 1;
+  localparam int unsigned TriggerLeaf = 3 * NumSubch;
+  localparam int unsigned LoadLeaf = 3 * NumSubch + 1;
+
+  // merger sources
+  pd_rec_t   [NumLeaves-1:0][LeafMax-1:0] src_recs;
+  pd_rec_t   [ NumSubch-1:0][LeafMax-1:0] cmd_recs;
+  pd_rec_t   [ NumSubch-1:0]              skid_recs;
+  pd_itime_t [NumLeaves-1:0]              src_bound;
+  logic      [NumLeaves-1:0][        2:0] src_take;
+
+  // commands and skid gaps of each subchannel
+  logic      [ NumSubch-1:0]              trace_gap_event;
+
+  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_subch
+    pd_trace_fifo #(
+      .Cfg  (Cfg),
+      .Subch(subch)
+    ) u_trace_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .capture_i   (capture_i),
+      .lanes_i     (lanes_i[subch]),
+      .drop_i      (drop_i[subch]),
+      .released_i  (released_i[subch]),
+      .cmd_recs_o  (cmd_recs[subch]),
+      .cmd_bound_o (src_bound[subch]),
+      .cmd_take_i  (src_take[subch]),
+      .skid_rec_o  (skid_recs[subch]),
+      .skid_bound_o(src_bound[NumSubch+subch]),
+      .skid_take_i (src_take[NumSubch+subch][0]),
+      .drop_inc_o  (trace_drop_inc_o[subch]),
+      .gap_event_o (trace_gap_event[subch])
+    );
+  end
+
+  // violation, trigger and time-load records
+  pd_rec_t [NumSubch-1:0][      ViolOut-1:0] viol_recs;
+  logic    [NumSubch-1:0][ViolTakeWidth-1:0] viol_take;
+  pd_rec_t                                   trig_rec;
+  pd_rec_t                                   load_rec;
+  logic                                      side_gap_event;
+
+  pd_side_queue #(
+    .Cfg    (Cfg),
+    .ViolOut(ViolOut)
+  ) u_side_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .capture_i   (capture_i),
+    .viol_i      (viol_i),
+    .viol_wm_i   (viol_wm_i),
+    .tl_rec_i    (tl_rec_i),
+    .now_i       (now_i),
+    .offset_i    (offset_i),
+    .sw_trigger_i(sw_trigger_i),
+    .viol_recs_o (viol_recs),
+    .viol_bound_o(src_bound[2*NumSubch+:NumSubch]),
+    .viol_take_i (viol_take),
+    .trig_rec_o  (trig_rec),
+    .trig_bound_o(src_bound[TriggerLeaf]),
+    .trig_take_i (src_take[TriggerLeaf][0]),
+    .load_rec_o  (load_rec),
+    .load_bound_o(src_bound[LoadLeaf]),
+    .load_take_i (src_take[LoadLeaf][0]),
+    .drop_inc_o  (side_drop_inc_o),
+    .gap_event_o (side_gap_event)
+  );
+
+  always_comb begin
+    src_recs = 'b0;
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      src_recs[subch]                         = cmd_recs[subch];
+      src_recs[NumSubch+subch][0]             = skid_recs[subch];
+      src_recs[2*NumSubch+subch][ViolOut-1:0] = viol_recs[subch];
+      viol_take[subch]                        = ViolTakeWidth'(src_take[2*NumSubch+subch]);
+    end
+    src_recs[TriggerLeaf][0] = trig_rec;
+    src_recs[LoadLeaf][0]    = load_rec;
+  end
+
+  // time-ordered merge
+  pd_merger #(
+    .Cfg    (Cfg),
+    .ViolOut(ViolOut)
+  ) u_merger (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .src_recs_i (src_recs),
+    .src_bound_i(src_bound),
+    .src_take_o (src_take),
+    .out_recs_o (out_recs_o),
+    .out_valid_o(out_valid_o),
+    .out_ready_i(out_ready_i)
+  );
+
+  assign gap_event_o = |trace_gap_event || side_gap_event;
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (NumSubch >= 1 && NumSubch <= MaxSubch);
+    assert (Cfg.TraceFifoDepth >= 2);
+    assert (Cfg.SideFifoDepth >= 8);
+  end
+
+  ap_out_packed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> out_recs_o[0].valid);
+
+  ap_out_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_recs_o
+  ));
+`endif
+
+endmodule
