@@ -8,8 +8,12 @@ BUILD_TIMEOUT ?= 900
 # A Verilator build of the top level takes about 4 GB at its peak.
 VERILATOR_SLOTS ?= 3
 
+# Light C++ optimisation (-O1, and none for the start-up code) builds a large
+# testbench in about half the time of the default. With none at all its runs
+# were fifteen times slower.
 VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --quiet -j 2
+  --x-assign unique --x-initial unique --quiet -j 2 \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 VERILATOR_RUN_FLAGS  := +verilator+rand+reset+2
 VERILATOR_ERROR_LINES := ^%(Error|Fatal)
 
