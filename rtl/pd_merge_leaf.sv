@@ -158,6 +158,7 @@ module pd_merge_leaf #(
 
   always_ff @(posedge clk_i) begin
     for (int index = 0; index < Width; index++) begin
+      entries_q[index]     <= '0;
       entries_q[index].key <= step_i ? rebase(rec_key[index]) : rec_key[index];
       entries_q[index].rec <= recs_i[index];
     end

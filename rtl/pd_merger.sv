@@ -34,9 +34,14 @@ module pd_merger #(
   typedef logic [KeyWidth-1:0] key_t;
   typedef logic [HiWidth-1:0] hi_t;
 
+  // An entry fills whole 32-bit words, so that simulators copy it word by
+  // word. The spare bits are constant and synthesis removes them.
+  localparam int unsigned SpareWidth = 32 - (KeyWidth + $bits(pd_rec_t)) % 32;
+
   typedef struct packed {
-    key_t    key;
-    pd_rec_t rec;
+    logic [SpareWidth-1:0] spare;
+    key_t                  key;
+    pd_rec_t               rec;
   } entry_t;
 
   typedef logic [HeapSize-1:0][7:0] width_table_t;

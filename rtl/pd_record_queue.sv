@@ -28,6 +28,15 @@ module pd_record_queue #(
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned InCountWidth = $clog2(NumIn + 1);
 
+  // A stored record fills whole 32-bit words, so that simulators copy it word
+  // by word. The spare bits are constant and synthesis removes them.
+  localparam int unsigned SpareWidth = 32 - $bits(pd_rec_t) % 32;
+
+  typedef struct packed {
+    logic [SpareWidth-1:0] spare;
+    pd_rec_t               rec;
+  } stored_t;
+
   typedef logic [BankBits-1:0] bank_t;
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [InCountWidth-1:0] in_count_t;
@@ -141,8 +150,8 @@ module pd_record_queue #(
   logic    [Banks-1:0] bank_pop;
   logic    [Banks-1:0] bank_push_ready;
   logic    [Banks-1:0] bank_pop_valid;
-  pd_rec_t [Banks-1:0] bank_push_rec;
-  pd_rec_t [Banks-1:0] bank_head;
+  stored_t [Banks-1:0] bank_push_rec;
+  stored_t [Banks-1:0] bank_head;
   logic    [Banks-1:0][$clog2(BankDepth+1)-1:0] bank_count;
 
   always_comb begin
@@ -150,7 +159,7 @@ module pd_record_queue #(
       bank_t offset;
       offset              = bank_t'(bank) - write_bank_q;
       bank_push[bank]     = (BankBits + 1)'(offset) < push_count;
-      bank_push_rec[bank] = (int'(offset) < Slots) ? slot_rec[offset] : '0;
+      bank_push_rec[bank] = '{spare: '0, rec: (int'(offset) < Slots) ? slot_rec[offset] : '0};
       offset              = bank_t'(bank) - read_bank_q;
       bank_pop[bank]      = (BankBits + 1)'(offset) < (BankBits + 1)'(take_i);
     end
@@ -158,7 +167,7 @@ module pd_record_queue #(
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     pd_fifo #(
-      .T    (pd_rec_t),
+      .T    (stored_t),
       .Depth(BankDepth)
     ) u_fifo (
       .clk_i       (clk_i),
@@ -190,7 +199,7 @@ module pd_record_queue #(
     for (int index = 0; index < NumOut; index++) begin
       out_recs_o[index] = '0;
       if (count_t'(index) < count_q) begin
-        out_recs_o[index] = bank_head[read_bank_q+bank_t'(index)];
+        out_recs_o[index] = bank_head[read_bank_q+bank_t'(index)].rec;
       end
     end
   end

@@ -38,6 +38,15 @@ module pd_trace_fifo #(
     pd_lanes_t lanes;
   } bundle_t;
 
+  // A stored bundle fills whole 32-bit words, so that simulators copy it word
+  // by word. The spare bits are constant and synthesis removes them.
+  localparam int unsigned SpareWidth = 32 - $bits(bundle_t) % 32;
+
+  typedef struct packed {
+    logic [SpareWidth-1:0] spare;
+    bundle_t               bundle;
+  } stored_t;
+
   typedef logic [RecordIndexWidth-1:0] record_index_t;
 
   // input stage
@@ -285,20 +294,25 @@ module pd_trace_fifo #(
   // bundle queue
   logic    pop_valid;
   logic    pop_ready;
+  stored_t pushed;
+  stored_t popped;
   bundle_t head;
 
+  assign pushed = '{spare: '0, bundle: push_bundle};
+  assign head   = popped.bundle;
+
   pd_fifo #(
-    .T    (bundle_t),
+    .T    (stored_t),
     .Depth(Depth)
   ) u_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .push_valid_i(push_valid),
     .push_ready_o(push_ready),
-    .push_data_i (push_bundle),
+    .push_data_i (pushed),
     .pop_valid_o (pop_valid),
     .pop_ready_i (pop_ready),
-    .pop_data_o  (head),
+    .pop_data_o  (popped),
     .count_o     (count)
   );
 
@@ -401,7 +415,7 @@ module pd_trace_fifo #(
 
   // fields that the skid reports for the tracker, and the gap's fixed fields
   logic unused;
-  assign unused = ^{drop_i.ranks, drop_i.last_itime, drop_i.last_ts[TsMaxWidth-1:RawTsWidth], trace_gap_rec.valid, trace_gap_rec.cls,
+  assign unused = ^{drop_i.ranks, drop_i.last_itime, drop_i.last_ts[TsMaxWidth-1:RawTsWidth], popped.spare, trace_gap_rec.valid, trace_gap_rec.cls,
                     trace_gap_rec.subch, trace_gap_rec.len, trace_gap_rec.data[255:GapBytes*8]};
 
 `ifndef SYNTHESIS
