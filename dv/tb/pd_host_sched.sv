@@ -73,6 +73,7 @@ package pd_host_sched_pkg;
 
   typedef enum int {
     StepActive,
+    StepPrechargeAll,
     StepCloseAll,
     StepRefresh,
     StepClearSet,
@@ -901,11 +902,11 @@ package pd_host_sched_pkg;
 
     function void add_prelude(bit both_ranks);
       add_step(StepActive, 0);
-      add_step(StepCloseAll, 0);
+      add_step(StepPrechargeAll, 0);
       add_step(StepRefresh, 0);
       if (both_ranks) begin
         add_step(StepActive, 1);
-        add_step(StepCloseAll, 1);
+        add_step(StepPrechargeAll, 1);
         add_step(StepRefresh, 1);
       end
       add_step(StepWait);
@@ -1188,6 +1189,14 @@ package pd_host_sched_pkg;
           if (power[s][r] == PowerDown) return step_issue(s, r, CMD_PDX, 0, 0, 0, 0, t, slots);
           if (power[s][r] == PowerSelfRefresh) return step_issue(s, r, CMD_SRX, 0, 0, 0, 0, t, slots);
           step_index++;
+          return 0;
+        end
+        // a PREab even with every bank closed, so a checker that lost track of them knows them again
+        StepPrechargeAll: begin
+          if (step_issue(s, r, CMD_PREAB, 0, 0, 0, 0, t, slots)) begin
+            step_index++;
+            return 1;
+          end
           return 0;
         end
         StepCloseAll: begin

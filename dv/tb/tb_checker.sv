@@ -1019,6 +1019,7 @@ module tb_checker #(
   // tests
   task automatic test_rules(bit inject_it);
     int only = -1;
+    bit skip_long = $test$plusargs("skip_long");
     void'($value$plusargs("rule=%d", only));
     sched.random_traffic = 0;
     run(20);
@@ -1027,6 +1028,8 @@ module tb_checker #(
       // the other rules of the build cannot make these binding alone
       if (rule inside {R_RR_RANK, R_WW_RANK, R_RW_RANK, R_WR_RANK} && Cfg.NumRanks < 2) continue;
       if (rule == R_FAW && Cfg.NumBankGroups < 3) continue;
+      // the count rules take tens of thousands of clocks to reach their limits
+      if (skip_long && rule inside {R_REF_POSTPONE, R_REF_PULLIN, R_RAA_MMT}) continue;
       directed(rule, inject_it, inject_it ? "missed by one" : "met exactly");
     end
     compare_totals(inject_it ? "rules missed by one" : "rules met exactly");
