@@ -6,7 +6,7 @@ module pd_ingress #(
   input  logic                                      rst_ni,
   input  slot_t             [Cfg.NumSubch-1:0][7:0] tap_i,
   input  pd_pkg::pd_itime_t                         stamp_itime_i,
-  input  pd_pkg::pd_ts_t                            stamp_offset_i,
+  input  pd_pkg::pd_ts_t                            stamp_ts_i,
   output pd_pkg::pd_lanes_t [Cfg.NumSubch-1:0]      lanes_o,
   output pd_pkg::pd_drop_t  [Cfg.NumSubch-1:0]      drop_o,
   output pd_pkg::pd_itime_t [Cfg.NumSubch-1:0]      released_o
@@ -17,32 +17,24 @@ module pd_ingress #(
   localparam int unsigned NumSubch = Cfg.NumSubch;
   localparam int unsigned Phases = PhasesPerClock;
   localparam int unsigned PhaseBits = $clog2(Phases);
-  localparam int unsigned HalfWidth = ITimeWidth / 2;
   localparam pd_ts_t TsMask = (Cfg.TsWidth >= TsMaxWidth) ? '1 : ((pd_ts_t'(1) << Cfg.TsWidth) - 1);
   // a held record is at most about 32 * NumSubch / NumLanes tap clocks old, so
   // 8-bit tap clock tags compare without ambiguity up to eight subchannels
   localparam int unsigned TagWidth = 8;
 
-  typedef logic [HalfWidth-1:0] half_t;
+  // stamp every phase once for all subchannels, from the timestamp of phase 0
+  logic   [Phases-1:0][PhaseBits:0]   phase_lo;
+  logic   [TsMaxWidth-PhaseBits-1:0] stamp_hi_carry;
+  pd_ts_t [Phases-1:0]               phase_ts_d;
 
-  // stamp every phase once for all subchannels, each 64-bit sum as two 32-bit
-  // halves with carry select
-  logic   [Phases-1:0][HalfWidth:0] phase_lo;
-  half_t                            stamp_hi_plain;
-  half_t                            stamp_hi_carry;
-  pd_ts_t [Phases-1:0]              phase_ts_d;
-
-  assign stamp_hi_plain = stamp_itime_i[ITimeWidth-1:HalfWidth] + stamp_offset_i[ITimeWidth-1:HalfWidth];
-  assign stamp_hi_carry = stamp_itime_i[ITimeWidth-1:HalfWidth] + stamp_offset_i[ITimeWidth-1:HalfWidth]
-      + 1'b1;
+  assign stamp_hi_carry = stamp_ts_i[TsMaxWidth-1:PhaseBits] + 1'b1;
 
   always_comb begin
     for (int phase = 0; phase < Phases; phase++) begin
-      phase_lo[phase] = {1'b0, stamp_itime_i[HalfWidth-1:PhaseBits], PhaseBits'(phase)}
-          + {1'b0, stamp_offset_i[HalfWidth-1:0]};
+      phase_lo[phase] = {1'b0, stamp_ts_i[PhaseBits-1:0]} + (PhaseBits + 1)'(phase);
       phase_ts_d[phase] = {
-        phase_lo[phase][HalfWidth] ? stamp_hi_carry : stamp_hi_plain,
-        phase_lo[phase][HalfWidth-1:0]
+        phase_lo[phase][PhaseBits] ? stamp_hi_carry : stamp_ts_i[TsMaxWidth-1:PhaseBits],
+        phase_lo[phase][PhaseBits-1:0]
       } & TsMask;
     end
   end

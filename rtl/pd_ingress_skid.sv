@@ -26,7 +26,6 @@ module pd_ingress_skid #(
   localparam int unsigned PtrWidth = $clog2(Depth);
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned ArrivalCountWidth = $clog2(Phases + 1);
-  localparam int unsigned LaneCountWidth = $clog2(NumLanes + 1);
   // the ring is cut into one way per phase, so the arrivals of a clock and the
   // six head positions each fall in distinct ways
   localparam int unsigned Ways = Phases;
@@ -67,17 +66,35 @@ module pd_ingress_skid #(
     return tag_t'(itime >> PhaseBits);
   endfunction
 
-  // tap register
-  logic     [Phases-1:0] tap_valid_q;
-  command_t [Phases-1:0] tap_command_q;
+  // tap register, with the place of each slot among the occupied ones and
+  // their count taken ahead of it, so that neither the compaction nor the
+  // head positions of the next clock wait for a running sum
+  logic     [           Phases-1:0]                        tap_valid_q;
+  logic     [           Phases-1:0][ArrivalCountWidth-1:0] slot_rank_q;
+  logic     [ArrivalCountWidth-1:0]                        tap_count_q;
+  command_t [           Phases-1:0]                        tap_command_q;
+  logic     [           Phases-1:0][ArrivalCountWidth-1:0] slot_rank_d;
+  logic     [ArrivalCountWidth-1:0]                        tap_count_d;
+
+  always_comb begin
+    tap_count_d = '0;
+    for (int phase = 0; phase < Phases; phase++) begin
+      slot_rank_d[phase] = tap_count_d;
+      tap_count_d        = tap_count_d + ArrivalCountWidth'(tap_i[phase].valid);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tap_valid_q <= '0;
+      slot_rank_q <= '0;
+      tap_count_q <= '0;
     end else begin
       for (int phase = 0; phase < Phases; phase++) begin
         tap_valid_q[phase] <= tap_i[phase].valid;
       end
+      slot_rank_q <= slot_rank_d;
+      tap_count_q <= tap_count_d;
     end
   end
 
@@ -93,20 +110,16 @@ module pd_ingress_skid #(
   end
 
   // compact occupied slots in phase order
-  logic     [           Phases-1:0][ArrivalCountWidth-1:0] slot_rank;
-  arrival_t [           Phases-1:0]                        arrival_d;
-  logic     [ArrivalCountWidth-1:0]                        arrival_count_d;
+  arrival_t [           Phases-1:0] arrival_d;
+  logic     [ArrivalCountWidth-1:0] arrival_count_d;
+
+  assign arrival_count_d = tap_count_q;
 
   always_comb begin
-    arrival_count_d = '0;
-    for (int phase = 0; phase < Phases; phase++) begin
-      slot_rank[phase] = arrival_count_d;
-      arrival_count_d  = arrival_count_d + ArrivalCountWidth'(tap_valid_q[phase]);
-    end
     arrival_d = '0;
     for (int index = 0; index < Phases; index++) begin
       for (int phase = index; phase < Phases; phase++) begin
-        if (tap_valid_q[phase] && slot_rank[phase] == ArrivalCountWidth'(index)) begin
+        if (tap_valid_q[phase] && slot_rank_q[phase] == ArrivalCountWidth'(index)) begin
           arrival_d[index].command = tap_command_q[phase];
           arrival_d[index].phase   = pd_phase_t'(phase);
         end
@@ -160,8 +173,6 @@ module pd_ingress_skid #(
   logic   [RowIndexWidth-1:0] way_row;
   entry_t [         Ways-1:0] way_entry;
   entry_t [        Heads-1:0] head_entry;
-  tag_t   [        Heads-1:0] head_tag;
-  logic   [        Heads-1:0] head_exists;
   logic   [     CountWidth:0] filled;
 
   assign way_row = read_ptr_q[PtrWidth-1-:RowIndexWidth];
@@ -176,37 +187,106 @@ module pd_ingress_skid #(
       end
     end
     for (int head = 0; head < Heads; head++) begin
-      head_exists[head] = (CountWidth + 1)'(head) < filled;
       if (CountWidth'(head) < count_q) begin
         head_entry[head] = way_entry[read_ptr_q[PhaseBits-1:0]+PhaseBits'(head)];
-        head_tag[head]   = tag_of(head_entry[head].itime);
       end else begin
         head_entry[head] = arrival_entry[PhaseBits'(CountWidth'(head)-count_q)];
-        head_tag[head]   = clock_tag;
       end
     end
   end
 
-  assign hold_valid_o = head_exists[NumLanes];
-  assign hold_tag_o   = head_tag[NumLanes];
+  // The tags and presence of the head positions are registered, computed a
+  // clock ahead, so that the release decision across subchannels starts at
+  // flops instead of behind the ring read.
+  logic [Heads-1:0] head_exists_q;
+  tag_t [Heads-1:0] head_tag_q;
+
+  assign hold_valid_o = head_exists_q[NumLanes];
+  assign hold_tag_o   = head_tag_q[NumLanes];
 
   // release in step with every subchannel that holds a record
-  logic [      NumLanes-1:0] release_lane;
-  logic [LaneCountWidth-1:0] release_count;
+  logic [NumLanes-1:0] release_lane;
+  logic [  NumLanes:0] release_exact;
 
   always_comb begin
-    release_count = '0;
     for (int lane = 0; lane < NumLanes; lane++) begin
-      release_lane[lane] = head_exists[lane];
+      release_lane[lane] = head_exists_q[lane];
       if (lane > 0) begin
         release_lane[lane] &= release_lane[lane-1];
       end
       for (int subch = 0; subch < Cfg.NumSubch; subch++) begin
-        if (hold_valid_i[subch] && !tag_not_after(head_tag[lane], hold_tag_i[subch])) begin
+        if (hold_valid_i[subch] && !tag_not_after(head_tag_q[lane], hold_tag_i[subch])) begin
           release_lane[lane] = 1'b0;
         end
       end
-      release_count = release_count + LaneCountWidth'(release_lane[lane]);
+    end
+    // one-hot count of released lanes, which are always the first ones
+    for (int count = 0; count <= NumLanes; count++) begin
+      release_exact[count] = (count == 0 || release_lane[count-1])
+          && (count == NumLanes || !release_lane[count]);
+    end
+  end
+
+  // Everything that depends on the number released is prepared for each
+  // possible number and then selected, to keep arithmetic off that path.
+  localparam int unsigned Reach = NumLanes + Heads;
+
+  tag_t                                  next_tag;
+  tag_t [     Reach-1:0]                 reach_tag;
+  logic [  CountWidth:0]                 offered;
+  logic [    NumLanes:0][CountWidth-1:0] count_next;
+  logic [    NumLanes:0][  PtrWidth-1:0] read_ptr_next;
+  logic [    NumLanes:0][     Heads-1:0] exists_next;
+  logic [CountWidth-1:0]                 count_d;
+  logic [  PtrWidth-1:0]                 read_ptr_d;
+  logic [     Heads-1:0]                 head_exists_d;
+  tag_t [     Heads-1:0]                 head_tag_d;
+
+  // The next arrivals need no cut to the room here, because the head
+  // positions lie far below the depth.
+  assign next_tag = tag_of(next_itime_i);
+  assign offered  = filled + (CountWidth + 1)'(arrival_count_d);
+
+  always_comb begin
+    for (int position = 0; position < Reach; position++) begin
+      if ((CountWidth + 1)'(position) < (CountWidth + 1)'(count_q)) begin
+        reach_tag[position] = tag_of(ring_q[read_ptr_q+PtrWidth'(position)].itime);
+      end else if ((CountWidth + 1)'(position) < filled) begin
+        reach_tag[position] = clock_tag;
+      end else begin
+        reach_tag[position] = next_tag;
+      end
+    end
+    for (int count = 0; count <= NumLanes; count++) begin
+      count_next[count]    = CountWidth'(filled - (CountWidth + 1)'(count));
+      read_ptr_next[count] = read_ptr_q + PtrWidth'(count);
+      for (int head = 0; head < Heads; head++) begin
+        exists_next[count][head] = (CountWidth + 1)'(head + count) < offered;
+      end
+    end
+    count_d       = '0;
+    read_ptr_d    = '0;
+    head_exists_d = '0;
+    head_tag_d    = '0;
+    for (int count = 0; count <= NumLanes; count++) begin
+      if (release_exact[count]) begin
+        count_d       |= count_next[count];
+        read_ptr_d    |= read_ptr_next[count];
+        head_exists_d |= exists_next[count];
+        for (int head = 0; head < Heads; head++) begin
+          head_tag_d[head] |= reach_tag[count+head];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_exists_q <= '0;
+      head_tag_q    <= '0;
+    end else begin
+      head_exists_q <= head_exists_d;
+      head_tag_q    <= head_tag_d;
     end
   end
 
@@ -237,9 +317,9 @@ module pd_ingress_skid #(
       write_ptr_q <= '0;
       count_q     <= '0;
     end else begin
-      read_ptr_q  <= read_ptr_q + PtrWidth'(release_count);
+      read_ptr_q  <= read_ptr_d;
       write_ptr_q <= write_ptr_q + PtrWidth'(kept);
-      count_q     <= CountWidth'(filled - (CountWidth + 1)'(release_count));
+      count_q     <= count_d;
     end
   end
 
@@ -290,7 +370,7 @@ module pd_ingress_skid #(
   always_comb begin
     released_d = next_itime_i;
     for (int head = 0; head < Heads; head++) begin
-      if (release_count == LaneCountWidth'(head) && head_exists[head]) begin
+      if (release_exact[head] && head_exists_q[head]) begin
         released_d = head_entry[head].itime;
       end
     end
@@ -321,7 +401,21 @@ module pd_ingress_skid #(
   initial begin
     assert (Depth % Ways == 0 && (Depth & (Depth - 1)) == 0 && Depth >= 2 * Ways);
     assert (Heads <= Ways);
+    assert (Heads < Depth);
   end
+
+  ap_tap_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tap_count_q == ArrivalCountWidth'($countones(tap_valid_q)));
+
+  for (genvar phase = 1; phase < Phases; phase++) begin : g_rank_checks
+    ap_slot_rank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_rank_q[phase] == slot_rank_q[phase-1] + ArrivalCountWidth'(tap_valid_q[phase-1]));
+  end
+
+  ap_release_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(release_exact));
 
   ap_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(Depth));
@@ -340,7 +434,17 @@ module pd_ingress_skid #(
 
   ap_oldest_tag_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    count_q != 0 |-> (clock_tag - head_tag[0]) < tag_t'(1 << (TagWidth - 1)));
+    count_q != 0 |-> (clock_tag - head_tag_q[0]) < tag_t'(1 << (TagWidth - 1)));
+
+  for (genvar head = 0; head < Heads; head++) begin : g_head_checks
+    ap_head_exists_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_exists_q[head] == ((CountWidth + 1)'(head) < filled));
+
+    ap_head_tag_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_exists_q[head] |-> head_tag_q[head] == tag_of(head_entry[head].itime));
+  end
 
   ap_released_monotone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> released_q >= $past(released_q));

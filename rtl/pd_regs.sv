@@ -233,14 +233,19 @@ module pd_regs #(
   logic    [ DataWidth-1:0] wdata_q;
   logic                     capture;
   logic                     decode_line_first;
+  logic                     decode_misc;
   logic                     pready_q;
   logic                     pslverr_q;
   logic    [ DataWidth-1:0] prdata_q;
   logic    [ DataWidth-1:0] read_word;
+  logic    [ DataWidth-1:0] offset_word;
+  logic                     offset_low_read_q;
+  logic                     offset_high_read_q;
   logic                     rd_req_q;
   region_e                  region_d;
 
   assign decode_line_first = (decode_region == RegionLine) && (decode_index[3:0] == 4'd0);
+  assign decode_misc       = decode_region == RegionMisc;
 
   // A transfer is taken in the first clock that PSEL is seen in idle. That is
   // the setup phase, except after reset, when the setup phase may have been
@@ -289,6 +294,8 @@ module pd_regs #(
       pslverr_q <= 1'b0;
       prdata_q  <= '0;
       rd_req_q  <= 1'b0;
+      offset_low_read_q  <= 1'b0;
+      offset_high_read_q <= 1'b0;
     end else begin
       state_q <= state_d;
       if (capture) begin
@@ -296,10 +303,12 @@ module pd_regs #(
         index_q  <= decode_index;
         write_q  <= apb_req_i.pwrite;
         wdata_q  <= apb_req_i.pwdata;
+        offset_low_read_q  <= decode_misc && decode_index == IndexWidth'(WordOffsetLo);
+        offset_high_read_q <= decode_misc && decode_index == IndexWidth'(WordOffsetHi);
       end
       pready_q  <= state_d == StRespond;
       pslverr_q <= (state_d == StRespond) && (region_d == RegionNone);
-      prdata_q  <= (state_q == StRead) ? read_word : '0;
+      prdata_q  <= (state_q == StRead) ? (read_word | offset_word) : '0;
       rd_req_q  <= state_d == StLineWait;
     end
   end
@@ -545,10 +554,22 @@ module pd_regs #(
       WordReadLine:     misc_word = DataWidth'(read_line_q);
       WordRecords:      misc_word = records_i;
       WordBlockSeq:     misc_word = block_seq_i;
-      WordOffsetLo:     misc_word = offset_i[31:0];
-      WordOffsetHi:     misc_word = offset_i[63:32];
+      WordOffsetLo:     misc_word = '0;
+      WordOffsetHi:     misc_word = '0;
       default:          misc_word = '0;
     endcase
+  end
+
+  // The time offset is formed by a subtraction in the clock of the read, so
+  // it joins the read data after the mux, with its word decoded at setup.
+  always_comb begin
+    offset_word = '0;
+    if (offset_low_read_q) begin
+      offset_word = offset_i[31:0];
+    end
+    if (offset_high_read_q) begin
+      offset_word = offset_i[63:32];
+    end
   end
 
   always_comb begin

@@ -6,7 +6,7 @@ module pd_timebase #(
   input  logic              [63:0] systime_i,
   input  logic                     systime_load_i,
   output pd_pkg::pd_itime_t        stamp_itime_o,
-  output pd_pkg::pd_ts_t           stamp_offset_o,
+  output pd_pkg::pd_ts_t           stamp_ts_o,
   output pd_pkg::pd_itime_t        now_o,
   output logic                     load_seen_o,
   output pd_pkg::pd_itime_t        load_itime_o,
@@ -17,54 +17,59 @@ module pd_timebase #(
   import pd_pkg::*;
 
   localparam int unsigned PhaseBits = $clog2(PhasesPerClock);
-  localparam int unsigned HalfWidth = ITimeWidth / 2;
   localparam pd_itime_t ClockStep = pd_itime_t'(PhasesPerClock);
   localparam pd_ts_t TsMask = (Cfg.TsWidth >= TsMaxWidth) ? '1 : ((pd_ts_t'(1) << Cfg.TsWidth) - 1);
   localparam int unsigned TimeLoadBytes = 24;
 
-  typedef logic [HalfWidth-1:0] half_t;
+  // clock count, as two halves so that no carry runs the full width
+  localparam int unsigned ClockBits = ITimeWidth - PhaseBits;
+  localparam int unsigned ClockLowBits = ClockBits / 2;
+  localparam int unsigned ClockHighBits = ClockBits - ClockLowBits;
 
-  // clock count
-  logic      [ITimeWidth-PhaseBits-1:0] clock_q;
-  pd_itime_t                            now;
+  logic      [ ClockLowBits-1:0] clock_low_q;
+  logic      [ClockHighBits-1:0] clock_high_q;
+  pd_itime_t                     now;
 
-  assign now = {clock_q, PhaseBits'(0)};
+  assign now = {clock_high_q, clock_low_q, PhaseBits'(0)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clock_q <= '0;
+      clock_low_q  <= '0;
+      clock_high_q <= '0;
     end else begin
-      clock_q <= clock_q + 1'b1;
+      clock_low_q <= clock_low_q + 1'b1;
+      if (&clock_low_q) begin
+        clock_high_q <= clock_high_q + 1'b1;
+      end
     end
   end
 
-  // offset of a load, systime minus now, as two 32-bit halves with carry select
-  logic   [HalfWidth:0] load_lo;
-  half_t                load_hi_borrow;
-  half_t                load_hi_plain;
-  pd_ts_t               load_offset;
-
-  assign load_lo = {1'b0, systime_i[HalfWidth-1:0]} + {1'b0, ~now[HalfWidth-1:0]} + 1'b1;
-  assign load_hi_plain = systime_i[ITimeWidth-1:HalfWidth] + ~now[ITimeWidth-1:HalfWidth] + 1'b1;
-  assign load_hi_borrow = systime_i[ITimeWidth-1:HalfWidth] + ~now[ITimeWidth-1:HalfWidth];
-  assign load_offset = {
-    load_lo[HalfWidth] ? load_hi_plain : load_hi_borrow, load_lo[HalfWidth-1:0]
-  } & TsMask;
-
-  // timestamp of the load clock in the old base
-  pd_ts_t               offset_q;
-  logic   [HalfWidth:0] old_lo;
-  half_t                old_hi_carry;
-  half_t                old_hi_plain;
-  pd_ts_t               old_ts;
-
-  assign old_lo = {1'b0, now[HalfWidth-1:0]} + {1'b0, offset_q[HalfWidth-1:0]};
-  assign old_hi_plain = now[ITimeWidth-1:HalfWidth] + offset_q[ITimeWidth-1:HalfWidth];
-  assign old_hi_carry = now[ITimeWidth-1:HalfWidth] + offset_q[ITimeWidth-1:HalfWidth] + 1'b1;
-  assign old_ts = {old_lo[HalfWidth] ? old_hi_carry : old_hi_plain, old_lo[HalfWidth-1:0]} & TsMask;
-
-  // offset and load registers
+  // systime_i loads the timestamp of the stamped clock with no arithmetic, and
+  // the offset is derived from that register. The timestamp steps only from
+  // the second clock after reset, because the first two both stamp clock 0.
   pd_itime_t stamp_itime_q;
+  pd_ts_t    stamp_ts_q;
+  logic      stepping_q;
+  pd_ts_t    next_ts;
+  pd_ts_t    systime;
+
+  // one clock step of the timestamp, as two halves like the clock count
+  localparam int unsigned StepBits = TsMaxWidth - PhaseBits;
+  localparam int unsigned StepLowBits = StepBits / 2;
+  localparam int unsigned StepHighBits = StepBits - StepLowBits;
+
+  logic [ StepLowBits-1:0] step_low;
+  logic [StepHighBits-1:0] step_high;
+
+  assign step_low  = stamp_ts_q[PhaseBits+:StepLowBits] + 1'b1;
+  assign step_high = stamp_ts_q[TsMaxWidth-1-:StepHighBits]
+      + StepHighBits'(&stamp_ts_q[PhaseBits+:StepLowBits]);
+
+  assign systime = pd_ts_t'(systime_i) & TsMask;
+  assign next_ts = stepping_q ? ({step_high, step_low, stamp_ts_q[PhaseBits-1:0]} & TsMask)
+      : stamp_ts_q;
+
+  // load registers
   logic      load_seen_q;
   pd_itime_t load_itime_q;
   logic      tl_valid_q;
@@ -74,7 +79,8 @@ module pd_timebase #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stamp_itime_q <= '0;
-      offset_q      <= '0;
+      stamp_ts_q    <= '0;
+      stepping_q    <= 1'b0;
       load_seen_q   <= 1'b0;
       load_itime_q  <= '0;
       tl_valid_q    <= 1'b0;
@@ -82,16 +88,22 @@ module pd_timebase #(
       tl_old_q      <= '0;
     end else begin
       stamp_itime_q <= now;
+      stamp_ts_q    <= systime_load_i ? systime : next_ts;
+      stepping_q    <= 1'b1;
       tl_valid_q    <= systime_load_i;
       if (systime_load_i) begin
-        offset_q     <= load_offset;
         load_seen_q  <= 1'b1;
         load_itime_q <= now;
-        tl_new_q     <= pd_ts_t'(systime_i) & TsMask;
-        tl_old_q     <= old_ts;
+        tl_new_q     <= systime;
+        tl_old_q     <= next_ts;
       end
     end
   end
+
+  // offset of the stamped clock
+  pd_ts_t offset;
+
+  assign offset = (stamp_ts_q - stamp_itime_q) & TsMask;
 
   // time-load record
   always_comb begin
@@ -106,33 +118,40 @@ module pd_timebase #(
     tl_rec_o.data[128+:TsMaxWidth] = tl_old_q;
   end
 
-  assign stamp_itime_o  = stamp_itime_q;
-  assign stamp_offset_o = offset_q;
-  assign now_o          = now;
-  assign load_seen_o    = load_seen_q;
-  assign load_itime_o   = load_itime_q;
-  assign offset_o       = offset_q;
+  assign stamp_itime_o = stamp_itime_q;
+  assign stamp_ts_o    = stamp_ts_q;
+  assign now_o         = now;
+  assign load_seen_o   = load_seen_q;
+  assign load_itime_o  = load_itime_q;
+  assign offset_o      = offset;
 
 `ifndef SYNTHESIS
   initial begin
     assert (Cfg.TsWidth >= RawTsWidth && Cfg.TsWidth <= TsMaxWidth);
   end
 
+  // The sampled reset starts each check, because flops still in reset at the
+  // edge that releases it do not step there.
   ap_now_steps :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> now == $past(now) + ClockStep);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni |=> now == $past(now) + ClockStep);
 
   ap_stamp_trails_now :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> stamp_itime_q == $past(now));
 
-  ap_offset_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (offset_q & ~TsMask) == '0);
+  ap_offset_zero_before_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !load_seen_q |-> offset == '0);
 
   ap_load_applied :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    systime_load_i |=> tl_valid_q && ((stamp_itime_q + offset_q) & TsMask) == tl_new_q);
+    rst_ni && systime_load_i |=> tl_valid_q && stamp_ts_q == tl_new_q
+    && ((stamp_itime_q + offset) & TsMask) == tl_new_q);
+
+  ap_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stepping_q |-> next_ts == ((stamp_ts_q + ClockStep) & TsMask));
 
   ap_offset_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !systime_load_i |=> $stable(offset_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !systime_load_i |=> $stable(offset));
 `endif
 
 endmodule

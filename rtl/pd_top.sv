@@ -34,7 +34,7 @@ module pd_top #(
 
   // time base
   pd_itime_t stamp_itime;
-  pd_ts_t    stamp_offset;
+  pd_ts_t    stamp_ts;
   pd_itime_t now;
   logic      load_seen;
   pd_itime_t load_itime;
@@ -107,7 +107,7 @@ module pd_top #(
     .systime_i     (systime_i),
     .systime_load_i(systime_load_i),
     .stamp_itime_o (stamp_itime),
-    .stamp_offset_o(stamp_offset),
+    .stamp_ts_o    (stamp_ts),
     .now_o         (now),
     .load_seen_o   (load_seen),
     .load_itime_o  (load_itime),
@@ -124,7 +124,7 @@ module pd_top #(
     .rst_ni        (rst_ni),
     .tap_i         (tap_i),
     .stamp_itime_i (stamp_itime),
-    .stamp_offset_i(stamp_offset),
+    .stamp_ts_i    (stamp_ts),
     .lanes_o       (ingress_lanes),
     .drop_o        (ingress_drop),
     .released_o    (ingress_released)

@@ -32,7 +32,7 @@ module tb_ingress #(
   logic      [        63:0] systime;
   logic                     systime_load;
   pd_itime_t                stamp_itime;
-  pd_ts_t                   stamp_offset;
+  pd_ts_t                   stamp_ts;
   pd_itime_t                now;
   logic                     load_seen;
   pd_itime_t                load_itime;
@@ -50,7 +50,7 @@ module tb_ingress #(
     .systime_i     (systime),
     .systime_load_i(systime_load),
     .stamp_itime_o (stamp_itime),
-    .stamp_offset_o(stamp_offset),
+    .stamp_ts_o    (stamp_ts),
     .now_o         (now),
     .load_seen_o   (load_seen),
     .load_itime_o  (load_itime),
@@ -66,7 +66,7 @@ module tb_ingress #(
     .rst_ni        (rst_n),
     .tap_i         (tap),
     .stamp_itime_i (stamp_itime),
-    .stamp_offset_i(stamp_offset),
+    .stamp_ts_i    (stamp_ts),
     .lanes_o       (lanes),
     .drop_o        (drops),
     .released_o    (released)
@@ -273,9 +273,9 @@ module tb_ingress #(
     if (stamp_itime !== exp_stamp_itime) begin
       fail($sformatf("stamp itime %0d, expected %0d", stamp_itime, exp_stamp_itime));
     end
-    if (offset !== model_offset || stamp_offset !== model_offset) begin
+    if (offset !== model_offset || stamp_ts !== stamp(exp_stamp_itime, model_offset)) begin
       fail($sformatf(
-           "offset %0h, stamp offset %0h, expected %0h", offset, stamp_offset, model_offset));
+           "offset %0h, stamp timestamp %0h, expected offset %0h", offset, stamp_ts, model_offset));
     end
     if (load_seen !== model_load_seen || (model_load_seen && load_itime !== model_load_itime)) begin
       fail($sformatf(
