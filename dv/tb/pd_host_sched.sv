@@ -1033,7 +1033,8 @@ package pd_host_sched_pkg;
         R_RP_AP: begin
           add_prelude(0);
           add_step(StepCommand, 0, CMD_ACT);
-          if (auto_write) add_step(StepCommand, 0, CMD_WR, 0, 0, 1);
+          if (auto_write) add_step(StepCommand, 0, CMD_WR, 0, 0, 1,
+                                   int'(value[T_RC] - value[T_WRPRE] - value[T_RP] + 1));
           else add_step(StepCommand, 0, CMD_RD, 0, 0, 1,
                         int'(value[T_RC] - value[T_RTP] - value[T_RP] + 1));
           add_step(StepFinal, 0, CMD_ACT);
