@@ -1,5 +1,6 @@
 module pd_bank_tracker #(
-  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+  parameter pd_pkg::pd_cfg_t Cfg        = pd_pkg::PdDefaultCfg,
+  parameter bit              InputStage = 1'b0
 ) (
   input  logic                                                    clk_i,
   input  logic                                                    rst_ni,
@@ -25,37 +26,50 @@ module pd_bank_tracker #(
   import pd_chk_pkg::*;
 
   localparam int unsigned Lanes = pd_pkg::NumLanes;
-  localparam pd_pkg::pd_ts_t TsMask = Cfg.TsWidth >= 64 ? '1 :
-                                      (pd_pkg::pd_ts_t'(1) << Cfg.TsWidth) - 1'b1;
 
-  // decode
-  pd_cmd_dec_t [Lanes-1:0] dec;
+  // input stage
+  pd_cmd_dec_t [Lanes-1:0]       dec_now;
+  pd_barrier_t                   barrier_now;
+  pd_pkg::pd_lanes_t             lanes;
+  pd_cmd_dec_t [Lanes-1:0]       dec;
+  pd_barrier_t                   barrier;
+  logic                          check;
+  pd_pkg::pd_drop_t              drop;
+  pd_pkg::pd_itime_t             released;
+  logic                          offset_valid;
+  pd_pkg::pd_ts_t                offset;
+  pd_pkg::pd_itime_t [Lanes-1:0] restart;
+  logic [Cfg.NumRanks-1:0]       due;
+  logic [Cfg.NumRanks-1:0][Lanes-1:0] after;
+  logic [Cfg.NumRanks-1:0]       debt_known;
+  pd_pkg::pd_itime_t [Cfg.NumRanks-1:0] deadline;
 
-  always_comb begin
-    for (int unsigned j = 0; j < Lanes; j++) begin
-      logic in_range;
-      in_range = int'(lanes_i[j].rank) < Cfg.NumRanks &&
-                 int'(lanes_i[j].bg) < Cfg.NumBankGroups &&
-                 int'(lanes_i[j].bank) < Cfg.NumBanksPerGroup;
-      dec[j] = decode(lanes_i[j], in_range);
-    end
-  end
-
-  // unknown-state barriers
-  logic enable_q;
-  logic enable_rise;
-  pd_barrier_t barrier;
-
-  assign enable_rise = enable_i && !enable_q;
-
-  pd_drop_queue u_drop_queue (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .enable_rise_i(enable_rise),
-    .drop_i       (drop_i),
-    .lanes_i      (lanes_i),
-    .released_i   (released_i),
-    .barrier_o    (barrier)
+  pd_lane_prep #(
+    .Cfg       (Cfg),
+    .InputStage(InputStage)
+  ) u_lane_prep (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .enable_i      (enable_i),
+    .refi_i        (refi_i),
+    .lanes_i       (lanes_i),
+    .drop_i        (drop_i),
+    .released_i    (released_i),
+    .known_i       (debt_known),
+    .deadline_i    (deadline),
+    .dec_o         (dec_now),
+    .barrier_o     (barrier_now),
+    .lanes_q       (lanes),
+    .dec_q         (dec),
+    .barrier_q     (barrier),
+    .check_q       (check),
+    .drop_q        (drop),
+    .released_q    (released),
+    .offset_valid_q(offset_valid),
+    .offset_q      (offset),
+    .restart_q     (restart),
+    .due_q         (due),
+    .after_q       (after)
   );
 
   // tables
@@ -83,7 +97,7 @@ module pd_bank_tracker #(
   ) u_bank_table (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .lanes_i     (lanes_i),
+    .lanes_i     (lanes),
     .dec_i       (dec),
     .barrier_i   (barrier),
     .bank_ref_o  (bank_ref),
@@ -101,7 +115,7 @@ module pd_bank_tracker #(
   ) u_rank_table (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .lanes_i          (lanes_i),
+    .lanes_i          (lanes),
     .dec_i            (dec),
     .barrier_i        (barrier),
     .slot_o           (rank_slot),
@@ -115,12 +129,16 @@ module pd_bank_tracker #(
   ) u_refresh_track (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .lanes_i   (lanes_i),
+    .lanes_i   (lanes),
     .barrier_i (barrier),
     .done_i    (refresh_done),
     .unknown_i (refresh_unknown),
-    .released_i(released_i),
     .refi_i    (refi_i),
+    .due_i     (due),
+    .after_i   (after),
+    .restart_i (restart),
+    .known_o   (debt_known),
+    .deadline_o(deadline),
     .prev_o    (prev_ref),
     .pullin_o  (pullin),
     .ahead_o   (ahead),
@@ -130,13 +148,14 @@ module pd_bank_tracker #(
   );
 
   pd_raa_track #(
-    .Cfg(Cfg)
+    .Cfg       (Cfg),
+    .InputStage(InputStage)
   ) u_raa_track (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .lanes_i   (lanes_i),
-    .dec_i     (dec),
-    .barrier_i (barrier),
+    .dec_i     (dec_now),
+    .barrier_i (barrier_now),
     .dec_step_i(dec_step_i),
     .imt_step_i(imt_step_i),
     .mmt_i     (mmt_i),
@@ -144,20 +163,23 @@ module pd_bank_tracker #(
     .count_o   (raa_count_o)
   );
 
+  // the report slot is registered inside the refresh tracker
+  logic post_check_q;
+
   // lanes with their references
   pd_chk_lane_t [Lanes-1:0] lanes_d;
 
   always_comb begin
     for (int unsigned k = 0; k < Lanes; k++) begin
       lanes_d[k]                = '0;
-      lanes_d[k].lane           = lanes_i[k];
+      lanes_d[k].lane           = lanes[k];
       lanes_d[k].lane.row_known = 1'b0;
       lanes_d[k].lane.row       = '0;
       if (dec[k].cas) begin
         lanes_d[k].lane.row_known = row_known[k];
         lanes_d[k].lane.row       = row[k];
       end
-      lanes_d[k].check = enable_i && dec[k].valid;
+      lanes_d[k].check = check && dec[k].valid;
       lanes_d[k].dec   = dec[k];
       lanes_d[k].slot  = rank_slot[k];
       lanes_d[k].legal = rank_legal[k];
@@ -182,47 +204,36 @@ module pd_bank_tracker #(
     end
   end
 
-  // time base of the newest lane
-  pd_pkg::pd_ts_t offset_d;
-
-  always_comb begin
-    offset_d = offset_o;
-    for (int unsigned k = 0; k < Lanes; k++) begin
-      if (lanes_i[k].valid) begin
-        offset_d = (lanes_i[k].ts - lanes_i[k].itime) & TsMask;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q   <= 1'b0;
       lanes_o    <= '0;
+      post_check_q <= 1'b0;
       rise_o     <= '0;
       offset_o   <= '0;
       wm_o       <= '0;
       drop_o     <= '0;
       released_o <= '0;
     end else begin
-      enable_q   <= enable_i;
       lanes_o    <= lanes_d;
+      post_check_q <= check;
       for (int unsigned r = 0; r < Cfg.NumRanks; r++) begin
         rise_o[r]       <= rise[r];
-        rise_o[r].valid <= rise[r].valid && enable_i;
+        rise_o[r].valid <= rise[r].valid && check;
       end
-      offset_o   <= offset_d;
-      drop_o     <= drop_i;
-      released_o <= released_i;
+      if (offset_valid) begin
+        offset_o <= offset;
+      end
+      drop_o     <= drop;
+      released_o <= released;
       if (!hold) begin
-        wm_o <= released_i;
+        wm_o <= released;
       end
     end
   end
 
-  // the report slot is registered inside the refresh tracker
   always_comb begin
     post_o       = post;
-    post_o.check = post.check && enable_q;
+    post_o.check = post.check && post_check_q;
   end
 
 endmodule

@@ -1,6 +1,7 @@
 rtl/pd_pkg.sv
 rtl/pd_chk_pkg.sv
 rtl/pd_drop_queue.sv
+rtl/pd_lane_prep.sv
 rtl/pd_bank_table.sv
 rtl/pd_rank_table.sv
 rtl/pd_refresh_track.sv

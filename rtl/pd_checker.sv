@@ -1,5 +1,8 @@
 module pd_checker #(
-  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+  parameter pd_pkg::pd_cfg_t Cfg        = pd_pkg::PdDefaultCfg,
+  // registers the lanes ahead of the state tables, so violation events leave
+  // four clocks after lanes_i instead of three
+  parameter bit              InputStage = 1'b0
 ) (
   input  logic                                                clk_i,
   // rst_ni also disables the assertions, which counts as a synchronous use
@@ -83,7 +86,8 @@ module pd_checker #(
     logic [Lanes-1:0][CountWidth-1:0] raa_count;
 
     pd_bank_tracker #(
-      .Cfg(Cfg)
+      .Cfg       (Cfg),
+      .InputStage(InputStage)
     ) u_tracker (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -1,5 +1,6 @@
 module pd_raa_track #(
-  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+  parameter pd_pkg::pd_cfg_t Cfg        = pd_pkg::PdDefaultCfg,
+  parameter bit              InputStage = 1'b0
 ) (
   input  logic                                                    clk_i,
   input  logic                                                    rst_ni,
@@ -29,7 +30,17 @@ module pd_raa_track #(
 
   // What part of a clock does to one counter: x becomes max(floor, x + step),
   // or floor alone once a barrier has cleared it. Each clamp (a decrement or a
-  // barrier) offers the sum of the later steps as a floor.
+  // barrier) offers the sum of the later steps as a floor. Only the last
+  // barrier counts, since it clears what came before.
+  localparam int unsigned Floors = Lanes + 1;
+
+  typedef struct packed {
+    logic                    forget;
+    sum_t                    step;
+    logic [Floors-1:0]       floor_valid;
+    sum_t [Floors-1:0]       floor;
+  } sums_t;
+
   typedef struct packed {
     logic forget;
     sum_t step;
@@ -57,11 +68,13 @@ module pd_raa_track #(
            sum_t'(imt_step_i[count_ones(rfm_dec & range)]);
   endfunction
 
-  function automatic effect_t effect(int unsigned rank, int unsigned bank, int unsigned to);
-    effect_t result;
+  // floor candidate 0 is the last barrier, candidate j + 1 the decrement of lane j
+  function automatic sums_t sums(int unsigned rank, int unsigned bank, int unsigned to);
+    sums_t result;
     logic [Lanes-1:0] inc;
     logic [Lanes-1:0] ref_dec;
     logic [Lanes-1:0] rfm_dec;
+    int unsigned last_zero;
     for (int unsigned j = 0; j < Lanes; j++) begin
       inc[j]     = covers(j, rank, bank) && dec_i[j].act;
       ref_dec[j] = covers(j, rank, bank) && (dec_i[j].refab || dec_i[j].refsb);
@@ -69,24 +82,41 @@ module pd_raa_track #(
     end
     result      = '0;
     result.step = steps(inc, ref_dec, rfm_dec, 0, to);
+    last_zero   = 0;
     for (int unsigned p = 0; p <= Lanes; p++) begin
-      logic zero;
-      sum_t floor;
-      zero  = p <= to && ((p == 0 && barrier_i.clear) || drop_at(barrier_i, rank, p));
-      floor = steps(inc, ref_dec, rfm_dec, p, to);
-      result.forget = result.forget || zero;
-      if (zero && (!result.floor_valid || floor > result.floor)) begin
-        result.floor_valid = 1'b1;
-        result.floor       = floor;
+      if (p <= to && ((p == 0 && barrier_i.clear) || drop_at(barrier_i, rank, p))) begin
+        result.forget = 1'b1;
+        last_zero     = p;
       end
     end
+    result.floor_valid[0] = result.forget;
+    result.floor[0]       = steps(inc, ref_dec, rfm_dec, last_zero, to);
     for (int unsigned j = 0; j < Lanes; j++) begin
-      sum_t floor;
-      floor = steps(inc, ref_dec, rfm_dec, j + 1, to);
-      if ((ref_dec[j] || rfm_dec[j]) && j < to &&
-          (!result.floor_valid || floor > result.floor)) begin
-        result.floor_valid = 1'b1;
-        result.floor       = floor;
+      result.floor_valid[j+1] = (ref_dec[j] || rfm_dec[j]) && j < to &&
+                                !(result.forget && j < last_zero);
+      result.floor[j+1]       = steps(inc, ref_dec, rfm_dec, j + 1, to);
+    end
+    return result;
+  endfunction
+
+  // the largest floor, from all pairwise compares at once
+  function automatic effect_t largest(sums_t in);
+    effect_t result;
+    result.forget      = in.forget;
+    result.step        = in.step;
+    result.floor_valid = |in.floor_valid;
+    result.floor       = '0;
+    for (int unsigned i = 0; i < Floors; i++) begin
+      logic wins;
+      wins = in.floor_valid[i];
+      for (int unsigned j = 0; j < Floors; j++) begin
+        if (j != i && in.floor_valid[j] &&
+            (j < i ? in.floor[j] > in.floor[i] : in.floor[j] >= in.floor[i])) begin
+          wins = 1'b0;
+        end
+      end
+      if (wins) begin
+        result.floor = result.floor | in.floor[i];
       end
     end
     return result;
@@ -94,8 +124,8 @@ module pd_raa_track #(
 
   // Only the banks of ACT lanes need the clamp candidates. Every other bank
   // sees decrements alone, which add up to one saturating subtract.
-  effect_t [Lanes-1:0]                 before_d;
-  effect_t [Lanes-1:0]                 whole_d;
+  sums_t [Lanes-1:0]                   before_d;
+  sums_t [Lanes-1:0]                   whole_d;
   logic [Lanes-1:0]                    act_d;
   logic [Lanes-1:0]                    last_act_d;
   logic [Lanes-1:0][IndexWidth-1:0]    lane_bank_d;
@@ -112,8 +142,8 @@ module pd_raa_track #(
       bank = bank < BanksPerRank ? bank : 0;
       lane_bank_d[k] = IndexWidth'(rank * BanksPerRank + bank);
       act_d[k]       = dec_i[k].act;
-      before_d[k]    = effect(rank, bank, k);
-      whole_d[k]     = effect(rank, bank, Lanes);
+      before_d[k]    = sums(rank, bank, k);
+      whole_d[k]     = sums(rank, bank, Lanes);
     end
     for (int unsigned k = 0; k < Lanes; k++) begin
       last_act_d[k] = act_d[k];
@@ -141,14 +171,35 @@ module pd_raa_track #(
     end
   end
 
+  // The candidate sums are registered only with InputStage, where the lanes
+  // come a clock early; the largest floor is registered always.
+  localparam int unsigned Delay = InputStage ? 2 : 1;
+
+  sums_t [Lanes-1:0]                before_s;
+  sums_t [Lanes-1:0]                whole_s;
   effect_t [Lanes-1:0]              before_q;
   effect_t [Lanes-1:0]              whole_q;
-  logic [Lanes-1:0]                 act_q;
-  logic [Lanes-1:0]                 last_act_q;
-  logic [Lanes-1:0][IndexWidth-1:0] lane_bank_q;
-  logic [Ranks-1:0]                 forget_q;
-  logic [Ranks-1:0][Indexes-1:0]    clamp_q;
-  step_t [Ranks-1:0][Indexes-1:0]   drop_q;
+  logic [Delay-1:0][Lanes-1:0]      act_q;
+  logic [Delay-1:0][Lanes-1:0]      last_act_q;
+  logic [Delay-1:0][Lanes-1:0][IndexWidth-1:0] lane_bank_q;
+  logic [Delay-1:0][Ranks-1:0]      forget_q;
+  logic [Delay-1:0][Ranks-1:0][Indexes-1:0] clamp_q;
+  step_t [Delay-1:0][Ranks-1:0][Indexes-1:0] drop_q;
+
+  if (InputStage) begin : g_stage
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        before_s <= '0;
+        whole_s  <= '0;
+      end else begin
+        before_s <= before_d;
+        whole_s  <= whole_d;
+      end
+    end
+  end else begin : g_through
+    assign before_s = before_d;
+    assign whole_s  = whole_d;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,14 +212,24 @@ module pd_raa_track #(
       clamp_q     <= '0;
       drop_q      <= '0;
     end else begin
-      before_q    <= before_d;
-      whole_q     <= whole_d;
-      act_q       <= act_d;
-      last_act_q  <= last_act_d;
-      lane_bank_q <= lane_bank_d;
-      forget_q    <= forget_d;
-      clamp_q     <= clamp_d;
-      drop_q      <= drop_d;
+      for (int unsigned k = 0; k < Lanes; k++) begin
+        before_q[k] <= largest(before_s[k]);
+        whole_q[k]  <= largest(whole_s[k]);
+      end
+      act_q[0]       <= act_d;
+      last_act_q[0]  <= last_act_d;
+      lane_bank_q[0] <= lane_bank_d;
+      forget_q[0]    <= forget_d;
+      clamp_q[0]     <= clamp_d;
+      drop_q[0]      <= drop_d;
+      for (int unsigned d = 1; d < Delay; d++) begin
+        act_q[d]       <= act_q[d-1];
+        last_act_q[d]  <= last_act_q[d-1];
+        lane_bank_q[d] <= lane_bank_q[d-1];
+        forget_q[d]    <= forget_q[d-1];
+        clamp_q[d]     <= clamp_q[d-1];
+        drop_q[d]      <= drop_q[d-1];
+      end
     end
   end
 
@@ -197,16 +258,16 @@ module pd_raa_track #(
       logic [SumWidth:0] left;
       rank  = i / BanksPerRank;
       index = (i % BanksPerRank) % Indexes;
-      left  = {1'b0, SumWidth'(raa_q[i])} - {1'b0, drop_q[rank][index]};
-      if (forget_q[rank]) begin
+      left  = {1'b0, SumWidth'(raa_q[i])} - {1'b0, drop_q[Delay-1][rank][index]};
+      if (forget_q[Delay-1][rank]) begin
         raa_d[i] = '0;
-      end else if (clamp_q[rank][index]) begin
+      end else if (clamp_q[Delay-1][rank][index]) begin
         raa_d[i] = left[SumWidth] ? '0 : RaaWidth'(left);
       end else begin
         raa_d[i] = raa_q[i];
       end
       for (int unsigned k = 0; k < Lanes; k++) begin
-        if (last_act_q[k] && int'(lane_bank_q[k]) == int'(i)) begin
+        if (last_act_q[Delay-1][k] && int'(lane_bank_q[Delay-1][k]) == int'(i)) begin
           raa_d[i] = apply(whole_q[k], raa_q[i]);
         end
       end
@@ -222,8 +283,8 @@ module pd_raa_track #(
       raa_q <= raa_d;
       for (int unsigned k = 0; k < Lanes; k++) begin
         logic [RaaWidth:0] after;
-        after      = {1'b0, apply(before_q[k], raa_q[lane_bank_q[k]])} + 1'b1;
-        over_o[k]  <= act_q[k] && after > {1'b0, mmt_i};
+        after      = {1'b0, apply(before_q[k], raa_q[lane_bank_q[Delay-1][k]])} + 1'b1;
+        over_o[k]  <= act_q[Delay-1][k] && after > {1'b0, mmt_i};
         count_o[k] <= CountWidth'(after);
       end
     end

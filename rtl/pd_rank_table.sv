@@ -378,6 +378,10 @@ module pd_rank_table #(
         if (cross_ref[t].st == CHK_CHECK && cross_hidden(cross_v[k][t], rank)) begin
           cross_ref[t].st = CHK_SKIP;
         end
+        // with one rank the cross-rank rules have nothing to check against
+        if (Ranks < 2) begin
+          cross_ref[t].st = CHK_NONE;
+        end
       end
       sb_ref    = read_entry(usable & same_index & rank_hit[F_REFSB], index_q[0][rank][index],
                              table_ok, k);

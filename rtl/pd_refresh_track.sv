@@ -7,8 +7,12 @@ module pd_refresh_track #(
   input  pd_chk_pkg::pd_barrier_t                              barrier_i,
   input  logic [pd_pkg::NumLanes-1:0]                          done_i,
   input  logic [pd_pkg::NumLanes-1:0]                          unknown_i,
-  input  pd_pkg::pd_itime_t                                    released_i,
   input  pd_pkg::pd_treg_t                                     refi_i,
+  input  logic [Cfg.NumRanks-1:0]                              due_i,
+  input  logic [Cfg.NumRanks-1:0][pd_pkg::NumLanes-1:0]        after_i,
+  input  pd_pkg::pd_itime_t [pd_pkg::NumLanes-1:0]             restart_i,
+  output logic [Cfg.NumRanks-1:0]                              known_o,
+  output pd_pkg::pd_itime_t [Cfg.NumRanks-1:0]                 deadline_o,
   output pd_chk_pkg::pd_ref_t [pd_pkg::NumLanes-1:0]           prev_o,
   output pd_chk_pkg::pd_chk_st_e [pd_pkg::NumLanes-1:0]        pullin_o,
   output logic [pd_pkg::NumLanes-1:0][pd_chk_pkg::CountWidth-1:0] ahead_o,
@@ -22,7 +26,6 @@ module pd_refresh_track #(
   localparam int unsigned Lanes      = pd_pkg::NumLanes;
   localparam int unsigned Ranks      = Cfg.NumRanks;
   localparam int unsigned DeltaWidth = 4;
-  localparam int unsigned OrderWidth = 16;
 
   typedef logic signed [CountWidth-1:0] debt_t;
   typedef logic signed [DeltaWidth-1:0] delta_t;
@@ -33,20 +36,22 @@ module pd_refresh_track #(
   pd_pkg::pd_itime_t [Ranks-1:0] last_itime_q;
   pd_pkg::pd_cmd_e [Ranks-1:0]   last_cmd_q;
   pd_post_t [Ranks-1:0]          pending_q;
+  pd_pkg::pd_itime_t [Ranks-1:0] next_deadline_q;
+  logic [Ranks-1:0]              moved_q;
 
-  // lanes after each deadline; the order compare is narrow because lanes of one
-  // clock lie within a few clocks of `released`
-  logic [Ranks-1:0][Lanes-1:0] after_deadline;
+  assign known_o    = known_q;
+  assign deadline_o = deadline_q;
+
+  // The deadline compares were made a clock earlier against the deadline of
+  // then. A deadline that moved since is at least tREFI away, so its rank
+  // cannot be due in this clock.
   logic [Ranks-1:0]            due;
+  logic [Ranks-1:0][Lanes-1:0] after_deadline;
 
   always_comb begin
     for (int unsigned r = 0; r < Ranks; r++) begin
-      due[r] = known_q[r] && refi_i != '0 && deadline_q[r] < released_i;
-      for (int unsigned j = 0; j < Lanes; j++) begin
-        logic [OrderWidth-1:0] diff;
-        diff = lanes_i[j].itime[OrderWidth-1:0] - deadline_q[r][OrderWidth-1:0];
-        after_deadline[r][j] = !lanes_i[j].valid || (!diff[OrderWidth-1] && diff != '0);
-      end
+      due[r]            = due_i[r] && known_q[r] && !moved_q[r];
+      after_deadline[r] = after_i[r];
     end
   end
 
@@ -202,15 +207,24 @@ module pd_refresh_track #(
       last_cmd_q   <= '{default: pd_pkg::CMD_NONE};
       pending_q    <= '0;
       post_o       <= '0;
+      next_deadline_q <= '0;
+      moved_q      <= '0;
     end else begin
       post_o <= '0;
       for (int unsigned r = 0; r < Ranks; r++) begin
         known_q[r] <= known_end[r];
         debt_q[r]  <= (from_table_end[r] ? debt_q[r] : debt_t'(0)) + debt_t'(delta_end[r]);
-        if (restart[r]) begin
-          deadline_q[r] <= lane_at(lanes_i, restart_lane[r]).itime + pd_pkg::pd_itime_t'(refi_i);
-        end else if (rise[r]) begin
-          deadline_q[r] <= deadline_q[r] + pd_pkg::pd_itime_t'(refi_i);
+        // the next deadline is summed a clock ahead, which holds because a
+        // rank's deadlines are at least two clocks apart
+        next_deadline_q[r] <= deadline_q[r] + pd_pkg::pd_itime_t'(refi_i);
+        moved_q[r]         <= restart[r] || rise[r];
+        for (int unsigned j = 0; j < Lanes; j++) begin
+          if (restart[r] && int'(restart_lane[r]) == int'(j)) begin
+            deadline_q[r] <= restart_i[j];
+          end
+        end
+        if (!restart[r] && rise[r]) begin
+          deadline_q[r] <= next_deadline_q[r];
         end
         if (last_src_end[r] != '0) begin
           last_itime_q[r] <= lane_at(lanes_i, last_src_end[r] - 1'b1).itime;
