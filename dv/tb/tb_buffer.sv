@@ -156,6 +156,7 @@ module tb_buffer #(
   int unsigned rec_block[$];
   longint unsigned rec_end[$];
   longint unsigned rec_line[$];
+  longint unsigned rec_cycle[$];
   longint unsigned block_first_count[$];
   longint trigger_index;
   int unsigned depth;
@@ -169,6 +170,7 @@ module tb_buffer #(
     rec_block.delete();
     rec_end.delete();
     rec_line.delete();
+    rec_cycle.delete();
     block_first_count.delete();
     block_fill    = 0;
     model_records = 0;
@@ -208,6 +210,7 @@ module tb_buffer #(
     end
     rec_block.push_back(model_seq - 1);
     rec_line.push_back(stream.size() / LineBytes);
+    rec_cycle.push_back(cycle);
     for (int unsigned index = 0; index < length; index++) begin
       stream.push_back(rec.data[8*index+:8]);
     end
@@ -256,7 +259,8 @@ module tb_buffer #(
   typedef enum int {
     AimIndex,
     AimBlockEnd,
-    AimDepthEdge
+    AimDepthEdge,
+    AimDepthStart
   } aim_e;
 
   profile_e profile;
@@ -275,6 +279,8 @@ module tb_buffer #(
   logic bundle_valid;
   logic bundle_taken;
   bit stimulus_on;
+  // which records of the bundle being made open a block
+  bit bundle_opens[NumRecs];
 
   function automatic bit trigger_here(longint unsigned index, int unsigned fill,
                                       bit last_in_bundle);
@@ -288,6 +294,16 @@ module tb_buffer #(
           return 1'b0;
         end
         return rec_block[index-depth+1] != rec_block[index-depth];
+      end
+      // the pre-trigger record opens a block, packed just before the trigger
+      AimDepthStart: begin
+        if (depth == 0 || index < depth + 1) begin
+          return 1'b0;
+        end
+        if (index - depth < model_records) begin
+          return rec_block[index-depth] != rec_block[index-depth-1];
+        end
+        return bundle_opens[index-depth-model_records];
       end
       default: return index == trigger_plan;
     endcase
@@ -354,6 +370,7 @@ module tb_buffer #(
   function automatic void make_bundle();
     int unsigned count;
     int unsigned fill;
+    int unsigned plan_fill;
     unique case (profile)
       ProfileFull: count = NumRecs;
       ProfileHeavy: count = $urandom_range(6, NumRecs);
@@ -368,9 +385,21 @@ module tb_buffer #(
     end
     trigger_in_bundle = 1'b0;
     fill = block_fill;
+    plan_fill = block_fill;
     for (int unsigned rec = 0; rec < count; rec++) begin
       bundle[rec] = make_record(model_records + rec, fill, rec == count - 1);
       fill += bundle[rec].len;
+      if (plan_fill != 0 && plan_fill + bundle[rec].len > BlockBytes) begin
+        plan_fill = 0;
+      end
+      bundle_opens[rec] = plan_fill == 0;
+      if (plan_fill == 0) begin
+        plan_fill = SyncBytes;
+      end
+      plan_fill += bundle[rec].len;
+      if (plan_fill == BlockBytes) begin
+        plan_fill = 0;
+      end
     end
   endfunction
 
@@ -773,6 +802,18 @@ module tb_buffer #(
     if (trig_count != 32'(trigger_index)) begin
       fail($sformatf("%s: trigger count %0d, expected %0d", name, trig_count, trigger_index));
     end
+    // the pre-trigger record opens its block, accepted just before the trigger
+    if (aim == AimDepthStart) begin
+      if (trigger_index <= pretrig || pretrig == 0) begin
+        fail($sformatf("%s: trigger record %0d has no pre-trigger record", name, trigger_index));
+      end else if (rec_block[trigger_index-pretrig] == rec_block[trigger_index-pretrig-1]) begin
+        fail($sformatf("%s: record %0d does not open a block", name, trigger_index - pretrig));
+      end else if (rec_cycle[trigger_index] - rec_cycle[trigger_index-pretrig] > 4) begin
+        fail($sformatf("%s: trigger accepted %0d clocks after record %0d", name,
+                       rec_cycle[trigger_index] - rec_cycle[trigger_index-pretrig],
+                       trigger_index - pretrig));
+      end
+    end
     trigger_ring_line = rec_line[trigger_index] % NumLines;
     if (trig_line != 20'(trigger_ring_line)) begin
       fail($sformatf("%s: trigger line %0d, expected %0d", name, trig_line, trigger_ring_line));
@@ -920,6 +961,17 @@ module tb_buffer #(
                       ProfileFull, 1'b0, AimDepthEdge);
           run_trigger($urandom_range(20, 400), $urandom_range(NumBlocks * 100, NumBlocks * 600),
                       ProfileMixed, 1'b0, AimDepthEdge);
+        end
+      end
+      "settle": begin
+        valid_percent = 100;
+        repeat (6) begin
+          run_trigger($urandom_range(1, NumRecs - 1), $urandom_range(NumBlocks * 100, NumBlocks * 600),
+                      ProfileFull, 1'b0, AimDepthStart);
+          run_trigger($urandom_range(1, NumRecs / 2 - 1), $urandom_range(NumBlocks * 100, NumBlocks * 600),
+                      ProfileHeavy, 1'b0, AimDepthStart);
+          run_trigger($urandom_range(1, NumRecs / 2), $urandom_range(NumBlocks * 100, NumBlocks * 600),
+                      ProfileMixed, 1'b0, AimDepthStart);
         end
       end
       "soft": begin
