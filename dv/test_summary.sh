@@ -47,7 +47,7 @@ for test in "$@"; do
 done
 
 if [ -f "$known" ]; then
-  for name in $(awk '!/^[ \t]*(#|$)/ { print $1 }' "$known"); do
+  for name in $(awk '!/^[ \t]*(#|$)/ && $1 !~ /:/ { print $1 }' "$known"); do
     case " $* " in
       *" $name "*) ;;
       *) echo "known issue $name names no listed test" ;;

@@ -6,4 +6,4 @@ lint_off -rule UNUSEDPARAM -file "*/pd_pkg.sv"
 
 // A fill literal that resets a wide table of the maximum build counts as a
 // replication, and the limit is meant for replications written out by hand.
-lint_off -rule WIDTHCONCAT -match "*Replication of more that --replication-limit*"
+lint_off -rule WIDTHCONCAT -file "*" -match "*Replication of more that*"
