@@ -271,7 +271,7 @@ module pd_bank_table #(
         bank_ref_o[k].cmd  = pd_pkg::CMD_ACT;
         if (pick[LaneSrcWidth]) begin
           bank_ref_o[k].st    = CHK_CHECK;
-          bank_ref_o[k].itime = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
+          bank_ref_o[k].itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
         end else if (tbl_ok && rank_act_known[index]) begin
           bank_ref_o[k].st    = CHK_CHECK;
           bank_ref_o[k].itime = rank_act_itime[index];
@@ -287,8 +287,8 @@ module pd_bank_table #(
           close_ref_o[k].itime = rank_closer_itime[index];
           close_ref_o[k].cmd   = rank_closer_cmd[index];
         end else begin
-          close_ref_o[k].itime = lane_at(lanes_i, src - 1'b1).itime;
-          close_ref_o[k].cmd   = lane_at(lanes_i, src - 1'b1).cmd;
+          close_ref_o[k].itime = itime_at(lanes_i, src - 1'b1);
+          close_ref_o[k].cmd   = cmd_at(lanes_i, src - 1'b1);
         end
         unique case (rank_state[index])
           BANK_OPEN:   close_ref_o[k].st = CHK_NONE;
@@ -310,7 +310,7 @@ module pd_bank_table #(
           cas_closed_o[k] = close_ref_o[k].st;
           if (rank_state[index] == BANK_OPEN) begin
             row_known_o[k] = 1'b1;
-            row_o[k]       = pick[LaneSrcWidth] ? lane_at(lanes_i, pick[LaneSrcWidth-1:0]).addr : rank_row[index];
+            row_o[k]       = pick[LaneSrcWidth] ? addr_at(lanes_i, pick[LaneSrcWidth-1:0]) : rank_row[index];
           end
         end
       end else if (dec_i[k].valid && (dec_i[k].pre || dec_i[k].all_banks || dec_i[k].index_banks)) begin
@@ -352,9 +352,9 @@ module pd_bank_table #(
       result.st = CHK_SKIP;
     end else if (pick[LaneSrcWidth]) begin
       result.st    = CHK_CHECK;
-      result.itime = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
-      result.bg    = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).bg;
-      result.bank  = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).bank;
+      result.itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
+      result.bg    = place_at(lanes_i, pick[LaneSrcWidth-1:0])[4:2];
+      result.bank  = place_at(lanes_i, pick[LaneSrcWidth-1:0])[1:0];
     end else if (|set) begin
       result.st = CHK_CHECK;
       for (int unsigned b = 0; b < BanksPerRank; b++) begin
@@ -411,25 +411,25 @@ module pd_bank_table #(
         wr_seen_q[i]      <= wr_seen_v[Lanes][i];
         src = closer_src_v[Lanes][i];
         if (src != '0) begin
-          closer_itime_q[i] <= lane_at(lanes_i, src - 1'b1).itime;
-          closer_cmd_q[i]   <= lane_at(lanes_i, src - 1'b1).cmd;
+          closer_itime_q[i] <= itime_at(lanes_i, src - 1'b1);
+          closer_cmd_q[i]   <= cmd_at(lanes_i, src - 1'b1);
         end
 
         pick = newest(act_lanes);
         if (pick[LaneSrcWidth]) begin
-          act_itime_q[i] <= lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
-          row_q[i]       <= lane_at(lanes_i, pick[LaneSrcWidth-1:0]).addr;
+          act_itime_q[i] <= itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
+          row_q[i]       <= addr_at(lanes_i, pick[LaneSrcWidth-1:0]);
         end
         act_known_q[i] <= (pick[LaneSrcWidth] &&
                            lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]))) ||
                           (act_known_q[i] && !marked(barrier_i, hit));
         pick = newest(rd_lanes);
         if (pick[LaneSrcWidth]) begin
-          rd_itime_q[i] <= lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
+          rd_itime_q[i] <= itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
         end
         pick = newest(wr_lanes);
         if (pick[LaneSrcWidth]) begin
-          wr_itime_q[i] <= lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
+          wr_itime_q[i] <= itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
         end
       end
 

@@ -412,17 +412,46 @@ package pd_chk_pkg;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // one lane by a computed index; an index past the lanes reads an empty lane
-  function automatic pd_pkg::pd_lane_t lane_at(pd_pkg::pd_lanes_t lanes,
-                                               logic [LaneSrcWidth-1:0] index);
-    pd_pkg::pd_lane_t lane;
-    lane = '0;
+  // one field of a lane by a computed index; an index past the lanes reads zero
+  function automatic pd_pkg::pd_itime_t itime_at(pd_pkg::pd_lanes_t lanes,
+                                                 logic [LaneSrcWidth-1:0] index);
+    pd_pkg::pd_itime_t value;
+    value = '0;
     for (int unsigned j = 0; j < NumLanes; j++) begin
-      if (index == LaneSrcWidth'(j)) begin
-        lane = lanes[j];
-      end
+      value = value | ({pd_pkg::ITimeWidth{index == LaneSrcWidth'(j)}} & lanes[j].itime);
     end
-    return lane;
+    return value;
+  endfunction
+
+  function automatic pd_pkg::pd_cmd_e cmd_at(pd_pkg::pd_lanes_t lanes,
+                                             logic [LaneSrcWidth-1:0] index);
+    logic [4:0] value;
+    value = '0;
+    for (int unsigned j = 0; j < NumLanes; j++) begin
+      value = value | ({5{index == LaneSrcWidth'(j)}} & lanes[j].cmd);
+    end
+    return pd_pkg::pd_cmd_e'(value);
+  endfunction
+
+  function automatic pd_pkg::pd_addr_t addr_at(pd_pkg::pd_lanes_t lanes,
+                                               logic [LaneSrcWidth-1:0] index);
+    pd_pkg::pd_addr_t value;
+    value = '0;
+    for (int unsigned j = 0; j < NumLanes; j++) begin
+      value = value | ({pd_pkg::AddrWidth{index == LaneSrcWidth'(j)}} & lanes[j].addr);
+    end
+    return value;
+  endfunction
+
+  // rank, bank group and bank of a lane, {rank, bg, bank}
+  function automatic logic [8:0] place_at(pd_pkg::pd_lanes_t lanes,
+                                          logic [LaneSrcWidth-1:0] index);
+    logic [8:0] value;
+    value = '0;
+    for (int unsigned j = 0; j < NumLanes; j++) begin
+      value = value | ({9{index == LaneSrcWidth'(j)}} & {lanes[j].rank, lanes[j].bg, lanes[j].bank});
+    end
+    return value;
   endfunction
 
   // the newest lane of a mask, {found, index}

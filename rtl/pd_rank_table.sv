@@ -114,21 +114,21 @@ module pd_rank_table #(
   /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_off VARHIDDEN */
   function automatic int unsigned rank_of(int unsigned j);
-    pd_pkg::pd_lane_t lane;
-    lane = lane_at(lanes_i, LaneSrcWidth'(j));
-    return int'(lane.rank) < Ranks ? int'(lane.rank) : 0;
+    logic [8:0] place;
+    place = place_at(lanes_i, LaneSrcWidth'(j));
+    return int'(place[8:5]) < Ranks ? int'(place[8:5]) : 0;
   endfunction
 
   function automatic int unsigned group_of(int unsigned j);
-    pd_pkg::pd_lane_t lane;
-    lane = lane_at(lanes_i, LaneSrcWidth'(j));
-    return int'(lane.bg) < Groups ? int'(lane.bg) : 0;
+    logic [8:0] place;
+    place = place_at(lanes_i, LaneSrcWidth'(j));
+    return int'(place[4:2]) < Groups ? int'(place[4:2]) : 0;
   endfunction
 
   function automatic int unsigned index_of(int unsigned j);
-    pd_pkg::pd_lane_t lane;
-    lane = lane_at(lanes_i, LaneSrcWidth'(j));
-    return int'(lane.bank) < Indexes ? int'(lane.bank) : 0;
+    logic [8:0] place;
+    place = place_at(lanes_i, LaneSrcWidth'(j));
+    return int'(place[1:0]) < Indexes ? int'(place[1:0]) : 0;
   endfunction
 
   // latest earlier lane in `mask`, else the table entry
@@ -138,12 +138,12 @@ module pd_rank_table #(
     logic [LaneSrcWidth:0] pick;
     pick         = newest(mask);
     result       = '0;
-    result.bg    = lane_at(lanes_i, LaneSrcWidth'(k)).bg;
-    result.bank  = lane_at(lanes_i, LaneSrcWidth'(k)).bank;
+    result.bg    = place_at(lanes_i, LaneSrcWidth'(k))[4:2];
+    result.bank  = place_at(lanes_i, LaneSrcWidth'(k))[1:0];
     if (pick[LaneSrcWidth]) begin
       result.st    = CHK_CHECK;
-      result.itime = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
-      result.cmd   = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).cmd;
+      result.itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
+      result.cmd   = cmd_at(lanes_i, pick[LaneSrcWidth-1:0]);
     end else if (table_ok && entry.known) begin
       result.st    = CHK_CHECK;
       result.itime = entry.itime;
@@ -161,13 +161,13 @@ module pd_rank_table #(
     logic [LaneSrcWidth:0] pick;
     pick        = newest(mask);
     result      = '0;
-    result.bg   = lane_at(lanes_i, LaneSrcWidth'(k)).bg;
-    result.bank = lane_at(lanes_i, LaneSrcWidth'(k)).bank;
+    result.bg   = place_at(lanes_i, LaneSrcWidth'(k))[4:2];
+    result.bank = place_at(lanes_i, LaneSrcWidth'(k))[1:0];
     result.cmd  = cmd;
     result.st   = CHK_SKIP;
     if (pick[LaneSrcWidth]) begin
       result.st    = CHK_CHECK;
-      result.itime = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
+      result.itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
     end else if (table_ok && pair.known && pair.key != key) begin
       result.st    = CHK_CHECK;
       result.itime = pair.itime;
@@ -397,7 +397,7 @@ module pd_rank_table #(
       if (count >= 3'd4) begin
         pick          = nth_newest(usable & same_rank & kind_hit[K_ACT], 3);
         faw_ref.st    = CHK_CHECK;
-        faw_ref.itime = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
+        faw_ref.itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
       end else if (table_ok && faw_entry(rank, count).known) begin
         faw_ref.st    = CHK_CHECK;
         faw_ref.itime = faw_entry(rank, count).itime;
@@ -536,7 +536,7 @@ module pd_rank_table #(
         last = int'(pick[LaneSrcWidth-1:0]);
         for (int unsigned j = 0; j < Lanes; j++) begin
           usable[j] = lane_usable(barrier_i, hit, j, last) && kind_hit[t][j] && rank_of(j) == r &&
-                      lanes_i[j].bg != lane_at(lanes_i, LaneSrcWidth'(last)).bg;
+                      lanes_i[j].bg != place_at(lanes_i, LaneSrcWidth'(last))[4:2];
         end
         pair_second[t][r] = read_pair(usable, pair_q[t][r], table_usable(barrier_i, hit, last),
                                       4'(group_of(last)), last, pd_pkg::CMD_NONE);
@@ -559,7 +559,7 @@ module pd_rank_table #(
       last = int'(pick[LaneSrcWidth-1:0]);
       for (int unsigned j = 0; j < Lanes; j++) begin
         usable[j] = lane_usable(barrier_i, hit, j, last) && mask[j] &&
-                    lanes_i[j].bank != lane_at(lanes_i, LaneSrcWidth'(last)).bank;
+                    lanes_i[j].bank != place_at(lanes_i, LaneSrcWidth'(last))[1:0];
       end
       refsb_second[r] = read_pair(usable, refsb_pair_q[r], table_usable(barrier_i, hit, last),
                                   4'(index_of(last)), last, pd_pkg::CMD_NONE);
@@ -574,7 +574,7 @@ module pd_rank_table #(
       pick = newest(kind_hit[t]);
       last = int'(pick[LaneSrcWidth-1:0]);
       for (int unsigned j = 0; j < Lanes; j++) begin
-        usable[j] = j < last && kind_hit[t][j] && lanes_i[j].rank != lane_at(lanes_i, LaneSrcWidth'(last)).rank;
+        usable[j] = j < last && kind_hit[t][j] && lanes_i[j].rank != place_at(lanes_i, LaneSrcWidth'(last))[8:5];
       end
       cross_second[t] = read_pair(usable, cross_q[t], !barrier_i.clear,
                                   4'(rank_of(last)), last, pd_pkg::CMD_NONE);
@@ -623,7 +623,7 @@ module pd_rank_table #(
         if (pick[LaneSrcWidth]) begin
           refsb_pair_q[r].known        <= lane_survives(barrier_i, hit,
                                                         int'(pick[LaneSrcWidth-1:0]));
-          refsb_pair_q[r].itime        <= lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
+          refsb_pair_q[r].itime        <= itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
           refsb_pair_q[r].key          <= 4'(index_of(pick[LaneSrcWidth-1:0]));
           refsb_pair_q[r].second_known <= refsb_second[r].st == CHK_CHECK &&
                                           lane_survives(barrier_i, hit,
@@ -652,7 +652,7 @@ module pd_rank_table #(
           pick = newest(in_rank & kind_hit[t]);
           if (pick[LaneSrcWidth]) begin
             pair_q[t][r].known        <= lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]));
-            pair_q[t][r].itime        <= lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
+            pair_q[t][r].itime        <= itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
             pair_q[t][r].key          <= 4'(group_of(pick[LaneSrcWidth-1:0]));
             pair_q[t][r].second_known <= pair_second[t][r].st == CHK_CHECK &&
                                          lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]));
@@ -669,7 +669,7 @@ module pd_rank_table #(
           if (n < count) begin
             pick = nth_newest(acts, n);
             faw_q[r][n].known <= 1'b1;
-            faw_q[r][n].itime <= lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
+            faw_q[r][n].itime <= itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
           end else if (gone) begin
             faw_q[r][n].known <= 1'b0;
           end else begin
@@ -694,7 +694,7 @@ module pd_rank_table #(
         pick = newest(kind_hit[t]);
         if (pick[LaneSrcWidth]) begin
           cross_q[t].known        <= 1'b1;
-          cross_q[t].itime        <= lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
+          cross_q[t].itime        <= itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
           cross_q[t].key          <= 4'(rank_of(pick[LaneSrcWidth-1:0]));
           cross_q[t].second_known <= cross_second[t].st == CHK_CHECK;
           cross_q[t].second_itime <= cross_second[t].itime;
@@ -714,8 +714,8 @@ module pd_rank_table #(
     result = entry;
     if (pick[LaneSrcWidth]) begin
       result.known = lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]));
-      result.itime = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).itime;
-      result.cmd   = lane_at(lanes_i, pick[LaneSrcWidth-1:0]).cmd;
+      result.itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
+      result.cmd   = cmd_at(lanes_i, pick[LaneSrcWidth-1:0]);
     end else if (marked(barrier_i, hit)) begin
       result.known = 1'b0;
     end

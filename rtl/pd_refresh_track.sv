@@ -152,8 +152,8 @@ module pd_refresh_track #(
         prev_o[k].itime = last_itime_q[rank];
         prev_o[k].cmd   = last_cmd_q[rank];
       end else begin
-        prev_o[k].itime = lane_at(lanes_i, lane_src[k] - 1'b1).itime;
-        prev_o[k].cmd   = lane_at(lanes_i, lane_src[k] - 1'b1).cmd;
+        prev_o[k].itime = itime_at(lanes_i, lane_src[k] - 1'b1);
+        prev_o[k].cmd   = cmd_at(lanes_i, lane_src[k] - 1'b1);
       end
       if (done_i[k]) begin
         pullin_o[k]  = lane_known[k] ? CHK_CHECK : CHK_SKIP;
@@ -182,8 +182,8 @@ module pd_refresh_track #(
         rising[r].ref_itime = last_itime_q[r];
         rising[r].ref_cmd   = last_cmd_q[r];
       end else begin
-        rising[r].ref_itime = lane_at(lanes_i, rise_src[r] - 1'b1).itime;
-        rising[r].ref_cmd   = lane_at(lanes_i, rise_src[r] - 1'b1).cmd;
+        rising[r].ref_itime = itime_at(lanes_i, rise_src[r] - 1'b1);
+        rising[r].ref_cmd   = cmd_at(lanes_i, rise_src[r] - 1'b1);
       end
       waiting[r] = pending_q[r].valid ? pending_q[r] : rising[r];
       rise_o[r].valid = rise[r];
@@ -227,8 +227,8 @@ module pd_refresh_track #(
           deadline_q[r] <= next_deadline_q[r];
         end
         if (last_src_end[r] != '0) begin
-          last_itime_q[r] <= lane_at(lanes_i, last_src_end[r] - 1'b1).itime;
-          last_cmd_q[r]   <= lane_at(lanes_i, last_src_end[r] - 1'b1).cmd;
+          last_itime_q[r] <= itime_at(lanes_i, last_src_end[r] - 1'b1);
+          last_cmd_q[r]   <= cmd_at(lanes_i, last_src_end[r] - 1'b1);
         end
         if (emit[r]) begin
           post_o <= waiting[r];
