@@ -40,25 +40,21 @@ module pd_gap_tracker #(
 
   assign split = count_q > FieldMax;
 
-  // what is left after a take
-  logic   base_pending;
-  count_t base_count;
+  // What is left after a take, and the new count. A part taken from a long
+  // run is subtracted in the same adder as the losses of the clock.
+  logic base_pending;
+  logic part_taken;
+  count_t operand;
+  logic [CountWidth:0] sum_wide;
+  count_t sum;
 
-  always_comb begin
-    base_pending = pending_q;
-    base_count   = count_q;
-    if (take_i) begin
-      base_pending = split;
-      base_count   = count_q - FieldMax;
-    end
-  end
+  assign part_taken   = take_i && split;
+  assign base_pending = take_i ? split : pending_q;
+  assign operand      = (add_i ? count_t'(add_count_i) : '0) - (part_taken ? FieldMax : '0);
+  assign sum_wide     = {1'b0, count_q} + {1'b0, operand};
 
-  // saturating sum, far beyond any stall the capture can see
-  count_t                sum;
-  logic   [CountWidth:0] sum_wide;
-
-  assign sum_wide = {1'b0, base_count} + (CountWidth + 1)'(add_count_i);
-  assign sum = sum_wide[CountWidth] ? '1 : sum_wide[CountWidth-1:0];
+  // saturating, far beyond any stall the capture can see
+  assign sum          = (sum_wide[CountWidth] && !part_taken) ? '1 : sum_wide[CountWidth-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,7 +68,7 @@ module pd_gap_tracker #(
       count_q   <= base_pending ? sum : count_t'(add_count_i);
     end else begin
       pending_q <= base_pending;
-      count_q   <= base_pending ? base_count : '0;
+      count_q   <= base_pending ? sum : '0;
     end
   end
 

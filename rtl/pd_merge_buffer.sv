@@ -5,29 +5,46 @@ module pd_merge_buffer #(
   parameter  int unsigned WidthIn      = 6,
   parameter  int unsigned Window       = 10,
   localparam int unsigned InCountWidth = $clog2(WidthIn + 1),
-  localparam int unsigned PopWidth     = $clog2(Window + 1)
+  localparam int unsigned PopWidth     = $clog2(Window + 1),
+  localparam int unsigned OffsetWidth  = (Window > 1) ? $clog2(Window) : 1,
+  // Ready is sampled a clock before the batch lands and ignores this clock's
+  // pops, and records that left keep their place for a clock until they are
+  // read out. One batch beyond both keeps a full window after the writer was
+  // held, so a backlog leaves without a bubble.
+  localparam int unsigned Depth        = 2 * Window + 3 * WidthIn,
+  localparam int unsigned PtrWidth     = $clog2(Depth)
 ) (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
-  input  logic                      step_i,
-  input  entry_t [     WidthIn-1:0] in_entries_i,
-  input  logic   [InCountWidth-1:0] in_count_i,
-  output logic                      ready_o,
-  output entry_t [      Window-1:0] window_o,
-  input  logic   [    PopWidth-1:0] pop_i
+  input  logic                                       clk_i,
+  input  logic                                       rst_ni,
+  input  logic                                       step_i,
+  input  entry_t [     WidthIn-1:0]                  in_entries_i,
+  input  logic   [InCountWidth-1:0]                  in_count_i,
+  output logic                                       ready_o,
+  output logic   [      Window-1:0]                  window_valid_o,
+  output logic   [      Window-1:0][   KeyWidth-1:0] window_keys_o,
+  output logic   [    PtrWidth-1:0]                  read_ptr_o,
+  input  logic   [    PopWidth-1:0]                  pop_i,
+  input  logic   [    PopWidth-1:0]                  free_i,
+  input  logic   [    PtrWidth-1:0]                  read_base_i,
+  input  logic   [      Window-1:0][OffsetWidth-1:0] read_offset_i,
+  output entry_t [      Window-1:0]                  read_data_o
 );
 
-  // Ready is sampled a clock before the batch lands and ignores this clock's
-  // pops. One batch beyond that keeps a full window after the writer was
-  // held, so a backlog leaves without a bubble.
-  localparam int unsigned Depth = Window + 3 * WidthIn;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned InBits = (WidthIn > 1) ? $clog2(WidthIn) : 1;
+  localparam int unsigned ShiftBits = $clog2(Depth + Window + 1);
   localparam int unsigned RelWidth = RelBits + 2;
   localparam int unsigned TagWidth = KeyWidth - RelWidth;
 
   typedef logic [KeyWidth-1:0] key_t;
   typedef logic [RelWidth-1:0] rel_t;
   typedef logic [CountWidth-1:0] count_t;
+  typedef logic [PtrWidth-1:0] ptr_t;
+
+  typedef struct packed {
+    logic valid;
+    key_t key;
+  } tag_t;
 
   function automatic key_t rebase(key_t key);
     rel_t rel;
@@ -40,44 +57,69 @@ module pd_merge_buffer #(
     return '0;
   endfunction
 
-  entry_t [Depth-1:0] entries_q;
+  function automatic ptr_t advance(ptr_t ptr, logic [CountWidth-1:0] distance);
+    logic [CountWidth:0] sum;
+    sum = (CountWidth + 1)'(ptr) + (CountWidth + 1)'(distance);
+    return ptr_t'((32'(sum) >= Depth) ? 32'(sum) - Depth : 32'(sum));
+  endfunction
+
+  // Keys move through the buffer with their valid bits and the records stay
+  // in a ring where they were written, so that the pops of the merge reach
+  // only the keys. Records that left stay held until the node releases them.
+  logic   [Depth-1:0] valid_q;
+  key_t   [Depth-1:0] keys_q;
   count_t             count_q;
+  count_t             held_q;
+  entry_t [Depth-1:0] store_q;
+  ptr_t               read_ptr_q;
+  ptr_t               write_ptr;
+
+  assign write_ptr  = advance(read_ptr_q, count_q);
+  assign read_ptr_o = read_ptr_q;
 
   always_comb begin
     for (int index = 0; index < Window; index++) begin
-      window_o[index]           = entries_q[index];
-      window_o[index].rec.valid = count_t'(index) < count_q;
+      window_valid_o[index] = valid_q[index];
+      window_keys_o[index]  = keys_q[index];
     end
   end
 
-  // Append behind the held entries, then drop the popped ones. The sources
-  // are padded to a power of two so that no index runs past them.
-  localparam int unsigned InBits = (WidthIn > 1) ? $clog2(WidthIn) : 1;
-  localparam int unsigned ShiftBits = $clog2(Depth + Window + 1);
-
-  entry_t [   (1 << InBits)-1:0] in_padded;
-  entry_t [           Depth-1:0] joined;
-  entry_t [(1 << ShiftBits)-1:0] joined_padded;
-  entry_t [           Depth-1:0] shifted;
+  // reads of records that left, padded to a power of two so that no index
+  // runs past the ring
+  entry_t [(1 << PtrWidth)-1:0] store_view;
 
   always_comb begin
-    in_padded              = '0;
-    in_padded[WidthIn-1:0] = in_entries_i;
+    for (int index = 0; index < (1 << PtrWidth); index++) begin
+      store_view[index] = (index < Depth) ? store_q[index] : '0;
+    end
+    for (int port = 0; port < Window; port++) begin
+      read_data_o[port] = store_view[advance(read_base_i, count_t'(read_offset_i[port]))];
+    end
+  end
+
+  // keys: append behind the held ones, then drop the popped ones
+  tag_t [   (1 << InBits)-1:0] in_tags;
+  tag_t [           Depth-1:0] joined;
+  tag_t [(1 << ShiftBits)-1:0] joined_padded;
+  tag_t [           Depth-1:0] shifted;
+
+  always_comb begin
+    in_tags = '0;
+    for (int slot = 0; slot < WidthIn; slot++) begin
+      in_tags[slot].valid = in_entries_i[slot].rec.valid;
+      in_tags[slot].key   = in_entries_i[slot].key;
+    end
     for (int index = 0; index < Depth; index++) begin
       logic [CountWidth:0] offset;
       offset = (CountWidth + 1)'(index) - (CountWidth + 1)'(count_q);
       if (offset[CountWidth] || 32'(offset) >= WidthIn) begin
-        joined[index] = entries_q[index];
+        joined[index] = '{valid: valid_q[index], key: keys_q[index]};
       end else begin
-        joined[index] = in_padded[offset[InBits-1:0]];
+        joined[index] = in_tags[offset[InBits-1:0]];
       end
     end
-  end
-
-  always_comb begin
-    for (int index = 0; index < (1 << ShiftBits); index++) begin
-      joined_padded[index] = (index < Depth) ? joined[index] : '0;
-    end
+    joined_padded = '0;
+    joined_padded[Depth-1:0] = joined;
     for (int index = 0; index < Depth; index++) begin
       shifted[index] = joined_padded[ShiftBits'(index)+ShiftBits'(pop_i)];
       if (step_i) begin
@@ -86,33 +128,78 @@ module pd_merge_buffer #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    entries_q <= shifted;
+  // records: the batch goes into the ring behind the live and held ones
+  entry_t [(1 << InBits)-1:0] in_padded;
+
+  always_comb begin
+    in_padded              = '0;
+    in_padded[WidthIn-1:0] = in_entries_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
+      valid_q <= '0;
     end else begin
-      count_q <= count_q + count_t'(in_count_i) - count_t'(pop_i);
+      for (int index = 0; index < Depth; index++) begin
+        valid_q[index] <= shifted[index].valid;
+      end
     end
   end
 
-  assign ready_o = 32'(count_q) + 32'(in_count_i) + WidthIn <= Depth;
+  always_ff @(posedge clk_i) begin
+    for (int index = 0; index < Depth; index++) begin
+      logic [PtrWidth:0] slot;
+      keys_q[index] <= shifted[index].key;
+      slot = (PtrWidth + 1)'(index) - (PtrWidth + 1)'(write_ptr);
+      if (slot[PtrWidth]) begin
+        slot = slot + (PtrWidth + 1)'(Depth);
+      end
+      if (32'(slot) < 32'(in_count_i)) begin
+        store_q[index] <= in_padded[slot[InBits-1:0]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q    <= '0;
+      held_q     <= '0;
+      read_ptr_q <= '0;
+    end else begin
+      count_q    <= count_q + count_t'(in_count_i) - count_t'(pop_i);
+      held_q     <= held_q + count_t'(pop_i) - count_t'(free_i);
+      read_ptr_q <= advance(read_ptr_q, count_t'(pop_i));
+    end
+  end
+
+  assign ready_o = 32'(count_q) + 32'(held_q) + 32'(in_count_i) + WidthIn <= Depth;
 
 `ifndef SYNTHESIS
   ap_count_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(count_q) <= Depth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) + 32'(held_q) <= Depth);
 
   ap_append_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) + 32'(in_count_i) <= Depth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(count_q) + 32'(held_q) + 32'(in_count_i) <= Depth);
 
   ap_pop_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_t'(pop_i) <= count_q);
 
+  ap_free_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_t'(free_i) <= held_q);
+
+  ap_pointer_in_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(read_ptr_q) < Depth);
+
   ap_rebase_above :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    step_i && count_q != '0 |-> entries_q[0].key[KeyWidth-1-:2] == 2'b01);
+    step_i && count_q != '0 |-> keys_q[0][KeyWidth-1-:2] == 2'b01);
+
+  for (genvar index = 0; index < Depth; index++) begin : g_valid_checks
+    ap_valid_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[index] == (count_t'(index) < count_q));
+  end
 
   for (genvar slot = 0; slot < WidthIn; slot++) begin : g_in_checks
     ap_in_valid :
@@ -123,7 +210,7 @@ module pd_merge_buffer #(
   for (genvar index = 1; index < Window; index++) begin : g_order
     ap_window_ordered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      window_o[index].rec.valid |-> window_o[index].key >= window_o[index-1].key);
+      window_valid_o[index] |-> window_keys_o[index] >= window_keys_o[index-1]);
   end
 `endif
 

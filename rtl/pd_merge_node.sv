@@ -30,9 +30,13 @@ module pd_merge_node #(
 
   localparam int unsigned RelWidth = RelBits + 2;
   localparam int unsigned TagWidth = KeyWidth - RelWidth;
+  localparam int unsigned OffsetWidth = (Width > 1) ? $clog2(Width) : 1;
+  localparam int unsigned PtrWidthA = $clog2(2 * Width + 3 * WidthA);
+  localparam int unsigned PtrWidthB = $clog2(2 * Width + 3 * WidthB);
 
   typedef logic [KeyWidth-1:0] key_t;
   typedef logic [RelWidth-1:0] rel_t;
+  typedef logic [OffsetWidth-1:0] offset_t;
 
   function automatic key_t rebase(key_t key);
     rel_t rel;
@@ -45,16 +49,44 @@ module pd_merge_node #(
     return '0;
   endfunction
 
-  // output register
-  entry_t [     Width-1:0] held;
-  logic   [     Width-1:0] out_valid_q;
-  entry_t [     Width-1:0] out_q;
+  // A thermometer's count is the place of its edge, so no adder is needed.
+  function automatic logic [CountWidth-1:0] edge_of(logic [Width-1:0] thermometer);
+    logic [CountWidth-1:0] place;
+    place = '0;
+    for (int index = 0; index <= Width; index++) begin
+      if ((index == 0 || thermometer[index-1]) && (index == Width || !thermometer[index])) begin
+        place = place | CountWidth'(index);
+      end
+    end
+    return place;
+  endfunction
+
+  // selection stage: which records left in the last clock, and from where
+  logic                     sel_load;
+  logic                     sel_advance;
+  logic    [CountWidth-1:0] sel_count_q;
+  logic    [CountWidth-1:0] sel_count_a_q;
+  logic    [CountWidth-1:0] sel_count_b_q;
+  logic    [     Width-1:0] sel_valid_q;
+  logic    [     Width-1:0] sel_from_a_q;
+  offset_t [     Width-1:0] sel_offset_q;
+  key_t    [     Width-1:0] sel_key_q;
+  logic    [ PtrWidthA-1:0] sel_base_a_q;
+  logic    [ PtrWidthB-1:0] sel_base_b_q;
 
   // input buffers
-  entry_t [     Width-1:0] window_a;
-  entry_t [     Width-1:0] window_b;
-  logic   [CountWidth-1:0] pop_a;
-  logic   [CountWidth-1:0] pop_b;
+  logic    [     Width-1:0] valid_a;
+  logic    [     Width-1:0] valid_b;
+  key_t    [     Width-1:0] key_a;
+  key_t    [     Width-1:0] key_b;
+  logic    [ PtrWidthA-1:0] read_ptr_a;
+  logic    [ PtrWidthB-1:0] read_ptr_b;
+  entry_t  [     Width-1:0] read_a;
+  entry_t  [     Width-1:0] read_b;
+  logic    [CountWidth-1:0] pop_a;
+  logic    [CountWidth-1:0] pop_b;
+  logic    [CountWidth-1:0] free_a;
+  logic    [CountWidth-1:0] free_b;
 
   pd_merge_buffer #(
     .entry_t (entry_t),
@@ -63,14 +95,20 @@ module pd_merge_node #(
     .WidthIn (WidthA),
     .Window  (Width)
   ) u_buffer_a (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .step_i      (step_i),
-    .in_entries_i(a_entries_i),
-    .in_count_i  (a_count_i),
-    .ready_o     (a_ready_o),
-    .window_o    (window_a),
-    .pop_i       (pop_a)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .step_i        (step_i),
+    .in_entries_i  (a_entries_i),
+    .in_count_i    (a_count_i),
+    .ready_o       (a_ready_o),
+    .window_valid_o(valid_a),
+    .window_keys_o (key_a),
+    .read_ptr_o    (read_ptr_a),
+    .pop_i         (pop_a),
+    .free_i        (free_a),
+    .read_base_i   (sel_base_a_q),
+    .read_offset_i (sel_offset_q),
+    .read_data_o   (read_a)
   );
 
   pd_merge_buffer #(
@@ -80,28 +118,30 @@ module pd_merge_node #(
     .WidthIn (WidthB),
     .Window  (Width)
   ) u_buffer_b (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .step_i      (step_i),
-    .in_entries_i(b_entries_i),
-    .in_count_i  (b_count_i),
-    .ready_o     (b_ready_o),
-    .window_o    (window_b),
-    .pop_i       (pop_b)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .step_i        (step_i),
+    .in_entries_i  (b_entries_i),
+    .in_count_i    (b_count_i),
+    .ready_o       (b_ready_o),
+    .window_valid_o(valid_b),
+    .window_keys_o (key_b),
+    .read_ptr_o    (read_ptr_b),
+    .pop_i         (pop_b),
+    .free_i        (free_b),
+    .read_base_i   (sel_base_b_q),
+    .read_offset_i (sel_offset_q),
+    .read_data_o   (read_b)
   );
 
   // records that may leave: not above the other input's bound
-  key_t [Width-1:0] key_a;
-  key_t [Width-1:0] key_b;
-  logic [Width-1:0] free_a;
-  logic [Width-1:0] free_b;
+  logic [Width-1:0] free_to_a;
+  logic [Width-1:0] free_to_b;
 
   always_comb begin
     for (int index = 0; index < Width; index++) begin
-      key_a[index]  = window_a[index].key;
-      key_b[index]  = window_b[index].key;
-      free_a[index] = window_a[index].rec.valid && key_a[index] <= b_bound_i;
-      free_b[index] = window_b[index].rec.valid && key_b[index] <= a_bound_i;
+      free_to_a[index] = valid_a[index] && key_a[index] <= b_bound_i;
+      free_to_b[index] = valid_b[index] && key_b[index] <= a_bound_i;
     end
   end
 
@@ -122,13 +162,13 @@ module pd_merge_node #(
     end
     for (int row = 1; row <= Width; row++) begin
       for (int index_a = 0; index_a < row; index_a++) begin
-        before_a[row][index_a] = free_a[index_a]
-            && (!free_b[row-1-index_a] || a_first[index_a][row-1-index_a]);
+        before_a[row][index_a] = free_to_a[index_a] &&
+            (!free_to_b[row-1-index_a] || a_first[index_a][row-1-index_a]);
       end
     end
     for (int index_b = 0; index_b < Width; index_b++) begin
-      before_b[index_b] = free_b[index_b]
-          && (!free_a[Width-1-index_b] || !a_first[Width-1-index_b][index_b]);
+      before_b[index_b] = free_to_b[index_b] &&
+          (!free_to_a[Width-1-index_b] || !a_first[Width-1-index_b][index_b]);
     end
   end
 
@@ -138,57 +178,138 @@ module pd_merge_node #(
   logic [CountWidth-1:0] count_b;
   logic [CountWidth-1:0] count_out;
 
-  if (Root) begin : g_root_enable
-    assign enable = out_count_o == '0 || out_ready_i;
-  end else begin : g_enable
-    assign enable = out_ready_i;
-  end
-
-  always_comb begin
-    count_a = '0;
-    count_b = '0;
-    for (int index = 0; index < Width; index++) begin
-      count_a = count_a + CountWidth'(before_a[Width][index]);
-      count_b = count_b + CountWidth'(before_b[index]);
-    end
-  end
-
+  assign count_a   = edge_of(before_a[Width]);
+  assign count_b   = edge_of(before_b);
+  assign count_out = count_a + count_b;
+  assign enable    = sel_load && (Root || out_ready_i);
   assign pop_a     = enable ? count_a : '0;
   assign pop_b     = enable ? count_b : '0;
-  assign count_out = count_a + count_b;
 
   // Merged order: slot p takes A's next record when row p+1 holds one more
-  // A record than row p, else B's. Windows are padded to a power of two so
-  // that no index runs past them.
-  localparam int unsigned IndexWidth = $clog2(Width);
-  localparam int unsigned Padded = 1 << IndexWidth;
+  // A record than row p, else B's. Only keys and places are chosen here, and
+  // the records are read from the buffers in the next clock.
+  // Rows and keys are padded to a power of two so that no index runs past
+  // them.
+  localparam int unsigned Padded = 1 << OffsetWidth;
 
-  entry_t [Padded-1:0] padded_a;
-  entry_t [Padded-1:0] padded_b;
-  entry_t [ Width-1:0] batch;
-  logic   [ Width-1:0] batch_from_a;
+  logic    [ Width-1:0] choice_from_a;
+  offset_t [ Width-1:0] choice_offset;
+  key_t    [ Width-1:0] choice_key;
+  key_t    [Padded-1:0] padded_a;
+  key_t    [Padded-1:0] padded_b;
 
   always_comb begin
     padded_a            = '0;
     padded_b            = '0;
-    padded_a[Width-1:0] = window_a;
-    padded_b[Width-1:0] = window_b;
+    padded_a[Width-1:0] = key_a;
+    padded_b[Width-1:0] = key_b;
     for (int slot = 0; slot < Width; slot++) begin
-      logic [IndexWidth-1:0] taken_a;
-      logic [    Padded-1:0] next_row;
-      taken_a = '0;
-      for (int index_a = 0; index_a < slot; index_a++) begin
-        taken_a = taken_a + IndexWidth'(before_a[slot][index_a]);
-      end
+      offset_t taken_a;
+      logic [Padded-1:0] next_row;
+      taken_a = offset_t'(edge_of(before_a[slot]));
       next_row = '0;
       next_row[Width-1:0] = before_a[slot+1];
-      batch_from_a[slot] = next_row[taken_a];
-      batch[slot] = batch_from_a[slot] ? padded_a[taken_a] : padded_b[IndexWidth'(slot)-taken_a];
-      batch[slot].rec.valid = CountWidth'(slot) < count_out;
+      choice_from_a[slot] = next_row[taken_a];
+      choice_offset[slot] = choice_from_a[slot] ? taken_a : offset_t'(slot) - taken_a;
+      choice_key[slot]    = choice_from_a[slot] ? padded_a[choice_offset[slot]]
+                                                : padded_b[choice_offset[slot]];
       if (step_i) begin
-        batch[slot].key = rebase(batch[slot].key);
+        choice_key[slot] = rebase(choice_key[slot]);
       end
     end
+  end
+
+  // An inner node's selection is read by its parent in the next clock. The
+  // root's moves on into the output register when that is free, and its
+  // records stay held in the buffers until then.
+  if (Root) begin : g_root_flow
+    logic [CountWidth-1:0] out_count_q;
+
+    assign sel_advance = sel_count_q != '0 && (out_count_q == '0 || out_ready_i);
+    assign sel_load    = sel_count_q == '0 || sel_advance;
+    assign out_count_o = out_count_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_count_q <= '0;
+      end else if (sel_advance) begin
+        out_count_q <= sel_count_q;
+      end else if (out_ready_i) begin
+        out_count_q <= '0;
+      end
+    end
+  end else begin : g_inner_flow
+    assign sel_advance = 1'b1;
+    assign sel_load    = 1'b1;
+    assign out_count_o = sel_count_q;
+  end
+
+  assign free_a = sel_advance ? sel_count_a_q : '0;
+  assign free_b = sel_advance ? sel_count_b_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_count_q   <= '0;
+      sel_count_a_q <= '0;
+      sel_count_b_q <= '0;
+      sel_valid_q   <= '0;
+    end else if (sel_load) begin
+      sel_count_q   <= enable ? count_out : '0;
+      sel_count_a_q <= pop_a;
+      sel_count_b_q <= pop_b;
+      for (int slot = 0; slot < Width; slot++) begin
+        sel_valid_q[slot] <= enable && CountWidth'(slot) < count_out;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sel_load) begin
+      sel_from_a_q <= choice_from_a;
+      sel_offset_q <= choice_offset;
+      sel_base_a_q <= read_ptr_a;
+      sel_base_b_q <= read_ptr_b;
+    end
+    for (int slot = 0; slot < Width; slot++) begin
+      if (sel_load) begin
+        sel_key_q[slot] <= choice_key[slot];
+      end else if (step_i) begin
+        sel_key_q[slot] <= rebase(sel_key_q[slot]);
+      end
+    end
+  end
+
+  // records of the selection
+  entry_t [Width-1:0] selected;
+
+  always_comb begin
+    for (int slot = 0; slot < Width; slot++) begin
+      selected[slot] = '0;
+      if (sel_valid_q[slot]) begin
+        selected[slot]           = sel_from_a_q[slot] ? read_a[slot] : read_b[slot];
+        selected[slot].key       = sel_key_q[slot];
+        selected[slot].rec.valid = 1'b1;
+      end
+    end
+  end
+
+  if (Root) begin : g_root_out
+    entry_t [Width-1:0] out_q;
+
+    always_ff @(posedge clk_i) begin
+      if (sel_advance) begin
+        out_q <= selected;
+      end
+    end
+
+    always_comb begin
+      out_entries_o = out_q;
+      for (int slot = 0; slot < Width; slot++) begin
+        out_entries_o[slot].rec.valid = CountWidth'(slot) < out_count_o;
+      end
+    end
+  end else begin : g_inner_out
+    assign out_entries_o = selected;
   end
 
   // Lower bound of what the parent has not received yet: the lower of the
@@ -201,63 +322,30 @@ module pd_merge_node #(
   key_t last_out;
   key_t bound_next;
 
-  assign first_a     = window_a[0].rec.valid ? key_a[0] : a_bound_i;
-  assign first_b     = window_b[0].rec.valid ? key_b[0] : b_bound_i;
+  assign first_a     = valid_a[0] ? key_a[0] : a_bound_i;
+  assign first_b     = valid_b[0] ? key_b[0] : b_bound_i;
   assign lower_first = (first_a <= first_b) ? first_a : first_b;
 
   always_comb begin
     last_out = last_out_q;
     for (int slot = 0; slot < Width; slot++) begin
-      if (out_valid_q[slot]) begin
-        last_out = out_q[slot].key;
+      if (sel_valid_q[slot]) begin
+        last_out = sel_key_q[slot];
       end
     end
     bound_next = (lower_first > last_out) ? lower_first : last_out;
   end
 
-  always_comb begin
-    held = out_q;
-    for (int slot = 0; slot < Width; slot++) begin
-      if (step_i) begin
-        held[slot].key = rebase(held[slot].key);
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= '0;
-      out_count_o <= '0;
+      out_bound_o <= '0;
+      last_out_q  <= '0;
+    end else if (jump_i) begin
       out_bound_o <= '0;
       last_out_q  <= '0;
     end else begin
-      if (jump_i) begin
-        out_bound_o <= '0;
-        last_out_q  <= '0;
-      end else begin
-        out_bound_o <= step_i ? rebase(bound_next) : bound_next;
-        last_out_q  <= step_i ? rebase(last_out) : last_out;
-      end
-      if (enable) begin
-        out_count_o <= count_out;
-        for (int slot = 0; slot < Width; slot++) begin
-          out_valid_q[slot] <= batch[slot].rec.valid;
-        end
-      end else if (!Root) begin
-        out_count_o <= '0;
-        out_valid_q <= '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    out_q <= enable ? batch : held;
-  end
-
-  always_comb begin
-    out_entries_o = out_q;
-    for (int slot = 0; slot < Width; slot++) begin
-      out_entries_o[slot].rec.valid = out_valid_q[slot];
+      out_bound_o <= step_i ? rebase(bound_next) : bound_next;
+      last_out_q  <= step_i ? rebase(last_out) : last_out;
     end
   end
 
@@ -265,45 +353,43 @@ module pd_merge_node #(
   ap_count_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_a) + 32'(count_b) <= Width);
 
+  ap_jump_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    jump_i |-> !valid_a[0] && !valid_b[0] && sel_count_q == '0);
+
+  ap_selection_packed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sel_valid_q == Width'((1 << sel_count_q) - 1));
+
   for (genvar index = 0; index < Width; index++) begin : g_window_checks
     ap_a_within_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      window_a[index].rec.valid |-> key_a[index] <= a_bound_i);
+      valid_a[index] |-> key_a[index] <= a_bound_i);
 
     ap_b_within_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      window_b[index].rec.valid |-> key_b[index] <= b_bound_i);
+      valid_b[index] |-> key_b[index] <= b_bound_i);
   end
 
-  ap_jump_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    jump_i |-> !window_a[0].rec.valid && !window_b[0].rec.valid && out_count_o == '0 || Root);
-
-  ap_out_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_count_o == '0 |-> out_valid_q == '0);
-
   for (genvar slot = 0; slot < Width; slot++) begin : g_slot_checks
-    ap_batch_below_other_bound :
+    ap_choice_below_other_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      batch[slot].rec.valid && !step_i
-      |-> batch[slot].key <= (batch_from_a[slot] ? b_bound_i : a_bound_i));
-
-    ap_out_packed :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_q[slot] == (CountWidth'(slot) < out_count_o));
+      enable && CountWidth'(slot) < count_out && !step_i
+      |-> choice_key[slot] <= (choice_from_a[slot] ? b_bound_i : a_bound_i));
 
     if (slot > 0) begin : g_order
-      ap_batch_ordered :
+      ap_choice_ordered :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        batch[slot].rec.valid && !step_i |-> batch[slot].key >= batch[slot-1].key);
+        enable && CountWidth'(slot) < count_out && !step_i
+        |-> choice_key[slot] >= choice_key[slot-1]);
     end
   end
 
   if (Root) begin : g_root_checks
     ap_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_count_o != '0 && !out_ready_i |=> out_valid_q == $past(
-        out_valid_q
+      out_count_o != '0 && !out_ready_i |=> out_entries_o == $past(
+        out_entries_o
     ));
   end
 `endif

@@ -224,20 +224,25 @@ module pd_merger #(
 
   assign out_valid_o = stream_count[1] != '0;
 
-  // records inside the tree, counted high while a root batch is settled
+  // Records in the nodes, counted from the leaves' output registers so that
+  // the takes stay off this path, and counted high while a root batch is
+  // settled. Records still in a leaf's output register are seen apart.
   logic                      root_took_q;
   logic                      root_fresh;
   logic [TreeCountWidth-1:0] in_tree_q;
   logic [TreeCountWidth-1:0] taken;
+  logic                      leaves_empty;
 
   always_comb begin
     taken = '0;
     for (int leaf = 0; leaf < NumLeaves; leaf++) begin
-      taken = taken + TreeCountWidth'(leaf_take[leaf]);
+      taken = taken + TreeCountWidth'(stream_count[HeapLeaves+leaf]);
     end
   end
 
-  assign root_fresh = root_took_q && out_valid_o;
+  assign leaves_empty = taken == '0;
+
+  assign root_fresh   = root_took_q && out_valid_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -293,7 +298,7 @@ module pd_merger #(
     end
   end
 
-  assign jump = low_above_q && base_settled_q && in_tree_q == '0;
+  assign jump = low_above_q && base_settled_q && in_tree_q == '0 && leaves_empty;
   assign step = step_q && !jump;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

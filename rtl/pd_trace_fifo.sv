@@ -187,7 +187,7 @@ module pd_trace_fifo #(
   pd_lane_t      [        NumLanes-1:0] next_lanes;
   record_index_t                        next_count;
 
-  assign backed_up  = count > CountWidth'(1);
+  assign backed_up  = count != '0;
   assign tail_empty = !tail_gap_valid_q && tail_count_q == '0;
 
   always_comb begin
@@ -292,14 +292,13 @@ module pd_trace_fifo #(
   end
 
   // bundle queue
-  logic    pop_valid;
-  logic    pop_ready;
+  logic    fifo_push;
+  logic    fifo_valid;
+  logic    fifo_pop;
   stored_t pushed;
   stored_t popped;
-  bundle_t head;
 
   assign pushed = '{spare: '0, bundle: push_bundle};
-  assign head   = popped.bundle;
 
   pd_fifo #(
     .T    (stored_t),
@@ -307,14 +306,47 @@ module pd_trace_fifo #(
   ) u_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_valid_i(push_valid),
+    .push_valid_i(fifo_push),
     .push_ready_o(push_ready),
     .push_data_i (pushed),
-    .pop_valid_o (pop_valid),
-    .pop_ready_i (pop_ready),
+    .pop_valid_o (fifo_valid),
+    .pop_ready_i (fifo_pop),
     .pop_data_o  (popped),
     .count_o     (count)
   );
+
+  // The bundle that the merger reads sits in a register of its own, so that
+  // the read of the FIFO is off the path from the merger's take back to the
+  // pop. A bundle that finds the register free and the FIFO empty goes
+  // straight into it.
+  logic    head_valid_q;
+  bundle_t head_q;
+  bundle_t head;
+  logic    head_done;
+  logic    head_free;
+  logic    head_bypass;
+
+  assign head        = head_q;
+  assign head_free   = !head_valid_q || head_done;
+  assign fifo_pop    = head_free && fifo_valid;
+  assign head_bypass = head_free && !fifo_valid && push_valid;
+  assign fifo_push   = push_valid && !head_bypass;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (head_free) begin
+      head_valid_q <= fifo_valid || push_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fifo_pop) begin
+      head_q <= popped.bundle;
+    end else if (head_bypass) begin
+      head_q <= push_bundle;
+    end
+  end
 
   // records of the head bundle
   pd_rec_t                     head_gap;
@@ -355,21 +387,19 @@ module pd_trace_fifo #(
   // records not yet taken by the merger, from the first one on
   record_index_t consumed_q;
   record_index_t consumed_next;
-  logic          head_done;
 
   always_comb begin
     cmd_recs_o = '0;
     for (int slot = 0; slot < Records; slot++) begin
       for (int index = slot; index < Records; index++) begin
-        if (pop_valid && record_index_t'(index - slot) == consumed_q) begin
+        if (head_valid_q && record_index_t'(index - slot) == consumed_q) begin
           cmd_recs_o[slot] = head_recs[index];
         end
       end
     end
   end
 
-  assign head_done     = pop_valid && (consumed_q + record_index_t'(cmd_take_i) == head_count);
-  assign pop_ready     = head_done;
+  assign head_done     = head_valid_q && (consumed_q + record_index_t'(cmd_take_i) == head_count);
   assign consumed_next = head_done ? '0 : consumed_q + record_index_t'(cmd_take_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -383,7 +413,7 @@ module pd_trace_fifo #(
   // Bound on the records not shown. Behind a second bundle it is the last
   // record of the head, so that no compare is needed here.
   always_comb begin
-    if (pop_valid && backed_up) begin
+    if (head_valid_q && backed_up) begin
       cmd_bound_o = head_last_itime;
     end else if (tail_gap_valid_q) begin
       cmd_bound_o = tail_gap_q.itime;
@@ -419,8 +449,8 @@ module pd_trace_fifo #(
                     trace_gap_rec.subch, trace_gap_rec.len, trace_gap_rec.data[255:GapBytes*8]};
 
 `ifndef SYNTHESIS
-  ap_count_shown :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid == (count != '0));
+  ap_fifo_behind_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_valid |-> head_valid_q);
 
   ap_push_accepted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid |-> push_ready);
@@ -434,11 +464,11 @@ module pd_trace_fifo #(
 
   ap_take_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(consumed_q) + 32'(cmd_take_i) <= (pop_valid ? 32'(head_count) : 0));
+    32'(consumed_q) + 32'(cmd_take_i) <= (head_valid_q ? 32'(head_count) : 0));
 
   ap_head_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pop_valid |-> head_count != '0 && consumed_q < head_count);
+    head_valid_q |-> head_count != '0 && consumed_q < head_count);
 
   ap_released_monotone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> released_q >= $past(released_q));
@@ -453,7 +483,7 @@ module pd_trace_fifo #(
 
   ap_bound_not_below_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pop_valid |-> cmd_bound_o >= head_last_itime);
+    head_valid_q |-> cmd_bound_o >= head_last_itime);
 
   ap_skid_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -476,7 +506,7 @@ module pd_trace_fifo #(
   for (genvar index = 1; index < Records; index++) begin : g_head_checks
     ap_head_ordered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop_valid && head_recs[index].valid |-> head_recs[index].itime > head_recs[index-1].itime);
+      head_valid_q && head_recs[index].valid |-> head_recs[index].itime > head_recs[index-1].itime);
   end
 
   // every arriving lane is kept or counted
