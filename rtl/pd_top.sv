@@ -171,6 +171,10 @@ module pd_top #(
     assign skipped_inc    = '0;
     assign min_margin     = '0;
     assign margin_sample  = '0;
+
+    // checker settings without a checker
+    logic unused_checker;
+    assign unused_checker = ^{timing, rule_enable, margin_mask, load_seen, load_itime, min_clear};
   end
 
   // trace path
