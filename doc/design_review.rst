@@ -22,12 +22,12 @@ Plan review
      - Two ranks, PREpb alternating ranks in phases 0 to 5 of one clock is six one-CK commands. Four lanes dropped two, the tracker kept two banks open and a later legal ACT was reported.
      - High
      - A skid buffer between the eight slots and the record lanes. A drop is a counted gap and makes the rank unknown.
-     - TBD
+     - ingress_default_1 to 3, top_bursts, checker_skid_drop
    * - 2
      - AXI stalled, the codec queue of subchannel 0 was full and its trace FIFO held older records. The merger emitted a newer violation of subchannel 1 first.
      - High
      - Every source exports a watermark over its whole path and the merger releases a time only when every watermark passed it.
-     - TBD
+     - merger_lagging_wm, merger_backpressure, merger_overflow (packer backpressure; the AXI drain is not built)
    * - 3
      - A RD encoded against block 37 was packed into block 38, so a decoder starting at block 38 had no delta base.
      - High
@@ -37,17 +37,17 @@ Plan review
      - Reset or checker enable in mid-traffic started with every bank closed. A legal RD was reported as RD to a closed bank.
      - High
      - Every tracker field has an unknown state. Checks against it are skipped and counted, and the model uses the same rule.
-     - TBD
+     - checker_reset_mid, checker_enable_mid, top_reset_mid
    * - 5
      - With tREFI = 17,160 and a limit of 4, the postponement report fell after a 16-bit sweep had marked the last REF stale.
      - High
      - Each rank's last refresh time is kept at full width and record spacings are 24 bits, saturating.
-     - TBD
+     - checker_refresh_limit, checker_postpone_margin
    * - 6
      - A time load between a reference and a violating command gave a reference timestamp where the trace has no command.
      - Medium
      - Both timestamps are in the later command's base and a flag marks a pair that straddles a load.
-     - TBD
+     - checker_straddle
    * - 7
      - An AXI capture ended with three lines staged at 256 bits, so no full burst formed and the tail stayed on chip.
      - High
@@ -95,17 +95,17 @@ Second review
      - ACT and PREpb on each of two ranks plus one column command fill 8 CK, five commands per clock, indefinitely. Four lanes drop legal traffic.
      - High
      - Five record lanes per subchannel, and the merger releases ten records per clock.
-     - TBD
+     - ingress_default_1 to 3 (five lanes), merger_sustain (ten records per clock); top_stress_peak in dv/tests/long is not run in CI
    * - 14
      - A burst in subchannel 0's skid buffer delays its ACT past a later RD of subchannel 1, and the sequencer sees them in the wrong order.
      - High
      - The skid buffers release in step, and "same clock" means the tap clock.
-     - TBD
+     - ingress_default_1 to 3 (in-step release with one subchannel held); the sequencer side is not built yet
    * - 15
      - A legal REF issued at the postponement deadline waited in the skid buffer while the deadline passed, and was reported.
      - High
      - Refresh expiry is judged against the skid buffer's released time, and a REF at the deadline is applied first.
-     - TBD
+     - checker_refresh_skid
    * - 16
      - Eight dependent sequencer steps in one 1818 ps clock leave 227 ps per step.
      - High
@@ -115,4 +115,4 @@ Second review
      - An ACT to a bank opened 75,000 CK earlier, after the sweep marked the opening ACT stale, had no first timestamp.
      - High
      - References of legality rules are kept at full internal-time width. Staleness only skips minimum-spacing comparisons.
-     - TBD
+     - not covered yet: the full-width references are built, no test opens a bank for 75,000 CK

@@ -1,0 +1,67 @@
+# Perdido-DTC
+
+Perdido-DTC is a DDR5 command-trace instrument that sits inside a memory
+controller beside one channel's DFI interface. It captures every command that
+the scheduler issues on one to eight subchannels with a CK-phase timestamp,
+checks each against per-bank DDR5 timing rules and writes the trace into a
+256 KiB on-chip ring that software reads over APB4. It never stalls the
+scheduler. The RTL is SystemVerilog for a single 550 MHz clock domain on ASAP7.
+
+```
+ tap slots, 8 per subchannel per clock
+   |
+ pd_ingress (stamp, skid buffer, 5 lanes) --+--> pd_bank_tracker --> pd_timing_checker
+   |                                         |                           |
+ pd_timebase (time offset, loads)            |                      violations, margins
+                                             v                           |
+                           pd_trace_fifo --> raw records --> pd_merger <--+
+                                                                |
+                                   pd_packer (512-bit lines, 4 KiB blocks with sync)
+                                                                |
+                              APB4 <--> pd_regs <--> pd_trace_buffer (16 SRAM banks)
+```
+
+## Features
+
+| Feature | State |
+| --- | --- |
+| Capture of every issued command, 1 to 8 subchannels, CK-phase timestamps, system-time loads | built |
+| Five record lanes per subchannel behind a 32-entry skid buffer, counted gap records | built |
+| Bank state tracker and timing checker, 43 rules, one record per violating pair | built |
+| Per-rule violation counters and minimum margins | built |
+| Raw 96-bit trace records, sync record every 4 KiB, time-ordered merge | built |
+| On-chip ring, stop and trigger modes, pre-trigger depth, APB line readout | built |
+| Compressor and store-qualify filters | not built |
+| Trigger sequencer, trigger in and out | not built |
+| Hot-row tables and top-k units | not built |
+| AXI4 drain | not built |
+
+The specification is in `doc/interface.rst`, the microarchitecture in
+`doc/design.rst` and the review findings in `doc/design_review.rst`. Software
+uses `sw/pd_regs.h`.
+
+## Build and test
+
+The test command is `make test`. `make lint` and `make elab` complete the
+per-landing checks, and `bash .ci/run` installs what it needs and runs all
+three. `make synth` synthesizes the default build. The tools that run each
+step, and their versions, are listed in `tools/README.rst`.
+
+## Results
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | not measured yet | `make test TEST_LISTS=dv/tests/long/top_stress.list` |
+| Compression, sequential page hits and uniform random | 3:1 and 1.8:1 | not built | none |
+| Trigger out after the matching slot | 10 clocks | not built | none |
+| Violation record in the trace after the slot | 16 clocks | not measured yet | none |
+| Inexact events, worst-case stream, k = 32 | 0 | not built | none |
+| Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | not measured yet | `make synth` |
+
+The unit and top-level tests, their state and the review findings they cover
+are listed in `doc/test_plan.rst` and `doc/design_review.rst`.
+
+## Known issues
+
+Every known issue, a failing test, a missed or unmeasured target or a feature
+not yet built, is a line of `dv/tests/known_issues.list` with its reason.
