@@ -195,6 +195,9 @@ module pd_bank_table #(
       rank   = int'(lanes_i[k].rank) < Ranks ? int'(lanes_i[k].rank) : 0;
       index  = int'(lane_bank[k]) < BanksPerRank ? int'(lane_bank[k]) : 0;
       hit    = drop_hit(barrier_i, rank);
+      pick   = '0;
+      sel    = '0;
+      src    = '0;
       rank_state        = '{default: BANK_UNKNOWN};
       rank_rd_seen      = '0;
       rank_wr_seen      = '0;
@@ -290,7 +293,7 @@ module pd_bank_table #(
           close_ref_o[k].itime = itime_at(lanes_i, src - 1'b1);
           close_ref_o[k].cmd   = cmd_at(lanes_i, src - 1'b1);
         end
-        unique case (rank_state[index])
+        case (rank_state[index])
           BANK_OPEN:   close_ref_o[k].st = CHK_NONE;
           BANK_CLOSED: close_ref_o[k].st = rank_closer_known[index] ? CHK_CHECK : CHK_SKIP;
           default:     close_ref_o[k].st = CHK_SKIP;
@@ -301,7 +304,7 @@ module pd_bank_table #(
         end
 
         if (dec_i[k].act) begin
-          unique case (rank_state[index])
+          case (rank_state[index])
             BANK_OPEN:   act_open_o[k] = CHK_CHECK;
             BANK_CLOSED: act_open_o[k] = CHK_NONE;
             default:     act_open_o[k] = CHK_SKIP;

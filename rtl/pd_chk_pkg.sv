@@ -315,7 +315,7 @@ package pd_chk_pkg;
 
   // slot that holds the reference of a rule
   function automatic int unsigned rule_slot(pd_pkg::pd_rule_e rule);
-    unique case (rule)
+    case (rule)
       pd_pkg::R_ILL_SR, pd_pkg::R_ILL_PD:                              return SlotPower;
       pd_pkg::R_ILL_EXIT, pd_pkg::R_ILL_CAS_CLOSED, pd_pkg::R_REF_PULLIN,
       pd_pkg::R_RP, pd_pkg::R_RP_AP:                                   return SlotClose;
@@ -343,7 +343,7 @@ package pd_chk_pkg;
                                           pd_pkg::pd_cmd_e closer);
     logic by_ap;
     by_ap = closer inside {pd_pkg::CMD_RD, pd_pkg::CMD_WR};
-    unique case (rule)
+    case (rule)
       pd_pkg::R_RFC, pd_pkg::R_RFM, pd_pkg::R_MRD, pd_pkg::R_MRR, pd_pkg::R_XP,
       pd_pkg::R_XS:                                        return dec.valid;
       pd_pkg::R_RFCSB, pd_pkg::R_RFMSB, pd_pkg::R_RC, pd_pkg::R_RRD_L, pd_pkg::R_RRD_S,
@@ -369,7 +369,7 @@ package pd_chk_pkg;
                                                    pd_pkg::pd_cmd_e closer);
     logic [RegWidth-1:0] value;
     value = '0;
-    unique case (rule)
+    case (rule)
       pd_pkg::R_RFC:      value = RegWidth'(timing[pd_pkg::T_RFC]);
       pd_pkg::R_RFCSB:    value = RegWidth'(timing[pd_pkg::T_RFCSB]);
       pd_pkg::R_REFSBRD:  value = RegWidth'(timing[pd_pkg::T_REFSBRD]);

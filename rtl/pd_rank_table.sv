@@ -415,7 +415,7 @@ module pd_rank_table #(
         power = POWER_UNKNOWN;
       end
       power_ref = power == POWER_SELF ? field[F_SRE] : field[F_PDE];
-      unique case (power)
+      case (power)
         POWER_SELF, POWER_DOWN: power_ref.st = CHK_CHECK;
         POWER_ACTIVE:           power_ref.st = CHK_NONE;
         default:                power_ref.st = CHK_SKIP;
