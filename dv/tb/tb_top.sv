@@ -14,7 +14,7 @@ module tb_top #(
   localparam int QuietClocks = 40;
   localparam int SkidSafeLimit = int'(Cfg.SkidDepth) - 8;
   // wide builds simulate slowly, so their traffic phases are shorter
-  localparam int Shorten = (NumSubch > 2) ? 3 : 1;
+  localparam int Shorten = (NumSubch > 2) ? NumSubch : 1;
 
   typedef pd_slot_t [7:0] phase_slots_t;
   typedef pd_slot_t [NumSubch-1:0][7:0] bundle_t;
