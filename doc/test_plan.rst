@@ -105,6 +105,9 @@ The test names are those of the list files.
    * - Two-step trigger sequences inside one clock
      - none
      - not built (sequencer)
+   * - The sequencer's per-clock loop closing at 550 MHz in the default build
+     - make synth
+     - not built (sequencer)
    * - Decoding from every block of a wrapped buffer with the codec on
      - none
      - not built (codec)
