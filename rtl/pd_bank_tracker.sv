@@ -86,6 +86,8 @@ module pd_bank_tracker #(
   logic [Lanes-1:0]                   refresh_done;
   logic [Lanes-1:0]                   refresh_unknown;
   pd_ref_t [Lanes-1:0]                prev_ref;
+  pd_ref_t [Lanes-1:0]                cross_rd_ref;
+  pd_ref_t [Lanes-1:0]                cross_wr_ref;
   pd_chk_st_e [Lanes-1:0]             pullin;
   logic [Lanes-1:0][CountWidth-1:0]   ahead;
   pd_post_t                           post;
@@ -122,6 +124,18 @@ module pd_bank_tracker #(
     .legal_o          (rank_legal),
     .refresh_done_o   (refresh_done),
     .refresh_unknown_o(refresh_unknown)
+  );
+
+  pd_cross_table #(
+    .Cfg(Cfg)
+  ) u_cross_table (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .lanes_i  (lanes),
+    .dec_i    (dec),
+    .barrier_i(barrier),
+    .rd_ref_o (cross_rd_ref),
+    .wr_ref_o (cross_wr_ref)
   );
 
   pd_refresh_track #(
@@ -183,6 +197,13 @@ module pd_bank_tracker #(
       lanes_d[k].dec   = dec[k];
       lanes_d[k].slot  = rank_slot[k];
       lanes_d[k].legal = rank_legal[k];
+      if (dec[k].rd) begin
+        lanes_d[k].slot[6] = cross_rd_ref[k];
+        lanes_d[k].slot[7] = cross_wr_ref[k];
+      end else if (dec[k].wr) begin
+        lanes_d[k].slot[5] = cross_wr_ref[k];
+        lanes_d[k].slot[6] = cross_rd_ref[k];
+      end
       if (dec[k].act || dec[k].cas) begin
         lanes_d[k].slot[SlotBank]  = bank_ref[k];
         lanes_d[k].slot[SlotClose] = close_ref[k];

@@ -61,25 +61,11 @@ module pd_rank_table #(
     pd_pkg::pd_itime_t itime;
   } stamp_t;
 
-  // A drop of rank q hides rank q's RD and WR from the other ranks until rank
-  // q issues one again or one of another rank arrives: a lane of rank r can
-  // trust its cross-rank reference once a command of a rank other than r and
-  // q has come since the drop, so the first such rank and whether there were
-  // several are kept.
-  typedef struct packed {
-    logic       hidden;
-    logic       first_valid;
-    logic [3:0] first_rank;
-    logic       several;
-  } cross_t;
-
   entry_t [RankFields-1:0][Ranks-1:0]    rank_q;
   pair_t [Ranks-1:0]                     refsb_pair_q;
   entry_t [1:0][Ranks-1:0][Indexes-1:0]  index_q;
   entry_t [Kinds-1:0][Ranks-1:0][Groups-1:0] group_q;
   pair_t [Kinds-1:0][Ranks-1:0]          pair_q;
-  pair_t [Kinds-1:1]                     cross_q;
-  cross_t [Kinds-1:1][Ranks-1:0]         cross_state_q;
   stamp_t [Ranks-1:0][3:0]               faw_q;
   pd_power_e [Ranks-1:0]                 power_q;
   logic [Ranks-1:0]                      set_known_q;
@@ -267,53 +253,6 @@ module pd_rank_table #(
     end
   end
 
-  // cross-rank state seen by each lane
-  cross_t [Lanes:0][Kinds-1:1][Ranks-1:0] cross_v;
-
-  always_comb begin
-    cross_t [Kinds-1:1][Ranks-1:0] state;
-    state = barrier_i.clear ? '0 : cross_state_q;
-    for (int unsigned j = 0; j <= Lanes; j++) begin
-      if (j > 0) begin
-        for (int unsigned t = 1; t < Kinds; t++) begin
-          for (int unsigned q = 0; q < Ranks; q++) begin
-            if (kind_hit[t][j-1] && state[t][q].hidden) begin
-              if (rank_of(j-1) == q) begin
-                state[t][q] = '0;
-              end else if (!state[t][q].first_valid) begin
-                state[t][q].first_valid = 1'b1;
-                state[t][q].first_rank  = 4'(rank_of(j-1));
-              end else if (int'(state[t][q].first_rank) != rank_of(j-1)) begin
-                state[t][q].several = 1'b1;
-              end
-            end
-          end
-        end
-      end
-      for (int unsigned q = 0; q < Ranks; q++) begin
-        if (drop_at(barrier_i, q, j)) begin
-          for (int unsigned t = 1; t < Kinds; t++) begin
-            state[t][q]        = '0;
-            state[t][q].hidden = 1'b1;
-          end
-        end
-      end
-      cross_v[j] = state;
-    end
-  end
-
-  function automatic logic cross_hidden(cross_t [Ranks-1:0] state, int unsigned rank);
-    logic hidden;
-    hidden = 1'b0;
-    for (int unsigned q = 0; q < Ranks; q++) begin
-      if (q != rank && state[q].hidden && !state[q].several &&
-          !(state[q].first_valid && int'(state[q].first_rank) != rank)) begin
-        hidden = 1'b1;
-      end
-    end
-    return hidden;
-  endfunction
-
   // per-lane references
   always_comb begin
     slot_o            = '0;
@@ -328,16 +267,13 @@ module pd_rank_table #(
       int unsigned index;
       logic [NumDrops-1:0] hit;
       logic table_ok;
-      logic cross_ok;
       logic [Lanes-1:0] usable;
-      logic [Lanes-1:0] cross_usable;
       logic [Lanes-1:0] same_rank;
       logic [Lanes-1:0] same_group;
       logic [Lanes-1:0] same_index;
       pd_ref_t [RankFields-1:0] field;
       pd_ref_t [Kinds-1:0] group_ref;
       pd_ref_t [Kinds-1:0] other_ref;
-      pd_ref_t [Kinds-1:1] cross_ref;
       pd_ref_t sb_ref;
       pd_ref_t rfmsb_ref;
       pd_ref_t faw_ref;
@@ -351,10 +287,8 @@ module pd_rank_table #(
       index    = index_of(k);
       hit      = drop_hit(barrier_i, rank);
       table_ok = table_usable(barrier_i, hit, k);
-      cross_ok = !barrier_i.clear;
       for (int unsigned j = 0; j < Lanes; j++) begin
         usable[j]       = lane_usable(barrier_i, hit, j, k);
-        cross_usable[j] = j < k;
         same_rank[j]    = lanes_i[j].rank == lanes_i[k].rank;
         same_group[j]   = same_rank[j] && lanes_i[j].bg == lanes_i[k].bg;
         same_index[j]   = same_rank[j] && lanes_i[j].bank == lanes_i[k].bank;
@@ -371,17 +305,6 @@ module pd_rank_table #(
                                  t == K_RD ? pd_pkg::CMD_RD : pd_pkg::CMD_WR);
         group_ref[t].cmd = t == K_ACT ? pd_pkg::CMD_ACT : t == K_RD ? pd_pkg::CMD_RD
                                                                     : pd_pkg::CMD_WR;
-      end
-      for (int unsigned t = 1; t < Kinds; t++) begin
-        cross_ref[t] = read_pair(cross_usable & ~same_rank & kind_hit[t], cross_q[t], cross_ok,
-                                 4'(rank), k, t == K_RD ? pd_pkg::CMD_RD : pd_pkg::CMD_WR);
-        if (cross_ref[t].st == CHK_CHECK && cross_hidden(cross_v[k][t], rank)) begin
-          cross_ref[t].st = CHK_SKIP;
-        end
-        // with one rank the cross-rank rules have nothing to check against
-        if (Ranks < 2) begin
-          cross_ref[t].st = CHK_NONE;
-        end
       end
       sb_ref    = read_entry(usable & same_index & rank_hit[F_REFSB], index_q[0][rank][index],
                              table_ok, k);
@@ -437,16 +360,12 @@ module pd_rank_table #(
         slot_o[k][3] = other_ref[K_RD];
         slot_o[k][4] = group_ref[K_WR];
         slot_o[k][5] = other_ref[K_WR];
-        slot_o[k][6] = cross_ref[K_RD];
-        slot_o[k][7] = cross_ref[K_WR];
       end else if (dec_i[k].wr) begin
         slot_o[k][2] = group_ref[K_WR];
         slot_o[k][3] = other_ref[K_WR];
         slot_o[k][4] = read_entry(usable & same_rank & kind_hit[K_RD],
                                   pair_entry(pair_q[K_RD][rank]), table_ok, k);
         slot_o[k][4].cmd = pd_pkg::CMD_RD;
-        slot_o[k][5] = cross_ref[K_WR];
-        slot_o[k][6] = cross_ref[K_RD];
       end else if (dec_i[k].pre) begin
         slot_o[k][4] = field[F_PRE];
       end else if (dec_i[k].refsb) begin
@@ -517,7 +436,6 @@ module pd_rank_table #(
 
   // end of clock
   pd_ref_t [Kinds-1:0][Ranks-1:0] pair_second;
-  pd_ref_t [Kinds-1:1]            cross_second;
   pd_ref_t [Ranks-1:0]            refsb_second;
 
   always_comb begin
@@ -567,21 +485,6 @@ module pd_rank_table #(
         refsb_second[r].st = CHK_NONE;
       end
     end
-    for (int unsigned t = 1; t < Kinds; t++) begin
-      logic [LaneSrcWidth:0] pick;
-      logic [Lanes-1:0] usable;
-      int unsigned last;
-      pick = newest(kind_hit[t]);
-      last = int'(pick[LaneSrcWidth-1:0]);
-      for (int unsigned j = 0; j < Lanes; j++) begin
-        usable[j] = j < last && kind_hit[t][j] && lanes_i[j].rank != place_at(lanes_i, LaneSrcWidth'(last))[8:5];
-      end
-      cross_second[t] = read_pair(usable, cross_q[t], !barrier_i.clear,
-                                  4'(rank_of(last)), last, pd_pkg::CMD_NONE);
-      if (!pick[LaneSrcWidth]) begin
-        cross_second[t].st = CHK_NONE;
-      end
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -591,15 +494,12 @@ module pd_rank_table #(
       index_q       <= '0;
       group_q       <= '0;
       pair_q        <= '0;
-      cross_q       <= '0;
-      cross_state_q <= '0;
       faw_q         <= '0;
       power_q       <= '{default: POWER_UNKNOWN};
       set_known_q   <= '0;
       set_q         <= '0;
     end else begin
-      set_known_q   <= set_known_v[Lanes];
-      cross_state_q <= cross_v[Lanes];
+      set_known_q <= set_known_v[Lanes];
       set_q       <= set_v[Lanes];
 
       for (int unsigned r = 0; r < Ranks; r++) begin
@@ -686,21 +586,6 @@ module pd_rank_table #(
           power_q[r] <= power_after(dec_at(pick[LaneSrcWidth-1:0]));
         end else if (gone) begin
           power_q[r] <= POWER_UNKNOWN;
-        end
-      end
-
-      for (int unsigned t = 1; t < Kinds; t++) begin
-        logic [LaneSrcWidth:0] pick;
-        pick = newest(kind_hit[t]);
-        if (pick[LaneSrcWidth]) begin
-          cross_q[t].known        <= 1'b1;
-          cross_q[t].itime        <= itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
-          cross_q[t].key          <= 4'(rank_of(pick[LaneSrcWidth-1:0]));
-          cross_q[t].second_known <= cross_second[t].st == CHK_CHECK;
-          cross_q[t].second_itime <= cross_second[t].itime;
-        end else if (barrier_i.clear) begin
-          cross_q[t].known        <= 1'b0;
-          cross_q[t].second_known <= 1'b0;
         end
       end
     end
