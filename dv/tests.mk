@@ -41,7 +41,9 @@ ifeq ($(TEST_RUN),1)
 include $(TEST_DIR)/tests.mk
 endif
 
-test-summary: $(TESTS:%=$(TEST_DIR)/%/sim.result) $(TESTS:%=$(TEST_DIR)/%/verilator.result)
+# The Verilator runs come first so that their builds, the longest jobs, start
+# at once and the simulator runs fill the other job slots.
+test-summary: $(TESTS:%=$(TEST_DIR)/%/verilator.result) $(TESTS:%=$(TEST_DIR)/%/sim.result)
 	@sh dv/test_summary.sh $(TEST_DIR) '$(KNOWN_ISSUES)' $(TESTS)
 
 # simulator
