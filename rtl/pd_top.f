@@ -10,6 +10,7 @@ rtl/pd_drop_queue.sv
 rtl/pd_lane_prep.sv
 rtl/pd_bank_table.sv
 rtl/pd_rank_table.sv
+rtl/pd_cross_table.sv
 rtl/pd_refresh_track.sv
 rtl/pd_raa_track.sv
 rtl/pd_bank_tracker.sv
