@@ -56,7 +56,9 @@ Units
 
 pd_timebase
   Counts DFI clocks, holds the time offset and applies loads. It supplies the
-  ingress with the internal time and offset for the slots it stamps, and the
+  ingress with the internal time and the trace timestamp of phase 0 of the
+  clock it stamps, with any load already applied, so the ingress adds only the
+  phase. It supplies the
   tracker with the internal time of the most recent load (for the straddle
   flag). It emits a time-load record per load to its side queue.
 
@@ -77,9 +79,13 @@ pd_bank_tracker and pd_timing_checker
   events, per-rule counts and margin samples.
 
 pd_trace_fifo
-  One per subchannel. Queues clock bundles of lanes and accounts for losses.
-  Gap records (skid and trace) are queued in bundles of their own as soon as
-  there is room. Its watermark is the oldest internal time anywhere in its path.
+  One per subchannel. Queues bundles of up to five lanes and accounts for
+  losses. While it is backed up, arriving lanes are packed into full bundles,
+  so a backlog drains faster than it arrives. A trace-FIFO gap record rides in
+  a slot at the front of a bundle. Skid-buffer gaps form a merger source of
+  their own, because where a drop falls among the lanes is known only once
+  ``released`` passes it. Its watermark is the oldest internal time anywhere in
+  its path.
 
 pd_raw_format
   Turns a bundle of lanes into raw command records (the codec replaces it when
@@ -90,8 +96,15 @@ pd_side_queue
   counted and reported by a gap record.
 
 pd_merger
-  Orders every stream by internal time, class and subchannel, and releases up
-  to ten records per clock to the packer once every watermark has passed them.
+  A binary tree of merge nodes over the sources (per subchannel the commands,
+  the skid gaps and the violations, then the trigger and time-load sources).
+  Each node passes on the next ten records of its two inputs in order, two
+  clocks per level. Keys are 18 bits, 12 bits of time relative to a merge base
+  counted in 1024-CK blocks, then class and subchannel. A record enters the
+  tree only when its time lies in the base block or the next, and the base
+  moves only as records leave, so the reduced keys never alias. Up to ten
+  records per clock go to the packer, in every build, and each subchannel's
+  violations drain at two per clock.
 
 pd_packer
   Packs records into 512-bit lines, closes up to two lines per clock, starts
