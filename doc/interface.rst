@@ -210,11 +210,16 @@ Bytes  Field  Meaning
 ====== ====== =====================================================================
 0      kind   0x12
 1      where  bits 2:0 subchannel, bits 5:3 source (0 skid buffer, 1 trace FIFO,
-              2 violation queue, 3 trigger queue, 4 statistics queue)
+              2 violation queue, 3 trigger and time-load queues, 4 statistics
+              queue)
 3:2    count  records lost, 1 to 65535
 9:4    first  trace timestamp of the first lost record, low 48 bits
 15:10  last   trace timestamp of the last lost record, low 48 bits
 ====== ====== =====================================================================
+
+A loss run longer than 65,535 records leaves as several gap records with the
+same ``first`` field, the last one carrying the remainder. Pending losses are
+discarded when capture ends.
 
 A time-load record marks a load of the system time.
 
