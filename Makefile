@@ -70,7 +70,8 @@ check-flow-home:
 	done
 
 # lint
-lint: $(BUILDS:%=lint-%)
+lint:
+	@$(MAKE) --no-print-directory -k -j$(words $(BUILDS)) --output-sync=target $(BUILDS:%=lint-%)
 
 # Both tools run on each build, and the build fails if either finds anything.
 lint-%: check-rtl-list check-verilator
@@ -88,7 +89,8 @@ $(MACRO_PORTS): $(wildcard $(RAM_SOURCE)) syn/macro_ports.awk | check-flow-home
 	@mkdir -p $(@D)
 	awk -f syn/macro_ports.awk $(ADDITIONAL_LEFS) /dev/null > $@
 
-elab: $(BUILDS:%=elab-%)
+elab: $(MACRO_PORTS)
+	@$(MAKE) --no-print-directory -k -j$(words $(BUILDS)) --output-sync=target $(BUILDS:%=elab-%)
 
 elab-%: check-rtl-list $(MACRO_PORTS)
 	@echo "elab: $* build ($($*.top))"
