@@ -3,17 +3,19 @@ VERILATOR_DIR := $(BUILD)/verilator
 TEST_LISTS    ?= $(filter-out dv/tests/known_issues.list,$(sort $(wildcard dv/tests/*.list)))
 KNOWN_ISSUES  ?= dv/tests/known_issues.list
 TEST_TIMEOUT  ?= 600
-BUILD_TIMEOUT ?= 900
+BUILD_TIMEOUT ?= 1800
 
-# A Verilator build of the top level takes about 4 GB at its peak.
-VERILATOR_SLOTS ?= 3
-
-# Light C++ optimisation (-O1, and none for the start-up code) builds a large
-# testbench in about half the time of the default. With none at all its runs
-# were fifteen times slower.
-VERILATOR_TEST_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --quiet -j 2 \
-  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+# Verilator builds. The maximum build of the top level takes 4 GB to
+# verilate and 25 CPU minutes to compile, so the model is written in small
+# files, verilated before the compiler starts, and no more than
+# VERILATOR_SLOTS builds run at once. Light C++ optimisation (-O1, and none
+# for the start-up code) compiles in about half the time of the default.
+# With none at all the runs were fifteen times slower.
+VERILATOR_SLOTS      ?= 3
+VERILATOR_BUILD_JOBS ?= 3
+VERILATOR_TEST_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique --quiet --output-split 5000
+VERILATOR_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
 VERILATOR_RUN_FLAGS  := +verilator+rand+reset+2
 VERILATOR_ERROR_LINES := ^%(Error|Fatal)
 
@@ -62,7 +64,7 @@ $(TEST_DIR)/%/sim.result: FORCE
 	fi
 
 # Verilator, one build for each pair of top and file list
-# The build's own make runs outside the job server of this one, because a
+# The model's own make runs outside the job server of this one, because a
 # time-out that ends it while it holds job slots would lose them.
 VERILATOR_ROOT_DIR = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 CC      ?= gcc
@@ -81,9 +83,13 @@ $(VERILATOR_DIR)/%/build.result: FORCE
 	  objects="$$objects $$object"; \
 	done; \
 	if [ $$status -eq 0 ]; then \
-	  timeout $(BUILD_TIMEOUT) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-	    $(VERILATOR) $(VERILATOR_TEST_FLAGS) --top-module $(build.$*.top) \
+	  timeout $(BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --top-module $(build.$*.top) \
 	    -f $(@D)/sources.f $$objects --Mdir $(@D)/obj -o simv >> $(@D)/build.log 2>&1 || status=$$?; \
+	fi; \
+	if [ $$status -eq 0 ]; then \
+	  timeout $(BUILD_TIMEOUT) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+	    make -s -C $(@D)/obj -f V$(build.$*.top).mk -j $(VERILATOR_BUILD_JOBS) $(VERILATOR_MAKE_FLAGS) \
+	    >> $(@D)/build.log 2>&1 || status=$$?; \
 	fi; \
 	if [ $$status -eq 0 ]; then \
 	  echo PASS > $@; \
