@@ -51,7 +51,7 @@ step, and their versions, are listed in `tools/README.rst`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | not measured yet | `make test TEST_LISTS=dv/tests/long/top_stress.list` |
+| Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | 0 of 1,000,292 in the simulator and 0 of 1,000,171 in Verilator (legal traffic, checker off, measured on a revision before the last checker changes) | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200` |
 | Compression, sequential page hits and uniform random | 3:1 and 1.8:1 | not built | none |
 | Trigger out after the matching slot | 10 clocks | not built | none |
 | Violation record in the trace after the slot | 16 clocks | not measured yet | none |
