@@ -1,5 +1,5 @@
 #!/bin/sh
-# usage: test_summary.sh RESULT_DIR KNOWN_ISSUES TEST...
+# usage: TEST_TOOLS="verilator sim" test_summary.sh RESULT_DIR KNOWN_ISSUES TEST...
 # Prints a line for each test and the totals. Exits 1 when a test that is
 # not a known issue failed, or when there was no test to run.
 
@@ -20,14 +20,28 @@ result_of() {
   fi
 }
 
+tools=${TEST_TOOLS:-verilator sim}
+[ -n "$tools" ] || { echo "TEST_TOOLS names no simulator"; exit 1; }
+
 passed=0
 failed=0
 unexpected=0
 for test in "$@"; do
-  simulator=$(result_of "$results/$test/sim.result")
-  verilator=$(result_of "$results/$test/verilator.result")
+  simulator="not run"
+  verilator="not run"
+  all=PASS
+  case " $tools " in
+    *" sim "*)
+      simulator=$(result_of "$results/$test/sim.result")
+      [ "$simulator" = PASS ] || all=FAIL ;;
+  esac
+  case " $tools " in
+    *" verilator "*)
+      verilator=$(result_of "$results/$test/verilator.result")
+      [ "$verilator" = PASS ] || all=FAIL ;;
+  esac
   reason=$(reason_of "$test")
-  if [ "$simulator" = PASS ] && [ "$verilator" = PASS ]; then
+  if [ "$all" = PASS ]; then
     passed=$((passed + 1))
     if [ -n "$reason" ]; then
       echo "PASS $test (listed as a known issue: $reason)"

@@ -4,6 +4,8 @@ TEST_LISTS    ?= $(filter-out dv/tests/known_issues.list,$(sort $(wildcard dv/te
 KNOWN_ISSUES  ?= dv/tests/known_issues.list
 TEST_TIMEOUT  ?= 600
 BUILD_TIMEOUT ?= 1800
+# the simulators that run each test; a test passes when every one of them passes
+TEST_TOOLS    ?= verilator sim
 
 # Verilator builds. The maximum build of the top level takes 4 GB to
 # verilate and 25 CPU minutes to compile, so the model is written in small
@@ -45,8 +47,8 @@ endif
 
 # The Verilator runs come first so that their builds, the longest jobs, start
 # at once and the simulator runs fill the other job slots.
-test-summary: $(TESTS:%=$(TEST_DIR)/%/verilator.result) $(TESTS:%=$(TEST_DIR)/%/sim.result)
-	@sh dv/test_summary.sh $(TEST_DIR) '$(KNOWN_ISSUES)' $(TESTS)
+test-summary: $(foreach tool,$(TEST_TOOLS),$(TESTS:%=$(TEST_DIR)/%/$(tool).result))
+	@TEST_TOOLS='$(TEST_TOOLS)' sh dv/test_summary.sh $(TEST_DIR) '$(KNOWN_ISSUES)' $(TESTS)
 
 # simulator
 $(TEST_DIR)/%/sim.result: FORCE
