@@ -420,8 +420,21 @@ Address  Name             Acc  Fields
                                 word 0 resets the rule's minimum
 ======== ================ ==== ==============================================================
 
-Registers of later units (trigger, qualifier, statistics, AXI drain) lie at
-0x1000     and above.
+The trigger sequencer, the trace path's qualifier and codec, the statistics
+and the AXI drain each decode a 4 KiB window of their own, given below with
+their units. An access to an aligned address in a window holds PREADY low for
+one clock, a write as well as a read, and a write takes effect at the end of
+the completing clock. The window of a unit that is left out of the build
+reads zero without an error.
+
+======== ================ =====================================================
+Window   Unit             Contents
+======== ================ =====================================================
+0x1000   trigger          comparators, sequencer states, counters
+0x2000   trace path       store-qualify filters and codec settings
+0x3000   statistics       hot-row tables and top-k readout
+0x4000   AXI drain        ring in system memory and drain status
+======== ================ =====================================================
 
 Interrupts
 ^^^^^^^^^^

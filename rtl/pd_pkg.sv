@@ -408,6 +408,32 @@ package pd_pkg;
     logic                    pslverr;
   } pd_apb_rsp_t;
 
+  // register windows of the units, 4 KiB each from UnitRegBase
+  localparam int unsigned UnitRegBase     = 'h1000;
+  localparam int unsigned UnitRegWords    = 1024;
+  localparam int unsigned UnitAddrWidth   = 10;
+  localparam int unsigned NumUnitWindows  = 4;
+  localparam int unsigned UnitTrigger     = 0;
+  localparam int unsigned UnitTracePath   = 1;
+  localparam int unsigned UnitStats       = 2;
+  localparam int unsigned UnitDrain       = 3;
+
+  // One access to a unit's registers. addr and wdata are held from the
+  // access's first clock to its last. read is high in the clock whose rdata
+  // is returned, write in the clock at whose end the write takes effect.
+  typedef struct packed {
+    logic                     read;
+    logic                     write;
+    logic [UnitAddrWidth-1:0] addr;
+    logic [ApbDataWidth-1:0]  wdata;
+  } pd_ureg_req_t;
+
+  // decoded from addr without a clock: hit names a register of the unit
+  typedef struct packed {
+    logic                    hit;
+    logic [ApbDataWidth-1:0] rdata;
+  } pd_ureg_rsp_t;
+
   // AXI4 manager, default build of 256 data bits
   localparam int unsigned DefAxiAddrWidth = 48;
   localparam int unsigned DefAxiIdWidth   = 4;

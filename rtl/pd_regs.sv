@@ -45,6 +45,11 @@ module pd_regs #(
   input  logic               [                15:0]      skipped_inc_i,
   input  pd_pkg::pd_margin_t [pd_pkg::NumRules-1:0]      min_margin_i,
   output logic               [pd_pkg::NumRules-1:0]      min_clear_o,
+  output pd_pkg::pd_ureg_req_t [pd_pkg::NumUnitWindows-1:0] unit_req_o,
+  input  pd_pkg::pd_ureg_rsp_t [pd_pkg::NumUnitWindows-1:0] unit_rsp_i,
+  input  logic                                           window_event_i,
+  input  logic                                           drain_error_i,
+  input  logic                                           ring_threshold_i,
   output logic                                           irq_o
 );
 
@@ -124,7 +129,7 @@ module pd_regs #(
   localparam int unsigned CtrlMode = 4;
   localparam int unsigned CtrlAxiMode = 5;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     RegionNone,
     RegionMisc,
     RegionLine,
@@ -132,7 +137,8 @@ module pd_regs #(
     RegionTiming,
     RegionRule,
     RegionViol,
-    RegionMargin
+    RegionMargin,
+    RegionUnit
   } region_e;
 
   typedef enum logic [1:0] {
@@ -168,6 +174,11 @@ module pd_regs #(
   localparam logic [NumIrqs-1:0] IrqBitDone = 7'd1 << 1;
   localparam logic [NumIrqs-1:0] IrqBitGap = 7'd1 << 2;
   localparam logic [NumIrqs-1:0] IrqBitViolation = 7'd1 << 3;
+  localparam logic [NumIrqs-1:0] IrqBitWindow = 7'd1 << 4;
+  localparam logic [NumIrqs-1:0] IrqBitDrainError = 7'd1 << 5;
+  localparam logic [NumIrqs-1:0] IrqBitRingThreshold = 7'd1 << 6;
+
+  localparam int unsigned UnitAddrWidth = pd_pkg::UnitAddrWidth;
 
   // address decode
   localparam int unsigned WordAddrWidth = AddrWidth - 2;
@@ -178,11 +189,13 @@ module pd_regs #(
   localparam logic [WordAddrWidth-1:0] RuleWordBase = RuleBase[AddrWidth-1:2];
   localparam logic [WordAddrWidth-1:0] ViolWordBase = ViolBase[AddrWidth-1:2];
   localparam logic [WordAddrWidth-1:0] MarginWordBase = MarginBase[AddrWidth-1:2];
+  localparam logic [WordAddrWidth-1:0] UnitWordBase = WordAddrWidth'(pd_pkg::UnitRegBase / 4);
 
   logic    [    AddrWidth-1:0] paddr;
   logic    [WordAddrWidth-1:0] word_addr;
   region_e                     decode_region;
   logic    [   IndexWidth-1:0] decode_index;
+  logic    [UnitAddrWidth-1:0] decode_unit_addr;
 
   assign paddr     = apb_req_i.paddr;
   assign word_addr = paddr[AddrWidth-1:2];
@@ -221,8 +234,14 @@ module pd_regs #(
                  word_addr < MarginWordBase + WordAddrWidth'(MarginWords * NumRules)) begin
       decode_region = RegionMargin;
       decode_index  = IndexWidth'(word_addr - MarginWordBase);
+    end else if (word_addr >= UnitWordBase &&
+                 word_addr < UnitWordBase + WordAddrWidth'(pd_pkg::UnitRegWords * pd_pkg::NumUnitWindows)) begin
+      decode_region = RegionUnit;
+      decode_index  = IndexWidth'((word_addr - UnitWordBase) >> UnitAddrWidth);
     end
   end
+
+  assign decode_unit_addr = UnitAddrWidth'(word_addr - UnitWordBase);
 
   // transfer control
   state_e                   state_q;
@@ -243,6 +262,10 @@ module pd_regs #(
   logic                     offset_high_read_q;
   logic                     rd_req_q;
   region_e                  region_d;
+  logic [UnitAddrWidth-1:0] unit_addr_q;
+  logic                     unit_hit_q;
+  logic                     unit_hit;
+  logic [    DataWidth-1:0] unit_word;
 
   assign decode_line_first = (decode_region == RegionLine) && (decode_index[3:0] == 4'd0);
   assign decode_misc       = decode_region == RegionMisc;
@@ -250,7 +273,8 @@ module pd_regs #(
   // A transfer is taken in the first clock that PSEL is seen in idle. That is
   // the setup phase, except after reset, when the setup phase may have been
   // driven while the block was still in reset. A read holds PREADY low for one
-  // clock, so that the read mux ends at a flop rather than at the port.
+  // clock, so that the read mux ends at a flop rather than at the port. So
+  // does a write to a unit window, whose decode comes from the unit.
   always_comb begin
     state_d = state_q;
     capture = 1'b0;
@@ -258,7 +282,7 @@ module pd_regs #(
       StIdle: begin
         if (apb_req_i.psel) begin
           capture = 1'b1;
-          if (apb_req_i.pwrite) begin
+          if (apb_req_i.pwrite && decode_region != RegionUnit) begin
             state_d = StRespond;
           end else if (decode_line_first) begin
             state_d = StLineWait;
@@ -296,18 +320,25 @@ module pd_regs #(
       rd_req_q  <= 1'b0;
       offset_low_read_q  <= 1'b0;
       offset_high_read_q <= 1'b0;
+      unit_addr_q <= '0;
+      unit_hit_q  <= 1'b0;
     end else begin
       state_q <= state_d;
+      if (state_q == StRead) begin
+        unit_hit_q <= unit_hit;
+      end
       if (capture) begin
         region_q <= decode_region;
         index_q  <= decode_index;
+        unit_addr_q <= decode_unit_addr;
         write_q  <= apb_req_i.pwrite;
         wdata_q  <= apb_req_i.pwdata;
         offset_low_read_q  <= decode_misc && decode_index == IndexWidth'(WordOffsetLo);
         offset_high_read_q <= decode_misc && decode_index == IndexWidth'(WordOffsetHi);
       end
       pready_q  <= state_d == StRespond;
-      pslverr_q <= (state_d == StRespond) && (region_d == RegionNone);
+      pslverr_q <= (state_d == StRespond) &&
+                   ((region_d == RegionNone) || (region_d == RegionUnit && !unit_hit));
       prdata_q  <= (state_q == StRead) ? (read_word | offset_word) : '0;
       rd_req_q  <= state_d == StLineWait;
     end
@@ -374,7 +405,10 @@ module pd_regs #(
   assign irq_event = (trigger_event_i ? IrqBitTrigger : '0) |
                      (done_event_i ? IrqBitDone : '0) |
                      (gap_event_i ? IrqBitGap : '0) |
-                     (viol_counted_q ? IrqBitViolation : '0);
+                     (viol_counted_q ? IrqBitViolation : '0) |
+                     (window_event_i ? IrqBitWindow : '0) |
+                     (drain_error_i ? IrqBitDrainError : '0) |
+                     (ring_threshold_i ? IrqBitRingThreshold : '0);
 
   assign irq_clear = irq_status_write ? wdata_q[NumIrqs-1:0] : '0;
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_event;
@@ -644,6 +678,24 @@ module pd_regs #(
     end
   end
 
+  // unit windows
+  always_comb begin
+    unit_hit  = 1'b0;
+    unit_word = '0;
+    for (int unsigned unit = 0; unit < pd_pkg::NumUnitWindows; unit++) begin
+      unit_req_o[unit].addr  = unit_addr_q;
+      unit_req_o[unit].wdata = wdata_q;
+      unit_req_o[unit].read  = (state_q == StRead) && !write_q && (region_q == RegionUnit) &&
+                               (index_q == IndexWidth'(unit));
+      unit_req_o[unit].write = write_commit && unit_hit_q && (region_q == RegionUnit) &&
+                               (index_q == IndexWidth'(unit));
+      if (index_q == IndexWidth'(unit)) begin
+        unit_hit  = unit_rsp_i[unit].hit;
+        unit_word = unit_rsp_i[unit].hit ? unit_rsp_i[unit].rdata : '0;
+      end
+    end
+  end
+
   always_comb begin
     read_word = '0;
     unique case (region_q)
@@ -654,6 +706,7 @@ module pd_regs #(
       RegionRule:   read_word = rule_word;
       RegionViol:   read_word = viol_words[index_q[5:0]];
       RegionMargin: read_word = Cfg.HasChecker ? margin_word : '0;
+      RegionUnit:   read_word = unit_word;
       RegionNone:   read_word = '0;
     endcase
   end
@@ -685,6 +738,16 @@ module pd_regs #(
   assign irq_o = irq_q;
 
 `ifndef SYNTHESIS
+  logic [pd_pkg::NumUnitWindows-1:0] unit_writes;
+  logic [pd_pkg::NumUnitWindows-1:0] unit_reads;
+
+  always_comb begin
+    for (int unsigned unit = 0; unit < pd_pkg::NumUnitWindows; unit++) begin
+      unit_writes[unit] = unit_req_o[unit].write;
+      unit_reads[unit]  = unit_req_o[unit].read;
+    end
+  end
+
   // verilog_format: off
   // APB4 requester rules
   a_access_follows_setup :
@@ -759,6 +822,11 @@ module pd_regs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ctrl_q[CtrlCapture] |=> $stable(ctrl_q[CtrlCodec]))
   else $error("codec mode changed while capture was on");
+
+  a_unit_write_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(unit_writes) && $onehot0(unit_reads))
+  else $error("unit window access reaches more than one unit");
 
   // verilog_format: on
 `endif

@@ -98,6 +98,13 @@ module pd_top #(
 
   logic [NumSubch-1:0][3:0] skid_drop_inc;
 
+  // unit register windows and interrupt events
+  pd_ureg_req_t [NumUnitWindows-1:0] unit_req;
+  pd_ureg_rsp_t [NumUnitWindows-1:0] unit_rsp;
+  logic                              window_event;
+  logic                              drain_error;
+  logic                              ring_threshold;
+
   // time base
   pd_timebase #(
     .Cfg(Cfg)
@@ -307,6 +314,11 @@ module pd_top #(
     .skipped_inc_i   (skipped_inc),
     .min_margin_i    (min_margin),
     .min_clear_o     (min_clear),
+    .unit_req_o      (unit_req),
+    .unit_rsp_i      (unit_rsp),
+    .window_event_i  (window_event),
+    .drain_error_i   (drain_error),
+    .ring_threshold_i(ring_threshold),
     .irq_o           (irq_o)
   );
 
@@ -314,9 +326,18 @@ module pd_top #(
   assign trig_o    = 1'b0;
   assign axi_req_o = '0;
 
+  // windows of units not built yet hold no register
+  assign unit_rsp[UnitTrigger]   = '0;
+  assign unit_rsp[UnitTracePath] = '0;
+  assign unit_rsp[UnitStats]     = '0;
+  assign unit_rsp[UnitDrain]     = '0;
+  assign window_event            = 1'b0;
+  assign drain_error             = 1'b0;
+  assign ring_threshold          = 1'b0;
+
   // unused until the sequencer, statistics and drain are built
   logic unused;
-  assign unused = ^{trig_i, axi_rsp_i, margin_sample};
+  assign unused = ^{trig_i, axi_rsp_i, margin_sample, unit_req};
 
 `ifndef SYNTHESIS
   initial begin

@@ -246,4 +246,10 @@
 #define PD_MIN_MARGIN_BANK_SHIFT           10u
 #define PD_MIN_MARGIN_BANK_MASK            0x00000C00u
 
+/* register windows of the units, 4 KiB each */
+#define PD_TRIGGER_BASE                    0x1000u
+#define PD_TRACE_PATH_BASE                 0x2000u
+#define PD_STATS_BASE                      0x3000u
+#define PD_DRAIN_BASE                      0x4000u
+
 #endif

@@ -60,7 +60,8 @@ module tb_regs;
     KMarginMaskHi,
     KSkippedChecks,
     KViolCount,
-    KMinMargin
+    KMinMargin,
+    KUnit
   } kind_e;
 
   typedef struct {
@@ -107,6 +108,11 @@ module tb_regs;
   pd_margin_t  [    NumRules-1:0]      min_margin;
   logic        [    NumRules-1:0]      min_clear;
   logic                                irq;
+  pd_ureg_req_t [NumUnitWindows-1:0]   unit_req;
+  pd_ureg_rsp_t [NumUnitWindows-1:0]   unit_rsp;
+  logic                                window_event;
+  logic                                drain_error;
+  logic                                ring_threshold;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -152,8 +158,36 @@ module tb_regs;
     .skipped_inc_i   (skipped_inc),
     .min_margin_i    (min_margin),
     .min_clear_o     (min_clear),
+    .unit_req_o      (unit_req),
+    .unit_rsp_i      (unit_rsp),
+    .window_event_i  (window_event),
+    .drain_error_i   (drain_error),
+    .ring_threshold_i(ring_threshold),
     .irq_o           (irq)
   );
+
+  // Each unit window holds UnitStandIns registers of this stand-in unit,
+  // which answers from its address alone and takes the write strobe.
+  localparam int unsigned UnitStandIns = 8;
+  logic [NumUnitWindows-1:0][UnitStandIns-1:0][31:0] unit_regs;
+
+  always_comb begin
+    for (int unit = 0; unit < NumUnitWindows; unit++) begin
+      unit_rsp[unit].hit   = unit_req[unit].addr < UnitAddrWidth'(UnitStandIns);
+      unit_rsp[unit].rdata = unit_rsp[unit].hit ?
+          unit_regs[unit][unit_req[unit].addr[2:0]] : 32'hdead_beef;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_regs <= '0;
+    end else begin
+      for (int unit = 0; unit < NumUnitWindows; unit++) begin
+        if (unit_req[unit].write) unit_regs[unit][unit_req[unit].addr[2:0]] <= unit_req[unit].wdata;
+      end
+    end
+  end
 
   tb_apb_checker #(
     .MaxWait(MaxAckDelay + 4)
@@ -214,6 +248,11 @@ module tb_regs;
           target.kind  = KMinMargin;
           target.index = (addr - 16'h0600) / 16;
           target.word  = ((addr - 16'h0600) / 4) % 4;
+        end else if (addr >= UnitRegBase && addr < UnitRegBase + 4 * UnitRegWords * NumUnitWindows &&
+                     (addr - UnitRegBase) % (4 * UnitRegWords) < 4 * UnitStandIns) begin
+          target.kind  = KUnit;
+          target.index = (addr - UnitRegBase) / (4 * UnitRegWords);
+          target.word  = ((addr - UnitRegBase) % (4 * UnitRegWords)) / 4;
         end
       end
     endcase
@@ -236,12 +275,22 @@ module tb_regs;
       if (kind_of(16'(addr)) == KHole) hole_addrs.push_back(16'(addr));
       else register_addrs.push_back(16'(addr));
     end
+    // the stand-in registers of every unit window and the word after them
+    for (int unit = 0; unit < NumUnitWindows; unit++) begin
+      for (int word = 0; word <= UnitStandIns; word++) begin
+        logic [15:0] addr;
+        addr = 16'(UnitRegBase + unit * 4 * UnitRegWords + 4 * word);
+        if (kind_of(addr) == KHole) hole_addrs.push_back(addr);
+        else register_addrs.push_back(addr);
+      end
+    end
   endfunction
 
   // register model
   logic            [         5:0] m_ctrl;
   logic            [ NumIrqs-1:0] m_irq_status;
   logic            [ NumIrqs-1:0] m_irq_enable;
+  logic            [31:0]         m_unit          [NumUnitWindows][UnitStandIns];
   logic            [        23:0] m_pretrig;
   int unsigned                    m_read_line;
   logic            [        15:0] m_timing      [NumTimingRegs];
@@ -303,6 +352,7 @@ module tb_regs;
     m_side        = 0;
     m_skipped     = 0;
     foreach (m_timing[n]) m_timing[n] = '0;
+    foreach (m_unit[unit, word]) m_unit[unit][word] = '0;
     foreach (m_skid[n]) m_skid[n] = 0;
     foreach (m_trace[n]) m_trace[n] = 0;
     foreach (m_viol[n]) m_viol[n] = 0;
@@ -364,6 +414,7 @@ module tb_regs;
       KSkippedChecks: return 32'(m_skipped);
       KViolCount:     return 32'(m_viol[target.index]);
       KMinMargin:     return margin_word(target.index, target.word);
+      KUnit:          return m_unit[target.index][target.word];
       default:        return '0;
     endcase
   endfunction
@@ -400,6 +451,7 @@ module tb_regs;
   int unsigned                    cov_line_waits;
   int unsigned                    cov_line_wrap;
   int unsigned                    cov_hole_errors;
+  int unsigned                    cov_unit_writes;
   int unsigned                    cov_first_cycle_access;
   int unsigned                    cov_reset_in_transfer;
   int unsigned                    cov_sw_trigger;
@@ -427,6 +479,7 @@ module tb_regs;
     target_t target;
     target = decode(addr);
     case (target.kind)
+      KUnit: m_unit[target.index][target.word] = data;
       KCtrl: begin
         logic [5:0] next;
         next = data[5:0] & CtrlWritable;
@@ -511,6 +564,23 @@ module tb_regs;
       next_sw_trigger = 1'b0;
       next_min_clear  = '0;
 
+      // a unit write strobe only in the completing clock of a write to its window
+      begin
+        target_t current;
+        bit expected_strobe;
+        current = decode(tr_addr);
+        expected_strobe = tr_state == TrRespond && tr_write && current.kind == KUnit;
+        for (int unit = 0; unit < NumUnitWindows; unit++) begin
+          check($sformatf("unit %0d write strobe", unit), 64'(unit_req[unit].write),
+                64'(expected_strobe && current.index == unit));
+          if (unit_req[unit].write) begin
+            check("unit write address", 64'(unit_req[unit].addr), 64'(current.word));
+            check("unit write data", 64'(unit_req[unit].wdata), 64'(req.pwdata));
+            cov_unit_writes++;
+          end
+        end
+      end
+
       // transfer steps
       case (tr_state)
         TrIdle: begin
@@ -518,7 +588,10 @@ module tb_regs;
             tr_addr  = req.paddr;
             tr_write = req.pwrite;
             target   = decode(req.paddr);
-            if (req.pwrite) begin
+            if (req.pwrite && req.paddr[1:0] == 2'b00 && req.paddr >= UnitRegBase &&
+                req.paddr < UnitRegBase + 4 * UnitRegWords * NumUnitWindows) begin
+              tr_state = TrSample;
+            end else if (req.pwrite) begin
               tr_state    = TrRespond;
               next_pready = 1'b1;
               if (target.kind == KSwTrigger && req.pwdata[0] && m_ctrl[0] && capturing)
@@ -591,7 +664,8 @@ module tb_regs;
 
       // interrupts, the event wins over a clearing write; the violation bit
       // follows the violation counters
-      irq_event  = NumIrqs'({p_viol_any, gap_event, done_event, trigger_event});
+      irq_event  = NumIrqs'({ring_threshold, drain_error, window_event, p_viol_any, gap_event,
+                             done_event, trigger_event});
       p_viol_any = Cfg.HasChecker && viol_inc != 0;
       if ((irq_clear & irq_event) != 0) cov_irq_meet++;
       m_irq_status   = (m_irq_status & ~irq_clear) | irq_event;
@@ -655,6 +729,9 @@ module tb_regs;
     gap_event      = 1'b0;
     trigger_event  = 1'b0;
     done_event     = 1'b0;
+    window_event   = 1'b0;
+    drain_error    = 1'b0;
+    ring_threshold = 1'b0;
   endtask
 
   function automatic logic [7:0] random_inc(int unsigned width);
@@ -686,6 +763,9 @@ module tb_regs;
         gap_event     = $urandom_range(0, 199) < traffic;
         trigger_event = $urandom_range(0, 199) < traffic;
         done_event    = $urandom_range(0, 199) < traffic;
+        window_event  = $urandom_range(0, 199) < traffic;
+        drain_error   = $urandom_range(0, 199) < traffic;
+        ring_threshold = $urandom_range(0, 199) < traffic;
       end
 
       // an increment that the counter takes in the clock of a clearing write
@@ -711,6 +791,9 @@ module tb_regs;
           trigger_event = req.pwdata[0];
           done_event    = req.pwdata[1];
           gap_event     = req.pwdata[2];
+          window_event  = req.pwdata[4];
+          drain_error   = req.pwdata[5];
+          ring_threshold = req.pwdata[6];
         end
       end
 
@@ -1154,7 +1237,7 @@ module tb_regs;
     exp_min_clear                                                                    = '0;
     {cov_counter_meet, cov_irq_meet, cov_saturated, cov_line_waits, cov_line_wrap}   = '0;
     {cov_hole_errors, cov_first_cycle_access, cov_reset_in_transfer, cov_sw_trigger} = '0;
-    {cov_min_clear, cov_codec_locked, cov_irq_high}                                  = '0;
+    {cov_min_clear, cov_codec_locked, cov_irq_high, cov_unit_writes}                 = '0;
     drive_quiet();
     model_reset();
     build_address_lists();
@@ -1218,6 +1301,7 @@ module tb_regs;
     check("scenario: line copy waits", 64'(cov_line_waits > 0), 1);
     check("scenario: READ_LINE wraps", 64'(cov_line_wrap > 0), 1);
     check("scenario: hole error", 64'(cov_hole_errors > 0), 1);
+    check("scenario: unit window write", 64'(cov_unit_writes > 0), 1);
     check("scenario: access in the first clock after reset", 64'(cov_first_cycle_access > 1), 1);
     check("scenario: reset in a transfer", 64'(cov_reset_in_transfer > 0), 1);
     check("scenario: software trigger pulse", 64'(cov_sw_trigger > 0), 1);
