@@ -42,9 +42,10 @@ uses `sw/pd_regs.h`.
 
 ## Build and test
 
-The test command is `make test`. `make lint` and `make elab` complete the
-per-landing checks, and `bash .ci/run` installs what it needs and runs all
-three. `make synth` synthesizes the default build. The tools that run each
+The test command is `make test`. `make lint`, `make elab` and `make mutants`
+(the rows of `dv/mutants/mutants.tsv` whose units pass their own tests, run
+against those tests) complete the per-landing checks, and `bash .ci/run`
+installs what it needs and runs all four. `make synth` synthesizes the default build. The tools that run each
 step, and their versions, are listed in `tools/README.rst`.
 
 ## Results
