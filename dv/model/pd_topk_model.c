@@ -118,13 +118,14 @@ struct pd_topk_buffer {
   sorted_t store;
   bank_t bank[2];
   int filling;
-  int freezing;
   int frozen;
+  int busy_pulse;
+  int missed_pulse;
   int inexact;
   uint64_t busy;
   uint64_t missed;
   uint64_t pairs;
-  uint64_t path_count[PD_TOPK_MISSED + 1];
+  uint64_t path_count[PD_TOPK_CLEARED + 1];
   sorted_t exact;
 };
 
@@ -154,8 +155,9 @@ void pd_topk_buffer_clear(pd_topk_buffer_t *buffer)
   sorted_clear(&buffer->exact, buffer->k);
   memset(buffer->bank, 0, sizeof(buffer->bank));
   buffer->filling = 0;
-  buffer->freezing = 0;
   buffer->frozen = 0;
+  buffer->busy_pulse = 0;
+  buffer->missed_pulse = 0;
   buffer->inexact = 0;
   buffer->busy = 0;
   buffer->missed = 0;
@@ -174,76 +176,86 @@ static void bank_empty(bank_t *bank)
   bank->next = 0;
 }
 
-/* fast path against the store as it stood at the start of the clock */
+/* first matching row of the judging table, against the store at the start of the clock */
 static int classify(const pd_topk_buffer_t *buffer, const sorted_t *before, pd_topk_pair_t pair)
 {
+  const pd_topk_pair_t *smallest;
+  const pd_topk_pair_t *largest;
   if (before->count == 0) {
     return PD_TOPK_PLACED;
   }
-  if (before->count == buffer->k && pd_topk_pair_cmp(&pair, &before->entry[before->count - 1]) >= 0) {
+  smallest = &before->entry[0];
+  largest = &before->entry[before->count - 1];
+  if (pd_topk_pair_cmp(&pair, smallest) == 0 || pd_topk_pair_cmp(&pair, largest) == 0) {
+    return PD_TOPK_DROPPED;
+  }
+  if (before->count == buffer->k && pd_topk_pair_cmp(&pair, largest) > 0) {
     return PD_TOPK_DISCARDED;
   }
-  if (pd_topk_pair_cmp(&pair, &before->entry[0]) < 0) {
+  if (pd_topk_pair_cmp(&pair, smallest) < 0) {
     return PD_TOPK_PREPENDED;
   }
-  if (before->count < buffer->k && pd_topk_pair_cmp(&pair, &before->entry[before->count - 1]) > 0) {
+  if (pd_topk_pair_cmp(&pair, largest) > 0) {
     return PD_TOPK_APPENDED;
   }
   return PD_TOPK_VICTIM;
 }
 
-int pd_topk_buffer_clock(pd_topk_buffer_t *buffer, int valid, pd_topk_pair_t pair, int freeze)
+int pd_topk_buffer_clock(pd_topk_buffer_t *buffer, int valid, pd_topk_pair_t pair, int freeze, int clear)
 {
   sorted_t before = buffer->store;
   bank_t *fill = &buffer->bank[buffer->filling];
   bank_t *drain = &buffer->bank[!buffer->filling];
   int path = PD_TOPK_NONE;
 
+  buffer->busy_pulse = 0;
+  buffer->missed_pulse = 0;
+  if (clear) {
+    pd_topk_buffer_clear(buffer);
+    return valid ? PD_TOPK_CLEARED : PD_TOPK_NONE;
+  }
+
   /* input */
   if (valid) {
-    if (buffer->frozen || buffer->freezing) {
+    if (buffer->frozen) {
       path = PD_TOPK_MISSED;
       buffer->missed++;
+      buffer->missed_pulse = 1;
       buffer->inexact = 1;
     } else {
-      buffer->pairs++;
-      sorted_insert(&buffer->exact, pair);
       path = classify(buffer, &before, pair);
-      if (path == PD_TOPK_VICTIM) {
-        if (fill->count < buffer->victim_depth) {
-          fill->entry[fill->count++] = pair;
-        } else {
-          path = PD_TOPK_BUSY;
-          buffer->busy++;
-          buffer->inexact = 1;
-        }
+      if (path == PD_TOPK_VICTIM && fill->count >= buffer->victim_depth) {
+        path = PD_TOPK_BUSY;
+        buffer->busy++;
+        buffer->busy_pulse = 1;
+        buffer->inexact = 1;
+      } else {
+        buffer->pairs++;
+        sorted_insert(&buffer->exact, pair);
       }
     }
     buffer->path_count[path]++;
   }
 
-  /* one victim insertion */
+  /* one victim insertion and the placement of the clock */
   if (bank_pending(drain) > 0) {
     sorted_insert(&buffer->store, drain->entry[drain->next++]);
     if (bank_pending(drain) == 0) {
       bank_empty(drain);
     }
   }
-
-  /* fast-path placement */
   if (path == PD_TOPK_PLACED || path == PD_TOPK_PREPENDED || path == PD_TOPK_APPENDED) {
     sorted_insert(&buffer->store, pair);
   }
-
-  /* bank swap, free of cost: a full bank, or any bank once frozen, drains next */
-  if (freeze && !buffer->frozen) {
-    buffer->freezing = 1;
+  if (path == PD_TOPK_VICTIM) {
+    fill->entry[fill->count++] = pair;
   }
-  if (bank_pending(drain) == 0 && (fill->count == buffer->victim_depth || (buffer->freezing && fill->count > 0))) {
+
+  /* swap at the end of the clock, no cost */
+  if (bank_pending(drain) == 0 && (fill->count == buffer->victim_depth || (buffer->frozen && fill->count > 0))) {
     buffer->filling = !buffer->filling;
   }
-  if (buffer->freezing && buffer->bank[0].count == 0 && buffer->bank[1].count == 0) {
-    buffer->freezing = 0;
+  if (freeze) {
     buffer->frozen = 1;
   }
   return path;
@@ -254,9 +266,19 @@ int pd_topk_buffer_frozen(const pd_topk_buffer_t *buffer)
   return buffer->frozen;
 }
 
-int pd_topk_buffer_settled(const pd_topk_buffer_t *buffer)
+int pd_topk_buffer_ready(const pd_topk_buffer_t *buffer)
 {
-  return buffer->bank[0].count == 0 && buffer->bank[1].count == 0;
+  return buffer->frozen && buffer->bank[0].count == 0 && buffer->bank[1].count == 0;
+}
+
+int pd_topk_buffer_busy_pulse(const pd_topk_buffer_t *buffer)
+{
+  return buffer->busy_pulse;
+}
+
+int pd_topk_buffer_missed_pulse(const pd_topk_buffer_t *buffer)
+{
+  return buffer->missed_pulse;
 }
 
 int pd_topk_buffer_count(const pd_topk_buffer_t *buffer)
@@ -295,7 +317,7 @@ uint64_t pd_topk_buffer_pairs(const pd_topk_buffer_t *buffer)
 
 uint64_t pd_topk_buffer_path_count(const pd_topk_buffer_t *buffer, int path)
 {
-  if (path < 0 || path > PD_TOPK_MISSED) {
+  if (path < 0 || path > PD_TOPK_CLEARED) {
     return 0;
   }
   return buffer->path_count[path];
@@ -332,10 +354,10 @@ void pd_dpi_topk_clear(void *buffer)
   pd_topk_buffer_clear(buffer);
 }
 
-int pd_dpi_topk_clock(void *buffer, int valid, int64_t value, uint64_t tag, int freeze)
+int pd_dpi_topk_clock(void *buffer, int valid, int64_t value, uint64_t tag, int freeze, int clear)
 {
   pd_topk_pair_t pair = {value, tag};
-  return pd_topk_buffer_clock(buffer, valid, pair, freeze);
+  return pd_topk_buffer_clock(buffer, valid, pair, freeze, clear);
 }
 
 int pd_dpi_topk_frozen(void *buffer)
@@ -343,9 +365,19 @@ int pd_dpi_topk_frozen(void *buffer)
   return pd_topk_buffer_frozen(buffer);
 }
 
-int pd_dpi_topk_settled(void *buffer)
+int pd_dpi_topk_ready(void *buffer)
 {
-  return pd_topk_buffer_settled(buffer);
+  return pd_topk_buffer_ready(buffer);
+}
+
+int pd_dpi_topk_busy_pulse(void *buffer)
+{
+  return pd_topk_buffer_busy_pulse(buffer);
+}
+
+int pd_dpi_topk_missed_pulse(void *buffer)
+{
+  return pd_topk_buffer_missed_pulse(buffer);
 }
 
 int pd_dpi_topk_count(void *buffer)

@@ -32,12 +32,14 @@ pd_topk_pair_t pd_topk_exact_get(const pd_topk_exact_t *exact, int index);
 enum pd_topk_path {
   PD_TOPK_NONE = 0,
   PD_TOPK_PLACED,
+  PD_TOPK_DROPPED,
   PD_TOPK_PREPENDED,
   PD_TOPK_APPENDED,
   PD_TOPK_DISCARDED,
   PD_TOPK_VICTIM,
   PD_TOPK_BUSY,
-  PD_TOPK_MISSED
+  PD_TOPK_MISSED,
+  PD_TOPK_CLEARED
 };
 
 typedef struct pd_topk_buffer pd_topk_buffer_t;
@@ -45,9 +47,11 @@ typedef struct pd_topk_buffer pd_topk_buffer_t;
 pd_topk_buffer_t *pd_topk_buffer_create(int k, int victim_depth);
 void pd_topk_buffer_destroy(pd_topk_buffer_t *buffer);
 void pd_topk_buffer_clear(pd_topk_buffer_t *buffer);
-int pd_topk_buffer_clock(pd_topk_buffer_t *buffer, int valid, pd_topk_pair_t pair, int freeze);
+int pd_topk_buffer_clock(pd_topk_buffer_t *buffer, int valid, pd_topk_pair_t pair, int freeze, int clear);
 int pd_topk_buffer_frozen(const pd_topk_buffer_t *buffer);
-int pd_topk_buffer_settled(const pd_topk_buffer_t *buffer);
+int pd_topk_buffer_ready(const pd_topk_buffer_t *buffer);
+int pd_topk_buffer_busy_pulse(const pd_topk_buffer_t *buffer);
+int pd_topk_buffer_missed_pulse(const pd_topk_buffer_t *buffer);
 int pd_topk_buffer_count(const pd_topk_buffer_t *buffer);
 pd_topk_pair_t pd_topk_buffer_get(const pd_topk_buffer_t *buffer, int index);
 int pd_topk_buffer_inexact(const pd_topk_buffer_t *buffer);
@@ -62,9 +66,11 @@ pd_topk_pair_t pd_topk_buffer_exact_get(const pd_topk_buffer_t *buffer, int inde
 void *pd_dpi_topk_new(int k, int victim_depth);
 void pd_dpi_topk_free(void *buffer);
 void pd_dpi_topk_clear(void *buffer);
-int pd_dpi_topk_clock(void *buffer, int valid, int64_t value, uint64_t tag, int freeze);
+int pd_dpi_topk_clock(void *buffer, int valid, int64_t value, uint64_t tag, int freeze, int clear);
 int pd_dpi_topk_frozen(void *buffer);
-int pd_dpi_topk_settled(void *buffer);
+int pd_dpi_topk_ready(void *buffer);
+int pd_dpi_topk_busy_pulse(void *buffer);
+int pd_dpi_topk_missed_pulse(void *buffer);
 int pd_dpi_topk_count(void *buffer);
 void pd_dpi_topk_get(void *buffer, int index, int64_t *value, uint64_t *tag);
 int pd_dpi_topk_exact_count(void *buffer);

@@ -47,17 +47,17 @@ static int brute_topk(const pd_topk_pair_t *pairs, int count, int k, pd_topk_pai
   return kept;
 }
 
-/* run clocks with no input until the buffer is frozen */
+/* freeze and run clocks with no input until the report is ready */
 static int settle_frozen(pd_topk_buffer_t *buffer, int limit)
 {
   pd_topk_pair_t none = {0, 0};
   int clocks = 0;
-  pd_topk_buffer_clock(buffer, 0, none, 1);
-  while (!pd_topk_buffer_frozen(buffer) && clocks < limit) {
-    pd_topk_buffer_clock(buffer, 0, none, 0);
+  pd_topk_buffer_clock(buffer, 0, none, 1, 0);
+  while (!pd_topk_buffer_ready(buffer) && clocks < limit) {
+    pd_topk_buffer_clock(buffer, 0, none, 0, 0);
     clocks++;
   }
-  return pd_topk_buffer_frozen(buffer);
+  return pd_topk_buffer_ready(buffer);
 }
 
 static int report_equals(const pd_topk_buffer_t *buffer, const pd_topk_pair_t *expect, int count)
@@ -85,7 +85,7 @@ static void test_nine_pairs(void)
   pd_topk_buffer_t *buffer = pd_topk_buffer_create(4, 2);
 
   for (int i = 0; i < 9; i++) {
-    pd_topk_buffer_clock(buffer, 1, pairs[i], 0);
+    pd_topk_buffer_clock(buffer, 1, pairs[i], 0, 0);
   }
   CHECK(settle_frozen(buffer, 100), "nine pairs: no freeze");
   CHECK(pd_topk_buffer_count(buffer) == 4, "nine pairs: %d entries", pd_topk_buffer_count(buffer));
@@ -114,7 +114,7 @@ static void test_best_case(void)
 
   for (int i = 0; i < total; i++) {
     pd_topk_pair_t pair = {i, (uint64_t)i};
-    pd_topk_buffer_clock(buffer, 1, pair, 0);
+    pd_topk_buffer_clock(buffer, 1, pair, 0, 0);
   }
   CHECK(settle_frozen(buffer, 100), "best case: no freeze");
   for (int i = 0; i < 32; i++) {
@@ -140,7 +140,7 @@ static void test_worst_case(int k, int victim, int total)
   for (int i = 0; i < total; i++) {
     pairs[i].value = i == 0 ? 0 : 2000000000 - (i - 1);
     pairs[i].tag = (uint64_t)i;
-    pd_topk_buffer_clock(buffer, 1, pairs[i], 0);
+    pd_topk_buffer_clock(buffer, 1, pairs[i], 0, 0);
   }
   CHECK(settle_frozen(buffer, 1000), "worst case: no freeze");
   expect_count = brute_topk(pairs, total, k, expect);
@@ -168,8 +168,8 @@ static void test_equal_pairs(void)
     for (int i = 0; i < 8; i++) {
       pd_topk_pair_t pair = {10 * (i % 3), (uint64_t)(i % 2)};
       pairs[count++] = pair;
-      pd_topk_buffer_clock(buffer, 1, pair, 0);
-      pd_topk_buffer_clock(buffer, 0, pair, 0);
+      pd_topk_buffer_clock(buffer, 1, pair, 0, 0);
+      pd_topk_buffer_clock(buffer, 0, pair, 0, 0);
     }
   }
   CHECK(settle_frozen(buffer, 100), "equal pairs: no freeze");
@@ -196,11 +196,11 @@ static void test_freeze_clear(void)
   for (int i = 0; i < 200; i++) {
     pairs[count].value = (int64_t)(rng() % 1000) - 500;
     pairs[count].tag = rng() % 16;
-    pd_topk_buffer_clock(buffer, 1, pairs[count], i == 199);
+    pd_topk_buffer_clock(buffer, 1, pairs[count], i == 199, 0);
     count++;
   }
-  while (!pd_topk_buffer_frozen(buffer)) {
-    pd_topk_buffer_clock(buffer, 0, none, 0);
+  while (!pd_topk_buffer_ready(buffer)) {
+    pd_topk_buffer_clock(buffer, 0, none, 0, 0);
   }
   brute_topk(pairs, count, 8, expect);
   if (!pd_topk_buffer_inexact(buffer)) {
@@ -208,7 +208,7 @@ static void test_freeze_clear(void)
   }
 
   /* a pair while frozen flags every later report */
-  pd_topk_buffer_clock(buffer, 1, pairs[0], 0);
+  pd_topk_buffer_clock(buffer, 1, pairs[0], 0, 0);
   CHECK(pd_topk_buffer_missed(buffer) == 1, "freeze: missed %llu", (unsigned long long)pd_topk_buffer_missed(buffer));
   CHECK(pd_topk_buffer_inexact(buffer), "freeze: a missed pair did not flag the report");
   CHECK(report_equals(buffer, expect, 8) || pd_topk_buffer_busy(buffer) > 0, "freeze: store moved while frozen");
@@ -220,14 +220,44 @@ static void test_freeze_clear(void)
   for (int i = 0; i < 50; i++) {
     pairs[count].value = 1000 - i;
     pairs[count].tag = 3;
-    pd_topk_buffer_clock(buffer, 1, pairs[count], 0);
-    pd_topk_buffer_clock(buffer, 0, none, 0);
+    pd_topk_buffer_clock(buffer, 1, pairs[count], 0, 0);
+    pd_topk_buffer_clock(buffer, 0, none, 0, 0);
     count++;
   }
   CHECK(settle_frozen(buffer, 100), "clear: no freeze");
   brute_topk(pairs, count, 8, expect);
   CHECK(!pd_topk_buffer_inexact(buffer), "clear: flagged inexact");
   CHECK(report_equals(buffer, expect, 8), "clear: report differs from the exact top-k");
+  pd_topk_buffer_destroy(buffer);
+}
+
+/* requests meeting a pair in one clock */
+static void test_meetings(void)
+{
+  pd_topk_buffer_t *buffer = pd_topk_buffer_create(4, 2);
+  pd_topk_pair_t none = {0, 0};
+  pd_topk_pair_t first = {7, 1};
+  pd_topk_pair_t second = {3, 2};
+
+  /* a pair with a clear is discarded uncounted */
+  pd_topk_buffer_clock(buffer, 1, first, 0, 0);
+  CHECK(pd_topk_buffer_clock(buffer, 1, second, 0, 1) == PD_TOPK_CLEARED, "clear: pair not discarded");
+  CHECK(pd_topk_buffer_count(buffer) == 0 && pd_topk_buffer_pairs(buffer) == 0, "clear: store or count left over");
+
+  /* a pair with a freeze is judged, the next one is missed */
+  pd_topk_buffer_clock(buffer, 1, first, 1, 0);
+  CHECK(pd_topk_buffer_frozen(buffer) && pd_topk_buffer_count(buffer) == 1, "freeze: pair of the request clock lost");
+  CHECK(pd_topk_buffer_ready(buffer), "freeze: not ready with both banks empty");
+  CHECK(pd_topk_buffer_clock(buffer, 1, second, 0, 0) == PD_TOPK_MISSED, "freeze: pair while frozen not missed");
+  CHECK(pd_topk_buffer_missed_pulse(buffer) && pd_topk_buffer_inexact(buffer), "freeze: missed pair not flagged");
+  pd_topk_buffer_clock(buffer, 0, none, 0, 0);
+  CHECK(!pd_topk_buffer_missed_pulse(buffer) && pd_topk_buffer_inexact(buffer), "freeze: pulse or flag wrong");
+
+  /* freeze and clear together: the clear wins */
+  pd_topk_buffer_clock(buffer, 0, none, 1, 1);
+  CHECK(!pd_topk_buffer_frozen(buffer) && !pd_topk_buffer_inexact(buffer), "freeze with clear: not cleared");
+  CHECK(pd_topk_buffer_clock(buffer, 1, first, 0, 0) == PD_TOPK_PLACED, "freeze with clear: pair not taken");
+  CHECK(pd_topk_buffer_clock(buffer, 1, first, 0, 0) == PD_TOPK_DROPPED, "equal to an end: not dropped");
   pd_topk_buffer_destroy(buffer);
 }
 
@@ -248,13 +278,13 @@ static void test_random(int k, int victim, int total, int density, int span, uin
     if ((int)(rng() % 100) < density) {
       pairs[count].value = (int64_t)(rng() % (uint32_t)span) - span / 2;
       pairs[count].tag = rng() % 64;
-      if (pd_topk_buffer_clock(buffer, 1, pairs[count], 0) == PD_TOPK_BUSY) {
+      if (pd_topk_buffer_clock(buffer, 1, pairs[count], 0, 0) == PD_TOPK_BUSY) {
         busy_paths++;
       }
       pd_topk_exact_add(exact, pairs[count]);
       count++;
     } else {
-      pd_topk_buffer_clock(buffer, 0, none, 0);
+      pd_topk_buffer_clock(buffer, 0, none, 0, 0);
     }
   }
   CHECK(settle_frozen(buffer, 1000), "random: no freeze");
@@ -295,6 +325,7 @@ int main(void)
   test_worst_case(64, 8, 10000);
   test_equal_pairs();
   test_freeze_clear();
+  test_meetings();
   for (uint64_t seed = 1; seed <= 20; seed++) {
     test_random(4, 2, 2000, 30, 100, seed);
     test_random(32, 8, 5000, 100, 1000000, seed);
