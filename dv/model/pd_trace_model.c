@@ -902,16 +902,25 @@ static void handle_trigger(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *rec
   rec->source = bytes[1];
   rec->state = bytes[2];
   rec->branch = bytes[3];
+  rec->target = bytes[10];
+  rec->where = bytes[11];
   rec->ts = extend_ts(dec, get_le(bytes + 4, 6));
   note_timestamp(dec, rec->ts);
   rec->itime = to_itime(dec, rec->ts);
-  if (rec->source > 1) {
+  if (rec->source > 2) {
     dec_error(dec, "trigger source %d", rec->source);
   }
-  if (rec->source == 0 && (rec->state || rec->branch)) {
-    dec_error(dec, "software trigger with state %d branch %d", rec->state, rec->branch);
+  if (rec->source == 0 && (rec->state || rec->branch || rec->target || rec->where)) {
+    dec_error(dec, "software trigger with state %d branch %d target %d where 0x%02x", rec->state, rec->branch,
+              rec->target, rec->where);
   }
-  for (int i = 10; i < PD_TRIGGER_BYTES; i++) {
+  if (rec->branch > 2) {
+    dec_error(dec, "trigger branch %d", rec->branch);
+  }
+  if (rec->where & 0x78) {
+    dec_error(dec, "trigger where byte 0x%02x", rec->where);
+  }
+  for (int i = 12; i < PD_TRIGGER_BYTES; i++) {
     if (bytes[i]) {
       dec_error(dec, "trigger byte %d is 0x%02x", i, bytes[i]);
       break;
@@ -920,12 +929,77 @@ static void handle_trigger(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *rec
   check_order(dec, rec->itime, PD_CLS_TRIGGER, 0, "trigger");
   dec->counts[PD_COUNT_TRIGGERS]++;
   if (dec->verbose > 0) {
-    printf("[%s] trigger src%d ts 0x%llx index %llu\n", dec->name, rec->source, (unsigned long long)rec->ts,
+    printf("[%s] trigger src%d state %d branch %d target %d where 0x%02x ts 0x%llx index %llu\n", dec->name,
+           rec->source, rec->state, rec->branch, rec->target, rec->where, (unsigned long long)rec->ts,
            (unsigned long long)rec->index);
   }
   if (dec->sb && rec->source == 0) {
     match_side(dec, &dec->sb->triggers, &dec->next_trigger, &dec->missing_triggers, rec->ts, 0, rec->itime,
                "trigger");
+  }
+  queue_record(dec, rec);
+}
+
+static void handle_hotrow(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *rec)
+{
+  rec->kind = PD_KIND_HOTROW;
+  rec->subch = bytes[1] & 0x7;
+  rec->inexact = (bytes[1] >> 3) & 1;
+  rec->tap.subch = rec->subch;
+  rec->tap.rank = bytes[1] >> 4;
+  rec->tap.bg = bytes[2] & 0x7;
+  rec->tap.bank = (bytes[2] >> 3) & 0x3;
+  rec->entry = bytes[3];
+  rec->row = (uint32_t)get_le(bytes + 4, 3);
+  rec->count = (uint32_t)get_le(bytes + 7, 3);
+  rec->ts = extend_ts(dec, get_le(bytes + 10, 6));
+  note_timestamp(dec, rec->ts);
+  rec->itime = to_itime(dec, rec->ts);
+  if ((bytes[2] & 0xE0) || (bytes[3] & 0xC0) || (rec->row >> 18)) {
+    dec_error(dec, "hot-row record with reserved bits set");
+  }
+  if (rec->count == 0) {
+    dec_error(dec, "hot-row record of a free entry");
+  }
+  check_order(dec, rec->itime, PD_CLS_STATS, rec->subch, "hot-row");
+  dec->counts[PD_COUNT_HOTROWS]++;
+  if (dec->verbose > 0) {
+    printf("[%s] hot-row s%d entry %d r%d bg%d b%d row 0x%x count %u ts 0x%llx\n", dec->name, rec->subch,
+           rec->entry, rec->tap.rank, rec->tap.bg, rec->tap.bank, rec->row, rec->count,
+           (unsigned long long)rec->ts);
+  }
+  queue_record(dec, rec);
+}
+
+static void handle_topk(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *rec)
+{
+  rec->kind = PD_KIND_TOPK;
+  rec->unit = bytes[1] & 1;
+  rec->inexact = (bytes[1] >> 1) & 1;
+  rec->entry = bytes[2];
+  rec->entries = bytes[3];
+  rec->value = (int64_t)(int32_t)(uint32_t)get_le(bytes + 4, 4);
+  rec->tag = (uint32_t)get_le(bytes + 8, 4);
+  rec->ts = extend_ts(dec, get_le(bytes + 12, 6));
+  note_timestamp(dec, rec->ts);
+  rec->itime = to_itime(dec, rec->ts);
+  if (bytes[1] & 0xFC) {
+    dec_error(dec, "top-k flags 0x%02x", bytes[1]);
+  }
+  if (rec->entry >= rec->entries) {
+    dec_error(dec, "top-k entry %d of a report of %d", rec->entry, rec->entries);
+  }
+  for (int i = 18; i < PD_TOPK_BYTES; i++) {
+    if (bytes[i]) {
+      dec_error(dec, "top-k byte %d is 0x%02x", i, bytes[i]);
+      break;
+    }
+  }
+  check_order(dec, rec->itime, PD_CLS_STATS, 0, "top-k");
+  dec->counts[PD_COUNT_TOPKS]++;
+  if (dec->verbose > 0) {
+    printf("[%s] top-k unit %d entry %d of %d value %lld tag 0x%x inexact %d ts 0x%llx\n", dec->name, rec->unit,
+           rec->entry, rec->entries, (long long)rec->value, rec->tag, rec->inexact, (unsigned long long)rec->ts);
   }
   queue_record(dec, rec);
 }
@@ -945,6 +1019,10 @@ static size_t record_length(int first_byte)
     return PD_VIOLATION_BYTES;
   case PD_KIND_TRIGGER:
     return PD_TRIGGER_BYTES;
+  case PD_KIND_HOTROW:
+    return PD_HOTROW_BYTES;
+  case PD_KIND_TOPK:
+    return PD_TOPK_BYTES;
   default:
     return 0;
   }
@@ -1041,6 +1119,10 @@ static void parse_block(pd_dec_t *dec)
       handle_time_load(dec, bytes, &rec);
     } else if (bytes[0] == PD_KIND_VIOLATION) {
       handle_violation(dec, bytes, &rec);
+    } else if (bytes[0] == PD_KIND_HOTROW) {
+      handle_hotrow(dec, bytes, &rec);
+    } else if (bytes[0] == PD_KIND_TOPK) {
+      handle_topk(dec, bytes, &rec);
     } else {
       handle_trigger(dec, bytes, &rec);
     }
@@ -1603,7 +1685,18 @@ int pd_dpi_dec_pop(void *dec, int *kind, int *subch, uint64_t *index, uint64_t *
     *field_c = (uint64_t)rec.measured | ((uint64_t)rec.programmed << 32);
     break;
   case PD_KIND_TRIGGER:
-    *field_a = (uint64_t)rec.source | ((uint64_t)rec.state << 8) | ((uint64_t)rec.branch << 16);
+    *field_a = (uint64_t)rec.source | ((uint64_t)rec.state << 8) | ((uint64_t)rec.branch << 16) |
+               ((uint64_t)rec.target << 24) | ((uint64_t)rec.where << 32);
+    break;
+  case PD_KIND_HOTROW:
+    *field_a = (uint64_t)rec.entry | ((uint64_t)rec.inexact << 8) | ((uint64_t)rec.tap.rank << 16) |
+               ((uint64_t)rec.tap.bg << 24) | ((uint64_t)rec.tap.bank << 32);
+    *field_b = (uint64_t)rec.row | ((uint64_t)rec.count << 32);
+    break;
+  case PD_KIND_TOPK:
+    *field_a = (uint64_t)rec.unit | ((uint64_t)rec.inexact << 1) | ((uint64_t)rec.entry << 8) |
+               ((uint64_t)rec.entries << 16) | ((uint64_t)rec.tag << 32);
+    *field_b = (uint64_t)rec.value;
     break;
   default:
     break;

@@ -34,6 +34,8 @@ extern "C" {
 #define PD_TIME_LOAD_BYTES 24
 #define PD_VIOLATION_BYTES 32
 #define PD_TRIGGER_BYTES   16
+#define PD_HOTROW_BYTES    16
+#define PD_TOPK_BYTES      24
 
 /* merge classes */
 #define PD_CLS_TIME_LOAD 0
@@ -85,6 +87,8 @@ enum pd_count {
   PD_COUNT_SIDE_LOST = PD_COUNT_TRACE_LOST0 + PD_MAX_SUBCH,
   PD_COUNT_FIRST_SEQ,
   PD_COUNT_FIRST_COUNT,
+  PD_COUNT_HOTROWS,
+  PD_COUNT_TOPKS,
   PD_COUNT_NUM
 };
 
@@ -132,6 +136,15 @@ typedef struct pd_record {
   /* trigger */
   int state;
   int branch;
+  int target;
+  int where;
+  /* hot-row and top-k */
+  int inexact;
+  int entry;
+  int entries;
+  int unit;
+  int64_t value;
+  uint32_t tag;
   /* sync */
   int flags;
   uint32_t ctxlen;
