@@ -1246,6 +1246,529 @@ module tb_top #(
              monitor_lines / BufferLines);
   endtask
 
+  // trigger sequencer against its model
+
+  import "DPI-C" function chandle pd_dpi_trig_new(input int num_states, input int num_comparators);
+  import "DPI-C" function void pd_dpi_trig_reset(input chandle trig);
+  import "DPI-C" function int pd_dpi_trig_write(input chandle trig, input int offset, input int value);
+  import "DPI-C" function int pd_dpi_trig_read(input chandle trig, input int offset);
+  import "DPI-C" function void pd_dpi_trig_step_begin(input chandle trig, input longint unsigned step,
+                                                      input int trig_in, input longint unsigned slot_itime,
+                                                      input longint unsigned slot_ts);
+  import "DPI-C" function void pd_dpi_trig_command(input chandle trig, input int subch, input int cmd,
+                                                   input int ap, input int rank, input int bg, input int bank,
+                                                   input int addr, input longint unsigned itime,
+                                                   input longint unsigned ts, input longint unsigned violations);
+  import "DPI-C" function void pd_dpi_trig_step_end(input chandle trig);
+  import "DPI-C" function int pd_dpi_trig_fired(input chandle trig);
+  import "DPI-C" function int pd_dpi_trig_record(input chandle trig, output int source, output int state,
+                                                 output int branch, output int target, output int where,
+                                                 output longint unsigned ts);
+  import "DPI-C" function int pd_dpi_trig_state(input chandle trig);
+
+  localparam logic [15:0] TrigBase = 16'h1000;
+  localparam int SeqCtrl = 'h000;
+  localparam int SeqStatus = 'h004;
+  localparam int SeqFires = 'h008;
+  localparam int SeqRecordsLost = 'h00C;
+  localparam int ViolSel0 = 'h010;
+  localparam int Cross0 = 'h030;
+  localparam int CounterCfg0 = 'h040;
+  localparam int CounterThreshold0 = 'h050;
+  localparam int Comparator0 = 'h100;
+  localparam int State0 = 'h800;
+  localparam int CondComparator = 'h1;
+  localparam int CondViolation = 'h2;
+  localparam int CondCross = 'h10;
+  localparam int CondCounter = 'h80;
+  localparam int CondExternal = 'h400;
+  localparam int ActionFire = 'h10;
+  localparam int ActionRecord = 'h20;
+  // with the skid buffers empty a step holds the commands of the tap clock two before it
+  localparam int StepLag = 2;
+  localparam int TrigOutLag = 5;
+
+  typedef struct {
+    int source;
+    int state;
+    int branch;
+    int target;
+    int where;
+    longint unsigned ts;
+    longint unsigned tap_clock;
+  } trig_rec_t;
+
+  chandle trig_model;
+  bit trig_check_on;
+  longint unsigned trig_arm_step;
+  longint unsigned trig_disarm_step;
+  longint unsigned trig_tap_clock [longint unsigned];
+  bit trig_expect_out [longint unsigned];
+  trig_rec_t trig_expected [$];
+  longint unsigned trig_violations [longint unsigned];
+  longint unsigned trig_fired_steps;
+  longint unsigned trig_out_clocks;
+  int trig_latency_max;
+  int trig_latency_min;
+  int trig_out_errors;
+
+  // the tap of clock c forms step c + 2, processed at the edge that ends clock c + 2 so that an arming write of
+  // clock c + 1 is already known
+  typedef struct {
+    bit valid;
+    bit trig_in;
+    longint unsigned offset;
+    bundle_t tap;
+  } pending_step_t;
+  pending_step_t trig_pending [StepLag + 1];
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      for (int i = 0; i <= StepLag; i++) trig_pending[i].valid = 1'b0;
+    end else if (trig_model != null) begin
+      pending_step_t now;
+      now.valid = 1'b1;
+      now.trig_in = trig_in;
+      now.offset = offset;
+      now.tap = tap;
+      for (int i = StepLag; i > 0; i--) trig_pending[i] = trig_pending[i-1];
+      trig_pending[0] = now;
+      if (cycle == trig_arm_step) void'(pd_dpi_trig_write(trig_model, SeqCtrl, 1));
+      if (cycle == trig_disarm_step) void'(pd_dpi_trig_write(trig_model, SeqCtrl, 0));
+      if (trig_pending[StepLag].valid && cycle >= StepLag) begin
+        trig_step(cycle, cycle - StepLag, trig_pending[StepLag]);
+      end
+      // trig_o against the model
+      if (trig_check_on) begin
+        bit expect_out;
+        expect_out = trig_expect_out.exists(cycle);
+        if (trig_out) trig_out_clocks++;
+        if (trig_out !== expect_out) begin
+          trig_out_errors++;
+          check(1'b0, $sformatf("trig_o %b in clock %0d, model %b", trig_out, cycle, expect_out));
+        end
+        if (trig_out && trig_tap_clock.exists(cycle)) begin
+          int latency;
+          latency = int'(cycle - trig_tap_clock[cycle]);
+          if (latency > trig_latency_max) trig_latency_max = latency;
+          if (latency < trig_latency_min) trig_latency_min = latency;
+        end
+      end
+    end
+  end
+
+  function automatic void trig_step(longint unsigned step, longint unsigned tap_clock, pending_step_t pending);
+    longint unsigned slot_itime;
+    int source;
+    int state;
+    int branch;
+    int target;
+    int where;
+    longint unsigned ts;
+    slot_itime = 8 * tap_clock + 7;
+    pd_dpi_trig_step_begin(trig_model, step, int'(pending.trig_in), slot_itime, (slot_itime + pending.offset) & TsMask);
+    for (int s = 0; s < NumSubch; s++) begin
+      for (int p = 0; p < 8; p++) begin
+        if (pending.tap[s][p].valid) begin
+          longint unsigned itime;
+          longint unsigned violations;
+          itime = 8 * tap_clock + longint'(p);
+          violations = trig_violations.exists(8 * itime + s) ? trig_violations[8*itime+s] : 0;
+          pd_dpi_trig_command(trig_model, s, int'(pending.tap[s][p].cmd), int'(pending.tap[s][p].ap),
+                              int'(pending.tap[s][p].rank), int'(pending.tap[s][p].bg), int'(pending.tap[s][p].bank),
+                              int'(pending.tap[s][p].addr), itime, (itime + pending.offset) & TsMask, violations);
+        end
+      end
+    end
+    pd_dpi_trig_step_end(trig_model);
+    if (pd_dpi_trig_fired(trig_model) != 0) begin
+      trig_fired_steps++;
+      trig_expect_out[step + TrigOutLag] = 1'b1;
+      trig_tap_clock[step + TrigOutLag] = tap_clock;
+    end
+    if (pd_dpi_trig_record(trig_model, source, state, branch, target, where, ts) != 0) begin
+      trig_expected.push_back('{source: source, state: state, branch: branch, target: target, where: where,
+                                ts: ts, tap_clock: tap_clock});
+    end
+  endfunction
+
+  task automatic trig_write(input int offset, input int value);
+    apb_write(TrigBase + 16'(offset), 32'(value));
+    void'(pd_dpi_trig_write(trig_model, offset, value));
+  endtask
+
+  task automatic trig_arm();
+    apb_write(TrigBase + 16'(SeqCtrl), 32'h1);
+    trig_arm_step = apb_done_cycle + 1;
+  endtask
+
+  // steps from the clock after the write are not taken
+  task automatic trig_disarm();
+    apb_write(TrigBase + 16'(SeqCtrl), 32'h0);
+    trig_disarm_step = apb_done_cycle + 1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // comparator on command code, rank (or -1 for any) and subchannel (or -1 for any)
+  task automatic trig_comparator(input int index, input int cmd, input int rank, input int subch);
+    int base;
+    base = Comparator0 + 32 * index;
+    trig_write(base + 'h0, 'h1F | ((rank >= 0) ? ('hF << 9) : 0));
+    trig_write(base + 'hC, cmd | ((rank >= 0) ? (rank << 9) : 0));
+    trig_write(base + 'h18, (subch >= 0) ? subch : 'h8);
+  endtask
+
+  task automatic trig_branch(input int state, input int which, input int select, input int cond, input int count,
+                             input int action);
+    int base;
+    base = State0 + 64 * state + 16 * which;
+    trig_write(base + 'h0, select);
+    trig_write(base + 'h4, cond);
+    trig_write(base + 'h8, count);
+    trig_write(base + 'hC, action);
+  endtask
+
+  task automatic trig_timeout(input int state, input int steps, input int action);
+    trig_write(State0 + 64 * state + 'h20, steps);
+    trig_write(State0 + 64 * state + 'h24, action);
+  endtask
+
+  // clears every sequencer register the tests use, in the design and in the model
+  task automatic trig_program_clear();
+    for (int s = 0; s < int'(Cfg.TrigStates); s++) begin
+      for (int w = 0; w < 10; w++) trig_write(State0 + 64 * s + 4 * w, 0);
+    end
+    for (int c = 0; c < 8 && c < int'(Cfg.TrigComparators); c++) begin
+      for (int w = 0; w < 7; w++) trig_write(Comparator0 + 32 * c + 4 * w, 0);
+    end
+    for (int k = 0; k < 4; k++) begin
+      trig_write(CounterCfg0 + 4 * k, 0);
+      trig_write(CounterThreshold0 + 4 * k, 0);
+      trig_write(Cross0 + 4 * k, 0);
+      trig_write(ViolSel0 + 8 * k, 0);
+      trig_write(ViolSel0 + 8 * k + 4, 0);
+    end
+  endtask
+
+  task automatic trig_begin();
+    if (trig_model == null) trig_model = pd_dpi_trig_new(int'(Cfg.TrigStates), int'(Cfg.TrigComparators));
+    trig_expected.delete();
+    trig_expect_out.delete();
+    trig_tap_clock.delete();
+    trig_violations.delete();
+    trig_arm_step = 64'hFFFF_FFFF_FFFF_FFFF;
+    trig_disarm_step = 64'hFFFF_FFFF_FFFF_FFFF;
+    trig_latency_max = 0;
+    trig_latency_min = 1000;
+    trig_fired_steps = 0;
+    trig_out_clocks = 0;
+    trig_check_on = 1'b1;
+  endtask
+
+  // sequencer records of the monitored trace against the model's, in order
+  task automatic trig_compare_records();
+    int kind;
+    int subch;
+    longint unsigned index;
+    longint unsigned line;
+    longint unsigned ts;
+    longint unsigned field_a;
+    longint unsigned field_b;
+    longint unsigned field_c;
+    int matched;
+    matched = 0;
+    while (pd_dpi_dec_pop(mon_dec, kind, subch, index, line, ts, field_a, field_b, field_c) != 0) begin
+      if (kind == KindTrigger && field_a[7:0] != 0) begin
+        trig_rec_t expect_rec;
+        if (trig_expected.size() == 0) begin
+          check(1'b0, $sformatf("trigger record source %0d state %0d branch %0d ts 0x%0h not in the model",
+                                field_a[7:0], field_a[15:8], field_a[23:16], ts));
+          continue;
+        end
+        expect_rec = trig_expected.pop_front();
+        check(field_a[7:0] == 8'(expect_rec.source) && field_a[15:8] == 8'(expect_rec.state) &&
+                field_a[23:16] == 8'(expect_rec.branch) && field_a[31:24] == 8'(expect_rec.target) &&
+                field_a[39:32] == 8'(expect_rec.where) && ts == expect_rec.ts,
+              $sformatf("trigger record: source %0d state %0d branch %0d target %0d where 0x%0h ts 0x%0h, model %0d %0d %0d %0d 0x%0h 0x%0h (tap clock %0d)",
+                        field_a[7:0], field_a[15:8], field_a[23:16], field_a[31:24], field_a[39:32], ts,
+                        expect_rec.source, expect_rec.state, expect_rec.branch, expect_rec.target, expect_rec.where,
+                        expect_rec.ts, expect_rec.tap_clock));
+        matched++;
+      end
+    end
+    check(trig_expected.size() == 0, $sformatf("%0d trigger records of the model missing from the trace",
+                                               trig_expected.size()));
+    $display("sequencer: %0d steps fired, %0d trig_o clocks, %0d trigger records matched", trig_fired_steps,
+             trig_out_clocks, matched);
+  endtask
+
+  task automatic trig_finish();
+    logic [31:0] value;
+    quiet(20);
+    trig_check_on = 1'b0;
+    apb_read(TrigBase + 16'(SeqStatus), value);
+    check(value[3:0] == 4'(pd_dpi_trig_state(trig_model)),
+          $sformatf("SEQ_STATUS state %0d, model %0d", value[3:0], pd_dpi_trig_state(trig_model)));
+    expect_reg(TrigBase + 16'(SeqFires), 32'(pd_dpi_trig_read(trig_model, SeqFires)), '1, "SEQ_FIRES");
+    expect_reg(TrigBase + 16'(SeqRecordsLost), 32'(pd_dpi_trig_read(trig_model, SeqRecordsLost)), '1,
+               "SEQ_RECORDS_LOST");
+    trig_disarm();
+  endtask
+
+  // one bundle of subchannel commands at given phases
+  function automatic bundle_t trig_bundle(int subch0_cmd, int subch0_phase, int subch1_cmd, int subch1_phase);
+    bundle_t bundle;
+    bundle = '0;
+    if (subch0_cmd != 0) begin
+      bundle[0][subch0_phase] = make_slot(subch0_cmd);
+      bundle[0][subch0_phase].rank = '0;
+    end
+    if (subch1_cmd != 0 && NumSubch > 1) begin
+      bundle[NumSubch-1][subch1_phase] = make_slot(subch1_cmd);
+      bundle[NumSubch-1][subch1_phase].rank = '0;
+    end
+    return bundle;
+  endfunction
+
+  // the bundle is sampled in the clock after the next one, its tap clock is then cycle + 1
+  task automatic trig_send(input bundle_t bundle, input int gap);
+    @(negedge clk);
+    bundle_queue.push_back(bundle);
+    repeat (gap) bundle_queue.push_back('0);
+    while (bundle_queue.size() > 0) @(posedge clk);
+  endtask
+
+  // directed cases, each armed from state 0 on an idle tap
+  task automatic run_trig_directed();
+    bundle_t bundle;
+    traffic = TrafficIdle;
+    trig_begin();
+    begin_capture(32'h0);
+
+    // two steps in one clock on one subchannel: PREpb at phase 0 then ACT at phase 4
+    trig_program_clear();
+    trig_comparator(0, CmdPrePb, 0, -1);
+    trig_comparator(1, CmdAct, 0, -1);
+    trig_branch(0, 0, 1 << 0, CondComparator, 0, 1);
+    trig_branch(1, 0, 1 << 1, CondComparator, 0, ActionFire | 2);
+    trig_arm();
+    bundle = trig_bundle(CmdPrePb, 0, 0, 0);
+    bundle[0][4] = make_slot(CmdAct);
+    bundle[0][4].rank = '0;
+    trig_send(bundle, 12);
+    trig_disarm();
+
+    // across subchannels in one clock: PREpb on the last subchannel, ACT on subchannel 0 a phase later
+    trig_arm();
+    trig_send(trig_bundle(CmdAct, 3, CmdPrePb, 2), 12);
+    trig_disarm();
+
+    // occurrence count of three reached by ACTs on several lanes of one clock, both branches true at once
+    trig_program_clear();
+    trig_comparator(2, CmdAct, -1, -1);
+    trig_branch(0, 0, 1 << 2, CondComparator, 3, ActionFire | 5);
+    trig_branch(0, 1, 1 << 2, CondComparator, 3, ActionFire | 6);
+    trig_arm();
+    bundle = '0;
+    for (int p = 0; p < 8; p += 2) begin
+      bundle[0][p] = make_slot(CmdAct);
+    end
+    trig_send(bundle, 12);
+    trig_disarm();
+
+    // timeouts at their exact count, from arming and from a state entered by a record
+    trig_program_clear();
+    trig_comparator(0, CmdPrePb, -1, -1);
+    trig_branch(0, 0, 1, CondComparator, 0, 1);
+    trig_timeout(0, 23, ActionFire | 2);
+    trig_timeout(1, 9, ActionFire | ActionRecord | 3);
+    trig_timeout(3, 1, ActionRecord | 4);
+    trig_arm();
+    repeat (40) @(posedge clk);
+    trig_disarm();
+    trig_arm();
+    trig_send(trig_bundle(CmdPrePb, 7, 0, 0), 30);
+    trig_disarm();
+
+    // counter threshold: a clock counter started by a record, fired by a clock condition
+    trig_program_clear();
+    trig_comparator(0, CmdAct, -1, -1);
+    trig_write(CounterCfg0, 'h100);
+    trig_write(CounterThreshold0, 6);
+    trig_write(CounterCfg0 + 4, 0);
+    trig_write(CounterThreshold0 + 4, 3);
+    trig_branch(0, 0, 1, CondComparator, 0, ('h3 << 8) | 1);
+    trig_branch(1, 0, 0, CondCounter | (0 << 8), 0, ActionFire | 2);
+    trig_branch(2, 0, 0, CondCounter | (1 << 8), 0, ActionFire | 0);
+    trig_arm();
+    trig_send(trig_bundle(CmdAct, 1, 0, 0), 15);
+    for (int i = 0; i < 4; i++) trig_send(trig_bundle(CmdAct, 2 * i, CmdAct, 1), 2);
+    repeat (20) @(posedge clk);
+    trig_disarm();
+
+    // trig_i as a clock condition
+    trig_program_clear();
+    trig_branch(0, 0, 0, CondExternal, 2, ActionFire | 0);
+    trig_arm();
+    repeat (5) @(posedge clk);
+    for (int i = 0; i < 6; i++) begin
+      trig_in <= (i % 2 == 0);
+      @(posedge clk);
+    end
+    trig_in <= 1'b0;
+    repeat (20) @(posedge clk);
+
+    trig_finish();
+    end_capture();
+    trig_compare_records();
+    check(trig_fired_steps >= 8, $sformatf("directed cases fired in only %0d steps", trig_fired_steps));
+  endtask
+
+  // trigger-out latency from the slot of the firing command, and from a violating command
+  task automatic run_trig_latency();
+    traffic = TrafficIdle;
+    trig_begin();
+    begin_capture(32'h4);
+    trig_program_clear();
+    trig_comparator(0, CmdMrw, -1, -1);
+    trig_branch(0, 0, 1, CondComparator, 0, ActionFire | 0);
+    trig_arm();
+    for (int p = 0; p < 8; p++) trig_send(trig_bundle(CmdMrw, p, 0, 0), 14);
+    trig_disarm();
+    $display("trigger-out latency, comparator condition: %0d to %0d clocks from the clock that sampled the slot (target 10)",
+             trig_latency_min, trig_latency_max);
+    check(trig_latency_max <= 10 && trig_latency_max > 0,
+          $sformatf("trigger-out latency %0d clocks, target 10", trig_latency_max));
+
+    // a tRCD violation as the condition: ACT then RD to the same bank 4 CK later, only RCD checked
+    trig_latency_max = 0;
+    trig_latency_min = 1000;
+    apb_write(RegTiming0, 32'd40);
+    apb_write(RegRuleEnableLo, 32'h0008_0000);
+    apb_write(RegRuleEnableHi, 32'h0);
+    trig_program_clear();
+    trig_write(ViolSel0 + 8 * 2, 1 << 19);
+    trig_branch(0, 0, 0, CondViolation | (2 << 2), 0, ActionFire | 0);
+    trig_arm();
+    for (int i = 0; i < 4; i++) begin
+      bundle_t bundle;
+      longint unsigned tap_clock;
+      bundle = '0;
+      bundle[0][1] = make_slot(CmdAct);
+      bundle[0][5] = make_slot(CmdRd);
+      bundle[0][5].rank = bundle[0][1].rank;
+      bundle[0][5].bg = bundle[0][1].bg;
+      bundle[0][5].bank = bundle[0][1].bank;
+      bundle[0][5].ap = 1'b1;
+      @(negedge clk);
+      tap_clock = cycle + 2;
+      trig_violations[8 * (8 * tap_clock + 5) + 0] = 64'h1 << 19;
+      trig_send(bundle, 20);
+    end
+    trig_finish();
+    $display("trigger-out latency, violation condition: %0d to %0d clocks from the clock that sampled the slot (target 10)",
+             trig_latency_min, trig_latency_max);
+    check(trig_latency_max <= 10 && trig_latency_max > 0,
+          $sformatf("violation-condition trigger latency %0d clocks, target 10", trig_latency_max));
+    apb_write(RegRuleEnableLo, 32'hFFFF_FFFF);
+    apb_write(RegRuleEnableHi, 32'h0000_07FF);
+    end_capture();
+    trig_compare_records();
+  endtask
+
+  // random sequencer programs on random traffic
+  task automatic run_trig_random();
+    int programs;
+    traffic = TrafficRandom;
+    density = 180;
+    max_per_clock = 5;
+    skid_limit = SkidSafeLimit;
+    trig_begin();
+    begin_capture(32'h0);
+    programs = 6;
+    for (int round = 0; round < programs; round++) begin
+      int states;
+      states = 4;
+      traffic = TrafficIdle;
+      repeat (QuietClocks) @(posedge clk);
+      trig_program_clear();
+      for (int c = 0; c < 6; c++) begin
+        trig_comparator(c, $urandom_range(CmdPdx, CmdAct), ($urandom_range(2) == 0) ? -1 : 0,
+                        ($urandom_range(3) == 0) ? $urandom_range(NumSubch - 1) : -1);
+      end
+      for (int k = 0; k < 4; k++) begin
+        trig_write(CounterCfg0 + 4 * k, $urandom_range(5) | ($urandom_range(1) << 8));
+        trig_write(CounterThreshold0 + 4 * k, $urandom_range(20, 1));
+        trig_write(Cross0 + 4 * k, $urandom_range(5) | ($urandom_range(5) << 8));
+      end
+      for (int s = 0; s < states; s++) begin
+        for (int b = 0; b < 2; b++) begin
+          int cond;
+          case ($urandom_range(5))
+            0, 1: cond = CondComparator;
+            2: cond = CondCross | ($urandom_range(3) << 5);
+            3: cond = CondCounter | ($urandom_range(3) << 8);
+            4: cond = CondComparator | CondCounter | ($urandom_range(3) << 8);
+            default: cond = CondExternal;
+          endcase
+          trig_branch(s, b, $urandom_range(63, 1), cond, $urandom_range(4),
+                      $urandom_range(states - 1) | (($urandom_range(2) == 0) ? ActionFire : 0) |
+                        (($urandom_range(2) == 0) ? ActionRecord : 0) | ($urandom_range(15) << 8) |
+                        ($urandom_range(15) << 12) | ($urandom_range(3) == 0 ? ($urandom_range(15) << 16) : 0));
+        end
+        trig_timeout(s, ($urandom_range(1) == 0) ? 0 : $urandom_range(60, 3),
+                     $urandom_range(states - 1) | ActionFire);
+      end
+      trig_arm();
+      traffic = TrafficRandom;
+      for (int i = 0; i < 300; i++) begin
+        trig_in <= ($urandom_range(9) == 0);
+        @(posedge clk);
+      end
+      trig_in <= 1'b0;
+      traffic = TrafficIdle;
+      repeat (12) @(posedge clk);
+      trig_finish();
+      trig_check_on = 1'b1;
+    end
+    trig_check_on = 1'b0;
+    end_capture();
+    trig_compare_records();
+    check(trig_fired_steps > 10, $sformatf("random programs fired in only %0d steps", trig_fired_steps));
+  endtask
+
+  // reset in mid-sequence leaves the sequencer disarmed in state 0 with trig_o low
+  task automatic run_trig_reset();
+    logic [31:0] value;
+    traffic = TrafficIdle;
+    trig_begin();
+    trig_program_clear();
+    trig_comparator(0, CmdAct, -1, -1);
+    trig_branch(0, 0, 1, CondComparator, 0, 1);
+    trig_branch(1, 0, 1, CondComparator, 2, ActionFire | 0);
+    trig_arm();
+    trig_send(trig_bundle(CmdAct, 0, 0, 0), 6);
+    check(pd_dpi_trig_state(trig_model) == 1, "model not in state 1 before the reset");
+    #3;
+    rst_ni = 1'b0;
+    trig_check_on = 1'b0;
+    repeat (4) @(posedge clk);
+    pd_dpi_trig_reset(trig_model);
+    trig_expect_out.delete();
+    trig_in <= 1'b1;
+    rst_ni <= 1'b1;
+    @(posedge clk);
+    trig_check_on = 1'b1;
+    for (int i = 0; i < 4; i++) trig_send(trig_bundle(CmdAct, 2 * i, 0, 0), 3);
+    trig_in <= 1'b0;
+    repeat (12) @(posedge clk);
+    apb_read(TrigBase + 16'(SeqStatus), value);
+    check(value[4:0] == 5'h0, $sformatf("SEQ_STATUS 0x%08h after reset, expected disarmed in state 0", value));
+    expect_reg(TrigBase + 16'(State0 + 'hC), 32'h0, '1, "B0_ACTION of state 0 after reset");
+    check(trig_out_clocks == 0, "trig_o high after reset with the sequencer disarmed");
+    trig_check_on = 1'b0;
+  endtask
+
   initial begin
     rst_ni = 1'b1;
     apb_req = '0;
@@ -1287,6 +1810,10 @@ module tb_top #(
       "top_checker_parse": run_checker_parse();
       "top_stress": run_stress();
       "top_legal": run_legal();
+      "top_trig_directed": run_trig_directed();
+      "top_trig_latency": run_trig_latency();
+      "top_trig_random": run_trig_random();
+      "top_trig_reset": run_trig_reset();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 
