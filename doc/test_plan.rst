@@ -2,8 +2,11 @@ Test plan
 =========
 
 The testbench is SystemVerilog with a C reference model over DPI. The model
-holds the bank states and timing rules (``dv/model/pd_timing_model.c``) and the
-trace decoder (``dv/model/pd_trace_model.c``). Traffic comes from a host
+holds the bank states and timing rules (``dv/model/pd_timing_model.c``), the
+trace decoder (``dv/model/pd_trace_model.c``), the trigger sequencer
+(``dv/model/pd_trigger_model.c``), the top-k unit with its exact top-k
+(``dv/model/pd_topk_model.c``) and the space-saving hot-row table
+(``dv/model/pd_hotrow_model.c``). Traffic comes from a host
 scheduler model (``dv/tb/pd_host_sched.sv``) that issues legal commands at the
 programmed minimum spacings and injects violations. A monitor on the packer's
 closed lines feeds the decoder, so runs longer than the ring are checked whole.
@@ -19,7 +22,7 @@ The scoreboards check three invariants on every top-level test.
   exact timestamp, or a gap record counts it.
 * Checker reports equal the model's, with none on legal traffic.
 * The top-k report equals the model's exact top-k whenever it is not flagged
-  inexact (not built yet).
+  inexact (``pd_topk`` alone, in ``dv/tb/tb_topk.sv``).
 
 Cases
 -----
@@ -100,11 +103,35 @@ The test names are those of the list files.
      - none
      - not built (AXI drain)
    * - The nine-pair top-k example, best-case and worst-case streams
+     - topk_min_nine, topk_min_best, topk_best, topk_min_worst, topk_worst, topk_max_worst
+     - known issue until the top-k unit is in the file lists
+   * - Zero inexact events on the worst-case stream at k = 32, victim banks of 8, one pair per clock
+     - topk_worst (prints the count and fails unless it is zero)
+     - known issue until the top-k unit is in the file lists
+   * - Top-k store, fill, frozen, ready, inexact, busy and missed against the model in every clock
+     - topk_*_random, topk_*_equal, topk_*_freeze_clear, topk_reset
+     - known issue until the top-k unit is in the file lists
+   * - Freeze and clear in mid-stream, meeting a pair, and pairs while frozen
+     - topk_min_freeze_clear, topk_freeze_clear
+     - known issue until the top-k unit is in the file lists
+   * - Two-step trigger sequences inside one clock, on one subchannel and across subchannels
+     - top_trig_directed
+     - known issue (sequencer not built)
+   * - Occurrence counts on several lanes of one clock, both branches true, exact timeouts, counter thresholds, trig_i
+     - top_trig_directed
+     - known issue (sequencer not built)
+   * - Trigger-out latency of a comparator and of a violation condition, target 10 clocks
+     - top_trig_latency
+     - known issue (sequencer not built)
+   * - Random sequencer programs on random traffic against the model
+     - top_trig_random_1, top_trig_random_2
+     - known issue (sequencer not built)
+   * - Reset in mid-sequence
+     - top_trig_reset
+     - known issue (sequencer not built)
+   * - Hot-row windows, dumps and the hot-row and margin top-k reports at the top level
      - none
-     - not built (top-k)
-   * - Two-step trigger sequences inside one clock
-     - none
-     - not built (sequencer)
+     - not written
    * - The sequencer's per-clock loop closing at 550 MHz in the default build
      - make synth
      - not built (sequencer)
