@@ -93,7 +93,12 @@ pd_raw_format
 
 pd_side_queue
   Formats violation, trigger and time-load records and queues them. Losses are
-  counted and reported by a gap record.
+  counted and reported by a gap record. It also queues the sequencer's trigger
+  records and holds the statistics units' records in a two-entry FIFO whose
+  ready goes back to the units. Two ``pd_merge_pair`` stages merge the
+  software and sequencer triggers into the trigger source, and the time loads
+  and statistics into the time-load source, one record per clock each, so the
+  merger keeps its leaves.
 
 pd_merger
   A binary tree of merge nodes over the sources (per subchannel the commands,

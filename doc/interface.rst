@@ -293,6 +293,18 @@ A software trigger written in the APB access phase of clock ``c`` has internal
 time ``8c``, so it follows every command of clock ``c`` phase 0 and precedes
 those of phases 1 to 7.
 
+The trigger sequencer and the statistics units hand their records to the
+trace path ready-made, and both sort as subchannel 0.
+
+* A sequencer trigger record has class trigger and the internal time of the
+  moment of the trigger. It reaches the trace path later than a software
+  trigger of the same moment would, by the sequencer's latency, and is still
+  written in order. A sequencer trigger record that finds its queue full is
+  lost, counted in ``SIDE_DROPS`` and reported by a gap record of source 3.
+* A statistics record has class statistics and the internal time that its
+  unit gives it. Statistics records are never lost, because their units wait
+  until the trace path accepts them.
+
 Trace buffer
 ------------
 

@@ -11,6 +11,11 @@ module pd_side_queue #(
   input  pd_pkg::pd_itime_t                                           now_i,
   input  pd_pkg::pd_ts_t                                              offset_i,
   input  logic                                                        sw_trigger_i,
+  input  pd_pkg::pd_rec_t                                             seq_trig_rec_i,
+  input  pd_pkg::pd_itime_t                                           seq_trig_bound_i,
+  input  pd_pkg::pd_rec_t                                             stats_rec_i,
+  input  pd_pkg::pd_itime_t                                           stats_bound_i,
+  output logic                                                        stats_ready_o,
   output pd_pkg::pd_rec_t   [Cfg.NumSubch-1:0][          ViolOut-1:0] viol_recs_o,
   output pd_pkg::pd_itime_t [Cfg.NumSubch-1:0]                        viol_bound_o,
   input  logic              [Cfg.NumSubch-1:0][$clog2(ViolOut+1)-1:0] viol_take_i,
@@ -205,6 +210,9 @@ module pd_side_queue #(
   pd_itime_t       trig_in_bound;
   logic      [7:0] trig_drops;
   logic            trig_gap;
+  pd_rec_t         sw_rec;
+  pd_itime_t       sw_bound;
+  logic            sw_take;
 
   assign trig_in_bound = trig_b_q ? trig_b_itime_q : now_q;
 
@@ -220,17 +228,20 @@ module pd_side_queue #(
     .capture_i   (trig_capture_c_q),
     .in_recs_i   (trig_in),
     .in_bound_i  (trig_in_bound),
-    .out_recs_o  (trig_rec_o),
-    .out_bound_o (trig_bound_o),
-    .take_i      (trig_take_i),
+    .out_recs_o  (sw_rec),
+    .out_bound_o (sw_bound),
+    .take_i      (sw_take),
     .drop_count_o(trig_drops),
     .gap_event_o (trig_gap)
   );
 
   // time-load records, queued as the time base formats them
-  pd_rec_t       load_in;
-  logic    [7:0] load_drops;
-  logic          load_gap;
+  pd_rec_t         load_in;
+  logic      [7:0] load_drops;
+  logic            load_gap;
+  pd_rec_t         load_rec;
+  pd_itime_t       load_bound;
+  logic            load_take;
 
   always_comb begin
     load_in       = load_q;
@@ -251,22 +262,144 @@ module pd_side_queue #(
     .capture_i   (capture_q),
     .in_recs_i   (load_in),
     .in_bound_i  (now_q),
-    .out_recs_o  (load_rec_o),
-    .out_bound_o (load_bound_o),
-    .take_i      (load_take_i),
+    .out_recs_o  (load_rec),
+    .out_bound_o (load_bound),
+    .take_i      (load_take),
     .drop_count_o(load_drops),
     .gap_event_o (load_gap)
   );
 
+  // sequencer trigger records, sorted as subchannel 0
+  logic            seq_valid_q;
+  pd_rec_t         seq_q;
+  pd_itime_t       seq_bound_q;
+  pd_rec_t         seq_in;
+  pd_rec_t         seq_rec;
+  pd_itime_t       seq_bound;
+  logic            seq_take;
+  logic      [7:0] seq_drops;
+  logic            seq_gap;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_valid_q <= 1'b0;
+      seq_bound_q <= '0;
+    end else begin
+      seq_valid_q <= seq_trig_rec_i.valid;
+      seq_bound_q <= seq_trig_bound_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    seq_q <= seq_trig_rec_i;
+  end
+
+  always_comb begin
+    seq_in       = seq_q;
+    seq_in.valid = seq_valid_q;
+    seq_in.cls   = CLS_TRIGGER;
+    seq_in.subch = '0;
+  end
+
+  pd_record_queue #(
+    .NumIn (1),
+    .NumOut(1),
+    .Depth (Cfg.SideFifoDepth),
+    .Source(GAP_TRIGGER),
+    .Subch (0)
+  ) u_seq_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .capture_i   (capture_q),
+    .in_recs_i   (seq_in),
+    .in_bound_i  (seq_bound_q),
+    .out_recs_o  (seq_rec),
+    .out_bound_o (seq_bound),
+    .take_i      (seq_take),
+    .drop_count_o(seq_drops),
+    .gap_event_o (seq_gap)
+  );
+
+  // Statistics records wait at the source rather than being lost. Outside
+  // capture they are taken and dropped, so the source never stalls there.
+  localparam int unsigned StatsDepth = 2;
+
+  pd_rec_t                              stats_in;
+  logic                                 stats_push_ready;
+  logic                                 stats_shown;
+  pd_rec_t                              stats_head;
+  logic      [$clog2(StatsDepth+1)-1:0] stats_count;
+  pd_rec_t                              stats_rec;
+  pd_itime_t                            stats_bound;
+  logic                                 stats_take;
+
+  always_comb begin
+    stats_in       = stats_rec_i;
+    stats_in.cls   = CLS_STATS;
+    stats_in.subch = '0;
+  end
+
+  pd_fifo #(
+    .T    (pd_rec_t),
+    .Depth(StatsDepth)
+  ) u_stats_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(stats_rec_i.valid && capture_i),
+    .push_ready_o(stats_push_ready),
+    .push_data_i (stats_in),
+    .pop_valid_o (stats_shown),
+    .pop_ready_i (stats_take),
+    .pop_data_o  (stats_head),
+    .count_o     (stats_count)
+  );
+
+  logic unused_stats_count;
+  assign unused_stats_count = ^stats_count;
+
+  assign stats_ready_o = stats_push_ready || !capture_i;
+  assign stats_rec = stats_shown ? stats_head : '0;
+  assign stats_bound   = stats_shown ? stats_head.itime
+                       : stats_rec_i.valid ? stats_rec_i.itime : stats_bound_i;
+
+  // one leaf for both triggers, one for time loads and statistics
+  pd_merge_pair u_trig_pair (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .a_rec_i    (sw_rec),
+    .a_bound_i  (sw_bound),
+    .a_take_o   (sw_take),
+    .b_rec_i    (seq_rec),
+    .b_bound_i  (seq_bound),
+    .b_take_o   (seq_take),
+    .out_rec_o  (trig_rec_o),
+    .out_bound_o(trig_bound_o),
+    .out_take_i (trig_take_i)
+  );
+
+  pd_merge_pair u_load_pair (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .a_rec_i    (load_rec),
+    .a_bound_i  (load_bound),
+    .a_take_o   (load_take),
+    .b_rec_i    (stats_rec),
+    .b_bound_i  (stats_bound),
+    .b_take_o   (stats_take),
+    .out_rec_o  (load_rec_o),
+    .out_bound_o(load_bound_o),
+    .out_take_i (load_take_i)
+  );
+
   // losses of the clock
   always_comb begin
-    drop_inc_o = trig_drops + load_drops;
+    drop_inc_o = trig_drops + load_drops + seq_drops;
     for (int subch = 0; subch < NumSubch; subch++) begin
       drop_inc_o = drop_inc_o + viol_queue_drops[subch];
     end
   end
 
-  assign gap_event_o = |viol_queue_gap || trig_gap || load_gap;
+  assign gap_event_o = |viol_queue_gap || trig_gap || load_gap || seq_gap;
 
 `ifndef SYNTHESIS
   initial begin
@@ -276,14 +409,14 @@ module pd_side_queue #(
   for (genvar subch = 0; subch < NumSubch; subch++) begin : g_viol_checks
     ap_wm_monotone :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> viol_wm_i[subch] >= $past(
-        viol_wm_i[subch]
+      viol_wm_i[subch]
     ));
 
     for (genvar index = 0; index < Events; index++) begin : g_event
       ap_event_after_wm :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         1'b1 |=> !viol_i[subch][index].valid || viol_i[subch][index].second_itime >= $past(
-          viol_wm_i[subch]
+        viol_wm_i[subch]
       ));
 
       ap_event_subch :
@@ -299,13 +432,50 @@ module pd_side_queue #(
     end
   end
 
+  ap_stats_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stats_rec_i.valid && !stats_ready_o |=> stats_rec_i.valid && $stable(
+    stats_rec_i
+  ));
+
+  ap_stats_ordered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stats_rec_i.valid && stats_ready_o |=> !stats_rec_i.valid || stats_rec_i.itime >= $past(
+    stats_rec_i.itime
+  ));
+
+  ap_stats_after_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    1'b1 |=> !stats_rec_i.valid || stats_rec_i.itime >= $past(
+    stats_bound_i
+  ));
+
+  ap_stats_bound_monotone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> stats_bound_i >= $past(
+    stats_bound_i
+  ));
+
+  ap_seq_after_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    1'b1 |=> !seq_trig_rec_i.valid || seq_trig_rec_i.itime >= $past(
+    seq_trig_bound_i
+  ));
+
+  ap_seq_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_trig_rec_i.valid |-> seq_trig_rec_i.cls == CLS_TRIGGER);
+
+  ap_stats_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stats_rec_i.valid |-> stats_rec_i.cls == CLS_STATS);
+
   ap_now_monotone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> now_i >= $past(now_i));
 
   ap_load_after_now :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     1'b1 |=> !tl_rec_i.valid || tl_rec_i.itime >= $past(
-      now_i
+    now_i
   ));
 `endif
 

@@ -65,6 +65,11 @@ module pd_top #(
   logic [NumSubch-1:0][7:0]  trace_drop_inc;
   logic [7:0]                side_drop_inc;
   logic                      gap_event;
+  pd_rec_t                   seq_trig_rec;
+  pd_itime_t                 seq_trig_bound;
+  pd_rec_t                   stats_rec;
+  pd_itime_t                 stats_bound;
+  logic                      stats_ready;
 
   // packer and buffer
   pd_line_t [LinesPerClock-1:0] packer_lines;
@@ -178,6 +183,11 @@ module pd_top #(
   end
 
   // trace path
+  assign seq_trig_rec   = '0;
+  assign seq_trig_bound = '1;
+  assign stats_rec      = '0;
+  assign stats_bound    = '1;
+
   pd_trace_path #(
     .Cfg(Cfg)
   ) u_trace_path (
@@ -193,6 +203,11 @@ module pd_top #(
     .now_i           (now),
     .offset_i        (offset),
     .sw_trigger_i    (sw_trigger),
+    .seq_trig_rec_i  (seq_trig_rec),
+    .seq_trig_bound_i(seq_trig_bound),
+    .stats_rec_i     (stats_rec),
+    .stats_bound_i   (stats_bound),
+    .stats_ready_o   (stats_ready),
     .out_recs_o      (merged_recs),
     .out_valid_o     (merged_valid),
     .out_ready_i     (merged_ready),
@@ -316,7 +331,7 @@ module pd_top #(
 
   // unused until the sequencer, statistics and drain are built
   logic unused;
-  assign unused = ^{trig_i, axi_rsp_i, margin_sample};
+  assign unused = ^{trig_i, axi_rsp_i, margin_sample, stats_ready};
 
 `ifndef SYNTHESIS
   initial begin

@@ -3,6 +3,7 @@ rtl/pd_gap_tracker.sv
 rtl/pd_raw_format.sv
 rtl/pd_trace_fifo.sv
 rtl/pd_record_queue.sv
+rtl/pd_merge_pair.sv
 rtl/pd_side_queue.sv
 rtl/pd_merge_buffer.sv
 rtl/pd_merge_leaf.sv

@@ -16,6 +16,11 @@ module pd_trace_path #(
   input  pd_pkg::pd_itime_t                                               now_i,
   input  pd_pkg::pd_ts_t                                                  offset_i,
   input  logic                                                            sw_trigger_i,
+  input  pd_pkg::pd_rec_t                                                 seq_trig_rec_i,
+  input  pd_pkg::pd_itime_t                                               seq_trig_bound_i,
+  input  pd_pkg::pd_rec_t                                                 stats_rec_i,
+  input  pd_pkg::pd_itime_t                                               stats_bound_i,
+  output logic                                                            stats_ready_o,
   output pd_pkg::pd_rec_t   [pd_pkg::NumMergeOut-1:0]                     out_recs_o,
   output logic                                                            out_valid_o,
   input  logic                                                            out_ready_i,
@@ -66,7 +71,7 @@ module pd_trace_path #(
     );
   end
 
-  // violation, trigger and time-load records
+  // violation, trigger, time-load and statistics records
   pd_rec_t [NumSubch-1:0][      ViolOut-1:0] viol_recs;
   logic    [NumSubch-1:0][ViolTakeWidth-1:0] viol_take;
   pd_rec_t                                   trig_rec;
@@ -77,26 +82,31 @@ module pd_trace_path #(
     .Cfg    (Cfg),
     .ViolOut(ViolOut)
   ) u_side_queue (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .capture_i   (capture_i),
-    .viol_i      (viol_i),
-    .viol_wm_i   (viol_wm_i),
-    .tl_rec_i    (tl_rec_i),
-    .now_i       (now_i),
-    .offset_i    (offset_i),
-    .sw_trigger_i(sw_trigger_i),
-    .viol_recs_o (viol_recs),
-    .viol_bound_o(src_bound[2*NumSubch+:NumSubch]),
-    .viol_take_i (viol_take),
-    .trig_rec_o  (trig_rec),
-    .trig_bound_o(src_bound[TriggerLeaf]),
-    .trig_take_i (src_take[TriggerLeaf][0]),
-    .load_rec_o  (load_rec),
-    .load_bound_o(src_bound[LoadLeaf]),
-    .load_take_i (src_take[LoadLeaf][0]),
-    .drop_inc_o  (side_drop_inc_o),
-    .gap_event_o (side_gap_event)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .capture_i       (capture_i),
+    .viol_i          (viol_i),
+    .viol_wm_i       (viol_wm_i),
+    .tl_rec_i        (tl_rec_i),
+    .now_i           (now_i),
+    .offset_i        (offset_i),
+    .sw_trigger_i    (sw_trigger_i),
+    .seq_trig_rec_i  (seq_trig_rec_i),
+    .seq_trig_bound_i(seq_trig_bound_i),
+    .stats_rec_i     (stats_rec_i),
+    .stats_bound_i   (stats_bound_i),
+    .stats_ready_o   (stats_ready_o),
+    .viol_recs_o     (viol_recs),
+    .viol_bound_o    (src_bound[2*NumSubch+:NumSubch]),
+    .viol_take_i     (viol_take),
+    .trig_rec_o      (trig_rec),
+    .trig_bound_o    (src_bound[TriggerLeaf]),
+    .trig_take_i     (src_take[TriggerLeaf][0]),
+    .load_rec_o      (load_rec),
+    .load_bound_o    (src_bound[LoadLeaf]),
+    .load_take_i     (src_take[LoadLeaf][0]),
+    .drop_inc_o      (side_drop_inc_o),
+    .gap_event_o     (side_gap_event)
   );
 
   always_comb begin
@@ -141,7 +151,7 @@ module pd_trace_path #(
   ap_out_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && !out_ready_i |=> out_valid_o && $stable(
-      out_recs_o
+    out_recs_o
   ));
 `endif
 

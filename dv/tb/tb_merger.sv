@@ -10,7 +10,7 @@ module tb_merger #(
   localparam int unsigned ViolDelay = 3;
   localparam int unsigned HalfPeriod = 5;
   localparam int unsigned GapField = 65535;
-  localparam int unsigned NumSources = 4;
+  localparam int unsigned NumSources = 5;
   localparam pd_ts_t TsMask = (Cfg.TsWidth >= TsMaxWidth) ? '1 : ((pd_ts_t'(1) << Cfg.TsWidth) - 1);
 
   // design under test
@@ -26,6 +26,11 @@ module tb_merger #(
   pd_itime_t                               now;
   pd_ts_t                                  offset;
   logic                                    sw_trigger;
+  pd_rec_t                                 seq_rec;
+  pd_itime_t                               seq_bound;
+  pd_rec_t                                 stats_rec;
+  pd_itime_t                               stats_bound;
+  logic                                    stats_ready;
   pd_rec_t   [NumMergeOut-1:0]             out_recs;
   logic                                    out_valid;
   logic                                    out_ready;
@@ -48,6 +53,11 @@ module tb_merger #(
     .now_i           (now),
     .offset_i        (offset),
     .sw_trigger_i    (sw_trigger),
+    .seq_trig_rec_i  (seq_rec),
+    .seq_trig_bound_i(seq_bound),
+    .stats_rec_i     (stats_rec),
+    .stats_bound_i   (stats_bound),
+    .stats_ready_o   (stats_ready),
     .out_recs_o      (out_recs),
     .out_valid_o     (out_valid),
     .out_ready_i     (out_ready),
@@ -68,6 +78,10 @@ module tb_merger #(
   int unsigned     release_pct;
   int unsigned     viol_pct;
   int unsigned     trig_pct;
+  int unsigned     seq_pct;
+  int unsigned     seq_lag;
+  int unsigned     stats_pct;
+  int unsigned     stats_lag;
   int unsigned     load_pct;
   int unsigned     ready_pct;
   int unsigned     stall_pct;
@@ -167,6 +181,30 @@ module tb_merger #(
     return rec;
   endfunction
 
+  // The sequencer's and the statistics units' layouts are their own; these
+  // records only need to be told apart.
+  function automatic pd_rec_t seq_record(pd_itime_t itime, pd_ts_t ts);
+    pd_rec_t rec;
+    rec              = trigger_record(itime, ts);
+    rec.data[15:8]   = 8'd1;
+    rec.data[23:16]  = 8'($urandom);
+    rec.data[127:80] = 48'({$urandom, $urandom});
+    return rec;
+  endfunction
+
+  function automatic pd_rec_t stats_record(pd_itime_t itime);
+    pd_rec_t rec;
+    rec            = '0;
+    rec.valid      = 1'b1;
+    rec.itime      = itime;
+    rec.ts         = (itime + offset_now) & TsMask;
+    rec.cls        = CLS_STATS;
+    rec.len        = 6'd16 + 6'($urandom % 17);
+    rec.data       = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    rec.data[7:0]  = 8'h16 + 8'($urandom % 2);
+    return rec;
+  endfunction
+
   function automatic pd_rec_t load_record(pd_itime_t itime, pd_ts_t new_ts, pd_ts_t old_ts);
     pd_rec_t rec;
     rec               = '0;
@@ -200,6 +238,7 @@ module tb_merger #(
     case (rec.cls)
       CLS_COMMAND:   return 1;
       CLS_VIOLATION: return 2;
+      CLS_STATS:     return 4;
       default:       return 3;
     endcase
   endfunction
@@ -212,7 +251,7 @@ module tb_merger #(
   function automatic void mark_lost(pd_rec_t rec);
     int unsigned source;
     source = source_of(rec);
-    if (source == 3) begin
+    if (source >= 3) begin
       lost[source][0].push_back(rec);
     end else begin
       lost[source][rec.subch].push_back(rec);
@@ -344,6 +383,10 @@ module tb_merger #(
       end
       side_drop_total += side_drop_inc;
       gap_events += gap_event;
+      if (stats_rec.valid && stats_ready) begin
+        if (capture) offer(stats_rec);
+        stats_taken = 1'b1;
+      end
       base_jumps += dut.u_merger.jump;
       base_steps += dut.u_merger.step;
     end
@@ -459,6 +502,8 @@ module tb_merger #(
   endfunction
 
   int unsigned stall_left;
+  logic        stats_taken;
+  pd_itime_t   seq_last;
 
   // drive one clock of inputs; called just after a falling edge
   task automatic drive_clock(logic active);
@@ -507,6 +552,37 @@ module tb_merger #(
     sw_trigger = active && chance(trig_pct);
     if (sw_trigger && capture) begin
       offer(trigger_record(clock_time, (clock_time + offset) & TsMask));
+    end
+
+    // Sequencer records trail the clock by seq_lag clocks and fall on phases
+    // 1 to 7, which the software trigger never uses.
+    seq_rec = '0;
+    if (clock_time >= time_base + 8 * longint'(seq_lag)) begin
+      pd_itime_t seq_time;
+      seq_time  = clock_time - 8 * longint'(seq_lag);
+      seq_bound = seq_time + 8;
+      if (active && chance(seq_pct)) begin
+        pd_itime_t itime;
+        itime = seq_time + pd_itime_t'(1 + $urandom % 7);
+        if (itime < seq_last) itime = seq_last;
+        seq_last = itime;
+        seq_rec  = seq_record(itime, (itime + offset_now) & TsMask);
+        if (capture) offer(seq_rec);
+      end
+    end
+
+    // a statistics record is held until it is taken
+    if (stats_taken) begin
+      stats_rec   = '0;
+      stats_taken = 1'b0;
+    end
+    if (clock_time >= time_base + 8 * longint'(stats_lag)) begin
+      pd_itime_t stats_time;
+      stats_time = clock_time - 8 * longint'(stats_lag);
+      if (!stats_rec.valid && active && chance(stats_pct)) begin
+        stats_rec = stats_record(stats_time + pd_itime_t'($urandom % 8));
+      end
+      stats_bound = stats_rec.valid ? stats_rec.itime : stats_time;
     end
 
     for (int subch = 0; subch < NumSubch; subch++) begin
@@ -620,7 +696,7 @@ module tb_merger #(
     for (int subch = 0; subch < NumSubch; subch++) begin
       if (skid[subch].size() != 0 || viol_due[subch].size() != 0) return 1'b0;
     end
-    return !load_pending;
+    return !load_pending && !stats_rec.valid;
   endfunction
 
   task automatic run(int unsigned clocks, logic active);
@@ -645,8 +721,14 @@ module tb_merger #(
     tl_rec     = '0;
     now        = '0;
     offset     = '0;
-    sw_trigger = 1'b0;
-    out_ready  = 1'b0;
+    sw_trigger  = 1'b0;
+    seq_rec     = '0;
+    seq_bound   = '0;
+    seq_last    = '0;
+    stats_rec   = '0;
+    stats_bound = '0;
+    stats_taken = 1'b0;
+    out_ready   = 1'b0;
   endfunction
 
   function automatic void clear_reference();
@@ -713,8 +795,10 @@ module tb_merger #(
     end
     begin
       pd_rec_t triggers[$];
+      pd_rec_t seq_triggers[$];
       pd_rec_t loads[$];
       pd_rec_t trigger_gaps[$];
+      pd_rec_t seq_gaps[$];
       pd_rec_t load_gaps[$];
       // a gap of source 3 covers a run of its own queue; the first record tells which
       pd_rec_t side_lost[$];
@@ -722,22 +806,37 @@ module tb_merger #(
       side_lost = lost[3][0];
       side_gaps = gaps[3][0];
       foreach (side_lost[index]) begin
-        if (side_lost[index].cls == CLS_TRIGGER) triggers.push_back(side_lost[index]);
-        else loads.push_back(side_lost[index]);
+        if (side_lost[index].cls != CLS_TRIGGER) loads.push_back(side_lost[index]);
+        else if (side_lost[index].data[15:8] == 8'd1) seq_triggers.push_back(side_lost[index]);
+        else triggers.push_back(side_lost[index]);
       end
       foreach (side_gaps[index]) begin
         logic is_trigger;
+        logic is_seq;
         is_trigger = 1'b0;
+        is_seq     = 1'b0;
         foreach (triggers[other]) begin
           if (triggers[other].itime == side_gaps[index].itime
               && triggers[other].ts[47:0] == side_gaps[index].data[79:32])
             is_trigger = 1'b1;
         end
+        foreach (seq_triggers[other]) begin
+          if (seq_triggers[other].itime == side_gaps[index].itime
+              && seq_triggers[other].ts[47:0] == side_gaps[index].data[79:32])
+            is_seq = 1'b1;
+        end
         if (is_trigger) trigger_gaps.push_back(side_gaps[index]);
+        else if (is_seq) seq_gaps.push_back(side_gaps[index]);
         else load_gaps.push_back(side_gaps[index]);
       end
       check_cover("trigger queue", triggers, trigger_gaps);
+      check_cover("sequencer queue", seq_triggers, seq_gaps);
       check_cover("time-load queue", loads, load_gaps);
+      // statistics records wait at the source and are never lost
+      if (lost[4][0].size() != 0) begin
+        fail($sformatf("%0d statistics records lost, first at itime %0d", lost[4][0].size(),
+                       lost[4][0][0].itime));
+      end
     end
     if (side_drop_total != lost_records[2] + lost_records[3]) begin
       fail($sformatf(
@@ -767,6 +866,10 @@ module tb_merger #(
     if (!$value$plusargs("release=%d", release_pct)) release_pct = 80;
     if (!$value$plusargs("viol=%d", viol_pct)) viol_pct = 5;
     if (!$value$plusargs("trig=%d", trig_pct)) trig_pct = 1;
+    if (!$value$plusargs("seq=%d", seq_pct)) seq_pct = 0;
+    if (!$value$plusargs("seq_lag=%d", seq_lag)) seq_lag = 0;
+    if (!$value$plusargs("stats=%d", stats_pct)) stats_pct = 0;
+    if (!$value$plusargs("stats_lag=%d", stats_lag)) stats_lag = 0;
     if (!$value$plusargs("load=%d", load_pct)) load_pct = 1;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 90;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 0;
@@ -827,9 +930,9 @@ module tb_merger #(
     drain_and_check();
 
     $display(
-        "tb_merger: %0d records out (%0d commands, %0d violations, %0d triggers, %0d time loads, %0d gaps)",
+        "tb_merger: %0d records out (%0d commands, %0d violations, %0d triggers, %0d time loads, %0d statistics, %0d gaps)",
         out_total, out_class[CLS_COMMAND], out_class[CLS_VIOLATION], out_class[CLS_TRIGGER],
-        out_class[CLS_TIME_LOAD], out_class[CLS_GAP]);
+        out_class[CLS_TIME_LOAD], out_class[CLS_STATS], out_class[CLS_GAP]);
     if (out_window_clocks != 0) begin
       $display("tb_merger: %0d records in %0d clocks while driven, %0d.%02d per clock",
                out_window_records, out_window_clocks, out_window_records / out_window_clocks,
