@@ -54,6 +54,7 @@ help:
 	@echo "make synth        default build at the ASAP7 slow corner into $(SYNTH_DIR)"
 	@echo "make cmodel-test  C unit tests of the reference models"
 	@echo "make mutants      mutants of the units in MUTANT_UNITS against their own tests"
+	@echo "make latency      violation-record latency at the top level against its 16-clock target"
 
 # inputs
 check-rtl-list:

@@ -103,22 +103,35 @@ pd_side_queue
 pd_merger
   A binary tree of merge nodes over the sources (per subchannel the commands,
   the skid gaps and the violations, then the trigger and time-load sources).
-  Each node passes on the next ten records of its two inputs in order, two
-  clocks per level. Keys are 18 bits, 12 bits of time relative to a merge base
+  Each node passes on the next twelve records of its two inputs in order,
+  two clocks per level. Keys are 18 bits, 12 bits of time relative to a merge base
   counted in 1024-CK blocks, then class and subchannel. A record enters the
   tree only when its time lies in the base block or the next, and the base
-  moves only as records leave, so the reduced keys never alias. Up to ten
-  records per clock go to the packer, in every build, and each subchannel's
-  violations drain at two per clock.
+  moves only as records leave, so the reduced keys never alias. Up to twelve
+  records per clock go to the packer (eleven with one subchannel, whose
+  sources give no more), and each subchannel's
+  violations drain at two per clock. Two subchannels at five commands per
+  clock give ten records per clock, and the two spare places let the tree
+  catch up after a block end and carry the gap, violation and sync traffic
+  that the trace path adds.
 
 pd_packer
-  Packs records into 512-bit lines, closes up to two lines per clock, starts
+  Packs records into 512-bit lines, closes up to three lines per clock, starts
   every 4 KiB block with a sync record and reports record counts and trigger
-  records to the buffer.
+  records to the buffer. A block holds its 24-byte sync record, 339 raw
+  records and 4 bytes of padding, so ten raw records per clock need 121 bytes
+  per clock on average. Two lines (128 bytes) cannot carry a bundle and the
+  sync record in one clock, and every block start would cost a clock. Three
+  lines (192 bytes) take a full bundle of twelve raw records with the sync
+  record. A bundle that crosses a block end still takes two clocks, which the
+  merger's spare places make up. The sync record is formed in one place in
+  the packer, where the codec context will be appended.
 
 pd_trace_buffer
   Sixteen banks of ``pd_sram_1p``, ring pointers, block table, capture modes,
-  trigger and pre-trigger handling, and the APB line readout.
+  trigger and pre-trigger handling, and the APB line readout. The three closed
+  lines and the open line of a clock are consecutive lines of one block, so
+  they fall in four different banks.
 
 pd_regs
   The APB4 subordinate, registers, counters and interrupts.

@@ -328,7 +328,7 @@ module pd_merger #(
 
 `ifndef SYNTHESIS
   initial begin
-    assert (int'(Widths[1]) == Width);
+    assert (int'(Widths[1]) <= Width);
     assert (RelBits >= 4 && RelBits < ITimeWidth - 8);
   end
 

@@ -35,12 +35,13 @@ module pd_packer #(
   localparam int unsigned WindowBits = ChunkBits + LineBits;
   localparam int unsigned SyncBytes = 24;
   localparam int unsigned SyncBits = SyncBytes * 8;
-  localparam int unsigned OffsetWidth = $clog2(NumRecs * MaxRecBytes + 1);
+  localparam int unsigned OffsetWidth = $clog2(NumRecs * MaxRecBytes + ChunkBytes + 1);
   localparam int unsigned LimitWidth = $clog2(BlockBytes + NumRecs * MaxRecBytes + 1);
   localparam int unsigned PlaceWidth = $clog2(ChunkBytes);
   localparam int unsigned BytesWidth = $clog2(ChunkBytes + 1);
   localparam int unsigned FillWidth = $clog2(LineBytes);
   localparam int unsigned TotalWidth = $clog2(ChunkBytes + LineBytes);
+  localparam int unsigned ClosedWidth = TotalWidth - FillWidth;
   localparam int unsigned LinePosWidth = $clog2(LinesPerBlock);
   localparam int unsigned IndexWidth = $clog2(NumRecs + 1);
   localparam int unsigned LenWidth = 6;
@@ -478,24 +479,28 @@ module pd_packer #(
   logic [LinePosWidth-1:0] line_pos_q;
   logic [LineBits-1:0] open_q;
   logic [TotalWidth-1:0] total;
-  logic [1:0] closed;
+  logic [ClosedWidth-1:0] closed;
   logic [WindowBits-1:0] window;
   logic [LineBits-1:0] open_next;
-  logic [1:0] trigger_step;
+  logic [ClosedWidth-1:0] trigger_step;
   logic capture_start;
   logic capturing_q;
 
   assign total  = TotalWidth'(fill_q) + chunk_bytes_q;
   assign closed = total[TotalWidth-1:FillWidth];
   assign window = WindowBits'(open_q) | (WindowBits'(chunk_q) << (8 * fill_q));
+
   always_comb begin
-    case (closed)
-      2'd0: open_next = window[0+:LineBits];
-      2'd1: open_next = window[LineBits+:LineBits];
-      default: open_next = window[2*LineBits+:LineBits];
-    endcase
+    open_next = window[0+:LineBits];
+    for (int unsigned line = 1; line <= LinesPerClock; line++) begin
+      if (closed == ClosedWidth'(line)) begin
+        open_next = window[line*LineBits+:LineBits];
+      end
+    end
   end
-  assign trigger_step = 2'((TotalWidth'(fill_q) + TotalWidth'(chunk_trigger_offset_q)) >> FillWidth);
+
+  assign trigger_step =
+      ClosedWidth'((TotalWidth'(fill_q) + TotalWidth'(chunk_trigger_offset_q)) >> FillWidth);
   assign capture_start = capturing_i && !capturing_q;
 
   // output register
@@ -540,8 +545,10 @@ module pd_packer #(
       trigger_count_q  <= '0;
       trigger_pos_q    <= '0;
     end else begin
-      capturing_q   <= capturing_i;
-      line_valid_q  <= update ? {closed == 2'd2, closed != 2'd0} : '0;
+      capturing_q <= capturing_i;
+      for (int unsigned line = 0; line < LinesPerClock; line++) begin
+        line_valid_q[line] <= update && closed > ClosedWidth'(line);
+      end
       open_valid_q  <= update && total[FillWidth-1:0] != '0;
       block_start_q <= update && chunk_sync_q;
       block_end_q   <= update && chunk_block_end_q;
@@ -588,9 +595,10 @@ module pd_packer #(
     if (capture_start) begin
       open_q <= '0;
     end else if (update) begin
-      line_data_q[0] <= window[0+:LineBits];
-      line_data_q[1] <= window[LineBits+:LineBits];
-      open_q         <= open_next;
+      for (int unsigned line = 0; line < LinesPerClock; line++) begin
+        line_data_q[line] <= window[line*LineBits+:LineBits];
+      end
+      open_q <= open_next;
     end
   end
 
@@ -616,7 +624,8 @@ module pd_packer #(
 `ifndef SYNTHESIS
   initial begin
     assert (Cfg.TsWidth >= RawTsWidth && Cfg.TsWidth <= TsMaxWidth);
-    assert (LinesPerClock == 2);
+    assert (LinesPerClock >= 2 && LinesPerClock < (1 << ClosedWidth));
+    assert (ChunkBytes >= NumRecs * RawRecBytes + SyncBytes);
   end
 
   // input handshake
@@ -691,9 +700,12 @@ module pd_packer #(
     chunk_valid_q && chunk_block_end_q |-> total[FillWidth-1:0] == '0)
   else $error("pd_packer: block ends inside a line");
 
-  ap_closed_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lines_o[1].valid |-> lines_o[0].valid)
-  else $error("pd_packer: second line closed without the first");
+  for (genvar line = 1; line < LinesPerClock; line++) begin : g_line_checks
+    ap_closed_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lines_o[line].valid |-> lines_o[line-1].valid)
+    else $error("pd_packer: line %0d closed without the one before", line);
+  end
 
   function automatic logic in_mask_prefix_ok(pd_rec_t [NumRecs-1:0] recs);
     for (int unsigned rec = 1; rec < NumRecs; rec++) begin

@@ -118,8 +118,8 @@ package pd_pkg;
   localparam int unsigned MaxRecBytes    = 32;
   localparam int unsigned CmdRecBytes    = 16;
   localparam int unsigned RawRecBytes    = 12;
-  localparam int unsigned NumMergeOut    = 10;
-  localparam int unsigned LinesPerClock  = 2;
+  localparam int unsigned NumMergeOut    = 12;
+  localparam int unsigned LinesPerClock  = 3;
 
   typedef logic [ITimeWidth-1:0] pd_itime_t;
   typedef logic [TsMaxWidth-1:0] pd_ts_t;

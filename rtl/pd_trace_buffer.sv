@@ -63,7 +63,12 @@ module pd_trace_buffer #(
   logic [1:0] closed;
   logic write_enable;
 
-  assign closed = 2'(lines_i[0].valid) + 2'(lines_i[1].valid);
+  always_comb begin
+    closed = '0;
+    for (int unsigned line = 0; line < LinesPerClock; line++) begin
+      closed += 2'(lines_i[line].valid);
+    end
+  end
 
   pd_trace_ring #(
     .Cfg(Cfg)
@@ -100,9 +105,9 @@ module pd_trace_buffer #(
     .done_event_o     (done_event_o)
   );
 
-  // The two closed lines and the open line of a clock are consecutive lines
-  // of one block, so they fall in three different banks, and only the line
-  // in the block needs stepping.
+  // The closed lines and the open line of a clock are consecutive lines of
+  // one block, so they fall in different banks, and only the line in the
+  // block needs stepping.
 
   write_t [NumWrites-1:0] packer_write;
   logic [LineIndexWidth-LinePosWidth-1:0] block_index;
@@ -261,7 +266,7 @@ module pd_trace_buffer #(
 
 `ifndef SYNTHESIS
   initial begin
-    assert (LinesPerClock == 2);
+    assert (LinesPerClock >= 2 && LinesPerClock <= 3);
     assert (NumLines % BufferBanks == 0);
   end
 
@@ -312,12 +317,16 @@ module pd_trace_buffer #(
 
   ap_line_pos_in_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write_enable && lines_i[1].valid |-> line_pos_i != 6'd63)
+    write_enable && lines_i[LinesPerClock-1].valid
+    |-> 7'(line_pos_i) + 7'(LinesPerClock) <= 7'(LinesPerBlock))
   else $error("pd_trace_buffer: closed lines of one clock cross a block");
 
-  ap_lines_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lines_i[1].valid |-> lines_i[0].valid)
-  else $error("pd_trace_buffer: second line without the first");
+  for (genvar line = 1; line < LinesPerClock; line++) begin : g_line_checks
+    ap_lines_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lines_i[line].valid |-> lines_i[line-1].valid)
+    else $error("pd_trace_buffer: line %0d without the one before", line);
+  end
 
   ap_read_waits_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
