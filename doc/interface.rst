@@ -313,6 +313,12 @@ The buffer holds ``BufferKiB * 16`` lines in 16 banks of single-port SRAM
 63``. The line being filled is written through on every change, so a record
 can be read over APB as soon as it is packed.
 
+The trace path passes up to twelve records per clock to the packer, which
+closes up to three lines per clock. Five raw command records per clock on each
+of two subchannels therefore fit with the sync record of a new block in the
+same clock, and the two spare records per clock make up the clock that a block
+end costs.
+
 Capture starts when ``CTRL.capture`` goes from 0 to 1. The write pointer, the
 block sequence number and the record count restart at zero and the first block
 is written at line 0. Capture ends when ``CTRL.capture`` is cleared, when the
