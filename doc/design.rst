@@ -121,6 +121,48 @@ pd_regs
 pd_fifo and pd_sram_1p
   The one FIFO of the design and the single-port RAM wrapper.
 
+Top-k unit
+----------
+
+``pd_topk`` is the ordered buffer of the statistics, used twice in
+``pd_stats``. Its behaviour at these ports is the top-k unit of
+``interface.rst`` (section Statistics), with one clock per judged pair.
+
+=============== ======= ================================================================
+Parameter       Default Meaning
+=============== ======= ================================================================
+pair_t          --      packed struct with the fields ``value`` and ``tag``, ordered by
+                        value and then tag
+SignedValue     0       ``value`` is two's complement (the margin) rather than unsigned
+K               32      store entries, 4 to 64
+VictimDepth     8       entries of each victim bank, 2 to 8
+=============== ======= ================================================================
+
+=========== ==== ======================== ==========================================================
+Port        Dir  Type                     Description
+=========== ==== ======================== ==========================================================
+clk_i       in   logic                    clock
+rst_ni      in   logic                    asynchronous reset, active low, empties the unit
+in_valid_i  in   logic                    a pair is offered in this clock
+in_pair_i   in   pair_t                   the pair
+freeze_i    in   logic                    freeze request, acts as described for clock ``c``
+clear_i     in   logic                    clear request, empties the unit at the end of the clock
+store_o     out  pair_t [K-1:0]           the store, entry 0 the smallest, entries at and above
+                                          ``fill_o`` hold no meaning
+fill_o      out  logic [$clog2(K+1)-1:0]  entries in the store
+frozen_o    out  logic                    the unit is frozen (from the clock after the request)
+ready_o     out  logic                    frozen and both banks empty, ``store_o`` is the report
+inexact_o   out  logic                    a busy or missed pair since the last clear
+busy_o      out  logic                    high for one clock, the clock after a busy pair was offered
+missed_o    out  logic                    high for one clock, the clock after a missed pair was
+                                          offered
+=========== ==== ======================== ==========================================================
+
+All outputs are registered. ``store_o``, ``fill_o``, ``frozen_o`` and
+``inexact_o`` show the state at the start of the clock, so a pair offered in
+clock ``c`` is reflected in them from clock ``c + 1``, and a victim from the
+clock after its insertion.
+
 Planned units
 -------------
 

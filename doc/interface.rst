@@ -156,8 +156,8 @@ First byte Record           Bytes   Written by
 0x13       time-load        24      time base
 0x14       violation        32      timing checker
 0x15       trigger          16      software trigger, sequencer
-0x16       hot-row          --      reserved for the statistics
-0x17       top-k            --      reserved for the statistics
+0x16       hot-row          16      statistics, one per dumped hot-row entry
+0x17       top-k            24      statistics, one per top-k report entry
 ========== ================ ======= ==============================================
 
 A raw command record is 96 bits. Its first five bits are the command code, so
@@ -675,3 +675,248 @@ Latency
 With the skid buffer empty, a violation event leaves the checker five clocks
 after the edge that sampled the later command, and the violation record is in
 the trace buffer within 16 clocks.
+
+Statistics
+----------
+
+With HasStats = 1 the block holds a pair of hot-row tables per subchannel and
+two top-k units. The margin top-k ranks the checker's margin samples. The
+hot-row top-k ranks the entries of each dumped hot-row window, hottest first.
+Both top-k units keep the ``TopK`` smallest distinct pairs that they have
+taken, with victim banks of ``VictimDepth`` entries. The design follows the
+ordered buffer of "Acceleration of Computer Vision Algorithms Using Soft-Core
+CPUs With Custom Hardware" (section 3.4.2), but never stalls its input.
+
+``CTRL.stats`` enables the statistics. While it is 0 no window runs, the ACT
+queues and counting tables are empty, and margin samples are ignored (they are
+not counted as missed). The top-k units keep their contents and a dump in
+progress completes.
+
+Top-k units
+^^^^^^^^^^^
+
+A top-k unit takes at most one pair per clock. A pair is a value and a tag.
+Pairs are ordered by value and then by tag, both compared as numbers, and two
+pairs are equal when both fields are. The store holds ``fill`` entries (0 to
+``TopK``) in ascending order, entry 0 the smallest. Two victim banks of
+``VictimDepth`` entries take the pairs that the store's ends cannot place. At
+any time one bank is filling and the other is draining. After a clear both are
+empty.
+
+A pair offered in a clock in which the unit is neither frozen nor cleared is
+judged against the store as it stood at the start of the clock, with ``s`` the
+smallest entry and ``l`` the largest. The first row that holds decides.
+
+======================================= ============================================
+Condition                               Outcome
+======================================= ============================================
+``fill`` is 0                           placed as entry 0
+pair equals ``s`` or ``l``              dropped
+``fill`` is ``TopK`` and pair > ``l``   discarded
+pair < ``s``                            placed at the front
+pair > ``l`` (``fill`` below ``TopK``)  placed at the back
+otherwise                               victim, written to the filling bank
+======================================= ============================================
+
+A victim is written after the last entry of the filling bank. If the filling
+bank already holds ``VictimDepth`` entries at the start of the clock, the pair
+is busy. It is counted, dropped and sets the unit's inexact flag.
+
+In every clock in which the draining bank holds entries, its oldest entry is
+inserted into the store. At the end of the clock the store holds, in order,
+the ``TopK`` smallest of its entries at the start of the clock, the inserted
+entry unless it equals one of them, and the pair placed at the front or the
+back in that clock. The insertion and the placement of one clock are therefore
+both performed.
+
+At the end of a clock the banks swap roles when the draining bank holds no
+entry and the filling bank holds ``VictimDepth`` entries, or, while the unit is
+frozen, any entry. The swap costs no clock. With one pair and one insertion per
+clock a draining bank always empties by the clock in which its partner fills,
+so a busy pair cannot occur at the unit's full input rate. The count and flag
+guard the rule.
+
+A freeze request in clock ``c`` leaves the pair of clock ``c`` to be judged
+normally. From clock ``c + 1`` the unit is frozen. A pair offered while it is
+frozen is missed, which counts it and sets the inexact flag. The banks go on
+draining, the filling bank swapping in once the draining bank is empty, and the
+report is ready from the clock after both banks are empty. The report is the
+store's ``fill`` entries in order together with the inexact flag. It holds
+until the unit is cleared.
+
+A clear request in clock ``c`` empties the store and both banks at the end of
+the clock, ends the frozen state and clears the inexact flag. The pair offered
+in clock ``c`` is discarded without being counted. A clear in the clock of a
+freeze request wins and the freeze is ignored. A freeze request while the unit
+is frozen has no effect. The inexact flag is set only by busy and missed pairs,
+so while it is clear the report is the exact ``fill`` smallest distinct pairs
+taken before the freeze.
+
+Margin top-k
+^^^^^^^^^^^^
+
+While ``CTRL.stats`` is 1 the margin top-k is offered the checker's margin
+sample of every clock that has one (timing checker, violation records and
+margins). Its value is the signed margin. Its tag is 18 bits: rule in bits
+17:12, subchannel in bits 11:9, rank in bits 8:5, bank group in bits 4:2 and
+bank in bits 1:0. With HasChecker = 0 no sample is offered.
+
+Software freezes the unit by writing bit 0 of ``STATS_CMD`` and clears it by
+writing bit 1. The request reaches the unit in the clock after the write
+completes. When a frozen report becomes ready its records are written to the
+trace, one top-k record per entry, entry 0 first, and no record for an empty
+report. A clear while these records are being written ends the report after
+the record that is being offered.
+
+Hot-row tables
+^^^^^^^^^^^^^^
+
+Each table holds 64 entries of a key (rank, bank group, bank and row) and a
+count of 24 bits that saturates at 2^24 - 1. An entry with count 0 is free.
+Every entry is free when a window starts.
+
+Every ACT on a subchannel's record lanes (as they leave the skid buffer, before
+the checker and any filter) enters that subchannel's ACT queue of eight
+entries, in lane order, while ``CTRL.stats`` is 1. An ACT is refused when the
+queue already holds eight entries, counting the ACTs taken into it earlier in
+the same clock but not the entries leaving it in that clock. A refused ACT is
+counted in ``ACT_DROPS`` of its subchannel and marks the subchannel's current
+window inexact. In every clock the table takes the two oldest entries that the
+queue held at the start of the clock, or fewer if it held fewer, and applies
+them one after the other, the older first. The second sees the table as the
+first left it.
+
+An ACT with key ``x`` is applied as follows, with ``m`` the smallest count in
+the table and ``M`` the entries whose count is ``m``.
+
+* If an entry with a count above 0 has key ``x``, its count increases by one.
+* Otherwise the entry of ``M`` with the lowest index takes key ``x`` and the
+  count ``m + 1``.
+
+While free entries remain, a new key therefore takes the lowest free entry
+with count 1. The hardware finds ``M`` without a search, from a register of
+``m`` and a mask of the entries that hold it.
+
+Windows
+^^^^^^^
+
+A window is ``WINDOW`` DFI clocks long. The first starts in the first clock in
+which ``CTRL.stats`` reads 1, and each following window starts in the clock
+after the previous one closed. ``WINDOW`` is read at the start of each window.
+An ACT counts in the window in which its table takes it. Each subchannel has
+two tables, one counting the open window and one holding the closed window for
+its dump.
+
+A window closes at the end of its last clock if ``CTRL.stats`` is still 1.
+Each close increments ``WINDOW_COUNT`` and sets ``IRQ_STATUS.window``. If no
+dump is in progress the tables of every subchannel swap, the closed ones are
+dumped and the emptied ones count the next window. If a dump is still in
+progress it continues, the close is counted in ``DUMP_SKIPS``, and the closed
+window is discarded without a dump, its tables emptied to count the next
+window.
+
+A dump first clears the hot-row top-k. It then visits the closed tables one
+entry per clock, subchannel 0 entry 0 first and subchannel ``NumSubch - 1``
+entry 63 last. Each entry with a count above 0 is written to the trace as a
+hot-row record and offered to the hot-row top-k as a pair. Its value is 2^24 -
+1 minus the count, so the hottest rows come first. Its tag is 30 bits:
+subchannel in bits 29:27, rank in bits 26:23, bank group in bits 22:20, bank
+in bits 19:18 and row in bits 17:0. After the last entry the hot-row top-k is
+frozen, and its report is written as top-k records once ready, entry 0 first.
+The dump ends when the last of these records has been taken. Unless the trace
+path holds the statistics records back, a dump takes at most ``64 * NumSubch +
+2 * VictimDepth + TopK + 8`` clocks, fewer than 1,024 in every build, and
+``WINDOW`` has a minimum of 1,024 to cover it. A visit waits while the trace
+path holds the records back, so a dump that is held up can still be in
+progress at the next close.
+
+Statistics records
+^^^^^^^^^^^^^^^^^^
+
+A statistics record is stamped when it enters the statistics queue. Its
+internal time is that of phase 0 of that clock, its class is statistics, and
+its subchannel is its own for a hot-row record and 0 for a top-k record.
+Statistics records are never lost. The source waits while the trace path holds
+them back.
+
+A hot-row record reports one entry of a dumped table.
+
+====== ====== =====================================================================
+Bytes  Field  Meaning
+====== ====== =====================================================================
+0      kind   0x16
+1      where  bits 2:0 subchannel, bit 3 inexact (an ACT of the subchannel was
+              refused during the window), bits 7:4 rank
+2      bank   bits 2:0 bank group, bits 4:3 bank
+3      index  bits 5:0 the entry's index in the table
+6:4    row    bits 17:0 the row
+9:7    count  ACTs counted
+15:10  ts     trace timestamp of the record, low 48 bits
+====== ====== =====================================================================
+
+A top-k record reports one entry of a report.
+
+====== ======== ===================================================================
+Bytes  Field    Meaning
+====== ======== ===================================================================
+0      kind     0x17
+1      flags    bit 0 unit (0 margin, 1 hot-row), bit 1 inexact
+2      position position of the entry in the report, 0 first
+3      entries  entries in the report (``fill``)
+7:4    value    margin top-k: the margin, sign-extended. Hot-row top-k: the count
+11:8   tag      the pair's tag
+17:12  ts       trace timestamp of the record, low 48 bits
+23:18  zero
+====== ======== ===================================================================
+
+Statistics registers
+^^^^^^^^^^^^^^^^^^^^
+
+The statistics window starts at 0x3000. ``ACT_DROPS`` of subchannels above
+NumSubch read zero without an error. Report entries at a position at or above
+``fill`` or ``TopK`` read zero without an error. Other addresses in the window
+hold no register. With HasStats = 0 every address of the window reads zero
+without an error and writes are ignored. Report entries read the store as it
+stands, which is the report once ``STATS_STATUS`` shows it ready.
+
+======== ================ ==== ==============================================================
+Address  Name             Acc  Fields
+======== ================ ==== ==============================================================
+0x3000   STATS_CMD        WO   writing 1 to bit 0 freezes the margin top-k, to bit 1 clears
+                                it, reads zero
+0x3004   STATS_STATUS     RO   0 margin frozen, 1 margin report ready, 2 margin inexact,
+                                3 hot-row report ready, 4 hot-row inexact, 5 dump in progress
+0x3008   WINDOW           RW   window length in DFI clocks, resets to 65,536, a write below
+                                1,024 sets 1,024
+0x300C   WINDOW_COUNT     RO   windows closed (dumped or skipped) since ``CTRL.stats`` last
+                                went to 1
+0x3010   DUMP_SKIPS       RC   window closes that found a dump in progress
+0x3014   MARGIN_BUSY      RC   busy pairs of the margin top-k
+0x3018   MARGIN_MISSED    RC   missed pairs of the margin top-k
+0x301C   HOTROW_BUSY      RC   busy pairs of the hot-row top-k
+0x3020   MARGIN_FILL      RO   6:0 entries in the margin store
+0x3024   HOTROW_FILL      RO   6:0 entries in the hot-row store
+0x3040   ACT_DROPS0..7    RC   refused ACTs per subchannel (0x3040 + 4s)
+0x3400   MARGIN_TOPK      RO   two words per entry (0x3400 + 8n): word 0 the margin,
+                                sign-extended, word 1 the tag
+0x3600   HOTROW_TOPK      RO   two words per entry (0x3600 + 8n): word 0 the count, word 1
+                                the tag
+======== ================ ==== ==============================================================
+
+Meeting statistics events
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+================================================ ================================================
+Case                                             Outcome
+================================================ ================================================
+Pair and freeze request in one clock             the pair is judged, the unit is frozen from the
+                                                 next clock
+Pair and clear request in one clock              the pair is discarded and not counted
+Freeze and clear request in one clock            the clear wins, the freeze is ignored
+Freeze request while frozen                      no effect
+Window close while a dump is in progress         the dump continues, the close is counted in
+                                                 ``DUMP_SKIPS`` and its window is not dumped
+``CTRL.stats`` cleared in a window's last clock  the window is discarded without a close
+Two ACTs of one clock with the same new key      the first takes an entry with ``m + 1``, the
+                                                 second raises it to ``m + 2``
+================================================ ================================================
