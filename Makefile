@@ -52,6 +52,7 @@ help:
 	@echo "make elab         synthesis front end: latches, loops, drivers and memories"
 	@echo "make test         every test of dv/tests/*.list in the simulator and in Verilator"
 	@echo "make synth        default build at the ASAP7 slow corner into $(SYNTH_DIR)"
+	@echo "make synth-unit   one unit alone, UNIT_TOP names its wrapper in syn/ (default pd_topk_k64)"
 	@echo "make cmodel-test  C unit tests of the reference models"
 	@echo "make mutants      mutants of the units in MUTANT_UNITS against their own tests"
 
@@ -115,6 +116,25 @@ synth: check-rtl-list check-flow-home
 	TMPDIR=/tmp \
 	$(synth_command) 2>&1 | tee $(SYNTH_DIR)/synth.log
 
+# one unit alone, through a wrapper in syn/ that fixes its parameters
+UNIT_TOP ?= pd_topk_k64
+
+synth-unit: check-rtl-list check-flow-home
+	@test -f syn/$(UNIT_TOP).sv || { echo "syn/$(UNIT_TOP).sv: wrapper not found" >&2; exit 1; }
+	@mkdir -p $(BUILD)/synth-$(UNIT_TOP)
+	@{ awk -f dv/flist.awk $(RTL_FLIST); echo syn/$(UNIT_TOP).sv; } > $(BUILD)/synth-$(UNIT_TOP)/sources.f
+	@echo "synth: $(UNIT_TOP) alone"
+	@SYNTH_TOP=$(UNIT_TOP) \
+	SYNTH_OUT=$(BUILD)/synth-$(UNIT_TOP) \
+	SYNTH_SOURCES="$$(cat $(BUILD)/synth-$(UNIT_TOP)/sources.f)" \
+	SYNTH_SDC=$(SDC_FILE) \
+	SYNTH_LIBS="$(WC_NLDM_LIB_FILES)" \
+	SYNTH_LEFS="$(TECH_LEF) $(SC_LEF)" \
+	SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
+	SYNTH_THREADS=$(SYNTH_THREADS) \
+	TMPDIR=/tmp \
+	$(synth_command) 2>&1 | tee $(BUILD)/synth-$(UNIT_TOP)/synth.log
+
 # C reference models
 CMODEL_DIR    := dv/model
 CMODEL_TESTS  := $(sort $(wildcard $(CMODEL_DIR)/test_*.c))
@@ -144,5 +164,5 @@ model pnr coverage formal:
 clean:
 	rm -rf $(BUILD)
 
-.PHONY: help check-rtl-list check-verilator check-flow-home lint elab synth \
+.PHONY: help check-rtl-list check-verilator check-flow-home lint elab synth synth-unit \
   cmodel-test model pnr coverage formal mutants clean

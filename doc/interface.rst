@@ -772,7 +772,8 @@ Hot-row tables
 ^^^^^^^^^^^^^^
 
 Each table holds 64 entries of a key (rank, bank group, bank and row) and a
-count of 24 bits that saturates at 2^24 - 1. An entry with count 0 is free.
+count of 24 bits, which cannot overflow within the longest window. An entry
+with count 0 is free.
 Every entry is free when a window starts.
 
 Every ACT on a subchannel's record lanes (as they leave the skid buffer, before
@@ -886,8 +887,8 @@ Address  Name             Acc  Fields
                                 it, reads zero
 0x3004   STATS_STATUS     RO   0 margin frozen, 1 margin report ready, 2 margin inexact,
                                 3 hot-row report ready, 4 hot-row inexact, 5 dump in progress
-0x3008   WINDOW           RW   window length in DFI clocks, resets to 65,536, a write below
-                                1,024 sets 1,024
+0x3008   WINDOW           RW   21:0 window length in DFI clocks, resets to 65,536, a write
+                                below 1,024 sets 1,024
 0x300C   WINDOW_COUNT     RO   windows closed (dumped or skipped) since ``CTRL.stats`` last
                                 went to 1
 0x3010   DUMP_SKIPS       RC   window closes that found a dump in progress
