@@ -34,6 +34,8 @@ rtl/pd_trace_ring.sv
 rtl/pd_trace_buffer.sv
 rtl/pd_stats_pkg.sv
 rtl/pd_topk.sv
+rtl/pd_hotrow.sv
+rtl/pd_stats.sv
 rtl/pd_counters.sv
 rtl/pd_regs.sv
 rtl/pd_top.sv

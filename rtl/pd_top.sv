@@ -102,6 +102,11 @@ module pd_top #(
   pd_ureg_req_t [NumUnitWindows-1:0] unit_req;
   pd_ureg_rsp_t [NumUnitWindows-1:0] unit_rsp;
   logic                              window_event;
+
+  // statistics
+  pd_rec_t                           stats_rec;
+  pd_itime_t                         stats_bound;
+  logic                              stats_ready;
   logic                              drain_error;
   logic                              ring_threshold;
 
@@ -200,6 +205,9 @@ module pd_top #(
     .now_i           (now),
     .offset_i        (offset),
     .sw_trigger_i    (sw_trigger),
+    .stats_rec_i     (stats_rec),
+    .stats_bound_i   (stats_bound),
+    .stats_ready_o   (stats_ready),
     .out_recs_o      (merged_recs),
     .out_valid_o     (merged_valid),
     .out_ready_i     (merged_ready),
@@ -207,6 +215,35 @@ module pd_top #(
     .side_drop_inc_o (side_drop_inc),
     .gap_event_o     (gap_event)
   );
+
+  // statistics
+  if (Cfg.HasStats) begin : g_stats
+    pd_stats #(
+      .Cfg(Cfg)
+    ) u_stats (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (ctrl.stats),
+      .lanes_i       (ingress_lanes),
+      .margin_i      (margin_sample),
+      .now_i         (now),
+      .offset_i      (offset),
+      .ureg_req_i    (unit_req[UnitStats]),
+      .ureg_rsp_o    (unit_rsp[UnitStats]),
+      .rec_o         (stats_rec),
+      .bound_o       (stats_bound),
+      .ready_i       (stats_ready),
+      .window_event_o(window_event)
+    );
+  end else begin : g_no_stats
+    assign stats_rec           = '0;
+    assign stats_bound         = '1;
+    assign unit_rsp[UnitStats] = '{hit: 1'b1, rdata: '0};
+    assign window_event        = 1'b0;
+
+    logic unused_stats;
+    assign unused_stats = ^{margin_sample, unit_req[UnitStats], stats_ready};
+  end
 
   // packer
   pd_packer #(
@@ -329,15 +366,14 @@ module pd_top #(
   // windows of units not built yet hold no register
   assign unit_rsp[UnitTrigger]   = '0;
   assign unit_rsp[UnitTracePath] = '0;
-  assign unit_rsp[UnitStats]     = '0;
   assign unit_rsp[UnitDrain]     = '0;
-  assign window_event            = 1'b0;
   assign drain_error             = 1'b0;
   assign ring_threshold          = 1'b0;
 
   // unused until the sequencer, statistics and drain are built
   logic unused;
-  assign unused = ^{trig_i, axi_rsp_i, margin_sample, unit_req};
+  assign unused = ^{trig_i, axi_rsp_i, unit_req[UnitTrigger], unit_req[UnitTracePath],
+                    unit_req[UnitDrain]};
 
 `ifndef SYNTHESIS
   initial begin

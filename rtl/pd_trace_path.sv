@@ -16,6 +16,9 @@ module pd_trace_path #(
   input  pd_pkg::pd_itime_t                                               now_i,
   input  pd_pkg::pd_ts_t                                                  offset_i,
   input  logic                                                            sw_trigger_i,
+  input  pd_pkg::pd_rec_t                                                 stats_rec_i,
+  input  pd_pkg::pd_itime_t                                               stats_bound_i,
+  output logic                                                            stats_ready_o,
   output pd_pkg::pd_rec_t   [pd_pkg::NumMergeOut-1:0]                     out_recs_o,
   output logic                                                            out_valid_o,
   input  logic                                                            out_ready_i,
@@ -127,6 +130,11 @@ module pd_trace_path #(
   );
 
   assign gap_event_o = |trace_gap_event || side_gap_event;
+
+  // statistics source not merged yet
+  logic unused_stats;
+  assign stats_ready_o = 1'b1;
+  assign unused_stats  = ^{stats_rec_i, stats_bound_i};
 
 `ifndef SYNTHESIS
   initial begin
