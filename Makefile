@@ -52,6 +52,7 @@ help:
 	@echo "make elab         synthesis front end: latches, loops, drivers and memories"
 	@echo "make test         every test of dv/tests/*.list in the simulator and in Verilator"
 	@echo "make synth        default build at the ASAP7 slow corner into $(SYNTH_DIR)"
+	@echo "make topk-inexact busy and missed pairs of the top-k unit on its worst-case stream"
 	@echo "make synth-unit   one unit alone, UNIT_TOP names its wrapper in syn/ (default pd_topk_k64)"
 	@echo "make cmodel-test  C unit tests of the reference models"
 	@echo "make mutants      mutants of the units in MUTANT_UNITS against their own tests"
@@ -135,6 +136,11 @@ synth-unit: check-rtl-list check-flow-home
 	TMPDIR=/tmp \
 	$(synth_command) 2>&1 | tee $(BUILD)/synth-$(UNIT_TOP)/synth.log
 
+# inexact events of the top-k unit on its worst-case stream
+topk-inexact:
+	@$(MAKE) --no-print-directory test TEST_LISTS=dv/tests/long/topk_worst.list TEST_TOOLS=sim
+	@grep -h "worst-case stream" $(TEST_DIR)/topk_worst/sim.log
+
 # C reference models
 CMODEL_DIR    := dv/model
 CMODEL_TESTS  := $(sort $(wildcard $(CMODEL_DIR)/test_*.c))
@@ -164,5 +170,5 @@ model pnr coverage formal:
 clean:
 	rm -rf $(BUILD)
 
-.PHONY: help check-rtl-list check-verilator check-flow-home lint elab synth synth-unit \
+.PHONY: help check-rtl-list check-verilator check-flow-home lint elab synth synth-unit topk-inexact \
   cmodel-test model pnr coverage formal mutants clean

@@ -121,6 +121,59 @@ pd_regs
 pd_fifo and pd_sram_1p
   The one FIFO of the design and the single-port RAM wrapper.
 
+Statistics
+----------
+
+``pd_stats`` is built when HasStats is set. It holds one ``pd_hotrow`` per
+subchannel, the two ``pd_topk`` instances, the window counter, the dump
+sequencer, the single record slot that feeds the trace path and the registers
+of the 0x3000 window. Its ports are the ingress lanes, the checker's margin
+sample, ``CTRL.stats``, the clock count and time offset for stamping, the unit
+register request and response, the record, its bound and ready, and the
+window-closed event.
+
+pd_hotrow
+  An eight-entry ACT queue in front of the counting table. The queue takes up
+  to five ACTs a clock in lane order and gives the table its two oldest
+  entries, both read from registers. The table applies both ACTs in one clock.
+  Key matches for both are compared against the registered table, and the
+  second ACT's match is corrected for an entry that the first has just
+  replaced. The minimum entry is the lowest set bit of the minimum mask. When
+  the mask empties, the new minimum is one above the old and the new mask
+  comes from equality compares of every count with the old minimum plus one
+  and plus two, made in parallel from the registers. Every new count is one of
+  four values computed from registers (count plus one or two, minimum plus one
+  or two). The second table is a copy taken at a dumped close, so only the
+  counting table has the update logic. The dump reads it through a 64-way
+  read port.
+
+pd_topk
+  The store is a register array with a thermometer of used entries. The
+  drained victim is compared with every entry in parallel, and the resulting
+  thermometer gives its position, so no search or priority chain is needed.
+  Each store slot then selects one of five sources (its own entry, the entry
+  one or two below, the drained victim and the new pair). The largest entry is
+  kept in a register of its own, because it changes only by a back placement
+  or, once the store is full, takes the value of the last slot. Victim banks
+  are held by role. The draining bank shifts toward entry 0, so its head is a
+  register, and a swap copies the filling bank, with the clock's write, into
+  the draining bank. Because one pair and one insertion happen per clock, the
+  draining bank is empty by the time its partner fills, and an assertion
+  checks that no pair is ever busy.
+
+Dump sequence
+  At a close with no dump in progress the sequencer clears the hot-row top-k,
+  then walks the closed tables one entry per clock while the record slot is
+  free, loading a hot-row record for every entry with a count and registering
+  the same entry as a top-k pair. One clock after the walk it freezes the
+  hot-row top-k, waits for it to be ready and writes its report. The margin
+  report shares the slot and waits while the dump uses it.
+
+Record slot
+  One register holds the record offered to the trace path. A record is stamped
+  with the clock in which it is loaded, and the bound is the held record's
+  time, or the current time when the slot is empty, so the stamps never fall.
+
 Top-k unit
 ----------
 
@@ -166,8 +219,8 @@ clock after its insertion.
 Planned units
 -------------
 
-The codec, qualifier, trigger sequencer, statistics and AXI drain are not
-built in this revision. Two rules for them are fixed already.
+The codec, qualifier, trigger sequencer and AXI drain are not built in this
+revision. Two rules for them are fixed already.
 
 * The sequencer advances once per record, in time and then subchannel order.
   Earlier pipeline stages compute, for every state and lane, the state and

@@ -388,8 +388,18 @@ module pd_stats #(
   pd_hot_pair_t    hot_entry;
   pd_margin_pair_t margin_entry;
 
-  assign hot_entry    = hot_store[hot_pos_q];
-  assign margin_entry = margin_store[margin_pos_q];
+  always_comb begin
+    hot_entry    = hot_store[0];
+    margin_entry = margin_store[0];
+    for (int entry = 1; entry < K; entry++) begin
+      if (hot_pos_q == fill_t'(entry)) begin
+        hot_entry = hot_store[entry];
+      end
+      if (margin_pos_q == fill_t'(entry)) begin
+        margin_entry = margin_store[entry];
+      end
+    end
+  end
 
   always_comb begin
     rec_d = rec_q;
@@ -448,15 +458,17 @@ module pd_stats #(
   assign bound_o = rec_q.valid ? rec_q.itime : now_i;
 
   // counters
-  logic [        31:0]       dump_skips;
-  logic [        31:0]       margin_busy_count;
-  logic [        31:0]       margin_missed_count;
-  logic [        31:0]       hot_busy_count;
-  logic [NumSubch-1:0][31:0] act_drops;
+  logic [             31:0]       dump_skips;
+  logic [             31:0]       margin_busy_count;
+  logic [             31:0]       margin_missed_count;
+  logic [             31:0]       hot_busy_count;
+  logic [     NumSubch-1:0][31:0] act_drops;
 
-  function automatic logic cleared(logic [UnitAddrWidth-1:0] addr);
-    return ureg_req_i.write && ureg_req_i.addr == addr;
-  endfunction
+  logic                           write_any;
+  logic [UnitAddrWidth-1:0]       write_addr;
+
+  assign write_any  = ureg_req_i.write;
+  assign write_addr = ureg_req_i.addr;
 
   pd_sat_counter #(
       .CountWidth(32),
@@ -464,7 +476,7 @@ module pd_stats #(
   ) u_dump_skips (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(cleared(AddrDumpSkips)),
+      .clear_i(write_any && write_addr == AddrDumpSkips),
       .inc_i  (close && dump_busy),
       .count_o(dump_skips)
   );
@@ -475,7 +487,7 @@ module pd_stats #(
   ) u_margin_busy (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(cleared(AddrMarginBusy)),
+      .clear_i(write_any && write_addr == AddrMarginBusy),
       .inc_i  (margin_busy),
       .count_o(margin_busy_count)
   );
@@ -486,7 +498,7 @@ module pd_stats #(
   ) u_margin_missed (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(cleared(AddrMarginMissed)),
+      .clear_i(write_any && write_addr == AddrMarginMissed),
       .inc_i  (margin_missed),
       .count_o(margin_missed_count)
   );
@@ -497,7 +509,7 @@ module pd_stats #(
   ) u_hot_busy (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(cleared(AddrHotBusy)),
+      .clear_i(write_any && write_addr == AddrHotBusy),
       .inc_i  (hot_busy),
       .count_o(hot_busy_count)
   );
@@ -509,7 +521,7 @@ module pd_stats #(
     ) u_act_drops (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .clear_i(cleared(AddrActDrops + UnitAddrWidth'(subch))),
+        .clear_i(write_any && write_addr == AddrActDrops + UnitAddrWidth'(subch)),
         .inc_i  (act_drop_inc[subch]),
         .count_o(act_drops[subch])
     );

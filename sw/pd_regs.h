@@ -252,4 +252,69 @@
 #define PD_STATS_BASE                      0x3000u
 #define PD_DRAIN_BASE                      0x4000u
 
+
+/* statistics window */
+#define PD_STATS_CMD                       0x3000u
+#define PD_STATS_CMD_FREEZE_SHIFT          0u
+#define PD_STATS_CMD_FREEZE_MASK           0x00000001u
+#define PD_STATS_CMD_CLEAR_SHIFT           1u
+#define PD_STATS_CMD_CLEAR_MASK            0x00000002u
+
+#define PD_STATS_STATUS                    0x3004u
+#define PD_STATS_STATUS_MARGIN_FROZEN_SHIFT  0u
+#define PD_STATS_STATUS_MARGIN_FROZEN_MASK   0x00000001u
+#define PD_STATS_STATUS_MARGIN_READY_SHIFT   1u
+#define PD_STATS_STATUS_MARGIN_READY_MASK    0x00000002u
+#define PD_STATS_STATUS_MARGIN_INEXACT_SHIFT 2u
+#define PD_STATS_STATUS_MARGIN_INEXACT_MASK  0x00000004u
+#define PD_STATS_STATUS_HOTROW_READY_SHIFT   3u
+#define PD_STATS_STATUS_HOTROW_READY_MASK    0x00000008u
+#define PD_STATS_STATUS_HOTROW_INEXACT_SHIFT 4u
+#define PD_STATS_STATUS_HOTROW_INEXACT_MASK  0x00000010u
+#define PD_STATS_STATUS_DUMP_BUSY_SHIFT      5u
+#define PD_STATS_STATUS_DUMP_BUSY_MASK       0x00000020u
+
+#define PD_WINDOW                          0x3008u
+#define PD_WINDOW_CLOCKS_SHIFT             0u
+#define PD_WINDOW_CLOCKS_MASK              0x003FFFFFu
+#define PD_WINDOW_MIN                      1024u
+#define PD_WINDOW_RESET                    65536u
+#define PD_WINDOW_COUNT                    0x300Cu
+
+/* statistics counters, cleared by writing any value */
+#define PD_DUMP_SKIPS                      0x3010u
+#define PD_MARGIN_BUSY                     0x3014u
+#define PD_MARGIN_MISSED                   0x3018u
+#define PD_HOTROW_BUSY                     0x301Cu
+#define PD_ACT_DROPS(subch)                (0x3040u + 4u * (unsigned)(subch))
+
+/* top-k reports, two words per entry: value, then tag */
+#define PD_MARGIN_FILL                     0x3020u
+#define PD_HOTROW_FILL                     0x3024u
+#define PD_TOPK_FILL_MASK                  0x0000007Fu
+#define PD_MARGIN_TOPK_VALUE(n)            (0x3400u + 8u * (unsigned)(n))
+#define PD_MARGIN_TOPK_TAG(n)              (0x3404u + 8u * (unsigned)(n))
+#define PD_HOTROW_TOPK_COUNT(n)            (0x3600u + 8u * (unsigned)(n))
+#define PD_HOTROW_TOPK_TAG(n)              (0x3604u + 8u * (unsigned)(n))
+#define PD_MARGIN_TAG_RULE_SHIFT           12u
+#define PD_MARGIN_TAG_RULE_MASK            0x0003F000u
+#define PD_MARGIN_TAG_SUBCH_SHIFT          9u
+#define PD_MARGIN_TAG_SUBCH_MASK           0x00000E00u
+#define PD_MARGIN_TAG_RANK_SHIFT           5u
+#define PD_MARGIN_TAG_RANK_MASK            0x000001E0u
+#define PD_MARGIN_TAG_BG_SHIFT             2u
+#define PD_MARGIN_TAG_BG_MASK              0x0000001Cu
+#define PD_MARGIN_TAG_BANK_SHIFT           0u
+#define PD_MARGIN_TAG_BANK_MASK            0x00000003u
+#define PD_HOTROW_TAG_SUBCH_SHIFT          27u
+#define PD_HOTROW_TAG_SUBCH_MASK           0x38000000u
+#define PD_HOTROW_TAG_RANK_SHIFT           23u
+#define PD_HOTROW_TAG_RANK_MASK            0x07800000u
+#define PD_HOTROW_TAG_BG_SHIFT             20u
+#define PD_HOTROW_TAG_BG_MASK              0x00700000u
+#define PD_HOTROW_TAG_BANK_SHIFT           18u
+#define PD_HOTROW_TAG_BANK_MASK            0x000C0000u
+#define PD_HOTROW_TAG_ROW_SHIFT            0u
+#define PD_HOTROW_TAG_ROW_MASK             0x0003FFFFu
+
 #endif

@@ -33,7 +33,7 @@ scheduler. The RTL is SystemVerilog for a single 550 MHz clock domain on ASAP7.
 | On-chip ring, stop and trigger modes, pre-trigger depth, APB line readout | built |
 | Compressor and store-qualify filters | not built |
 | Trigger sequencer, trigger in and out | not built |
-| Hot-row tables and top-k units | not built |
+| Hot-row tables and top-k units, window dumps, register readout | built, records wait for the trace path's statistics input |
 | AXI4 drain | not built |
 
 The specification is in `doc/interface.rst`, the microarchitecture in
@@ -55,7 +55,8 @@ step, and their versions, are listed in `tools/README.rst`.
 | Compression, sequential page hits and uniform random | 3:1 and 1.8:1 | not built | none |
 | Trigger out after the matching slot | 10 clocks | not built | none |
 | Violation record in the trace after the slot | 16 clocks | not measured yet | none |
-| Inexact events, worst-case stream, k = 32 | 0 | not built | none |
+| Inexact events, worst-case stream, k = 32, victim banks of 8, one pair per clock | 0 | 0 busy and 0 missed of 1,000,000 pairs in the simulator (also 0 at k = 4, 5 and 64) | `make topk-inexact` |
+| Timing of pd_topk alone, k = 64, hot-row pair, 550 MHz, ASAP7 slow corner | no negative slack | +26 ps worst slack after synthesis, 4,513 flip-flops, no layout | `make synth-unit UNIT_TOP=pd_topk_k64` |
 | Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | not measured yet | `make synth` |
 
 The unit and top-level tests, their state and the review findings they cover
