@@ -528,6 +528,20 @@ module pd_stats #(
   end
 
   // register read
+  pd_margin_pair_t margin_read;
+  pd_hot_pair_t    hot_read;
+
+  always_comb begin
+    margin_read = margin_store[0];
+    hot_read    = hot_store[0];
+    for (int entry = 1; entry < K; entry++) begin
+      if (ureg_req_i.addr[6:1] == 6'(entry)) begin
+        margin_read = margin_store[entry];
+        hot_read    = hot_store[entry];
+      end
+    end
+  end
+
   always_comb begin
     automatic logic [UnitAddrWidth-1:0] addr = ureg_req_i.addr;
     automatic int unsigned entry = int'(addr[6:1]);
@@ -555,13 +569,12 @@ module pd_stats #(
       end
       10'b01_0???_????: begin
         if (entry < K && fill_t'(entry) < margin_fill) begin
-          ureg_rsp_o.rdata = addr[0] ? 32'(margin_store[entry].tag) :
-              32'(margin_store[entry].value);
+          ureg_rsp_o.rdata = addr[0] ? 32'(margin_read.tag) : 32'(margin_read.value);
         end
       end
       10'b01_1???_????: begin
         if (entry < K && fill_t'(entry) < hot_fill) begin
-          ureg_rsp_o.rdata = addr[0] ? 32'(hot_store[entry].tag) : 32'(~hot_store[entry].value);
+          ureg_rsp_o.rdata = addr[0] ? 32'(hot_read.tag) : 32'(~hot_read.value);
         end
       end
       default: ureg_rsp_o.hit = 1'b0;
