@@ -261,11 +261,15 @@ A trigger record marks a trigger.
 Bytes  Field  Meaning
 ====== ====== =====================================================================
 0      kind   0x15
-1      source 0 software, 1 sequencer
-2      state  sequencer state, zero for software
-3      branch sequencer branch, zero for software
+1      source 0 software, 1 sequencer trigger, 2 sequencer record only (the
+              branch wrote a record and did not fire)
+2      state  sequencer state the branch was taken from, zero for software
+3      branch 0 or 1 for a branch, 2 for a timeout, zero for software
 9:4    ts     trace timestamp, low 48 bits
-15:10  zero
+10     target state the branch entered, zero for software
+11     where  bits 2:0 subchannel of the record at which the branch was taken,
+              bit 7 taken at the clock slot (no record), zero for software
+15:12  zero
 ====== ====== =====================================================================
 
 Full timestamps
@@ -283,7 +287,8 @@ Order
 
 Every record has an internal time: a command's own, the later command's for a
 violation, the first lost record's for a gap, the load clock's phase 0 for a
-time-load, and the moment of the trigger for a trigger record. Records are
+time-load, the moment of a software trigger, and for a sequencer trigger
+record the record or clock slot at which its branch was taken. Records are
 written in order of internal time, then class (time-load, command, violation,
 trigger, gap, statistics), then subchannel. Two subchannels issuing in the
 same phase are therefore written in subchannel order. Sync and padding records
@@ -320,7 +325,7 @@ Mode      Behaviour
           that record is already gone.
 ========= =====================================================================
 
-A trigger is the packing of a trigger record. Only the first trigger of a
+A trigger is the packing of a trigger record of source 0 or 1. Only the first trigger of a
 capture counts. ``TRIG_COUNT`` gives the number of records packed before the
 trigger record and ``TRIG_LINE`` its line. ``CTRL.mode`` and ``PRETRIG_DEPTH``
 are sampled when capture starts. In trigger mode the last block before the
@@ -675,3 +680,262 @@ Latency
 With the skid buffer empty, a violation event leaves the checker five clocks
 after the edge that sampled the later command, and the violation record is in
 the trace buffer within 16 clocks.
+
+Trigger sequencer
+-----------------
+
+The trigger sequencer watches every command that leaves the skid buffers,
+before the trace path qualifies it, together with the checker's violation
+events. Comparators flag the commands of interest, and a state machine of
+``TrigStates`` states advances once per command. A branch that it takes can
+drive ``trig_o``, write a trigger record into the trace, and start, stop or
+clear four counters.
+
+Steps and order
+^^^^^^^^^^^^^^^
+
+The sequencer works in steps, one per DFI clock. Step ``n`` holds the records
+that leave the skid buffers of all subchannels in clock ``n`` (up to five per
+subchannel), followed by one clock slot. Within a step the records are taken
+in order of internal time, then subchannel, and the clock slot comes last.
+The sequencer takes every record and every clock slot of every step while it
+is armed.
+
+Because the skid buffers release in step, this is the order of internal time
+and then subchannel, so a sequence whose steps fall in one DFI clock behaves
+exactly as if they fell in different clocks. The one exception arises when a
+subchannel's commands of one tap clock leave over two or more clocks (more
+than five commands in the tap clock, or a backlog). Then the records that
+leave later are taken in a later step, after every record of the earlier step,
+even if their internal time is lower.
+
+With the skid buffers empty, step ``n`` holds the commands sampled at the edge
+that ends clock ``n - 2``. That tap clock is the step's tap clock. The clock
+slot of step ``n`` has the internal time ``8(n - 2) + 7``, the last CK of the
+step's tap clock, and the trace timestamp of that CK in the time base of that
+tap clock.
+
+Comparators
+^^^^^^^^^^^
+
+There are ``TrigComparators`` comparators. Each compares a record with a
+96-bit mask and match laid out as the raw command record, and it hits when
+every masked bit equals the match and the record's subchannel passes the
+comparator's subchannel select (one subchannel, or any). A comparator sees the
+command as it leaves the skid buffer, before the tracker, so the record it
+compares is the raw command record with these differences: for RD and WR the
+``row`` field is zero and ``rowvalid`` is zero. The ``subch`` field is the
+record's subchannel and ``ts`` the low 48 bits of its trace timestamp. With a
+mask of zero a comparator hits every record of the selected subchannels. A
+comparator never hits the clock slot.
+
+Condition terms
+^^^^^^^^^^^^^^^
+
+A condition is the AND of the factors that its ``COND`` register enables. A
+condition with no factor enabled never holds.
+
+============ ===================================================================
+Factor       Holds on a record when
+============ ===================================================================
+comparators  any comparator named in the branch's ``SELECT`` register hits it
+violation    the record's violation event breaks a rule (its ``rule`` or any of
+             its ``others``) that is set in the chosen ``VIOL_SEL`` mask
+cross        the record hits comparator A of the chosen ``CROSS`` term, and a
+             record of another subchannel with the same tap clock (internal
+             time divided by 8) in the same step hits comparator B, whether
+             it comes before or after the record
+counter      the chosen counter is at or above its threshold (see Counters)
+external     ``trig_i`` paired with the step is high
+============ ===================================================================
+
+The violation event of a record is the one the checker reports with that
+command as the later command. A time-driven report (REF_POSTPONE) has no later
+command and is not seen by the sequencer. With the checker left out or
+disabled there are no violation events.
+
+A condition that enables the comparator, violation or cross factor is a
+record condition. It is evaluated on every record of a step and never on the
+clock slot. A condition made only of the counter and external factors is a
+clock condition. It is evaluated once per step, on the clock slot, and never
+on a record.
+
+``trig_i`` is synchronous to ``clk_i`` and sampled at every rising edge. The
+value sampled at the edge that ends clock ``c`` is paired with step ``c + 2``,
+the step that holds the commands sampled at the same edge when the skid
+buffers are empty.
+
+Branches, occurrence counts and timeouts
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each state has two branches (0 and 1) and a timeout. A branch has a
+condition, an occurrence count and an action word that names its target state
+and its actions. The timeout has a length in steps and an action word of its
+own.
+
+Each branch counts the records (or, for a clock condition, the clock slots) on
+which its condition holds while the sequencer is in the state. The branch is
+taken at the record or clock slot whose count reaches the occurrence count. An
+occurrence count of 0 or 1 takes the branch at the first one. Several records
+of one step count separately, so a count of three can be reached within one
+clock. Both counts restart at zero whenever a state is entered, including a
+branch back to the same state, and when the sequencer is armed.
+
+When both branches reach their counts on the same record or clock slot, branch
+0 is taken. A taken branch's actions take effect after that record, so the
+next record is taken in the target state with both counts at zero.
+
+The timeout counts steps that the sequencer spends wholly in the state. The
+step in which a state is entered does not count, and arming enters state 0
+before the first armed step, so that step does count. On the clock slot of the
+step that brings the count to the state's ``TIMEOUT`` value, the timeout is
+taken, unless a branch was taken during that step or is taken on that clock
+slot. A ``TIMEOUT`` of zero never times out. A timeout enters its target and
+performs its actions like a branch, reported as branch 2.
+
+A target of ``TrigStates`` or more is stored as written, and the branch or
+timeout then enters state 0. Its actions are performed as written.
+
+Actions
+^^^^^^^
+
+============ ===================================================================
+Action       Effect
+============ ===================================================================
+fire         ``trig_o`` is high for one clock and a trigger record of source 1
+             is written
+record       a trigger record of source 2 is written (source 1 if the branch
+             also fires)
+start        the named counters run from the next record
+stop         the named counters stop from the next record
+clear        the named counters are set to zero after this record
+============ ===================================================================
+
+A counter named in both start and stop stops. Clear applies in addition to
+start or stop.
+
+``trig_o`` is high in one clock for every step in which at least one fire
+action is taken, so fires in consecutive steps hold it high for consecutive
+clocks. With the skid buffers empty, a command that makes a branch fire was
+sampled at the edge that ends clock ``c`` and ``trig_o`` is high in clock
+``c + 7``. The same holds for a condition on a violation event (the event
+belongs to that command), and for a clock condition on ``trig_i`` high in
+clock ``c``. The requirement is at most 10 clocks.
+
+At most one trigger record is written per step: the first branch or timeout
+of the step that fires, or if none fires, the first that has the record
+action. Every other record-writing branch of the step is counted in
+``SEQ_RECORDS_LOST`` and writes nothing. The record carries the state that
+the branch was taken from, the branch, the target (as entered, after the rule
+above) and the trace timestamp of the record at which it was taken, or of the
+clock slot. Its internal time is that of the record or clock slot, so the
+trace holds it in order with the commands. A record of source 1 counts as a
+trigger for the capture modes. A record of source 2 does not.
+
+Counters
+^^^^^^^^
+
+There are four counters of 32 bits that saturate at their maximum. A counter
+either counts records that hit its comparator while it runs, or counts steps
+(DFI clocks) while it runs, by its ``COUNTER_CFG`` mode. A record is counted
+when the counter runs as that record is taken, so a start at a record counts
+the records after it. A step is counted when the counter runs at the end of
+the step, after its clock slot.
+
+The counter factor of a condition holds when the counter's value is at or
+above its ``COUNTER_THRESHOLD``. On the records and clock slot of step ``n``
+it uses the counter's value after step ``n - 3``, that is, the counts and
+actions of the three steps before it are not yet seen. Arming sets every
+counter to zero and stops it.
+
+Arming and programming
+^^^^^^^^^^^^^^^^^^^^^^
+
+Reset clears every register of the sequencer and leaves it disarmed in state
+0. Writing 1 to ``SEQ_CTRL.arm`` while it is 0 arms the sequencer: the step of
+the clock after the write is the first armed step, taken from state 0 with
+every occurrence count and timeout count at zero and the counters cleared.
+Writing 1 while armed changes nothing. Writing 0 disarms it: steps from the
+clock after the write are not taken, the state is kept, and records already
+formed are still written.
+
+Writes to every other read-write register of the window are ignored while
+the sequencer is armed. Such a write completes without an error, changes
+nothing and sets ``SEQ_STATUS.ignored`` until the next arming. The clearing
+counters ``SEQ_FIRES`` and ``SEQ_RECORDS_LOST`` can be cleared at any time.
+
+Trigger registers
+^^^^^^^^^^^^^^^^^
+
+The window starts at 0x1000, and the offsets below are from that base. Every
+register resets to zero. Registers of comparators at or above
+``TrigComparators`` and of states at or above ``TrigStates`` do not exist, so
+an access to them completes with PSLVERR. ``SELECT`` bits of comparators that
+are not built read zero and are ignored.
+
+========== ================== ==== ===========================================================
+Offset     Name               Acc  Fields
+========== ================== ==== ===========================================================
+0x000      SEQ_CTRL           RW   0 arm
+0x004      SEQ_STATUS         RO   3:0 state after the most recent step, 4 armed, 5 ignored
+                                   (a write was ignored since the last arming)
+0x008      SEQ_FIRES          RC   fire actions taken, several per step if several fire
+0x00C      SEQ_RECORDS_LOST   RC   trigger records not written (one per step)
+0x010      VIOL_SEL0..3       RW   two words per mask (0x010 + 8v): word 0 rules 31:0, word 1
+                                   rules 42:32
+0x030      CROSS0..3          RW   4:0 comparator A (on the record), 12:8 comparator B (on a
+                                   record of another subchannel)
+0x040      COUNTER_CFG0..3    RW   4:0 comparator, 8 mode (0 records, 1 DFI clocks)
+0x050      COUNTER_THRESHOLD  RW   threshold of counter ``k`` (0x050 + 4k)
+0x060      COUNTER0..3        RO   counter value
+0x100      comparator ``c``   RW   eight words at 0x100 + 32c: 0x0 MASK0 (record bits 31:0),
+                                   0x4 MASK1 (63:32), 0x8 MASK2 (95:64), 0xC MATCH0, 0x10
+                                   MATCH1, 0x14 MATCH2, 0x18 CMP_SUBCH (2:0 subchannel,
+                                   3 any subchannel), 0x1C reserved
+0x800      state ``s``        RW   sixteen words at 0x800 + 64s: 0x00 B0_SELECT, 0x04
+                                   B0_COND, 0x08 B0_COUNT, 0x0C B0_ACTION, 0x10 to 0x1C the
+                                   same for branch 1, 0x20 TIMEOUT, 0x24 TIMEOUT_ACTION,
+                                   0x28 to 0x3C reserved
+========== ================== ==== ===========================================================
+
+The reserved words of a comparator or state read zero without an error.
+
+========== ============================================================================
+Register   Fields
+========== ============================================================================
+SELECT     bit ``c`` names comparator ``c`` for the comparator factor
+COND       0 comparator factor, 1 violation factor, 3:2 ``VIOL_SEL`` mask, 4 cross
+           factor, 6:5 ``CROSS`` term, 7 counter factor, 9:8 counter, 10 external factor
+COUNT      15:0 occurrence count
+TIMEOUT    23:0 steps before the timeout, zero for none
+ACTION     3:0 target state, 4 fire, 5 record, 11:8 start counters, 15:12 stop
+           counters, 19:16 clear counters (bit ``k`` names counter ``k``)
+========== ============================================================================
+
+Meeting cases
+^^^^^^^^^^^^^
+
+=========================================================== =====================================================
+Case                                                        Outcome
+=========================================================== =====================================================
+A fire after an earlier fire                                ``trig_o`` is high again and a record of source 1 is
+                                                            written. Only the first trigger of a capture counts
+                                                            in the buffer, so the later one moves nothing.
+A branch and the timeout in the same step                   the branch is taken and the timeout is not
+Both branches reach their counts on one record              branch 0 is taken
+Software trigger and sequencer fire in the same clock       both records are written in order of internal time.
+                                                            At equal internal time the software record comes
+                                                            first. The first one packed counts. Only the
+                                                            sequencer drives ``trig_o``.
+``trig_i`` high during reset or in the first clock after it no effect, because reset disarms the sequencer and
+                                                            arming takes an APB write
+Target of ``TrigStates`` or more                            state 0 is entered and the actions are performed
+Programming while armed                                     the write is ignored and ``SEQ_STATUS.ignored`` set
+Fire while the ring is frozen, stopped or capture is off    ``trig_o`` is high and ``SEQ_FIRES`` counts, and the
+                                                            record is discarded by the trace path like any
+                                                            record after the end of capture
+Several record-writing branches in one step                 one record (the first firing branch, or else the
+                                                            first recording one) and ``SEQ_RECORDS_LOST`` counts
+                                                            the rest
+Disarm while records are in flight                          records of steps taken before the disarm are written
+=========================================================== =====================================================
