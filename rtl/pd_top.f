@@ -1,5 +1,6 @@
 rtl/pd_pkg.sv
 rtl/pd_chk_pkg.sv
+rtl/pd_trig_pkg.sv
 rtl/pd_fifo.sv
 rtl/pd_sram_1p.sv
 rtl/pd_sat_counter.sv
@@ -34,4 +35,8 @@ rtl/pd_trace_ring.sv
 rtl/pd_trace_buffer.sv
 rtl/pd_counters.sv
 rtl/pd_regs.sv
+rtl/pd_trig_regs.sv
+rtl/pd_trig_compare.sv
+rtl/pd_trig_seq.sv
+rtl/pd_trigger.sv
 rtl/pd_top.sv

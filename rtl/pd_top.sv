@@ -98,6 +98,10 @@ module pd_top #(
 
   logic [NumSubch-1:0][3:0] skid_drop_inc;
 
+  // trigger sequencer
+  pd_rec_t   seq_trig_rec;
+  pd_itime_t seq_trig_bound;
+
   // unit register windows and interrupt events
   pd_ureg_req_t [NumUnitWindows-1:0] unit_req;
   pd_ureg_rsp_t [NumUnitWindows-1:0] unit_rsp;
@@ -140,6 +144,25 @@ module pd_top #(
   for (genvar subch = 0; subch < NumSubch; subch++) begin : g_skid_count
     assign skid_drop_inc[subch] = ingress_drop[subch].valid ? ingress_drop[subch].count : '0;
   end
+
+  // trigger sequencer
+  pd_trigger #(
+    .Cfg(Cfg)
+  ) u_trigger (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .lanes_i      (ingress_lanes),
+    .released_i   (ingress_released),
+    .viol_i       (viol),
+    .stamp_itime_i(stamp_itime),
+    .stamp_ts_i   (stamp_ts),
+    .trig_i       (trig_i),
+    .trig_o       (trig_o),
+    .rec_o        (seq_trig_rec),
+    .bound_o      (seq_trig_bound),
+    .req_i        (unit_req[UnitTrigger]),
+    .rsp_o        (unit_rsp[UnitTrigger])
+  );
 
   // tracker and checker
   if (Cfg.HasChecker) begin : g_checker
@@ -200,6 +223,8 @@ module pd_top #(
     .now_i           (now),
     .offset_i        (offset),
     .sw_trigger_i    (sw_trigger),
+    .seq_trig_rec_i  (seq_trig_rec),
+    .seq_trig_bound_i(seq_trig_bound),
     .out_recs_o      (merged_recs),
     .out_valid_o     (merged_valid),
     .out_ready_i     (merged_ready),
@@ -322,12 +347,10 @@ module pd_top #(
     .irq_o           (irq_o)
   );
 
-  // sequencer and drain not built yet
-  assign trig_o    = 1'b0;
+  // drain not built yet
   assign axi_req_o = '0;
 
   // windows of units not built yet hold no register
-  assign unit_rsp[UnitTrigger]   = '0;
   assign unit_rsp[UnitTracePath] = '0;
   assign unit_rsp[UnitStats]     = '0;
   assign unit_rsp[UnitDrain]     = '0;
@@ -335,9 +358,9 @@ module pd_top #(
   assign drain_error             = 1'b0;
   assign ring_threshold          = 1'b0;
 
-  // unused until the sequencer, statistics and drain are built
+  // unused until the statistics and drain are built
   logic unused;
-  assign unused = ^{trig_i, axi_rsp_i, margin_sample, unit_req};
+  assign unused = ^{axi_rsp_i, margin_sample, unit_req[NumUnitWindows-1:UnitTrigger+1]};
 
 `ifndef SYNTHESIS
   initial begin

@@ -1,0 +1,2 @@
+-f rtl/pd_top.f
+dv/tb/tb_trigger.sv

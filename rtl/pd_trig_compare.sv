@@ -1,0 +1,219 @@
+module pd_trig_compare #(
+    parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input pd_pkg::pd_lanes_t [Cfg.NumSubch-1:0] lanes_i,
+    input pd_trig_pkg::pd_trig_cmp_t [Cfg.TrigComparators-1:0] cmp_i,
+    input pd_trig_pkg::pd_trig_cross_t [pd_trig_pkg::NumCross-1:0] cross_i,
+    output logic [Cfg.NumSubch*pd_pkg::NumLanes-1:0] pos_valid_o,
+    output pd_pkg::pd_itime_t [Cfg.NumSubch*pd_pkg::NumLanes-1:0] pos_itime_o,
+    output pd_pkg::pd_ts_t [Cfg.NumSubch*pd_pkg::NumLanes-1:0] pos_ts_o,
+    output pd_pkg::pd_subch_t [Cfg.NumSubch*pd_pkg::NumLanes-1:0] pos_subch_o,
+    output logic [Cfg.NumSubch*pd_pkg::NumLanes-1:0][Cfg.TrigComparators-1:0] pos_hits_o,
+    output logic [Cfg.NumSubch*pd_pkg::NumLanes-1:0][pd_trig_pkg::NumCross-1:0] pos_cross_o,
+    output logic [Cfg.NumSubch*pd_pkg::NumLanes-1:0][Cfg.NumSubch*pd_pkg::NumLanes-1:0] pos_src_o
+);
+
+  import pd_pkg::*;
+  import pd_trig_pkg::*;
+
+  localparam int unsigned NumSubch = Cfg.NumSubch;
+  localparam int unsigned NumRec = NumSubch * NumLanes;
+  localparam int unsigned NumCmp = Cfg.TrigComparators;
+  localparam int unsigned RankWidth = $clog2(NumRec + 1);
+
+  typedef logic [NumCmp-1:0] hits_t;
+
+  // the raw command record as a comparator sees it, without the tracker's row
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [RecBits-1:0] compare_record(pd_lane_t lane, int unsigned subch);
+    logic [RecBits-1:0] rec;
+    logic               column;
+    column     = lane.cmd inside {CMD_RD, CMD_WR};
+    rec        = '0;
+    rec[4:0]   = lane.cmd;
+    rec[5]     = lane.ap;
+    rec[8:6]   = 3'(subch);
+    rec[12:9]  = lane.rank;
+    rec[15:13] = lane.bg;
+    rec[17:16] = lane.bank;
+    rec[35:18] = column ? '0 : lane.addr;
+    rec[46:36] = column ? lane.addr[ColWidth-1:0] : '0;
+    rec[94:47] = lane.ts[RawTsWidth-1:0];
+    return rec;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // stage a: comparator hits
+  logic      [NumRec-1:0] a_valid_q;
+  pd_itime_t [NumRec-1:0] a_itime_q;
+  pd_ts_t    [NumRec-1:0] a_ts_q;
+  hits_t     [NumRec-1:0] a_hits_q;
+  hits_t     [NumRec-1:0] a_hits;
+
+  always_comb begin
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        logic [RecBits-1:0] rec;
+        rec = compare_record(lanes_i[subch][lane], subch);
+        for (int cmp = 0; cmp < NumCmp; cmp++) begin
+          a_hits[subch*NumLanes+lane][cmp] = lanes_i[subch][lane].valid &&
+              ((rec ^ cmp_i[cmp].match) & cmp_i[cmp].mask) == '0 &&
+              (cmp_i[cmp].any || cmp_i[cmp].subch == 3'(subch));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= '0;
+    end else begin
+      for (int subch = 0; subch < NumSubch; subch++) begin
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          a_valid_q[subch*NumLanes+lane] <= lanes_i[subch][lane].valid;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    a_hits_q <= a_hits;
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        a_itime_q[subch*NumLanes+lane] <= lanes_i[subch][lane].itime;
+        a_ts_q[subch*NumLanes+lane]    <= lanes_i[subch][lane].ts;
+      end
+    end
+  end
+
+  // stage b: order of the step and cross terms
+  logic [NumRec-1:0][RankWidth-1:0] b_rank;
+  logic [NumRec-1:0][ NumCross-1:0] b_cross;
+
+  always_comb begin
+    for (int rec = 0; rec < NumRec; rec++) begin
+      b_rank[rec] = '0;
+      for (int other = 0; other < NumRec; other++) begin
+        logic earlier;
+        if (other / NumLanes == rec / NumLanes) begin
+          earlier = other < rec;
+        end else begin
+          earlier = a_itime_q[other] < a_itime_q[rec] ||
+              (a_itime_q[other] == a_itime_q[rec] && other < rec);
+        end
+        if (a_valid_q[other] && earlier) begin
+          b_rank[rec] = b_rank[rec] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int rec = 0; rec < NumRec; rec++) begin
+      for (int term = 0; term < NumCross; term++) begin
+        logic partner;
+        partner = 1'b0;
+        for (int other = 0; other < NumRec; other++) begin
+          if (other / NumLanes != rec / NumLanes && a_valid_q[other] &&
+              a_itime_q[other][ITimeWidth-1:3] == a_itime_q[rec][ITimeWidth-1:3]) begin
+            partner |= hit_of(MaxComparators'(a_hits_q[other]), cross_i[term].cmp_b);
+          end
+        end
+        b_cross[rec][term] = partner && hit_of(MaxComparators'(a_hits_q[rec]), cross_i[term].cmp_a);
+      end
+    end
+  end
+
+  logic      [NumRec-1:0]                b_valid_q;
+  pd_itime_t [NumRec-1:0]                b_itime_q;
+  pd_ts_t    [NumRec-1:0]                b_ts_q;
+  hits_t     [NumRec-1:0]                b_hits_q;
+  logic      [NumRec-1:0][ NumCross-1:0] b_cross_q;
+  logic      [NumRec-1:0][RankWidth-1:0] b_rank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= '0;
+    end else begin
+      b_valid_q <= a_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    b_itime_q <= a_itime_q;
+    b_ts_q    <= a_ts_q;
+    b_hits_q  <= a_hits_q;
+    b_cross_q <= b_cross;
+    b_rank_q  <= b_rank;
+  end
+
+  // stage c: records placed in the order they are taken
+  logic      [NumRec-1:0]               c_valid;
+  pd_itime_t [NumRec-1:0]               c_itime;
+  pd_ts_t    [NumRec-1:0]               c_ts;
+  pd_subch_t [NumRec-1:0]               c_subch;
+  hits_t     [NumRec-1:0]               c_hits;
+  logic      [NumRec-1:0][NumCross-1:0] c_cross;
+  logic      [NumRec-1:0][  NumRec-1:0] c_src;
+
+  always_comb begin
+    c_valid = '0;
+    c_itime = '0;
+    c_ts    = '0;
+    c_subch = '0;
+    c_hits  = '0;
+    c_cross = '0;
+    c_src   = '0;
+    for (int pos = 0; pos < NumRec; pos++) begin
+      for (int rec = 0; rec < NumRec; rec++) begin
+        if (b_valid_q[rec] && int'(b_rank_q[rec]) == pos) begin
+          c_valid[pos] = 1'b1;
+          c_itime[pos] |= b_itime_q[rec];
+          c_ts[pos] |= b_ts_q[rec];
+          c_subch[pos] |= 3'(rec / NumLanes);
+          c_hits[pos] |= b_hits_q[rec];
+          c_cross[pos] |= b_cross_q[rec];
+          c_src[pos][rec] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_valid_o <= '0;
+    end else begin
+      pos_valid_o <= c_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pos_itime_o <= c_itime;
+    pos_ts_o    <= c_ts;
+    pos_subch_o <= c_subch;
+    pos_hits_o  <= c_hits;
+    pos_cross_o <= c_cross;
+    pos_src_o   <= c_src;
+  end
+
+`ifndef SYNTHESIS
+  for (genvar pos = 0; pos < NumRec; pos++) begin : g_checks
+    ap_one_source :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pos_valid_o[pos] |-> $onehot(
+        pos_src_o[pos]
+    ));
+    if (pos > 0) begin : g_order
+      ap_packed :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pos_valid_o[pos] |-> pos_valid_o[pos-1]);
+      ap_in_order :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pos_valid_o[pos] |-> pos_itime_o[pos-1] < pos_itime_o[pos] ||
+          (pos_itime_o[pos-1] == pos_itime_o[pos] && pos_subch_o[pos-1] < pos_subch_o[pos]));
+    end
+  end
+`endif
+
+endmodule
