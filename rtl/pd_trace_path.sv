@@ -16,6 +16,8 @@ module pd_trace_path #(
   input  pd_pkg::pd_itime_t                                               now_i,
   input  pd_pkg::pd_ts_t                                                  offset_i,
   input  logic                                                            sw_trigger_i,
+  input  pd_pkg::pd_rec_t                                                 seq_trig_rec_i,
+  input  pd_pkg::pd_itime_t                                               seq_trig_bound_i,
   output pd_pkg::pd_rec_t   [pd_pkg::NumMergeOut-1:0]                     out_recs_o,
   output logic                                                            out_valid_o,
   input  logic                                                            out_ready_i,
@@ -127,6 +129,9 @@ module pd_trace_path #(
   );
 
   assign gap_event_o = |trace_gap_event || side_gap_event;
+
+  logic unused_seq_trig;
+  assign unused_seq_trig = ^{seq_trig_rec_i, seq_trig_bound_i};
 
 `ifndef SYNTHESIS
   initial begin
