@@ -109,7 +109,7 @@ module pd_packer #(
   always_ff @(posedge clk_i) begin
     if (in_take) begin
       for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-        in_slots_q[rec].trigger <= in_recs_i[rec].cls == CLS_TRIGGER;
+        in_slots_q[rec].trigger <= in_recs_i[rec].cls == CLS_TRIGGER && in_recs_i[rec].data[15:8] != 8'd2;
         in_slots_q[rec].len     <= in_recs_i[rec].len;
         in_slots_q[rec].ts      <= in_recs_i[rec].ts & TsMask;
         in_slots_q[rec].data    <= in_recs_i[rec].data;
