@@ -695,8 +695,8 @@ Steps and order
 ^^^^^^^^^^^^^^^
 
 The sequencer works in steps, one per DFI clock. Step ``n`` holds the records
-that leave the skid buffers of all subchannels in clock ``n`` (up to five per
-subchannel), followed by one clock slot. Within a step the records are taken
+that leave the skid buffers of all subchannels at the edge that ends clock
+``n`` (up to five per subchannel), followed by one clock slot. Within a step the records are taken
 in order of internal time, then subchannel, and the clock slot comes last.
 The sequencer takes every record and every clock slot of every step while it
 is armed.
@@ -710,7 +710,7 @@ leave later are taken in a later step, after every record of the earlier step,
 even if their internal time is lower.
 
 With the skid buffers empty, step ``n`` holds the commands sampled at the edge
-that ends clock ``n - 2``. That tap clock is the step's tap clock. The clock
+that ends clock ``n - 2``, which is the step's tap clock. The clock
 slot of step ``n`` has the internal time ``8(n - 2) + 7``, the last CK of the
 step's tap clock, and the trace timestamp of that CK in the time base of that
 tap clock.
@@ -814,13 +814,14 @@ clear        the named counters are set to zero after this record
 A counter named in both start and stop stops. Clear applies in addition to
 start or stop.
 
-``trig_o`` is high in one clock for every step in which at least one fire
+``trig_o`` is high for one clock for every step in which at least one fire
 action is taken, so fires in consecutive steps hold it high for consecutive
-clocks. With the skid buffers empty, a command that makes a branch fire was
-sampled at the edge that ends clock ``c`` and ``trig_o`` is high in clock
-``c + 7``. The same holds for a condition on a violation event (the event
-belongs to that command), and for a clock condition on ``trig_i`` high in
-clock ``c``. The requirement is at most 10 clocks.
+clocks. With the skid buffers empty, when the command at which a branch fires
+is sampled at the edge that ends clock ``c``, ``trig_o`` rises at the edge
+that ends clock ``c + 7`` and falls one clock later. The same holds for a
+condition on a violation event (the event belongs to that command), and for a
+clock condition on ``trig_i`` sampled at the edge that ends clock ``c``. The
+requirement is at most 10 clocks.
 
 At most one trigger record is written per step: the first branch or timeout
 of the step that fires, or if none fires, the first that has the record
