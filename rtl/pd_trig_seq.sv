@@ -147,24 +147,56 @@ module pd_trig_seq #(
   end
 
   // stage e: the loop, one state selection per record and then the clock slot
-  thr_t [NumStates-1:0][NumBranches-1:0] occ;
-  thr_t [NumPos-1:0][NumStates-1:0][NumBranches-1:0][NumBranches-1:0] thr_after;
+  // per-state tables, registered because the settings hold while armed
+  localparam int unsigned NarrowWidth = PosWidth + 1;
+  localparam int unsigned NumTakes = NumBranches + 1;
 
-  always_comb begin
-    for (int state = 0; state < NumStates; state++) begin
-      for (int branch = 0; branch < NumBranches; branch++) begin
-        occ[state][branch] = occurrences(state_cfg_i[state].branch[branch].count);
+  typedef logic [NarrowWidth-1:0] narrow_t;
+
+  pd_trig_state_t  [MaxStates-1:0][    NumTakes-1:0] next_q;
+  pd_trig_action_t [MaxStates-1:0][    NumTakes-1:0] action_q;
+  thr_t            [MaxStates-1:0][ NumBranches-1:0] occ_q;
+  logic            [MaxStates-1:0][TimeoutWidth-1:0] timeout_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_q    <= '0;
+      action_q  <= '0;
+      occ_q     <= '0;
+      timeout_q <= '0;
+    end else begin
+      for (int state = 0; state < NumStates; state++) begin
+        for (int branch = 0; branch < NumBranches; branch++) begin
+          next_q[state][branch]   <= entered(state_cfg_i[state].branch[branch].action.target);
+          action_q[state][branch] <= state_cfg_i[state].branch[branch].action;
+          occ_q[state][branch]    <= occurrences(state_cfg_i[state].branch[branch].count);
+        end
+        next_q[state][NumBranches]   <= entered(state_cfg_i[state].timeout_action.target);
+        action_q[state][NumBranches] <= state_cfg_i[state].timeout_action;
+        timeout_q[state]             <= state_cfg_i[state].timeout;
       end
     end
+  end
+
+  // Thresholds in the chain are prefix counts of this step, saturated, so the
+  // loop compares a few bits. Remaining counts are rebuilt after the chain.
+  function automatic narrow_t narrow(thr_t value);
+    return (value > thr_t'(NumPos)) ? '1 : narrow_t'(value);
+  endfunction
+
+  narrow_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] thr_after;
+  thr_t    [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] remain_after;
+
+  always_comb begin
+    thr_after    = '0;
+    remain_after = '0;
     for (int pos = 0; pos < NumPos; pos++) begin
       for (int state = 0; state < NumStates; state++) begin
-        for (int taken = 0; taken < NumBranches; taken++) begin
-          pd_trig_state_t target;
-          target = entered(state_cfg_i[state].branch[taken].action.target);
-          for (int branch = 0; branch < NumBranches; branch++) begin
-            thr_after[pos][state][taken][branch] = occ[target][branch] +
-                thr_t'(e_prefix_q[pos][target][branch]);
-          end
+        for (int branch = 0; branch < NumBranches; branch++) begin
+          thr_after[pos][state][branch] =
+              narrow(occ_q[state][branch] + thr_t'(e_prefix_q[pos][state][branch]));
+          remain_after[pos][state][branch] = occ_q[state][branch] -
+              thr_t'(e_prefix_q[Slot][state][branch]) + thr_t'(e_prefix_q[pos][state][branch]);
         end
       end
     end
@@ -184,53 +216,65 @@ module pd_trig_seq #(
   logic                                   fire_any;
 
   always_comb begin
+    pd_trig_state_t                    start;
+    thr_t           [ NumBranches-1:0] start_remain;
     pd_trig_state_t                    current;
-    thr_t           [ NumBranches-1:0] thr;
+    narrow_t        [ NumBranches-1:0] thr;
     logic           [TimeoutWidth-1:0] timer;
     logic                              moved;
-    first     = e_arm_q && !armed_q;
-    current   = first ? '0 : state_q;
-    thr       = first ? occ[0] : remain_q;
-    timer     = first ? state_cfg_i[0].timeout : timer_q;
+    logic                              timed_out;
+    logic           [    PosWidth-1:0] entry;
+    first        = e_arm_q && !armed_q;
+    start        = first ? '0 : state_q;
+    start_remain = first ? occ_q[0] : remain_q;
+    timer        = first ? timeout_q[0] : timer_q;
+    current      = start;
+    for (int branch = 0; branch < NumBranches; branch++) begin
+      thr[branch] = narrow(start_remain[branch]);
+    end
     moved     = 1'b0;
+    timed_out = 1'b0;
+    entry     = '0;
     take_code = '0;
     take_from = '0;
     for (int pos = 0; pos < NumPos; pos++) begin
       logic [NumBranches-1:0] reach;
       for (int branch = 0; branch < NumBranches; branch++) begin
         reach[branch] = e_arm_q && e_cond_q[pos][current][branch] &&
-            thr[branch] == thr_t'(e_prefix_q[pos][current][branch]);
+            thr[branch] == narrow_t'(e_prefix_q[pos][current][branch]);
       end
       take_from[pos] = current;
-      if (reach[0]) begin
-        take_code[pos] = TakeBranch0;
-        thr            = thr_after[pos][current][0];
-        current        = entered(state_cfg_i[current].branch[0].action.target);
-        moved          = 1'b1;
-      end else if (reach[1]) begin
-        take_code[pos] = TakeBranch1;
-        thr            = thr_after[pos][current][1];
-        current        = entered(state_cfg_i[current].branch[1].action.target);
-        moved          = 1'b1;
+      for (int taken = 0; taken < NumBranches; taken++) begin
+        if (reach[taken] && (taken == 0 || !reach[0])) begin
+          take_code[pos] = (taken == 0) ? TakeBranch0 : TakeBranch1;
+          thr            = thr_after[pos][next_q[current][taken]];
+          current        = next_q[current][taken];
+          moved          = 1'b1;
+          entry          = PosWidth'(pos);
+        end
       end
     end
 
     // timeout after the clock slot's branches
     if (e_arm_q && !moved && timer == TimeoutWidth'(1)) begin
       take_code[Slot] = TakeTimeout;
-      current         = entered(state_cfg_i[current].timeout_action.target);
-      for (int branch = 0; branch < NumBranches; branch++) begin
-        thr[branch] = occ[current][branch] + thr_t'(e_prefix_q[Slot][current][branch]);
-      end
-      moved = 1'b1;
+      current         = next_q[current][NumBranches];
+      moved           = 1'b1;
+      timed_out       = 1'b1;
     end
 
     state_d = current;
-    for (int branch = 0; branch < NumBranches; branch++) begin
-      remain_d[branch] = thr[branch] - thr_t'(e_prefix_q[Slot][current][branch]);
+    if (timed_out) begin
+      remain_d = occ_q[current];
+    end else if (moved) begin
+      remain_d = remain_after[entry][current];
+    end else begin
+      for (int branch = 0; branch < NumBranches; branch++) begin
+        remain_d[branch] = start_remain[branch] - thr_t'(e_prefix_q[Slot][start][branch]);
+      end
     end
     if (moved) begin
-      timer_d = state_cfg_i[current].timeout;
+      timer_d = timeout_q[current];
     end else if (timer != '0) begin
       timer_d = timer - 1'b1;
     end else begin
@@ -245,9 +289,9 @@ module pd_trig_seq #(
     fire_any = 1'b0;
     for (int pos = 0; pos < NumPos; pos++) begin
       case (take_code[pos])
-        TakeBranch0: take_action[pos] = state_cfg_i[take_from[pos]].branch[0].action;
-        TakeBranch1: take_action[pos] = state_cfg_i[take_from[pos]].branch[1].action;
-        TakeTimeout: take_action[pos] = state_cfg_i[take_from[pos]].timeout_action;
+        TakeBranch0: take_action[pos] = action_q[take_from[pos]][0];
+        TakeBranch1: take_action[pos] = action_q[take_from[pos]][1];
+        TakeTimeout: take_action[pos] = action_q[take_from[pos]][NumBranches];
         default: take_action[pos] = '0;
       endcase
       fire_any |= take_action[pos].fire;
