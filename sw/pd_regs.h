@@ -252,4 +252,73 @@
 #define PD_STATS_BASE                      0x3000u
 #define PD_DRAIN_BASE                      0x4000u
 
+/* trigger sequencer window */
+#define PD_SEQ_CTRL                        (PD_TRIGGER_BASE + 0x000u)
+#define PD_SEQ_CTRL_ARM_MASK               0x00000001u
+#define PD_SEQ_STATUS                      (PD_TRIGGER_BASE + 0x004u)
+#define PD_SEQ_STATUS_STATE_SHIFT          0u
+#define PD_SEQ_STATUS_STATE_MASK           0x0000000Fu
+#define PD_SEQ_STATUS_ARMED_MASK           0x00000010u
+#define PD_SEQ_STATUS_IGNORED_MASK         0x00000020u
+#define PD_SEQ_FIRES                       (PD_TRIGGER_BASE + 0x008u)
+#define PD_SEQ_RECORDS_LOST                (PD_TRIGGER_BASE + 0x00Cu)
+#define PD_SEQ_VIOL_SEL_LO(v)              (PD_TRIGGER_BASE + 0x010u + 8u * (unsigned)(v))
+#define PD_SEQ_VIOL_SEL_HI(v)              (PD_TRIGGER_BASE + 0x014u + 8u * (unsigned)(v))
+#define PD_SEQ_CROSS(x)                    (PD_TRIGGER_BASE + 0x030u + 4u * (unsigned)(x))
+#define PD_SEQ_CROSS_CMP_A_SHIFT           0u
+#define PD_SEQ_CROSS_CMP_A_MASK            0x0000001Fu
+#define PD_SEQ_CROSS_CMP_B_SHIFT           8u
+#define PD_SEQ_CROSS_CMP_B_MASK            0x00001F00u
+#define PD_SEQ_COUNTER_CFG(k)              (PD_TRIGGER_BASE + 0x040u + 4u * (unsigned)(k))
+#define PD_SEQ_COUNTER_CFG_CMP_SHIFT       0u
+#define PD_SEQ_COUNTER_CFG_CMP_MASK        0x0000001Fu
+#define PD_SEQ_COUNTER_CFG_CLOCKS_MASK     0x00000100u
+#define PD_SEQ_COUNTER_THRESHOLD(k)        (PD_TRIGGER_BASE + 0x050u + 4u * (unsigned)(k))
+#define PD_SEQ_COUNTER(k)                  (PD_TRIGGER_BASE + 0x060u + 4u * (unsigned)(k))
+#define PD_SEQ_NUM_COUNTERS                4u
+
+#define PD_SEQ_CMP(c)                      (PD_TRIGGER_BASE + 0x100u + 32u * (unsigned)(c))
+#define PD_SEQ_CMP_MASK(c, w)              (PD_SEQ_CMP(c) + 4u * (unsigned)(w))
+#define PD_SEQ_CMP_MATCH(c, w)             (PD_SEQ_CMP(c) + 0xCu + 4u * (unsigned)(w))
+#define PD_SEQ_CMP_SUBCH(c)                (PD_SEQ_CMP(c) + 0x18u)
+#define PD_SEQ_CMP_SUBCH_SUBCH_SHIFT       0u
+#define PD_SEQ_CMP_SUBCH_SUBCH_MASK        0x00000007u
+#define PD_SEQ_CMP_SUBCH_ANY_MASK          0x00000008u
+
+#define PD_SEQ_STATE(s)                    (PD_TRIGGER_BASE + 0x800u + 64u * (unsigned)(s))
+#define PD_SEQ_SELECT(s, b)                (PD_SEQ_STATE(s) + 0x00u + 16u * (unsigned)(b))
+#define PD_SEQ_COND(s, b)                  (PD_SEQ_STATE(s) + 0x04u + 16u * (unsigned)(b))
+#define PD_SEQ_COUNT(s, b)                 (PD_SEQ_STATE(s) + 0x08u + 16u * (unsigned)(b))
+#define PD_SEQ_ACTION(s, b)                (PD_SEQ_STATE(s) + 0x0Cu + 16u * (unsigned)(b))
+#define PD_SEQ_TIMEOUT(s)                  (PD_SEQ_STATE(s) + 0x20u)
+#define PD_SEQ_TIMEOUT_ACTION(s)           (PD_SEQ_STATE(s) + 0x24u)
+#define PD_SEQ_COND_CMP_MASK               0x00000001u
+#define PD_SEQ_COND_VIOL_MASK              0x00000002u
+#define PD_SEQ_COND_VIOL_SEL_SHIFT         2u
+#define PD_SEQ_COND_VIOL_SEL_MASK          0x0000000Cu
+#define PD_SEQ_COND_CROSS_MASK             0x00000010u
+#define PD_SEQ_COND_CROSS_SEL_SHIFT        5u
+#define PD_SEQ_COND_CROSS_SEL_MASK         0x00000060u
+#define PD_SEQ_COND_COUNTER_MASK           0x00000080u
+#define PD_SEQ_COND_COUNTER_SEL_SHIFT      8u
+#define PD_SEQ_COND_COUNTER_SEL_MASK       0x00000300u
+#define PD_SEQ_COND_EXTERNAL_MASK          0x00000400u
+#define PD_SEQ_COUNT_MASK                  0x0000FFFFu
+#define PD_SEQ_TIMEOUT_MASK                0x00FFFFFFu
+#define PD_SEQ_ACTION_TARGET_SHIFT         0u
+#define PD_SEQ_ACTION_TARGET_MASK          0x0000000Fu
+#define PD_SEQ_ACTION_FIRE_MASK            0x00000010u
+#define PD_SEQ_ACTION_RECORD_MASK          0x00000020u
+#define PD_SEQ_ACTION_START_SHIFT          8u
+#define PD_SEQ_ACTION_START_MASK           0x00000F00u
+#define PD_SEQ_ACTION_STOP_SHIFT           12u
+#define PD_SEQ_ACTION_STOP_MASK            0x0000F000u
+#define PD_SEQ_ACTION_CLEAR_SHIFT          16u
+#define PD_SEQ_ACTION_CLEAR_MASK           0x000F0000u
+
+/* trigger record sources (byte 1) */
+#define PD_TRIG_SOURCE_SOFTWARE            0u
+#define PD_TRIG_SOURCE_SEQ_FIRE            1u
+#define PD_TRIG_SOURCE_SEQ_RECORD          2u
+
 #endif
