@@ -52,6 +52,8 @@ help:
 	@echo "make elab         synthesis front end: latches, loops, drivers and memories"
 	@echo "make test         every test of dv/tests/*.list in the simulator and in Verilator"
 	@echo "make synth        default build at the ASAP7 slow corner into $(SYNTH_DIR)"
+	@echo "make synth-unit   one unit (UNIT=pd_trigger) into $(BUILD)/synth-UNIT"
+	@echo "make trig-latency trigger-out latency of a command, a violation and trig_i"
 	@echo "make cmodel-test  C unit tests of the reference models"
 	@echo "make mutants      mutants of the units in MUTANT_UNITS against their own tests"
 
@@ -115,6 +117,28 @@ synth: check-rtl-list check-flow-home
 	TMPDIR=/tmp \
 	$(synth_command) 2>&1 | tee $(SYNTH_DIR)/synth.log
 
+# one unit alone, e.g. make synth-unit UNIT=pd_trigger
+UNIT ?= pd_trigger
+synth-unit: check-rtl-list check-flow-home
+	@mkdir -p $(BUILD)/synth-$(UNIT)
+	@awk -f dv/flist.awk $(RTL_FLIST) > $(BUILD)/synth-$(UNIT)/sources.f
+	@echo "synth-unit: $(UNIT)"
+	@SYNTH_TOP=$(UNIT) \
+	SYNTH_OUT=$(BUILD)/synth-$(UNIT) \
+	SYNTH_SOURCES="$$(cat $(BUILD)/synth-$(UNIT)/sources.f)" \
+	SYNTH_SDC=$(SDC_FILE) \
+	SYNTH_LIBS="$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)" \
+	SYNTH_LEFS="$(TECH_LEF) $(SC_LEF) $(ADDITIONAL_LEFS)" \
+	SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
+	SYNTH_THREADS=$(SYNTH_THREADS) \
+	TMPDIR=/tmp \
+	$(synth_command) 2>&1 | tee $(BUILD)/synth-$(UNIT)/synth.log
+
+# trigger-out latency, as printed by the sequencer's bring-up test
+trig-latency:
+	@$(MAKE) --no-print-directory test TEST_LISTS=dv/tests/trigger.list TEST_TOOLS=sim
+	@grep -h "trigger latency" $(TEST_DIR)/trig_bringup/sim.log
+
 # C reference models
 CMODEL_DIR    := dv/model
 CMODEL_TESTS  := $(sort $(wildcard $(CMODEL_DIR)/test_*.c))
@@ -144,5 +168,5 @@ model pnr coverage formal:
 clean:
 	rm -rf $(BUILD)
 
-.PHONY: help check-rtl-list check-verilator check-flow-home lint elab synth \
+.PHONY: help check-rtl-list check-verilator check-flow-home lint elab synth synth-unit trig-latency \
   cmodel-test model pnr coverage formal mutants clean
