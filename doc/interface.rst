@@ -847,7 +847,9 @@ The counter factor of a condition holds when the counter's value is at or
 above its ``COUNTER_THRESHOLD``. On the records and clock slot of step ``n``
 it uses the counter's value after step ``n - 3``, that is, the counts and
 actions of the three steps before it are not yet seen. Arming sets every
-counter to zero and stops it.
+counter to zero and stops it before the first armed step, so the counter
+factor of the first three armed steps still sees the values from before
+arming.
 
 Arming and programming
 ^^^^^^^^^^^^^^^^^^^^^^
