@@ -121,18 +121,36 @@ pd_regs
 pd_fifo and pd_sram_1p
   The one FIFO of the design and the single-port RAM wrapper.
 
+pd_trigger
+  The trigger sequencer, in four files. ``pd_trig_regs`` holds the register
+  window. ``pd_trig_compare`` takes the ingress lanes of all subchannels and
+  works in three stages: comparator hits (clock 2), the order of the step's
+  records by internal time and subchannel together with the cross terms
+  (clock 3), and the records placed in that order (clock 4). ``pd_trig_seq``
+  then meets the checker's violation events at clock 5 and forms, for every
+  position of the step (the records and the clock slot), every state and both
+  branches, the condition and the running count of positions on which it has
+  held. At clock 6 the loop walks the positions in order. Each position costs
+  one state selection: the current state picks its condition and count, the
+  count is compared with a saturated threshold of a few bits, and a reached
+  branch selects the next state from a registered table. Remaining occurrence
+  counts and the timeout are rebuilt after the walk. ``trig_o`` is the
+  registered OR of the fire actions and is high in clock 7. At clock 7 the step's trigger record is chosen and the counters are
+  updated, and the record reaches the trace path at clock 8 with a bound equal
+  to the lower of the next step's clock slot and the ingress release time.
+
+  The loop holds one state selection per position, eleven in the default
+  build, which is more than the clock period allows (see the synthesis figure
+  in ``README.md``). The planned structure, with the end-of-step result of
+  entering each state at each position computed ahead of the loop, is not
+  built.
+
 Planned units
 -------------
 
-The codec, qualifier, trigger sequencer, statistics and AXI drain are not
-built in this revision. Two rules for them are fixed already.
+The codec, qualifier, statistics and AXI drain are not built in this
+revision. One rule for them is fixed already.
 
-* The sequencer advances once per record, in time and then subchannel order.
-  Earlier pipeline stages compute, for every state and lane, the state and
-  occurrence count that the rest of the clock would leave if the sequencer
-  entered that state at that lane. The loop that closes each clock then
-  resolves only the current state's first exit and selects the precomputed
-  result, so it holds no chain of dependent state decisions.
 * The sync record's codec context includes each subchannel's previous
   timestamp delta and column spacing, so the short forms for a repeated delta
   and a repeated spacing decode from any block.

@@ -57,7 +57,7 @@ Plan review
      - A one-transition-per-clock sequencer missed a two-step sequence within one clock.
      - High
      - The sequencer advances once per record in time and subchannel order.
-     - not built yet (sequencer)
+     - trig_bringup (two steps in one clock, both orders, and across subchannels at one phase); top_trig_directed, top_trig_random_1 and 2 (see the test plan)
    * - 9
      - The margin top-k takes one pair per clock, so a pair sharing a clock with a smaller margin is never ranked.
      - Medium
@@ -100,7 +100,7 @@ Second review
      - A burst in subchannel 0's skid buffer delays its ACT past a later RD of subchannel 1, and the sequencer sees them in the wrong order.
      - High
      - The skid buffers release in step, and "same clock" means the tap clock.
-     - ingress_default_1 to 3 (in-step release with one subchannel held); the sequencer side is not built yet
+     - ingress_default_1 to 3 (in-step release with one subchannel held); trig_bringup (subchannel order at one phase); top_trig_random_1 and 2 (see the test plan)
    * - 15
      - A legal REF issued at the postponement deadline waited in the skid buffer while the deadline passed, and was reported.
      - High
@@ -110,7 +110,7 @@ Second review
      - Eight dependent sequencer steps in one 1818 ps clock leave 227 ps per step.
      - High
      - Earlier stages compute the end-of-clock result for entering each state at each lane. The loop resolves only the current state's first exit.
-     - not built yet (sequencer)
+     - Not closed. As built the loop holds one state selection per position, and ``make synth-unit UNIT=pd_trigger`` gives a worst slack of -6727 ps (known issue target:trigger-timing)
    * - 17
      - An ACT to a bank opened 75,000 CK earlier, after the sweep marked the opening ACT stale, had no first timestamp.
      - High

@@ -32,7 +32,7 @@ scheduler. The RTL is SystemVerilog for a single 550 MHz clock domain on ASAP7.
 | Raw 96-bit trace records, sync record every 4 KiB, time-ordered merge | built |
 | On-chip ring, stop and trigger modes, pre-trigger depth, APB line readout | built |
 | Compressor and store-qualify filters | not built |
-| Trigger sequencer, trigger in and out | not built |
+| Trigger sequencer, trigger in and out | built, the sequencer loop misses the clock period (see Results) |
 | Hot-row tables and top-k units | not built |
 | AXI4 drain | not built |
 
@@ -53,7 +53,8 @@ step, and their versions, are listed in `tools/README.rst`.
 | --- | --- | --- | --- |
 | Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | 0 of 1,000,292 in the simulator and 0 of 1,000,171 in Verilator (legal traffic, checker off, measured on a revision before the last checker changes) | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200` |
 | Compression, sequential page hits and uniform random | 3:1 and 1.8:1 | not built | none |
-| Trigger out after the matching slot | 10 clocks | not built | none |
+| Trigger out after the matching command, and after the command of a violation-event condition (skid buffers empty) | 10 clocks | 7 and 7 clocks (trig_i: 7) in the simulator | `make trig-latency` |
+| Timing of pd_trigger alone, default build, 550 MHz (1818 ps), ASAP7 slow corner | no negative slack | worst slack -6727 ps on the sequencer loop, 22,466 flip-flops, 157,617 cells (an earlier revision of the loop: -5258 ps, 20,705 flip-flops) | `make synth-unit UNIT=pd_trigger` |
 | Violation record in the trace after the slot | 16 clocks | not measured yet | none |
 | Inexact events, worst-case stream, k = 32 | 0 | not built | none |
 | Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | not measured yet | `make synth` |
