@@ -59,8 +59,8 @@ module pd_trig_seq #(
   // stage d: conditions of every state on every record and the clock slot
   logic       [     NumRec-1:0][  NumViolSel-1:0]                  viol_hit;
   logic       [NumCounters-1:0]                                    counter_ge;
-  logic       [     NumPos-1:0][   NumStates-1:0][NumBranches-1:0] cond;
-  pos_count_t [     NumPos-1:0][   NumStates-1:0][NumBranches-1:0] prefix;
+  logic       [     NumPos-1:0][   MaxStates-1:0][NumBranches-1:0] cond;
+  pos_count_t [     NumPos-1:0][   MaxStates-1:0][NumBranches-1:0] prefix;
   logic       [     NumRec-1:0][ NumCounters-1:0]                  counter_hit;
   logic       [NumCounters-1:0][CounterWidth-1:0]                  counter_q;
 
@@ -90,7 +90,10 @@ module pd_trig_seq #(
     end
   end
 
+  // states the build lacks hold no condition, so any state index reads zero
   always_comb begin
+    cond   = '0;
+    prefix = '0;
     for (int state = 0; state < NumStates; state++) begin
       for (int branch = 0; branch < NumBranches; branch++) begin
         pd_trig_cond_t term;
@@ -114,8 +117,8 @@ module pd_trig_seq #(
     end
   end
 
-  logic       [NumPos-1:0][  NumStates-1:0][NumBranches-1:0] e_cond_q;
-  pos_count_t [NumPos-1:0][  NumStates-1:0][NumBranches-1:0] e_prefix_q;
+  logic       [NumPos-1:0][  MaxStates-1:0][NumBranches-1:0] e_cond_q;
+  pos_count_t [NumPos-1:0][  MaxStates-1:0][NumBranches-1:0] e_prefix_q;
   logic                                                      e_arm_q;
   pd_itime_t  [NumRec-1:0]                                   e_itime_q;
   pd_ts_t     [NumRec-1:0]                                   e_ts_q;
