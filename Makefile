@@ -53,7 +53,8 @@ help:
 	@echo "make test         every test of dv/tests/*.list in the simulator and in Verilator"
 	@echo "make synth        default build at the ASAP7 slow corner into $(SYNTH_DIR)"
 	@echo "make topk-inexact busy and missed pairs of the top-k unit on its worst-case stream"
-	@echo "make synth-unit   one unit alone, UNIT_TOP names its wrapper in syn/ (default pd_topk_k64)"
+	@echo "make synth-unit   one unit alone (UNIT_TOP, default pd_topk_k64, through its wrapper in syn/ if there is one)"
+	@echo "make trig-latency trigger-out latency of a command, a violation and trig_i"
 	@echo "make cmodel-test  C unit tests of the reference models"
 	@echo "make mutants      mutants of the units in MUTANT_UNITS against their own tests"
 	@echo "make latency      violation-record latency at the top level against its 16-clock target"
@@ -118,13 +119,12 @@ synth: check-rtl-list check-flow-home
 	TMPDIR=/tmp \
 	$(synth_command) 2>&1 | tee $(SYNTH_DIR)/synth.log
 
-# one unit alone, through a wrapper in syn/ that fixes its parameters
+# one unit alone, through a wrapper in syn/ where one fixes its parameters
 UNIT_TOP ?= pd_topk_k64
 
 synth-unit: check-rtl-list check-flow-home
-	@test -f syn/$(UNIT_TOP).sv || { echo "syn/$(UNIT_TOP).sv: wrapper not found" >&2; exit 1; }
 	@mkdir -p $(BUILD)/synth-$(UNIT_TOP)
-	@{ awk -f dv/flist.awk $(RTL_FLIST); echo syn/$(UNIT_TOP).sv; } > $(BUILD)/synth-$(UNIT_TOP)/sources.f
+	@{ awk -f dv/flist.awk $(RTL_FLIST); if [ -f syn/$(UNIT_TOP).sv ]; then echo syn/$(UNIT_TOP).sv; fi; } > $(BUILD)/synth-$(UNIT_TOP)/sources.f
 	@echo "synth: $(UNIT_TOP) alone"
 	@SYNTH_TOP=$(UNIT_TOP) \
 	SYNTH_OUT=$(BUILD)/synth-$(UNIT_TOP) \
@@ -139,8 +139,15 @@ synth-unit: check-rtl-list check-flow-home
 
 # inexact events of the top-k unit on its worst-case stream
 topk-inexact:
-	@$(MAKE) --no-print-directory test TEST_LISTS=dv/tests/long/topk_worst.list TEST_TOOLS=sim
-	@grep -h "worst-case stream" $(TEST_DIR)/topk_worst/sim.log
+	@mkdir -p $(TEST_DIR)
+	@grep -E '^topk_worst ' dv/tests/topk.list > $(TEST_DIR)/topk_worst.list
+	@$(MAKE) --no-print-directory test TEST_LISTS=$(TEST_DIR)/topk_worst.list TEST_TOOLS=sim
+	@grep -h "^worst case" $(TEST_DIR)/topk_worst/sim.log
+
+# trigger-out latency, as printed by the sequencer's bring-up test
+trig-latency:
+	@$(MAKE) --no-print-directory test TEST_LISTS=dv/tests/trigger.list TEST_TOOLS=sim
+	@grep -h "trigger latency" $(TEST_DIR)/trig_bringup/sim.log
 
 # C reference models
 CMODEL_DIR    := dv/model
@@ -171,5 +178,5 @@ model pnr coverage formal:
 clean:
 	rm -rf $(BUILD)
 
-.PHONY: help check-rtl-list check-verilator check-flow-home lint elab synth synth-unit topk-inexact \
+.PHONY: help check-rtl-list check-verilator check-flow-home lint elab synth synth-unit topk-inexact trig-latency \
   cmodel-test model pnr coverage formal mutants clean

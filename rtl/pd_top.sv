@@ -146,6 +146,25 @@ module pd_top #(
     assign skid_drop_inc[subch] = ingress_drop[subch].valid ? ingress_drop[subch].count : '0;
   end
 
+  // trigger sequencer
+  pd_trigger #(
+    .Cfg(Cfg)
+  ) u_trigger (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .lanes_i      (ingress_lanes),
+    .released_i   (ingress_released),
+    .viol_i       (viol),
+    .stamp_itime_i(stamp_itime),
+    .stamp_ts_i   (stamp_ts),
+    .trig_i       (trig_i),
+    .trig_o       (trig_o),
+    .rec_o        (seq_trig_rec),
+    .bound_o      (seq_trig_bound),
+    .req_i        (unit_req[UnitTrigger]),
+    .rsp_o        (unit_rsp[UnitTrigger])
+  );
+
   // tracker and checker
   if (Cfg.HasChecker) begin : g_checker
     pd_checker #(
@@ -190,8 +209,6 @@ module pd_top #(
   end
 
   // trace path
-  assign seq_trig_rec   = '0;
-  assign seq_trig_bound = '1;
 
   pd_trace_path #(
     .Cfg(Cfg)
@@ -364,21 +381,18 @@ module pd_top #(
     .irq_o           (irq_o)
   );
 
-  // sequencer and drain not built yet
-  assign trig_o    = 1'b0;
+  // drain not built yet
   assign axi_req_o = '0;
 
   // windows of units not built yet hold no register
-  assign unit_rsp[UnitTrigger]   = '0;
   assign unit_rsp[UnitTracePath] = '0;
   assign unit_rsp[UnitDrain]     = '0;
   assign drain_error             = 1'b0;
   assign ring_threshold          = 1'b0;
 
-  // unused until the sequencer, statistics and drain are built
+  // unused until the statistics and drain are built
   logic unused;
-  assign unused = ^{trig_i, axi_rsp_i, unit_req[UnitTrigger], unit_req[UnitTracePath],
-                    unit_req[UnitDrain]};
+  assign unused = ^{axi_rsp_i, unit_req[UnitTracePath], unit_req[UnitDrain]};
 
 `ifndef SYNTHESIS
   initial begin

@@ -32,8 +32,8 @@ scheduler. The RTL is SystemVerilog for a single 550 MHz clock domain on ASAP7.
 | Raw 96-bit trace records, sync record every 4 KiB, time-ordered merge | built |
 | On-chip ring, stop and trigger modes, pre-trigger depth, APB line readout | built |
 | Compressor and store-qualify filters | not built |
-| Trigger sequencer, trigger in and out | not built |
-| Hot-row tables and top-k units, window dumps, register readout | built, records wait for the trace path's statistics input |
+| Trigger sequencer, trigger in and out | built, the sequencer loop misses the clock period (see Results) |
+| Hot-row tables and top-k units, window dumps, register readout | built |
 | AXI4 drain | not built |
 
 The specification is in `doc/interface.rst`, the microarchitecture in
@@ -54,9 +54,10 @@ step, and their versions, are listed in `tools/README.rst`.
 | --- | --- | --- | --- |
 | Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | 0 of 1,000,292 in the simulator and 0 of 1,000,171 in Verilator (legal traffic, checker off, measured on a revision before the last checker changes) | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200` |
 | Compression, sequential page hits and uniform random | 3:1 and 1.8:1 | not built | none |
-| Trigger out after the matching slot | 10 clocks | not built | none |
+| Trigger out after the matching command, and after the command of a violation-event condition (skid buffers empty) | 10 clocks | 7 and 7 clocks (trig_i: 7) in the simulator | `make trig-latency` |
+| Timing of pd_trigger alone, default build, 550 MHz (1818 ps), ASAP7 slow corner | no negative slack | worst slack -6727 ps on the sequencer loop, 22,466 flip-flops, 157,617 cells (an earlier revision of the loop: -5258 ps, 20,705 flip-flops) | `make synth-unit UNIT_TOP=pd_trigger` |
 | Violation record in the trace after the slot | 16 clocks | not measured yet | none |
-| Inexact events, worst-case stream, k = 32, victim banks of 8, one pair per clock | 0 | 0 busy and 0 missed of 1,000,000 pairs in the simulator (also 0 at k = 4, 5 and 64) | `make topk-inexact` |
+| Inexact events, worst-case stream, k = 32, victim banks of 8, one pair per clock | 0 | 0 of 100,000 pairs in the simulator and in Verilator (topk_worst, checked in every clock against the C model of the ordered buffer) | `make topk-inexact` |
 | Timing of pd_topk alone, k = 64, hot-row pair, 550 MHz, ASAP7 slow corner | no negative slack | +26 ps worst slack after synthesis, 4,513 flip-flops, no layout | `make synth-unit UNIT_TOP=pd_topk_k64` |
 | Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | not measured yet | `make synth` |
 
