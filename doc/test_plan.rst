@@ -22,7 +22,8 @@ The scoreboards check three invariants on every top-level test.
   exact timestamp, or a gap record counts it.
 * Checker reports equal the model's, with none on legal traffic.
 * The top-k report equals the model's exact top-k whenever it is not flagged
-  inexact (``pd_topk`` alone, in ``dv/tb/tb_topk.sv``).
+  inexact (``pd_topk`` alone, in ``dv/tb/tb_topk.sv``, and both units at the
+  top level in the top_stats tests).
 
 Cases
 -----
@@ -129,9 +130,24 @@ The test names are those of the list files.
    * - Reset in mid-sequence
      - top_trig_reset
      - known issue (sequencer not built)
-   * - Hot-row windows, dumps and the hot-row and margin top-k reports at the top level
-     - none
-     - not written
+   * - Hot-row windows closing during traffic, each dump against the space-saving model, the hot-row report against the exact top-k, HOTROW_TOPK, WINDOW_COUNT and the window-closed interrupt
+     - top_stats_windows
+     - known issue (no statistics record reaches the trace, HOTROW_TOPK word 0)
+   * - A row hammered on each subchannel leads the hot-row report
+     - top_stats_hammer
+     - known issue (as top_stats_windows)
+   * - An ACT burst of four a clock that overflows the ACT queue: ACT_DROPS against the queue model and the window's inexact flag
+     - top_stats_overflow
+     - known issue (no statistics record reaches the trace)
+   * - A window close during an unfinished dump, DUMP_SKIPS and the skipped window left without a dump
+     - top_stats_dump_skip
+     - known issue (no statistics record reaches the trace, so no dump is held back)
+   * - Margin report after legal traffic with injected violations, with every rule and with MARGIN_MASK at one rule, against the exact top-k of the timing model's per-clock samples, MARGIN_MISSED while frozen, clear
+     - top_stats_margin
+     - known issue (no margin top-k record reaches the trace)
+   * - HasStats = 0 reads the statistics window as zero without error, ignores writes and writes no statistics record
+     - top_min_stats_absent
+     - passes
    * - The sequencer's per-clock loop closing at 550 MHz in the default build
      - make synth
      - not built (sequencer)
@@ -141,3 +157,11 @@ The test names are those of the list files.
 
 Whether a test passes at a given revision is what ``make test`` prints. Tests
 that fail and are kept in the suite are listed in ``dv/tests/known_issues.list``.
+
+The top_stats tests place each ACT in a window by modelling the ACT queue from
+the tap. The delay from the tap to the queue is not part of the
+specification, so a test accepts the one delay from 2 to 10 clocks that gives
+the fewest differences over all its dumps and prints it. Which ACTs the queue
+refuses does not depend on that delay. The margin samples come from the timing
+model run on the tap, one per clock, which holds while the skid buffers stay
+empty, as they do in these tests.

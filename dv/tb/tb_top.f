@@ -1,7 +1,11 @@
 -f rtl/pd_top.f
 dv/tb/pd_tb_pkg.sv
+dv/tb/pd_checker_model_pkg.sv
 dv/tb/pd_host_sched.sv
 dv/tb/tb_top.sv
 dv/tb/pd_tb_builds.sv
 dv/model/pd_trace_model.c
 dv/model/pd_trigger_model.c
+dv/model/pd_timing_model.c
+dv/model/pd_hotrow_model.c
+dv/model/pd_topk_model.c
