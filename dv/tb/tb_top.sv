@@ -2527,7 +2527,7 @@ module tb_top #(
     if (dumps.size() > 0) stats_check_hotrow_registers(last_dump);
   endtask
 
-  // four ACTs a clock on subchannel 0 for 24 clocks fill the ACT queue, which takes two a clock
+  // four ACTs a clock on subchannel 0 for 24 clocks of window 1 fill the ACT queue, which takes two a clock
   task automatic run_stats_overflow();
     hot_dump_t dumps [$];
     margin_report_t margins [$];
@@ -2538,12 +2538,12 @@ module tb_top #(
     stats_setup_traffic(1, 30, 40);
     stats_begin(32'h0, 1024);
     stats_traffic(300);
+    stats_wait_close(0, 0);
+    stats_traffic(300);
     stats_burst_subch = 0;
     stats_traffic(24);
     stats_burst_subch = -1;
-    stats_traffic(400);
-    stats_wait_close(1, 0);
-    stats_traffic(400);
+    stats_traffic(300);
     stats_wait_close(1, 600);
     windows = int'(stats_closes(cycle));
     stats_log_on = 1'b0;
@@ -2561,12 +2561,12 @@ module tb_top #(
       refused = refused_all[0];
     end
     check(refused >= 30, $sformatf("the burst refused only %0d ACTs in the model", refused));
+    // only subchannel 0 refused ACTs, in window 1
     foreach (dumps[d]) begin
       foreach (dumps[d].entries[e]) begin
-        if (d == 0 && dumps[d].entries[e].subch == 0) begin
-          check(dumps[d].entries[e].inexact, "window 0: subchannel 0 record not marked inexact after refusals");
-          break;
-        end
+        check(dumps[d].entries[e].inexact == (d == 1 && dumps[d].entries[e].subch == 0),
+              $sformatf("dump %0d: subchannel %0d record inexact %0d", d, dumps[d].entries[e].subch,
+                        dumps[d].entries[e].inexact));
       end
     end
   endtask
