@@ -427,7 +427,7 @@ module pd_stats #(
         hot_inexact,
         hot_pos_q,
         hot_fill,
-        32'(~hot_entry.value),
+        32'(HotCountWidth'(~hot_entry.value)),
         32'(hot_entry.tag),
         stamp_ts,
         stamp_itime
@@ -574,7 +574,7 @@ module pd_stats #(
       end
       10'b01_1???_????: begin
         if (entry < K && fill_t'(entry) < hot_fill) begin
-          ureg_rsp_o.rdata = addr[0] ? 32'(hot_read.tag) : 32'(~hot_read.value);
+          ureg_rsp_o.rdata = addr[0] ? 32'(hot_read.tag) : 32'(HotCountWidth'(~hot_read.value));
         end
       end
       default: ureg_rsp_o.hit = 1'b0;

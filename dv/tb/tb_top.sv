@@ -2603,6 +2603,9 @@ module tb_top #(
     stats_expect(StatsWindowCount, 32'(windows), "WINDOW_COUNT");
     stats_expect(StatsDumpSkips, 32'h0, "DUMP_SKIPS with every dump finished in time");
     stats_expect(StatsHotrowBusy, 32'h0, "HOTROW_BUSY");
+    // stop the windows, so that the report registers keep the last traced dump
+    ctrl_value &= ~(32'h1 << CtrlStats);
+    apb_write(RegCtrl, ctrl_value);
     stats_log_on = 1'b0;
     end_capture();
     apb_write(RegIrqEnable, 32'h0);
@@ -2632,6 +2635,9 @@ module tb_top #(
     stats_traffic(2 * 1024 + 200);
     stats_wait_close(1, 600);
     windows = int'(stats_closes(cycle));
+    // stop the windows, so that the report registers keep the last traced dump
+    ctrl_value &= ~(32'h1 << CtrlStats);
+    apb_write(RegCtrl, ctrl_value);
     stats_log_on = 1'b0;
     end_capture();
     stats_collect(dumps, margins);
