@@ -199,8 +199,7 @@ Top-k unit
 ``pd_stats``. Its behaviour at these ports is the top-k unit of
 ``interface.rst`` (section Statistics), with one clock per judged pair.
 
-=============== ======= =========================================================
-
+=============== ======= ================================================================
 Parameter       Default Meaning
 =============== ======= ================================================================
 pair_t          --      packed struct with the fields ``value`` and ``tag``, ordered by
@@ -234,7 +233,7 @@ All outputs are registered. ``store_o``, ``fill_o``, ``frozen_o`` and
 ``inexact_o`` show the state at the start of the clock, so a pair offered in
 clock ``c`` is reflected in them from clock ``c + 1``, and a victim from the
 clock after its insertion.
-=======
+
 pd_trigger
   The trigger sequencer, in four files. ``pd_trig_regs`` holds the register
   window. ``pd_trig_compare`` takes the ingress lanes of all subchannels and

@@ -730,8 +730,7 @@ A pair offered in a clock in which the unit is neither frozen nor cleared is
 judged against the store as it stood at the start of the clock, with ``s`` the
 smallest entry and ``l`` the largest. The first row that holds decides.
 
-======================================= =====================================
-
+======================================= ============================================
 Condition                               Outcome
 ======================================= ============================================
 ``fill`` is 0                           placed as entry 0
@@ -945,7 +944,7 @@ Window close while a dump is in progress         the dump continues, the close i
 Two ACTs of one clock with the same new key      the first takes an entry with ``m + 1``, the
                                                  second raises it to ``m + 2``
 ================================================ ================================================
-=======
+
 Trigger sequencer
 -----------------
 
