@@ -546,9 +546,9 @@ No   Rule             Later command             Reference, and condition        
 6    ILL_REFSB_SET    REFsb                     earlier REFsb of the same bank index in the      legality
                                                 current refresh set
 7    REF_POSTPONE     (time-driven)             last REFab or completed REFsb set of the rank;   REF_POSTPONE
-                                                the debt exceeds the limit
+                                                the debt's low bound exceeds the limit
 8    REF_PULLIN       REFab, last REFsb of a    previous refresh of the rank; the refreshes      REF_PULLIN
-                      set                       ahead exceed the limit
+                      set                       ahead of the high bound exceed the limit
 9    RAA_MMT          ACT                       previous ACT of the bank; RAA after this ACT     RAAMMT
                                                 exceeds the register
 10   RFC              any                       REFab, same rank                                 tRFC
@@ -612,27 +612,88 @@ A field becomes known as follows.
   its bank with its row, RDA and WRA close their bank.
 * Reference times: the next command of the kind that the field records.
 * Power state: SRE, PDE, SRX, PDX, and any other command (which means active).
-* Refresh debt: the first REFab, or the first completed REFsb set, starts the
-  debt at zero with the refresh interval counted from that command.
+* Refresh debt: never unknown as a whole, but bounded loosely from the point
+  on (see below). The first REFab or completed REFsb set starts the rise times.
 * Refresh set: REFab empties it.
 * RAA: starts at zero, so it can only underestimate.
 
 Refresh debt
 ^^^^^^^^^^^^
 
-A rank's debt rises by one every ``tREFI`` CK counted from the refresh that
-made it known, and falls by one at each REFab and at each completed REFsb set
-(every bank index refreshed once). Refreshes with a time up to and including a
-CK are applied before the debt rises at that CK, so a refresh issued exactly at
-the deadline is legal. REF_POSTPONE is reported once when the debt rises past
-``REF_POSTPONE``, at that CK, paired with the rank's last refresh, with the debt
-as measured value and the register as programmed value. It is reported again
-only after the debt has come back to the limit and risen past it once more. The
-time that drives the debt is the time up to which the subchannel's skid buffer
-has released every command, not the running clock, so a refresh that waits in
-the skid buffer is applied before its deadline is judged. REF_PULLIN is
-reported at the refresh that leaves more than ``REF_PULLIN`` refreshes ahead
-(debt below minus the register), with that number as measured value.
+A rank's refresh debt counts the refreshes it owes. It rises by one every
+``tREFI`` CK and falls by one at each REFab and at each completed REFsb set
+(every bank index refreshed once). Legal traffic keeps the debt at most
+``REF_POSTPONE`` after every rise and at least minus ``REF_PULLIN`` after every
+refresh. Refreshes with a time up to and including a CK are applied before the
+rise at that CK, so a refresh issued exactly at the deadline is legal. The time
+that drives the rises is the time up to which the subchannel's skid buffer has
+released every command, not the running clock, so a refresh that waits in the
+skid buffer is applied before its deadline is judged. A ``tREFI`` of zero stops
+the rises.
+
+The debt that traffic before a reset, an enable or a drop left behind is not
+seen, so the checker keeps a low and a high bound on it and reports only what
+breaks a limit for every debt and rise phase that legal earlier traffic could
+have left. Per rank it holds:
+
+============ ==================================================================
+Field        Meaning
+============ ==================================================================
+started      a refresh was seen since the point, so rise times exist
+rise time    the next rise, ``tREFI`` after the previous one
+low          low bound, a signed count
+skip         the low bound skips its next rise
+high         high bound, a signed count
+held         the high bound is held at ``REF_POSTPONE``
+last         the rank's last refresh since the point, if any
+============ ==================================================================
+
+At the point (reset, enable, or a drop of one of the rank's commands) the rank
+is not started, low is minus ``REF_PULLIN`` without skip, high is
+``REF_POSTPONE`` and held, and there is no last refresh. A drop is placed at
+the dropped command's CK, ahead of a rise at the same CK.
+
+A refresh at CK ``t`` is applied in this order.
+
+1. A rank that is not started starts: its next rise is ``t + tREFI``, low is
+   minus ``REF_PULLIN`` without skip, and high is ``REF_POSTPONE`` and not held.
+   Its REF_PULLIN check is skipped, because there is no previous refresh.
+2. Otherwise a held high bound is released and keeps its value, and a high
+   bound that is not held falls by one. The low bound falls by one, and if it
+   is then below minus ``REF_PULLIN`` it is set to minus ``REF_PULLIN`` and
+   skip is set. REF_PULLIN is then checked with ``-high`` as the measured value
+   (refreshes ahead), paired with the last refresh, and is broken when
+   ``-high`` exceeds ``REF_PULLIN``.
+3. The refresh becomes the last refresh.
+
+At each rise time of a started rank, after that CK's refreshes, the next rise
+moves on by ``tREFI`` and both bounds rise.
+
+* High: a high bound of ``REF_POSTPONE`` or more becomes held and keeps its
+  value. A held high bound stays. Otherwise it rises by one.
+* Low: with skip set, skip is cleared and the low bound keeps its value. This
+  is not a rise of the debt. Otherwise the low bound rises by one, which is a
+  rise of the debt and a checked REF_POSTPONE pair with ``REF_POSTPONE - low``
+  as its margin. REF_POSTPONE is broken when the rise takes the low bound from
+  ``REF_POSTPONE`` to ``REF_POSTPONE + 1``. It is reported at the rise time,
+  paired with the last refresh, with the low bound as measured value and the
+  register as programmed value. A low bound above ``REF_POSTPONE`` is
+  therefore reported again only after it has come back to the limit and
+  risen past it once more.
+
+A rank's debt is known when both bounds are equal, the low bound has no skip
+and the high bound is not held. While the traffic stays legal the bounds then
+move together and the rules reduce to a single debt counted from the first
+refresh after the point. A report does not join them: after a REF_POSTPONE
+report the high bound stays held at ``REF_POSTPONE``, and after a REF_PULLIN
+report the low bound stays at minus ``REF_PULLIN``.
+
+Note that the bounds share the rise phase of the first refresh after the point.
+A true phase that differs is covered by the skip and the held state, which only
+ever widen the bounds, so legal traffic is never reported whatever preceded the
+point. Legal traffic alone seldom makes the debt known again. It does so when a
+run of refreshes brings the high bound down to the low one, or when refreshes
+are withheld until the low bound reaches ``REF_POSTPONE``.
 
 RAA counts ACTs per bank. A REFab or a REFsb covering the bank lowers it by
 ``RAA_REF_DEC``, an RFMab or RFMsb covering it by ``RAAIMT``, never below zero.
