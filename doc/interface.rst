@@ -629,7 +629,7 @@ rise at that CK, so a refresh issued exactly at the deadline is legal. The time
 that drives the rises is the time up to which the subchannel's skid buffer has
 released every command, not the running clock, so a refresh that waits in the
 skid buffer is applied before its deadline is judged. A ``tREFI`` of zero stops
-the rises.
+the rises, and a ``tREFI`` from 1 to 127 is taken as 128.
 
 The debt that traffic before a reset, an enable or a drop left behind is not
 seen, so the checker keeps a low and a high bound on it and reports only what
@@ -723,3 +723,9 @@ Latency
 With the skid buffer empty, a violation event leaves the checker five clocks
 after the edge that sampled the later command, and the violation record is in
 the trace buffer within 16 clocks.
+
+The violation events of one subchannel leave the checker in internal-time
+order, a postponement report among the command events of its clock by its rise
+time (after a command at the same CK). At most six events of a subchannel leave
+in one clock. The rest leave in the following clocks, ahead of those clocks'
+own events, so a clock with more than six events delays its latest ones.
