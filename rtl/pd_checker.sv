@@ -67,6 +67,16 @@ module pd_checker #(
     end
   end
 
+  // The tracker takes at most one rise per rank in a clock, and the released
+  // time can jump by several clocks after a skid backlog, so a tREFI below
+  // MinRefi is taken as MinRefi.
+  localparam pd_pkg::pd_treg_t MinRefi = 16'd128;
+
+  pd_pkg::pd_treg_t refi;
+
+  assign refi = timing_q[pd_pkg::T_REFI] != '0 && timing_q[pd_pkg::T_REFI] < MinRefi ?
+                MinRefi : timing_q[pd_pkg::T_REFI];
+
   // one tracker and one checker per subchannel
   logic [Subchs-1:0][Lanes:0][Rules-1:0] broken;
   logic [Subchs-1:0][8:0]                skipped;
@@ -76,7 +86,10 @@ module pd_checker #(
 
   for (genvar s = 0; s < Subchs; s++) begin : g_subch
     pd_chk_lane_t [Lanes-1:0]        tracked;
+    // the tracker's report slot stays empty, postponement events are built per rank
+    // verilator lint_off UNUSEDSIGNAL
     pd_post_t                        post;
+    // verilator lint_on UNUSEDSIGNAL
     pd_rise_t [Cfg.NumRanks-1:0]     rise;
     pd_pkg::pd_ts_t                  offset;
     pd_pkg::pd_itime_t               wm;
@@ -92,7 +105,7 @@ module pd_checker #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .enable_i   (enable_i),
-      .refi_i     (timing_q[pd_pkg::T_REFI]),
+      .refi_i     (refi),
       .dec_step_i (dec_step_q),
       .imt_step_i (imt_step_q),
       .mmt_i      (timing_q[pd_pkg::T_RAAMMT]),
@@ -121,7 +134,6 @@ module pd_checker #(
       .margin_mask_i(margin_mask_q),
       .loads_i      (loads_q),
       .lanes_i      (tracked),
-      .post_i       (post),
       .rise_i       (rise),
       .offset_i     (offset),
       .wm_i         (wm),

@@ -1,24 +1,24 @@
 module pd_refresh_track #(
-    parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
 ) (
-    input  logic                                                                       clk_i,
-    input  logic                                                                       rst_ni,
-    input  pd_pkg::pd_lanes_t                                                          lanes_i,
-    input  pd_chk_pkg::pd_barrier_t                                                    barrier_i,
-    input  logic                    [pd_pkg::NumLanes-1:0]                             done_i,
-    input  logic                    [pd_pkg::NumLanes-1:0]                             unknown_i,
-    input  pd_pkg::pd_treg_t                                                           refi_i,
-    input  logic                    [    Cfg.NumRanks-1:0]                             due_i,
-    input  logic                    [    Cfg.NumRanks-1:0][      pd_pkg::NumLanes-1:0] after_i,
-    input  pd_pkg::pd_itime_t       [pd_pkg::NumLanes-1:0]                             restart_i,
-    output logic                    [    Cfg.NumRanks-1:0]                             known_o,
-    output pd_pkg::pd_itime_t       [    Cfg.NumRanks-1:0]                             deadline_o,
-    output pd_chk_pkg::pd_ref_t     [pd_pkg::NumLanes-1:0]                             prev_o,
-    output pd_chk_pkg::pd_chk_st_e  [pd_pkg::NumLanes-1:0]                             pullin_o,
-    output logic                    [pd_pkg::NumLanes-1:0][pd_chk_pkg::CountWidth-1:0] ahead_o,
-    output pd_chk_pkg::pd_post_t                                                       post_o,
-    output pd_chk_pkg::pd_rise_t    [    Cfg.NumRanks-1:0]                             rise_o,
-    output logic                                                                       hold_o
+  input  logic                                                 clk_i,
+  input  logic                                                 rst_ni,
+  input  pd_pkg::pd_lanes_t                                    lanes_i,
+  input  pd_chk_pkg::pd_barrier_t                              barrier_i,
+  input  logic [pd_pkg::NumLanes-1:0]                          done_i,
+  input  logic [pd_pkg::NumLanes-1:0]                          unknown_i,
+  input  pd_pkg::pd_treg_t                                     refi_i,
+  input  logic [Cfg.NumRanks-1:0]                              due_i,
+  input  logic [Cfg.NumRanks-1:0][pd_pkg::NumLanes-1:0]        after_i,
+  input  pd_pkg::pd_itime_t [pd_pkg::NumLanes-1:0]             restart_i,
+  output logic [Cfg.NumRanks-1:0]                              known_o,
+  output pd_pkg::pd_itime_t [Cfg.NumRanks-1:0]                 deadline_o,
+  output pd_chk_pkg::pd_ref_t [pd_pkg::NumLanes-1:0]           prev_o,
+  output pd_chk_pkg::pd_chk_st_e [pd_pkg::NumLanes-1:0]        pullin_o,
+  output logic [pd_pkg::NumLanes-1:0][pd_chk_pkg::CountWidth-1:0] ahead_o,
+  output pd_chk_pkg::pd_post_t                                 post_o,
+  output pd_chk_pkg::pd_rise_t [Cfg.NumRanks-1:0]              rise_o,
+  output logic                                                 hold_o
 );
 
   import pd_chk_pkg::*;
@@ -40,7 +40,6 @@ module pd_refresh_track #(
   pd_pkg::pd_itime_t [Ranks-1:0] deadline_q;
   pd_pkg::pd_itime_t [Ranks-1:0] last_itime_q;
   pd_pkg::pd_cmd_e   [Ranks-1:0] last_cmd_q;
-  pd_post_t          [Ranks-1:0] pending_q;
   pd_pkg::pd_itime_t [Ranks-1:0] next_deadline_q;
   logic              [Ranks-1:0] moved_q;
 
@@ -58,33 +57,63 @@ module pd_refresh_track #(
     end
   end
 
-  // bounds as each lane sees them
+  // Bounds as each lane sees them. Within a clock a bound moves by a few
+  // steps, so the walk over the lanes carries small deltas on top of the
+  // stored values (or on zero after a start) and tests for zero with compares
+  // of the stored values made ahead of it.
+  localparam int unsigned DeltaWidth = 4;
+  localparam int unsigned ZeroTests  = Lanes + 1;
+
+  typedef logic signed [DeltaWidth-1:0] delta_t;
+
   logic   [Ranks-1:0]                   started_end;
-  count_t [Ranks-1:0]                   low_end;
+  logic   [Ranks-1:0]                   low_table_end;
+  delta_t [Ranks-1:0]                   low_delta_end;
   logic   [Ranks-1:0]                   skip_end;
-  count_t [Ranks-1:0]                   high_end;
+  logic   [Ranks-1:0]                   high_table_end;
+  delta_t [Ranks-1:0]                   high_delta_end;
   logic   [Ranks-1:0]                   held_end;
   logic   [Ranks-1:0][LaneSrcWidth-1:0] last_src_end;
   logic   [Ranks-1:0]                   rise;
   logic   [Ranks-1:0]                   debt_rise;
-  count_t [Ranks-1:0]                   rise_low;
-  logic   [Ranks-1:0][LaneSrcWidth-1:0] rise_src;
+  logic   [Ranks-1:0]                   rise_table;
+  delta_t [Ranks-1:0]                   rise_delta;
   logic   [Ranks-1:0]                   restart;
   logic   [Ranks-1:0][LaneSrcWidth-1:0] restart_lane;
   logic   [Lanes-1:0]                   lane_started;
-  count_t [Lanes-1:0]                   lane_high;
+  logic   [Lanes-1:0]                   lane_high_table;
+  delta_t [Lanes-1:0]                   lane_high_delta;
   logic   [Lanes-1:0][LaneSrcWidth-1:0] lane_src;
 
+  // stored bounds equal to small counts
+  logic [Ranks-1:0][ZeroTests-1:0] low_is;
+  logic [Ranks-1:0][1:0]           high_is;
+
   always_comb begin
-    lane_started = '0;
-    lane_high    = '0;
-    lane_src     = '0;
+    for (int unsigned r = 0; r < Ranks; r++) begin
+      for (int unsigned v = 0; v < ZeroTests; v++) begin
+        low_is[r][v] = low_q[r] == count_t'(v);
+      end
+      high_is[r][0] = high_q[r] == count_t'(0);
+      high_is[r][1] = high_q[r] == count_t'(1);
+    end
+  end
+
+  always_comb begin
+    lane_started    = '0;
+    lane_high_table = '0;
+    lane_high_delta = '0;
+    lane_src        = '0;
     for (int unsigned r = 0; r < Ranks; r++) begin
       logic started;
-      count_t low;
+      logic low_table;
+      delta_t low_delta;
       logic skip;
-      count_t high;
+      logic high_table;
+      delta_t high_delta;
       logic held;
+      logic low_zero;
+      logic high_zero;
       logic [LaneSrcWidth-1:0] src;
       logic [LaneSrcWidth-1:0] rise_pos;
       logic [LaneSrcWidth:0] first_after;
@@ -97,21 +126,22 @@ module pd_refresh_track #(
       end
       rise_pos = first_after[LaneSrcWidth] ? first_after[LaneSrcWidth-1:0] : LaneSrcWidth'(Lanes);
 
-      started = started_q[r];
-      low = low_q[r];
-      skip = skip_q[r];
-      high = high_q[r];
-      held = held_q[r];
-      src = '0;
-      rise[r] = 1'b0;
-      debt_rise[r] = 1'b0;
-      rise_low[r] = '0;
-      rise_src[r] = '0;
-      restart[r] = 1'b0;
+      started         = started_q[r] && !barrier_i.clear;
+      low_zero        = 1'b0;
+      high_zero       = 1'b0;
+      low_table       = 1'b1;
+      low_delta       = '0;
+      skip            = skip_q[r];
+      high_table      = 1'b1;
+      high_delta      = '0;
+      held            = held_q[r];
+      src             = '0;
+      rise[r]         = 1'b0;
+      debt_rise[r]    = 1'b0;
+      rise_table[r]   = 1'b0;
+      rise_delta[r]   = '0;
+      restart[r]      = 1'b0;
       restart_lane[r] = '0;
-      if (barrier_i.clear) begin
-        started = 1'b0;
-      end
       for (int unsigned j = 0; j <= Lanes; j++) begin
         if (drop_at(barrier_i, r, j)) begin
           started = 1'b0;
@@ -120,18 +150,21 @@ module pd_refresh_track #(
         // rise of both bounds
         if (rise_pos == LaneSrcWidth'(j) && due[r] && started && !restart[r]) begin
           rise[r] = 1'b1;
-          if (high == '0) begin
+          high_zero = high_table ? (high_delta == delta_t'(0) && high_is[r][0]) ||
+                                   (high_delta == -delta_t'(1) && high_is[r][1]) :
+                                   high_delta == delta_t'(0);
+          if (high_zero) begin
             held = 1'b1;
           end else if (!held) begin
-            high = high - count_t'(1);
+            high_delta = high_delta - delta_t'(1);
           end
           if (skip) begin
             skip = 1'b0;
           end else begin
-            low          = low + count_t'(1);
-            debt_rise[r] = 1'b1;
-            rise_low[r]  = low;
-            rise_src[r]  = src;
+            low_delta     = low_delta + delta_t'(1);
+            debt_rise[r]  = 1'b1;
+            rise_table[r] = low_table;
+            rise_delta[r] = low_delta;
           end
         end
 
@@ -144,41 +177,63 @@ module pd_refresh_track #(
               if (held) begin
                 held = 1'b0;
               end else begin
-                high = high + count_t'(1);
+                high_delta = high_delta + delta_t'(1);
               end
-              if (low == '0) begin
+              low_zero = !low_table && low_delta == delta_t'(0);
+              for (int unsigned v = 0; v < ZeroTests; v++) begin
+                low_zero = low_zero || (low_table && low_delta == -delta_t'(v) && low_is[r][v]);
+              end
+              if (low_zero) begin
                 skip = 1'b1;
               end else begin
-                low = low - count_t'(1);
+                low_delta = low_delta - delta_t'(1);
               end
             end else begin
               started         = 1'b1;
-              low             = '0;
+              low_table       = 1'b0;
+              low_delta       = '0;
               skip            = 1'b0;
-              high            = '0;
+              high_table      = 1'b0;
+              high_delta      = '0;
               held            = 1'b0;
               restart[r]      = 1'b1;
               restart_lane[r] = LaneSrcWidth'(j);
             end
             src = LaneSrcWidth'(j + 1);
           end
-          lane_high[j] = high;
+          lane_high_table[j] = high_table;
+          lane_high_delta[j] = high_delta;
         end
       end
 
-      // a rank that is not started waits with the bounds of the point
-      if (!started) begin
-        low  = '0;
-        skip = 1'b0;
-        high = '0;
-        held = 1'b1;
-      end
-      started_end[r]  = started;
-      low_end[r]      = low;
-      skip_end[r]     = skip;
-      high_end[r]     = high;
-      held_end[r]     = held;
-      last_src_end[r] = src;
+      started_end[r]    = started;
+      low_table_end[r]  = low_table;
+      low_delta_end[r]  = low_delta;
+      skip_end[r]       = skip;
+      high_table_end[r] = high_table;
+      high_delta_end[r] = high_delta;
+      held_end[r]       = held;
+      last_src_end[r]   = src;
+    end
+  end
+
+  // whole bounds, off the walk
+  count_t [Ranks-1:0] low_end;
+  count_t [Ranks-1:0] high_end;
+  count_t [Ranks-1:0] rise_low;
+  count_t [Lanes-1:0] lane_high;
+
+  always_comb begin
+    for (int unsigned r = 0; r < Ranks; r++) begin
+      low_end[r]  = (low_table_end[r] ? low_q[r] : count_t'(0)) + count_t'(low_delta_end[r]);
+      high_end[r] = (high_table_end[r] ? high_q[r] : count_t'(0)) + count_t'(high_delta_end[r]);
+      rise_low[r] = (rise_table[r] ? low_q[r] : count_t'(0)) + count_t'(rise_delta[r]);
+    end
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      int unsigned rank;
+      rank         = int'(lanes_i[k].rank) < Ranks ? int'(lanes_i[k].rank) : 0;
+      lane_high[k] = (lane_high_table[k] ? high_q[rank] : count_t'(0)) +
+                     count_t'(lane_high_delta[k]);
     end
   end
 
@@ -209,38 +264,18 @@ module pd_refresh_track #(
     end
   end
 
-  // rises of this clock, one report slot
-  pd_post_t [Ranks-1:0] rising;
-  pd_post_t [Ranks-1:0] waiting;
-  logic     [Ranks-1:0] emit;
-
+  // Every rise of the low bound goes out per rank. The checker builds the
+  // postponement events from these, so the report slot stays empty.
   always_comb begin
     for (int unsigned r = 0; r < Ranks; r++) begin
-      rising[r]       = '0;
-      rising[r].valid = debt_rise[r];
-      rising[r].rank  = pd_pkg::pd_rank_t'(r);
-      rising[r].itime = deadline_q[r];
-      rising[r].debt  = rise_low[r];
-      rising[r].check = debt_rise[r];
-      if (rise_src[r] == '0) begin
-        rising[r].ref_itime = last_itime_q[r];
-        rising[r].ref_cmd   = last_cmd_q[r];
-      end else begin
-        rising[r].ref_itime = itime_at(lanes_i, rise_src[r] - 1'b1);
-        rising[r].ref_cmd   = cmd_at(lanes_i, rise_src[r] - 1'b1);
-      end
-      waiting[r] = pending_q[r].valid ? pending_q[r] : rising[r];
       rise_o[r].valid = debt_rise[r];
-      rise_o[r].debt = rising[r].debt;
+      rise_o[r].debt  = rise_low[r];
       rise_o[r].itime = deadline_q[r];
     end
-    emit = '0;
-    for (int r = Ranks - 1; r >= 0; r--) begin
-      if (waiting[r].valid) begin
-        emit = Ranks'(1) << r;
-      end
-    end
   end
+
+  assign post_o = '0;
+  assign hold_o = 1'b0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,18 +287,16 @@ module pd_refresh_track #(
       deadline_q      <= '0;
       last_itime_q    <= '0;
       last_cmd_q      <= '{default: pd_pkg::CMD_NONE};
-      pending_q       <= '0;
-      post_o          <= '0;
       next_deadline_q <= '0;
       moved_q         <= '0;
     end else begin
-      post_o <= '0;
       for (int unsigned r = 0; r < Ranks; r++) begin
+        // a rank that is not started waits with the bounds of the point
         started_q[r]       <= started_end[r];
-        low_q[r]           <= low_end[r];
-        skip_q[r]          <= skip_end[r];
-        high_q[r]          <= high_end[r];
-        held_q[r]          <= held_end[r];
+        low_q[r]           <= started_end[r] ? low_end[r] : count_t'(0);
+        skip_q[r]          <= started_end[r] && skip_end[r];
+        high_q[r]          <= started_end[r] ? high_end[r] : count_t'(0);
+        held_q[r]          <= !started_end[r] || held_end[r];
         // the next deadline is summed a clock ahead, which holds because a
         // rank's deadlines are at least two clocks apart
         next_deadline_q[r] <= deadline_q[r] + pd_pkg::pd_itime_t'(refi_i);
@@ -280,20 +313,7 @@ module pd_refresh_track #(
           last_itime_q[r] <= itime_at(lanes_i, last_src_end[r] - 1'b1);
           last_cmd_q[r]   <= cmd_at(lanes_i, last_src_end[r] - 1'b1);
         end
-        if (emit[r]) begin
-          post_o <= waiting[r];
-        end
-        // a rank rises at most once in tREFI, so a waiting rise is never overwritten
-        pending_q[r] <= emit[r] ? (pending_q[r].valid && debt_rise[r] ? rising[r] : '0) : waiting[r];
       end
-    end
-  end
-
-  // a rise that waits for the report slot holds the watermark
-  always_comb begin
-    hold_o = 1'b0;
-    for (int unsigned r = 0; r < Ranks; r++) begin
-      hold_o = hold_o || (waiting[r].valid && !emit[r]);
     end
   end
 

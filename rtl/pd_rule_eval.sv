@@ -1,24 +1,22 @@
 module pd_rule_eval #(
-    parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
-    input  pd_pkg::pd_timing_t                               timing_i,
-    input  logic                      [                63:0] rule_enable_i,
-    input  pd_chk_pkg::pd_loads_t                            loads_i,
-    input  pd_chk_pkg::pd_chk_lane_t  [pd_pkg::NumLanes-1:0] lanes_i,
-    input  pd_chk_pkg::pd_post_t                             post_i,
-    input  pd_chk_pkg::pd_rise_t      [    Cfg.NumRanks-1:0] rise_i,
-    input  pd_pkg::pd_ts_t                                   offset_i,
-    output pd_chk_pkg::pd_eval_t      [pd_pkg::NumLanes-1:0] eval_o,
-    output pd_chk_pkg::pd_post_eval_t                        post_o,
-    output pd_chk_pkg::pd_rise_eval_t [    Cfg.NumRanks-1:0] rise_o
+  input  logic                                            clk_i,
+  input  logic                                            rst_ni,
+  input  pd_pkg::pd_timing_t                              timing_i,
+  input  logic [63:0]                                     rule_enable_i,
+  input  pd_chk_pkg::pd_loads_t                           loads_i,
+  input  pd_chk_pkg::pd_chk_lane_t [pd_pkg::NumLanes-1:0] lanes_i,
+  input  pd_chk_pkg::pd_rise_t [Cfg.NumRanks-1:0]         rise_i,
+  input  pd_pkg::pd_ts_t                                  offset_i,
+  output pd_chk_pkg::pd_eval_t [pd_pkg::NumLanes-1:0]     eval_o,
+  output pd_chk_pkg::pd_rise_eval_t [Cfg.NumRanks-1:0]    rise_o
 );
 
   import pd_chk_pkg::*;
 
-  localparam int unsigned Lanes = pd_pkg::NumLanes;
-  localparam int unsigned Rules = pd_pkg::NumRules;
+  localparam int unsigned Lanes   = pd_pkg::NumLanes;
+  localparam int unsigned Rules   = pd_pkg::NumRules;
   localparam int unsigned SpWidth = pd_pkg::SpacingWidth;
   localparam pd_pkg::pd_ts_t TsMask = Cfg.TsWidth >= 64 ? '1 :
                                       (pd_pkg::pd_ts_t'(1) << Cfg.TsWidth) - 1'b1;
@@ -42,8 +40,8 @@ module pd_rule_eval #(
       logic [LaneSrcWidth:0] legal_pick;
       int unsigned full_slot;
 
-      lane           = lanes_i[k];
-      eval_d[k]      = '0;
+      lane      = lanes_i[k];
+      eval_d[k] = '0;
       eval_d[k].lane = lane.lane;
       eval_d[k].act  = lane.dec.act;
 
@@ -61,13 +59,13 @@ module pd_rule_eval #(
         int unsigned s;
         pd_chk_st_e st;
         logic [RegWidth-1:0] value;
-        rule = pd_pkg::pd_rule_e'(r);
-        s = rule_slot(rule);
-        st = lane.check && rule_enable_i[r] && timing_applies(rule, lane.dec, lane.slot[s].cmd) ?
-            lane.slot[s].st : CHK_NONE;
+        rule  = pd_pkg::pd_rule_e'(r);
+        s     = rule_slot(rule);
+        st    = lane.check && rule_enable_i[r] && timing_applies(rule, lane.dec, lane.slot[s].cmd) ?
+                lane.slot[s].st : CHK_NONE;
         value = rule_reg(rule, timing_i, lane.slot[s].cmd);
         eval_d[k].checked[r] = st == CHK_CHECK;
-        eval_d[k].skip[r] = st == CHK_SKIP;
+        eval_d[k].skip[r]    = st == CHK_SKIP;
         eval_d[k].broken[r]  = st == CHK_CHECK && {1'b0, eval_d[k].spacing[s]} < (SpWidth+1)'(value);
       end
 
@@ -75,16 +73,16 @@ module pd_rule_eval #(
       for (int unsigned r = 0; r < NumLegal; r++) begin
         pd_chk_st_e st;
         st = lane.check && rule_enable_i[r] ? lane.legal[r] : CHK_NONE;
-        eval_d[k].skip[r] = st == CHK_SKIP;
+        eval_d[k].skip[r]   = st == CHK_SKIP;
         eval_d[k].broken[r] = st == CHK_CHECK;
       end
 
       // count rules; RAA is judged one stage later
       if (lane.check && rule_enable_i[pd_pkg::R_REF_PULLIN]) begin
         eval_d[k].checked[pd_pkg::R_REF_PULLIN] = lane.pullin == CHK_CHECK;
-        eval_d[k].skip[pd_pkg::R_REF_PULLIN] = lane.pullin == CHK_SKIP;
-        eval_d[k].broken[pd_pkg::R_REF_PULLIN] = lane.pullin == CHK_CHECK &&
-            $signed(lane.ahead) > postpone + pullin;
+        eval_d[k].skip[pd_pkg::R_REF_PULLIN]    = lane.pullin == CHK_SKIP;
+        eval_d[k].broken[pd_pkg::R_REF_PULLIN]  =
+          lane.pullin == CHK_CHECK && $signed(lane.ahead) > postpone + pullin;
       end
       if (lane.check && rule_enable_i[pd_pkg::R_RAA_MMT] && lane.dec.act) begin
         eval_d[k].checked[pd_pkg::R_RAA_MMT] = lane.slot[SlotBank].st == CHK_CHECK;
@@ -106,43 +104,21 @@ module pd_rule_eval #(
       end else begin
         full_slot = SlotClose;
       end
-      eval_d[k].full_itime     = lane.slot[full_slot].itime;
-      eval_d[k].full_cmd       = lane.slot[full_slot].cmd;
-      eval_d[k].full_bg        = lane.slot[full_slot].bg;
-      eval_d[k].full_bank      = lane.slot[full_slot].bank;
-      eval_d[k].full_spacing   = eval_d[k].spacing[full_slot];
+      eval_d[k].full_itime   = lane.slot[full_slot].itime;
+      eval_d[k].full_cmd     = lane.slot[full_slot].cmd;
+      eval_d[k].full_bg      = lane.slot[full_slot].bg;
+      eval_d[k].full_bank    = lane.slot[full_slot].bank;
+      eval_d[k].full_spacing = eval_d[k].spacing[full_slot];
 
       // time base and loads
       eval_d[k].offset         = (lane.lane.ts - lane.lane.itime) & TsMask;
       eval_d[k].itime_high_dec = lane.lane.itime[pd_pkg::ITimeWidth-1:SpWidth] - 1'b1;
       eval_d[k].ts_high_dec    = lane.lane.ts[pd_pkg::TsMaxWidth-1:SpWidth] - 1'b1;
-      load                     = load_before(loads_i, lane.lane.itime);
-      eval_d[k].load_valid     = load[pd_pkg::ITimeWidth];
-      eval_d[k].load_itime     = load[pd_pkg::ITimeWidth-1:0];
-      eval_d[k].load_gap       = spacing(lane.lane.itime, load[pd_pkg::ITimeWidth-1:0]);
+      load = load_before(loads_i, lane.lane.itime);
+      eval_d[k].load_valid = load[pd_pkg::ITimeWidth];
+      eval_d[k].load_itime = load[pd_pkg::ITimeWidth-1:0];
+      eval_d[k].load_gap   = spacing(lane.lane.itime, load[pd_pkg::ITimeWidth-1:0]);
     end
-  end
-
-  // postponement
-  pd_post_eval_t post_d;
-
-  always_comb begin
-    logic [pd_pkg::ITimeWidth:0] load;
-    count_t debt;
-    debt             = $signed(post_i.debt) - pullin;
-    post_d           = '0;
-    post_d.valid     = post_i.valid;
-    post_d.check     = post_i.check && rule_enable_i[pd_pkg::R_REF_POSTPONE];
-    post_d.broken    = post_d.check && debt == postpone + count_t'(1);
-    post_d.rank      = post_i.rank;
-    post_d.itime     = post_i.itime;
-    post_d.ts        = (post_i.itime + offset_i) & TsMask;
-    post_d.ref_itime = post_i.ref_itime;
-    post_d.ref_cmd   = post_i.ref_cmd;
-    post_d.debt      = debt;
-    post_d.offset    = offset_i;
-    load             = load_before(loads_i, post_i.itime);
-    post_d.straddle  = load[pd_pkg::ITimeWidth] && post_i.ref_itime < load[pd_pkg::ITimeWidth-1:0];
   end
 
   // every rise of the clock, for counts and margins
@@ -163,11 +139,9 @@ module pd_rule_eval #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eval_o <= '0;
-      post_o <= '0;
       rise_o <= '0;
     end else begin
       eval_o <= eval_d;
-      post_o <= post_d;
       rise_o <= rise_d;
     end
   end

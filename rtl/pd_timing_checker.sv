@@ -9,7 +9,6 @@ module pd_timing_checker #(
   input  logic [63:0]                                             margin_mask_i,
   input  pd_chk_pkg::pd_loads_t                                   loads_i,
   input  pd_chk_pkg::pd_chk_lane_t [pd_pkg::NumLanes-1:0]         lanes_i,
-  input  pd_chk_pkg::pd_post_t                                    post_i,
   input  pd_chk_pkg::pd_rise_t [Cfg.NumRanks-1:0]                 rise_i,
   input  pd_pkg::pd_ts_t                                          offset_i,
   input  pd_pkg::pd_itime_t                                       wm_i,
@@ -32,8 +31,15 @@ module pd_timing_checker #(
   import pd_chk_pkg::*;
 
   localparam int unsigned Lanes   = pd_pkg::NumLanes;
+  localparam int unsigned Ranks   = Cfg.NumRanks;
+  localparam int unsigned Events  = Lanes + 1;
+  localparam int unsigned Cands   = Lanes + Ranks;
+  localparam int unsigned Carry   = Ranks;
+  localparam int unsigned CarryWidth  = $clog2(Carry + 1);
+  localparam int unsigned StreamWidth = $clog2(Events + Carry + 1);
   localparam int unsigned Rules   = pd_pkg::NumRules;
   localparam int unsigned SpWidth = pd_pkg::SpacingWidth;
+  localparam int unsigned OrderWidth = 16;
   localparam pd_pkg::pd_ts_t TsMask = Cfg.TsWidth >= 64 ? '1 :
                                       (pd_pkg::pd_ts_t'(1) << Cfg.TsWidth) - 1'b1;
 
@@ -41,7 +47,6 @@ module pd_timing_checker #(
 
   // rule evaluation
   pd_eval_t [Lanes-1:0] eval;
-  pd_post_eval_t        post;
   pd_rise_eval_t [Cfg.NumRanks-1:0] rise;
   pd_pkg::pd_itime_t    wm_q;
   pd_pkg::pd_drop_t     drop_q;
@@ -56,13 +61,67 @@ module pd_timing_checker #(
     .rule_enable_i(rule_enable_i),
     .loads_i      (loads_i),
     .lanes_i      (lanes_i),
-    .post_i       (post_i),
     .rise_i       (rise_i),
     .offset_i     (offset_i),
     .eval_o       (eval),
-    .post_o       (post),
     .rise_o       (rise)
   );
+
+  // Postponement reference: the rank's last refresh up to the rise. A REFsb
+  // whose pull-in check is made completes a set, because a set is known only
+  // after a REFab, which also starts the debt.
+  pd_pkg::pd_itime_t [Ranks-1:0] last_itime_q;
+  pd_pkg::pd_cmd_e [Ranks-1:0]   last_cmd_q;
+  pd_pkg::pd_itime_t [Ranks-1:0] last_itime_d;
+  pd_pkg::pd_cmd_e [Ranks-1:0]   last_cmd_d;
+  pd_pkg::pd_itime_t [Ranks-1:0] ref_itime_d;
+  pd_pkg::pd_cmd_e [Ranks-1:0]   ref_cmd_d;
+  logic [Ranks-1:0]              ref_straddle_d;
+  pd_pkg::pd_itime_t [Ranks-1:0] ref_itime_q;
+  pd_pkg::pd_cmd_e [Ranks-1:0]   ref_cmd_q;
+  logic [Ranks-1:0]              ref_straddle_q;
+
+  always_comb begin
+    for (int unsigned r = 0; r < Ranks; r++) begin
+      logic [pd_pkg::ITimeWidth:0] load;
+      last_itime_d[r] = last_itime_q[r];
+      last_cmd_d[r]   = last_cmd_q[r];
+      ref_itime_d[r]  = last_itime_q[r];
+      ref_cmd_d[r]    = last_cmd_q[r];
+      for (int unsigned k = 0; k < Lanes; k++) begin
+        logic refresh;
+        refresh = lanes_i[k].dec.valid && int'(lanes_i[k].lane.rank) == int'(r) &&
+                  (lanes_i[k].dec.refab || (lanes_i[k].dec.refsb && lanes_i[k].pullin == CHK_CHECK));
+        if (refresh) begin
+          last_itime_d[r] = lanes_i[k].lane.itime;
+          last_cmd_d[r]   = lanes_i[k].lane.cmd;
+          if (!after_near(OrderWidth'(lanes_i[k].lane.itime), OrderWidth'(rise_i[r].itime))) begin
+            ref_itime_d[r] = lanes_i[k].lane.itime;
+            ref_cmd_d[r]   = lanes_i[k].lane.cmd;
+          end
+        end
+      end
+      load              = load_before(loads_i, rise_i[r].itime);
+      ref_straddle_d[r] = load[pd_pkg::ITimeWidth] &&
+                          ref_itime_d[r] < load[pd_pkg::ITimeWidth-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_itime_q   <= '0;
+      last_cmd_q     <= '{default: pd_pkg::CMD_NONE};
+      ref_itime_q    <= '0;
+      ref_cmd_q      <= '{default: pd_pkg::CMD_NONE};
+      ref_straddle_q <= '0;
+    end else begin
+      last_itime_q   <= last_itime_d;
+      last_cmd_q     <= last_cmd_d;
+      ref_itime_q    <= ref_itime_d;
+      ref_cmd_q      <= ref_cmd_d;
+      ref_straddle_q <= ref_straddle_d;
+    end
+  end
 
   // earlier part of a time: the high part drops by one when the low part borrows
   function automatic logic [63:0] minus_spacing(logic [63:0] later, logic [HighWidth-1:0] high_dec,
@@ -76,9 +135,18 @@ module pd_timing_checker #(
     return SpWidth'(count);
   endfunction
 
+  // The events of a clock and the carried ones lie within a few clocks of each
+  // other, so the order compare is narrow.
+  function automatic logic after_near(logic [OrderWidth-1:0] a, logic [OrderWidth-1:0] b);
+    logic [OrderWidth-1:0] diff;
+    diff = a - b;
+    return !diff[OrderWidth-1] && diff != '0;
+  endfunction
+
   // broken rules, winner and event
   logic [Lanes:0][Rules-1:0] broken;
-  pd_pkg::pd_viol_t [Lanes:0] viol_d;
+  pd_pkg::pd_viol_t [Lanes-1:0] viol_d;
+  pd_pkg::pd_viol_t [Ranks-1:0] post_viol;
 
   always_comb begin
     broken       = '0;
@@ -148,23 +216,25 @@ module pd_timing_checker #(
 
     end
 
-    // postponement
-    broken[Lanes]                        = '0;
-    broken[Lanes][pd_pkg::R_REF_POSTPONE] = post.broken;
-    viol_d[Lanes]              = '0;
-    viol_d[Lanes].valid        = post.broken;
-    viol_d[Lanes].rule         = pd_pkg::R_REF_POSTPONE;
-    viol_d[Lanes].subch        = pd_pkg::pd_subch_t'(Subch);
-    viol_d[Lanes].rank         = post.rank;
-    viol_d[Lanes].first_cmd    = post.ref_cmd;
-    viol_d[Lanes].second_cmd   = pd_pkg::CMD_NONE;
-    viol_d[Lanes].first_itime  = post.ref_itime;
-    viol_d[Lanes].second_itime = post.itime;
-    viol_d[Lanes].first_ts     = (post.ref_itime + post.offset) & TsMask;
-    viol_d[Lanes].second_ts    = post.ts;
-    viol_d[Lanes].straddle     = post.straddle;
-    viol_d[Lanes].measured     = saturate_count(post.debt);
-    viol_d[Lanes].programmed   = SpWidth'(timing_i[pd_pkg::T_REF_POSTPONE]);
+    // postponement, one event per rank
+    broken[Lanes] = '0;
+    for (int unsigned r = 0; r < Ranks; r++) begin
+      broken[Lanes][pd_pkg::R_REF_POSTPONE] = broken[Lanes][pd_pkg::R_REF_POSTPONE] || rise[r].broken;
+      post_viol[r]              = '0;
+      post_viol[r].valid        = rise[r].broken;
+      post_viol[r].rule         = pd_pkg::R_REF_POSTPONE;
+      post_viol[r].subch        = pd_pkg::pd_subch_t'(Subch);
+      post_viol[r].rank         = pd_pkg::pd_rank_t'(r);
+      post_viol[r].first_cmd    = ref_cmd_q[r];
+      post_viol[r].second_cmd   = pd_pkg::CMD_NONE;
+      post_viol[r].first_itime  = ref_itime_q[r];
+      post_viol[r].second_itime = rise[r].itime;
+      post_viol[r].first_ts     = (ref_itime_q[r] + rise[r].ts - rise[r].itime) & TsMask;
+      post_viol[r].second_ts    = rise[r].ts;
+      post_viol[r].straddle     = ref_straddle_q[r];
+      post_viol[r].measured     = saturate_count(rise[r].debt);
+      post_viol[r].programmed   = SpWidth'(timing_i[pd_pkg::T_REF_POSTPONE]);
+    end
   end
 
   // every debt rise of the clock is counted and gives a margin, even when its
@@ -190,6 +260,63 @@ module pd_timing_checker #(
     end
   end
 
+  // Events in time order. The lanes are already in order and a rise falls
+  // after the lanes up to its time, a refresh at the rise time included. A
+  // clock with more events than outputs passes the latest ones to the next
+  // clock, ahead of that clock's own, and holds the watermark below them.
+  pd_pkg::pd_viol_t [Cands-1:0]          cand;
+  logic [Cands-1:0][OrderWidth-1:0]      key;
+  logic [Cands-1:0][Cands-1:0]           precedes;
+  pd_pkg::pd_viol_t [Carry-1:0]          carry_q;
+  logic [CarryWidth-1:0]                 carry_count_q;
+  pd_pkg::pd_viol_t [Events+Carry-1:0]   stream;
+  logic [StreamWidth-1:0]                stream_count;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Cands; c++) begin
+      cand[c] = c < Lanes ? viol_d[c] : post_viol[c-Lanes];
+      key[c]  = OrderWidth'(cand[c].second_itime);
+    end
+    for (int unsigned a = 0; a < Cands; a++) begin
+      for (int unsigned b = 0; b < Cands; b++) begin
+        if (a < Lanes && b < Lanes) begin
+          precedes[a][b] = a < b;
+        end else if (a < Lanes) begin
+          precedes[a][b] = !after_near(key[a], key[b]);
+        end else if (b < Lanes) begin
+          precedes[a][b] = after_near(key[b], key[a]);
+        end else begin
+          precedes[a][b] = after_near(key[b], key[a]) || (key[a] == key[b] && a < b);
+        end
+      end
+    end
+
+    stream       = '0;
+    stream_count = StreamWidth'(carry_count_q);
+    for (int unsigned m = 0; m < Carry; m++) begin
+      if (m < int'(carry_count_q)) begin
+        stream[m] = carry_q[m];
+      end
+    end
+    for (int unsigned c = 0; c < Cands; c++) begin
+      logic [StreamWidth-1:0] place;
+      place = StreamWidth'(carry_count_q);
+      for (int unsigned d = 0; d < Cands; d++) begin
+        if (d != c && cand[d].valid && precedes[d][c]) begin
+          place = place + 1'b1;
+        end
+      end
+      if (cand[c].valid) begin
+        stream_count = stream_count + 1'b1;
+        for (int unsigned i = 0; i < Events + Carry; i++) begin
+          if (int'(place) == i) begin
+            stream[i] = cand[c];
+          end
+        end
+      end
+    end
+  end
+
   // output stage
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -202,6 +329,8 @@ module pd_timing_checker #(
       released_o   <= '0;
       viol_o       <= '0;
       viol_wm_o    <= '0;
+      carry_q      <= '0;
+      carry_count_q <= '0;
       broken_o     <= '0;
       postpone_count_o <= '0;
       skipped_o    <= '0;
@@ -214,8 +343,16 @@ module pd_timing_checker #(
       end
       drop_o         <= drop_q;
       released_o     <= released_q;
-      viol_o         <= viol_d;
+      viol_o         <= stream[Events-1:0];
       viol_wm_o      <= wm_q;
+      carry_q        <= stream[Events+Carry-1:Events];
+      carry_count_q  <= '0;
+      if (int'(stream_count) > Events) begin
+        carry_count_q <= CarryWidth'(int'(stream_count) - Events);
+        if (stream[Events].second_itime < wm_q) begin
+          viol_wm_o <= stream[Events].second_itime;
+        end
+      end
       broken_o       <= broken;
       postpone_count_o <= postpone_count_d;
       skipped_o      <= skipped_d;
@@ -242,23 +379,24 @@ module pd_timing_checker #(
   for (genvar k = 0; k <= Lanes; k++) begin : g_assert
     ap_others_excl_rule: assert property (@(posedge clk_i) disable iff (!rst_ni)
       viol_o[k].valid |-> !viol_o[k].others[viol_o[k].rule]);
-    ap_rule_broken: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      viol_o[k].valid == |broken_o[k]);
-    if (k < Lanes) begin : g_lane
-      ap_viol_has_lane: assert property (@(posedge clk_i) disable iff (!rst_ni)
-        viol_o[k].valid |-> lanes_o[k].valid);
-      ap_viol_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
-        viol_o[k].valid |-> viol_o[k].first_itime <= viol_o[k].second_itime);
-    end
+    ap_viol_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      viol_o[k].valid |-> viol_o[k].first_itime <= viol_o[k].second_itime);
     ap_viol_above_wm: assert property (@(posedge clk_i) disable iff (!rst_ni)
       viol_o[k].valid |-> viol_o[k].second_itime >= $past(viol_wm_o));
+    if (k > 0) begin : g_later
+      ap_viol_time_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        viol_o[k].valid |-> viol_o[k-1].valid &&
+                            viol_o[k-1].second_itime <= viol_o[k].second_itime);
+    end
   end
   for (genvar k = 1; k < Lanes; k++) begin : g_order
     ap_lane_time_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
       lanes_o[k].valid |-> lanes_o[k-1].valid && lanes_o[k-1].itime < lanes_o[k].itime);
   end
-  ap_post_checked: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    post.broken |-> post.valid && post.check);
+  ap_carry_fits: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    int'(stream_count) <= Events + Carry);
+  ap_carry_before_wm: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    carry_count_q != '0 |-> carry_q[0].second_itime >= viol_wm_o);
   ap_wm_monotone: assert property (@(posedge clk_i) disable iff (!rst_ni)
     viol_wm_o >= $past(viol_wm_o));
 `endif
