@@ -443,77 +443,72 @@ module tb_checker #(
 
   task automatic check_events();
     for (int s = 0; s < NumSubch; s++) begin
-      // events of commands, at their lane and clock
-      for (int i = 0; i < NumLanes; i++) begin
+      // Every event of the clock, in index order, which must be time order. A
+      // command's event is due in its clock, a time-driven report comes in
+      // order within a fixed latency.
+      bit seen_any = 0;
+      pd_itime_t seen_itime = '0;
+      for (int i = 0; i <= NumLanes; i++) begin
         pd_viol_t got = viol[s][i];
         if (got.valid !== 1'b0 && got.valid !== 1'b1) fail($sformatf("viol_o[%0d][%0d] valid is X", s, i));
-        if (got.valid === 1'b1) begin
-          dut_events++;
-          if (longint'(got.second_itime) < longint'(wm_prev[s]) && wm_valid) begin
-            fail($sformatf("event at itime %0d below the earlier watermark %0d", got.second_itime,
-                           wm_prev[s]));
-          end
+        if (got.valid !== 1'b1) continue;
+        dut_events++;
+        if (longint'(got.second_itime) < longint'(wm_prev[s]) && wm_valid) begin
+          fail($sformatf("event at itime %0d below the earlier watermark %0d", got.second_itime,
+                         wm_prev[s]));
         end
-      end
-      for (int i = 0; i < NumLanes; i++) begin
-        pd_viol_t got = viol[s][i];
-        int found = -1;
-        for (int k = 0; k < expected_lane[s].size() && expected_lane[s][k].due <= cycle; k++) begin
-          if (expected_lane[s][k].due == cycle && expected_lane[s][k].lane == i) found = k;
+        if (seen_any && got.second_itime < seen_itime) begin
+          fail($sformatf("sub %0d: event %0d at itime %0d follows one at itime %0d", s, i,
+                         got.second_itime, seen_itime));
         end
-        if (found >= 0) begin
-          expect_t e = expected_lane[s][found];
-          if (got.valid !== 1'b1) begin
-            fail($sformatf("sub %0d lane %0d: no event, expected %s", s, i, viol_text(e.viol)));
-          end else if (!viol_equal(got, e.viol)) begin
-            fail($sformatf("sub %0d lane %0d:\n   got      %s\n   expected %s", s, i,
-                           viol_text(got), viol_text(e.viol)));
-          end
-          if (lane_latency < 0 && got.valid === 1'b1) lane_latency = e.due - cycle + 3;
-          expected_lane[s].delete(found);
-        end else if (got.valid === 1'b1) begin
-          string near = "";
-          for (int k = 0; k < expected_lane[s].size(); k++) begin
-            if (viol_equal(got, expected_lane[s][k].viol)) begin
-              near = $sformatf(" (the model has it on lane %0d %0d clocks from here)",
-                               expected_lane[s][k].lane, expected_lane[s][k].due - cycle);
+        seen_any   = 1;
+        seen_itime = got.second_itime;
+        if (got.rule == R_REF_POSTPONE && got.second_cmd == CMD_NONE) begin
+          if (expected_time[s].size() == 0) begin
+            fail($sformatf("sub %0d: unexpected time-driven report %s", s, viol_text(got)));
+          end else begin
+            expect_t e = expected_time[s].pop_front();
+            if (!viol_equal(got, e.viol)) begin
+              fail($sformatf("sub %0d time-driven:\n   got      %s\n   expected %s", s,
+                             viol_text(got), viol_text(e.viol)));
+            end
+            if (time_latency < 0) begin
+              time_latency = cycle - e.due + 3;
+              $display("time-driven report seen %0d clocks after the clock whose released passed it",
+                       time_latency);
+            end else if (cycle - e.due + 3 != time_latency) begin
+              fail($sformatf("time-driven report latency %0d, earlier %0d", cycle - e.due + 3,
+                             time_latency));
             end
           end
-          fail($sformatf("sub %0d lane %0d: unexpected event %s%s", s, i, viol_text(got), near));
+        end else begin
+          int found = -1;
+          for (int k = 0; k < expected_lane[s].size() && expected_lane[s][k].due <= cycle; k++) begin
+            if (found < 0 && expected_lane[s][k].due == cycle && viol_equal(got, expected_lane[s][k].viol)) begin
+              found = k;
+            end
+          end
+          if (found >= 0) begin
+            if (lane_latency < 0) lane_latency = expected_lane[s][found].due - cycle + 3;
+            expected_lane[s].delete(found);
+          end else begin
+            string near = "";
+            for (int k = 0; k < expected_lane[s].size(); k++) begin
+              if (viol_equal(got, expected_lane[s][k].viol)) begin
+                near = $sformatf(" (the model has it on lane %0d %0d clocks from here)",
+                                 expected_lane[s][k].lane, expected_lane[s][k].due - cycle);
+              end
+            end
+            fail($sformatf("sub %0d index %0d: unexpected event %s%s", s, i, viol_text(got), near));
+          end
         end
       end
-      while (expected_lane[s].size() > 0 && expected_lane[s][0].due < cycle) begin
+      while (expected_lane[s].size() > 0 && expected_lane[s][0].due <= cycle) begin
         fail($sformatf("sub %0d: expected event never seen: %s", s,
                        viol_text(expected_lane[s][0].viol)));
         void'(expected_lane[s].pop_front());
       end
 
-      // time-driven reports, in order
-      if (viol[s][TimeLanes].valid === 1'b1) begin
-        pd_viol_t got = viol[s][TimeLanes];
-        dut_events++;
-        if (wm_valid && got.second_itime < wm_prev[s]) begin
-          fail($sformatf("time-driven report at itime %0d below the earlier watermark %0d",
-                         got.second_itime, wm_prev[s]));
-        end
-        if (expected_time[s].size() == 0) begin
-          fail($sformatf("sub %0d: unexpected time-driven report %s", s, viol_text(got)));
-        end else begin
-          expect_t e = expected_time[s].pop_front();
-          if (!viol_equal(got, e.viol)) begin
-            fail($sformatf("sub %0d time-driven:\n   got      %s\n   expected %s", s,
-                           viol_text(got), viol_text(e.viol)));
-          end
-          if (time_latency < 0) begin
-            time_latency = cycle - e.due + 3;
-            $display("time-driven report seen %0d clocks after the clock whose released passed it",
-                     time_latency);
-          end else if (cycle - e.due + 3 != time_latency) begin
-            fail($sformatf("time-driven report latency %0d, earlier %0d", cycle - e.due + 3,
-                           time_latency));
-          end
-        end
-      end
       while (expected_time[s].size() > 0 && expected_time[s][0].due + 16 < cycle) begin
         fail($sformatf("sub %0d: time-driven report never seen: %s", s,
                        viol_text(expected_time[s][0].viol)));
@@ -1280,6 +1275,33 @@ module tb_checker #(
     end
   endtask
 
+  // Two ranks pass the postponement limit two CK apart in one clock, between
+  // events of commands of the same clock. The events must leave in time order,
+  // the command at a rise's own CK ahead of the report.
+  task automatic test_post_order();
+    pd_timing_t values = team_timing();
+    values[T_REFI] = 256;
+    values[T_REF_POSTPONE] = 1;
+    values[T_REF_PULLIN] = 0;
+    set_timing_all(values);
+    apply_reset(4);
+    put(8, CMD_PREAB, 0);
+    put(10, CMD_PREAB, 1);
+    put(17, CMD_REFAB, 0);
+    put(19, CMD_REFAB, 1);
+    // rank 0 rises at 273 and 529, rank 1 at 275 and 531; each RD is within tRFC
+    put(528, CMD_RD, 0);
+    put(532, CMD_RD, 0);
+    put(534, CMD_RD, 0);
+    want(528, R_RFC, 0, 0, 511, 1298);
+    want(529, R_REF_POSTPONE, 0, 0, 2, 1);
+    want(531, R_REF_POSTPONE, 0, 0, 2, 1);
+    want(532, R_RFC, 0, 0, 515, 1298);
+    want(534, R_RFC, 0, 0, 517, 1298);
+    run_script("two postponement reports among command events");
+    compare_totals("postponement order");
+  endtask
+
   task automatic test_refresh(bit skid_lag);
     pd_timing_t values = team_timing();
     values[T_REFI] = 17160;
@@ -1562,6 +1584,7 @@ module tb_checker #(
       "refresh_limit": test_refresh(0);
       "postpone_margin": test_postpone_margin();
       "reset_refresh": test_reset_refresh();
+      "post_order": test_post_order();
       "refresh_skid": test_refresh(1);
       "reset_mid": test_reset_mid();
       "enable_mid": test_enable_mid();
