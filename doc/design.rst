@@ -78,6 +78,26 @@ pd_bank_tracker and pd_timing_checker
   checker computes spacings and margins, applies priority and emits violation
   events, per-rule counts and margin samples.
 
+  The refresh tracker keeps each rank's two debt bounds in offset form: the
+  low bound as its height above minus ``REF_PULLIN`` and the high bound as its
+  depth below ``REF_POSTPONE``. Both clamps are then compares with zero, and
+  the limits enter only in the rule evaluation, which turns the two offsets
+  back into the debt and the refreshes ahead. Both bounds rise at the single
+  deadline per rank that the lane preparation compares, which is why the low
+  bound skips a rise instead of restarting its phase. The tracker takes at most
+  one rise per rank in a clock, and after a skid backlog ``released`` can jump
+  by several clocks, so ``pd_checker`` raises a nonzero tREFI below 128 CK to
+  128 before the tracker sees it.
+
+  The checker builds a postponement event for every rank whose rise breaks the
+  limit, with the rank's last refresh (kept by the checker from the lanes) as
+  reference, and merges these events with the lanes' events by internal time
+  into the six outputs of the subchannel. Events that do not fit wait in a
+  carry of ``NumRanks`` entries and leave first in the next clock, and the
+  violation watermark is held below the oldest of them. An assertion checks
+  that the carry never overflows. The tracker's single report slot is no longer
+  used.
+
 pd_trace_fifo
   One per subchannel. Queues bundles of up to five lanes and accounts for
   losses. While it is backed up, arriving lanes are packed into full bundles,

@@ -116,3 +116,26 @@ Second review
      - High
      - References of legality rules are kept at full internal-time width. Staleness only skips minimum-spacing comparisons.
      - not covered yet: the full-width references are built, no test opens a bank for 75,000 CK
+
+Code review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 36 16
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 18
+     - Five REFab in 5,200 CK before a reset left the debt at minus four. After the reset the first REFab restarted the debt at zero, and six tREFI later the legal traffic was reported as a postponement.
+     - High
+     - The debt after a reset, enable or drop is a low and a high bound, and postponement is judged on the low bound and pull-in on the high bound, so a report needs every debt between the bounds to break the limit. The specification's Refresh debt section gives the rule.
+     - checker_reset_refresh (passes once the reference model follows the new rule)
+   * - 19
+     - With tREFI of 10 CK, debt rises of one rank come faster than one a clock and two ranks share the one report slot, so a postponement event leaves after later lane events and below the watermark. The side queue's order assertion fires.
+     - High
+     - The checker builds one postponement event per rank and merges them with the command events by time, with a carry for a clock that has more than six. A tREFI below 128 CK is taken as 128, so a rank rises at most once in the clocks that the deadline compare needs.
+     - top_checker_parse, checker_post_order
