@@ -81,6 +81,12 @@ The test names are those of the list files.
    * - A refresh at the deadline waiting in the skid buffer
      - checker_refresh_skid
      - CI
+   * - Legal refresh traffic across a reset, with refreshes pulled in before it
+     - checker_reset_refresh
+     - CI
+   * - Two postponement reports among command events of one clock, in time order
+     - checker_post_order
+     - CI
    * - Reset and checker enable in mid-traffic, no report on legal traffic
      - checker_reset_mid, checker_enable_mid
      - CI
