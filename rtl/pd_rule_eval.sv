@@ -7,11 +7,9 @@ module pd_rule_eval #(
   input  logic [63:0]                                     rule_enable_i,
   input  pd_chk_pkg::pd_loads_t                           loads_i,
   input  pd_chk_pkg::pd_chk_lane_t [pd_pkg::NumLanes-1:0] lanes_i,
-  input  pd_chk_pkg::pd_post_t                            post_i,
   input  pd_chk_pkg::pd_rise_t [Cfg.NumRanks-1:0]         rise_i,
   input  pd_pkg::pd_ts_t                                  offset_i,
   output pd_chk_pkg::pd_eval_t [pd_pkg::NumLanes-1:0]     eval_o,
-  output pd_chk_pkg::pd_post_eval_t                       post_o,
   output pd_chk_pkg::pd_rise_eval_t [Cfg.NumRanks-1:0]    rise_o
 );
 
@@ -22,6 +20,16 @@ module pd_rule_eval #(
   localparam int unsigned SpWidth = pd_pkg::SpacingWidth;
   localparam pd_pkg::pd_ts_t TsMask = Cfg.TsWidth >= 64 ? '1 :
                                       (pd_pkg::pd_ts_t'(1) << Cfg.TsWidth) - 1'b1;
+
+  // The tracker gives the high bound as its depth below REF_POSTPONE and the
+  // low bound as its height above minus REF_PULLIN.
+  typedef logic signed [CountWidth-1:0] count_t;
+
+  count_t postpone;
+  count_t pullin;
+
+  assign postpone = count_t'(timing_i[pd_pkg::T_REF_POSTPONE]);
+  assign pullin   = count_t'(timing_i[pd_pkg::T_REF_PULLIN]);
 
   pd_eval_t [Lanes-1:0] eval_d;
 
@@ -74,14 +82,13 @@ module pd_rule_eval #(
         eval_d[k].checked[pd_pkg::R_REF_PULLIN] = lane.pullin == CHK_CHECK;
         eval_d[k].skip[pd_pkg::R_REF_PULLIN]    = lane.pullin == CHK_SKIP;
         eval_d[k].broken[pd_pkg::R_REF_PULLIN]  =
-          lane.pullin == CHK_CHECK &&
-          lane.ahead > $signed({2'b00, timing_i[pd_pkg::T_REF_PULLIN]});
+          lane.pullin == CHK_CHECK && $signed(lane.ahead) > postpone + pullin;
       end
       if (lane.check && rule_enable_i[pd_pkg::R_RAA_MMT] && lane.dec.act) begin
         eval_d[k].checked[pd_pkg::R_RAA_MMT] = lane.slot[SlotBank].st == CHK_CHECK;
         eval_d[k].skip[pd_pkg::R_RAA_MMT]    = lane.slot[SlotBank].st == CHK_SKIP;
       end
-      eval_d[k].ahead = lane.ahead;
+      eval_d[k].ahead = $signed(lane.ahead) - postpone;
 
       // full-width reference of the first broken legality rule, else of the count rules
       legal_pick = '0;
@@ -114,37 +121,16 @@ module pd_rule_eval #(
     end
   end
 
-  // postponement
-  pd_post_eval_t post_d;
-
-  always_comb begin
-    logic [pd_pkg::ITimeWidth:0] load;
-    post_d           = '0;
-    post_d.valid     = post_i.valid;
-    post_d.check     = post_i.check && rule_enable_i[pd_pkg::R_REF_POSTPONE];
-    post_d.broken    = post_d.check &&
-                       post_i.debt == $signed({2'b00, timing_i[pd_pkg::T_REF_POSTPONE]}) + CountWidth'(1);
-    post_d.rank      = post_i.rank;
-    post_d.itime     = post_i.itime;
-    post_d.ts        = (post_i.itime + offset_i) & TsMask;
-    post_d.ref_itime = post_i.ref_itime;
-    post_d.ref_cmd   = post_i.ref_cmd;
-    post_d.debt      = post_i.debt;
-    post_d.offset    = offset_i;
-    load             = load_before(loads_i, post_i.itime);
-    post_d.straddle  = load[pd_pkg::ITimeWidth] && post_i.ref_itime < load[pd_pkg::ITimeWidth-1:0];
-  end
-
   // every rise of the clock, for counts and margins
   pd_rise_eval_t [Cfg.NumRanks-1:0] rise_d;
 
   always_comb begin
     for (int unsigned r = 0; r < Cfg.NumRanks; r++) begin
+      count_t debt;
+      debt             = $signed(rise_i[r].debt) - pullin;
       rise_d[r].valid  = rise_i[r].valid && rule_enable_i[pd_pkg::R_REF_POSTPONE];
-      rise_d[r].broken = rise_d[r].valid &&
-                         rise_i[r].debt == $signed({2'b00, timing_i[pd_pkg::T_REF_POSTPONE]}) +
-                                           CountWidth'(1);
-      rise_d[r].debt   = rise_i[r].debt;
+      rise_d[r].broken = rise_d[r].valid && debt == postpone + count_t'(1);
+      rise_d[r].debt   = debt;
       rise_d[r].itime  = rise_i[r].itime;
       rise_d[r].ts     = (rise_i[r].itime + offset_i) & TsMask;
     end
@@ -153,11 +139,9 @@ module pd_rule_eval #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eval_o <= '0;
-      post_o <= '0;
       rise_o <= '0;
     end else begin
       eval_o <= eval_d;
-      post_o <= post_d;
       rise_o <= rise_d;
     end
   end
