@@ -1280,6 +1280,33 @@ module tb_checker #(
     end
   endtask
 
+  // Banks left open for 65,636 and 75,000 CK, then broken against their opening ACTs. The
+  // first spacing is 100 above 2^16, so a stored time that wrapped would look like an RC
+  // violation. The run ends before the debt from the REFab at 16 passes its limit.
+  task automatic test_stale_open();
+    apply_reset(4);
+    put(8, CMD_PREAB);
+    put(16, CMD_REFAB);
+    put(8, CMD_PREAB, 1, 0, 0, 0, 0, 1);
+    put(2000, CMD_ACT, 0, 1, 2, 0, 'h2A5A5);
+    put(2008, CMD_ACT, 0, 3, 1, 0, 'h1F00F);
+    put(2100, CMD_ACT, 1, 5, 3, 0, 'h00123, 1);
+    put(2200, CMD_RD, 0, 1, 2, 0, 'h10);
+    put(2100 + 65636, CMD_ACT, 1, 5, 3, 0, 'h00456, 1);
+    want(2100 + 65636, R_ILL_ACT_OPEN, 5, 3, 65636, 0, 1);
+    put(77000, CMD_ACT, 0, 1, 2, 0, 'h3C3C3);
+    want(77000, R_ILL_ACT_OPEN, 1, 2, 75000, 0);
+    put(77008, CMD_RD, 0, 3, 1, 0, 'h5);
+    put(77100, CMD_REFSB, 0, 0, 1);
+    want(77100, R_ILL_REF_OPEN, 3, 1, 75092, 0);
+    put(77300, CMD_PREPB, 0, 3, 1);
+    put(77400, CMD_PREAB);
+    put(77400, CMD_PREAB, 1, 0, 0, 0, 0, 1);
+    put(77800, CMD_REFAB);
+    run_script("stale opening ACT");
+    compare_totals("stale opening ACT");
+  endtask
+
   task automatic test_refresh(bit skid_lag);
     pd_timing_t values = team_timing();
     values[T_REFI] = 17160;
@@ -1562,6 +1589,7 @@ module tb_checker #(
       "refresh_limit": test_refresh(0);
       "postpone_margin": test_postpone_margin();
       "reset_refresh": test_reset_refresh();
+      "stale_open": test_stale_open();
       "refresh_skid": test_refresh(1);
       "reset_mid": test_reset_mid();
       "enable_mid": test_enable_mid();
