@@ -14,6 +14,12 @@ module tb_top_checker #(
 
   typedef pd_slot_t [NumSubch-1:0][PhasesPerClock-1:0] bundle_t;
 
+  typedef struct {
+    longint unsigned ck;
+    int              subch;
+    pd_slot_t        slot;
+  } script_entry_t;
+
   // ports
   logic        clk = 1'b0;
   logic        rst_ni = 1'b0;
@@ -66,6 +72,8 @@ module tb_top_checker #(
   bit             open_pending;
   longint unsigned last_activity;
   pd_viol_t       expected[$];
+  pd_viol_t       model_log[$];
+  script_entry_t  script[$];
   longint unsigned records_matched;
   longint unsigned model_events;
 
@@ -131,6 +139,7 @@ module tb_top_checker #(
       e.measured = m_measured[SpacingWidth-1:0];
       e.programmed = m_programmed[SpacingWidth-1:0];
       expected.push_back(e);
+      model_log.push_back(e);
       model_events++;
     end
   endtask
@@ -151,6 +160,17 @@ module tb_top_checker #(
       sched.next_clock(slots);
       for (int s = 0; s < NumSubch; s++) begin
         for (int p = 0; p < PhasesPerClock; p++) next[s][p] = slots[s][p];
+      end
+    end
+
+    // scripted commands, sampled at the next edge as clock cycle + 1
+    while (rst_ni && script.size() > 0 && script[0].ck < 8 * (cycle + 2)) begin
+      script_entry_t entry;
+      entry = script.pop_front();
+      if (entry.ck < 8 * (cycle + 1)) begin
+        fail($sformatf("script entry at CK %0d came too late", entry.ck));
+      end else begin
+        next[entry.subch][entry.ck % 8] = entry.slot;
       end
     end
     tap <= next;
@@ -350,6 +370,35 @@ module tb_top_checker #(
     end
   endtask
 
+  function automatic void put(longint unsigned ck, pd_cmd_e cmd, int rank = 0, int group = 0,
+                             int bank = 0, int addr = 0, int subch = 0);
+    script_entry_t entry;
+    entry.ck = ck;
+    entry.subch = subch;
+    entry.slot = '0;
+    entry.slot.valid = 1'b1;
+    entry.slot.cmd = cmd;
+    entry.slot.rank = pd_rank_t'(rank);
+    entry.slot.bg = pd_bg_t'(group);
+    entry.slot.bank = pd_bank_t'(bank);
+    entry.slot.addr = pd_addr_t'(addr);
+    script.push_back(entry);
+  endfunction
+
+  // a legality report of the model against its hand-worked spacing and location
+  task automatic want(int index, longint unsigned ck, int subch, pd_rule_e rule, int group,
+                      int bank, longint measured);
+    if (index >= model_log.size()) begin
+      fail($sformatf("the model gave no event %0d (rule %0d at CK %0d)", index, rule, ck));
+    end else if (model_log[index].second_itime != ck || model_log[index].subch != subch ||
+                 model_log[index].rule != rule || model_log[index].bg != group ||
+                 model_log[index].bank != bank || model_log[index].measured != measured ||
+                 model_log[index].programmed != 0) begin
+      fail($sformatf("model event %0d is %s, the case expects rule %0d at CK %0d bg %0d bank %0d measured %0d",
+                     index, viol_text(model_log[index]), rule, ck, group, bank, measured));
+    end
+  endtask
+
   task automatic inject(int rule);
     sched.inject(rule, sched.below(NumSubch));
     while (sched.directed_busy()) @(posedge clk);
@@ -419,6 +468,39 @@ module tb_top_checker #(
         finish_capture();
         if (model_events != 0) fail("the model reported legal traffic");
         if (sched.errors != 0) fail({"the scheduler broke rules: ", sched.error_text});
+      end
+      "top_checker_stale_open": begin
+        // the banks of the checker test stale_open, at the top level
+        longint unsigned base;
+        start(team_timing());
+        traffic_on = 0;
+        base = 8 * (cycle + 16);
+        put(base + 8, CMD_PREAB);
+        put(base + 16, CMD_REFAB);
+        put(base + 8, CMD_PREAB, 1, 0, 0, 0, 1);
+        put(base + 2000, CMD_ACT, 0, 1, 2, 'h2A5A5);
+        put(base + 2008, CMD_ACT, 0, 3, 1, 'h1F00F);
+        put(base + 2100, CMD_ACT, 1, 5, 3, 'h00123, 1);
+        put(base + 2200, CMD_RD, 0, 1, 2, 'h10);
+        put(base + 2100 + 65636, CMD_ACT, 1, 5, 3, 'h00456, 1);
+        put(base + 77000, CMD_ACT, 0, 1, 2, 'h3C3C3);
+        put(base + 77008, CMD_RD, 0, 3, 1, 'h5);
+        put(base + 77100, CMD_REFSB, 0, 0, 1);
+        put(base + 77300, CMD_PREPB, 0, 3, 1);
+        put(base + 77400, CMD_PREAB);
+        put(base + 77400, CMD_PREAB, 1, 0, 0, 0, 1);
+        put(base + 77800, CMD_REFAB);
+        script.sort() with (item.ck);
+        while (script.size() > 0) @(posedge clk);
+        repeat (QuietClocks) @(posedge clk);
+        want(0, base + 2100 + 65636, 1, R_ILL_ACT_OPEN, 5, 3, 65636);
+        want(1, base + 77000, 0, R_ILL_ACT_OPEN, 1, 2, 75000);
+        want(2, base + 77100, 0, R_ILL_REF_OPEN, 3, 1, 75092);
+        if (model_log.size() != 3) begin
+          fail($sformatf("the model gave %0d events, the case expects 3", model_log.size()));
+          foreach (model_log[k]) $display("   model event %s", viol_text(model_log[k]));
+        end
+        finish_capture();
       end
       default: fail({"unknown test ", test_name});
     endcase
