@@ -51,10 +51,12 @@ typedef struct {
   ref_t rfmsb[PDTM_MAX_BANKS];
   ref_t act_hist[4];
   int act_count;
-  int debt_known;
-  int64_t debt;
+  int started;
   uint64_t next_rise;
-  int armed;
+  int64_t low;
+  int skip;
+  int64_t high;
+  int held;
   ref_t last_refresh;
   int set_known;
   unsigned set_mask;
@@ -215,13 +217,15 @@ static int is_known_cmd(int cmd)
 
 /* unknown state */
 
-static void rank_unknown(rank_t *rk, int64_t bound)
+static void rank_unknown(const model_t *m, rank_t *rk, int64_t bound)
 {
   int64_t since = rk->unknown_since;
   memset(rk, 0, sizeof(*rk));
   rk->unknown_since = bound > since ? bound : since;
   rk->next_rise = NO_TIME;
-  rk->armed = 1;
+  rk->low = -m->reg[PDTM_T_REF_PULLIN];
+  rk->high = m->reg[PDTM_T_REF_POSTPONE];
+  rk->held = 1;
 }
 
 static void model_init_state(model_t *m)
@@ -234,7 +238,7 @@ static void model_init_state(model_t *m)
     sc->last_lane = -1;
     for (r = 0; r < PDTM_MAX_RANKS; r++) {
       sc->rank[r].unknown_since = -1;
-      rank_unknown(&sc->rank[r], -1);
+      rank_unknown(m, &sc->rank[r], -1);
     }
   }
   m->load_count = 0;
@@ -432,19 +436,31 @@ static void fill_times(const model_t *m, event_t *e, uint64_t first, uint64_t se
   e->straddle = straddles(m, first, second);
 }
 
-/* refresh debt */
+/* refresh debt, a low and a high bound */
+
+static int64_t high_after_refresh(const rank_t *rk)
+{
+  return rk->held ? rk->high : rk->high - 1;
+}
 
 static void refresh_done(model_t *m, rank_t *rk, const ref_t *ref)
 {
-  if (rk->debt_known) {
-    rk->debt--;
-  } else {
-    rk->debt_known = 1;
-    rk->debt = 0;
+  int64_t pullin = m->reg[PDTM_T_REF_PULLIN];
+  if (!rk->started) {
+    rk->started = 1;
     rk->next_rise = m->reg[PDTM_T_REFI] > 0 ? ref->t + (uint64_t)m->reg[PDTM_T_REFI] : NO_TIME;
-  }
-  if (rk->debt <= m->reg[PDTM_T_REF_POSTPONE]) {
-    rk->armed = 1;
+    rk->low = -pullin;
+    rk->skip = 0;
+    rk->high = m->reg[PDTM_T_REF_POSTPONE];
+    rk->held = 0;
+  } else {
+    rk->high = high_after_refresh(rk);
+    rk->held = 0;
+    rk->low--;
+    if (rk->low < -pullin) {
+      rk->low = -pullin;
+      rk->skip = 1;
+    }
   }
   rk->last_refresh = *ref;
 }
@@ -457,19 +473,28 @@ static void debt_rise(model_t *m, int s, int r)
   int64_t limit = m->reg[PDTM_T_REF_POSTPONE];
   uint64_t ts = (t + sc->offset) & m->ts_mask;
 
-  rk->debt++;
   rk->next_rise = m->reg[PDTM_T_REFI] > 0 ? t + (uint64_t)m->reg[PDTM_T_REFI] : NO_TIME;
+
+  /* high bound */
+  if (rk->high >= limit) {
+    rk->held = 1;
+  } else if (!rk->held) {
+    rk->high++;
+  }
+
+  /* low bound; a skipped rise is no rise of the debt and no checked pair */
+  if (rk->skip) {
+    rk->skip = 0;
+    return;
+  }
+  rk->low++;
   if (!rule_on(m, PDTM_R_REF_POSTPONE)) {
-    if (rk->debt > limit) {
-      rk->armed = 0;
-    }
     return;
   }
   m->checked_total[PDTM_R_REF_POSTPONE]++;
-  add_pair(m, PDTM_R_REF_POSTPONE, s, r, 0, 0, limit - rk->debt, t, ts);
-  if (rk->debt > limit && rk->armed) {
+  add_pair(m, PDTM_R_REF_POSTPONE, s, r, 0, 0, limit - rk->low, t, ts);
+  if (rk->low == limit + 1) {
     event_t *e = new_event(m);
-    rk->armed = 0;
     m->viol_inc[PDTM_R_REF_POSTPONE]++;
     m->viol_total[PDTM_R_REF_POSTPONE]++;
     if (e != NULL) {
@@ -483,7 +508,7 @@ static void debt_rise(model_t *m, int s, int r)
       e->first_cmd = rk->last_refresh.cmd;
       e->second_cmd = PDTM_CMD_NONE;
       fill_times(m, e, rk->last_refresh.t, t, ts);
-      e->measured = sat_spacing(rk->debt);
+      e->measured = sat_spacing(rk->low);
       e->programmed = (uint32_t)limit;
     }
   }
@@ -502,7 +527,7 @@ static void advance(model_t *m, int s, uint64_t rise_limit, uint64_t drop_limit)
 
     for (r = 0; r < m->num_ranks; r++) {
       rank_t *rk = &sc->rank[r];
-      if (rk->debt_known && rk->next_rise != NO_TIME && rk->next_rise < rise_limit &&
+      if (rk->started && rk->next_rise != NO_TIME && rk->next_rise < rise_limit &&
           rk->next_rise < rise_t) {
         rise_t = rk->next_rise;
         rise_rank = r;
@@ -518,7 +543,7 @@ static void advance(model_t *m, int s, uint64_t rise_limit, uint64_t drop_limit)
       drop_t = sc->pending[drop_index].last;
       for (r = 0; r < m->num_ranks; r++) {
         if ((sc->pending[drop_index].ranks >> r) & 1) {
-          rank_unknown(&sc->rank[r], (int64_t)drop_t);
+          rank_unknown(m, &sc->rank[r], (int64_t)drop_t);
         }
       }
       sc->pending[drop_index] = sc->pending[sc->pending_count - 1];
@@ -632,7 +657,7 @@ static void check_command(model_t *m, int s, int cmd, int rank, int group, int b
   /* refresh pull-in, at a REFab or at the REFsb that completes a set */
   if (cmd == PDTM_CMD_REFAB || cmd == PDTM_CMD_REFSB) {
     int applies = 1;
-    int unknown = !rk->debt_known;
+    int unknown = !rk->started;
     if (cmd == PDTM_CMD_REFSB) {
       unsigned full = (1u << m->num_banks) - 1u;
       if (!rk->set_known) {
@@ -646,7 +671,7 @@ static void check_command(model_t *m, int s, int cmd, int rank, int group, int b
         res[PDTM_R_REF_PULLIN].state = ST_SKIP;
       } else {
         result_t *r = &res[PDTM_R_REF_PULLIN];
-        int64_t ahead = -(rk->debt - 1);
+        int64_t ahead = -high_after_refresh(rk);
         r->ref = rk->last_refresh;
         r->measured = ahead;
         r->programmed = reg[PDTM_T_REF_PULLIN];
@@ -1072,7 +1097,7 @@ void pdtm_set_enable(int handle, int enable)
     for (s = 0; s < m->num_subch; s++) {
       subch_t *sc = &m->subch[s];
       for (r = 0; r < PDTM_MAX_RANKS; r++) {
-        rank_unknown(&sc->rank[r], sc->last_seen);
+        rank_unknown(m, &sc->rank[r], sc->last_seen);
       }
       sc->pending_count = 0;
     }
@@ -1490,8 +1515,28 @@ int pdtm_debt(int handle, int subch, int rank, long long *debt)
     return 0;
   }
   rk = &m->subch[subch].rank[rank];
-  *debt = rk->debt;
-  return rk->debt_known;
+  *debt = rk->low;
+  return rk->started && rk->low == rk->high && !rk->skip && !rk->held;
+}
+
+int pdtm_debt_bounds(int handle, int subch, int rank, long long *low, int *skip, long long *high,
+                     int *held)
+{
+  model_t *m = get(handle);
+  const rank_t *rk;
+  *low = 0;
+  *skip = 0;
+  *high = 0;
+  *held = 0;
+  if (m == NULL || subch < 0 || subch >= m->num_subch || rank < 0 || rank >= m->num_ranks) {
+    return 0;
+  }
+  rk = &m->subch[subch].rank[rank];
+  *low = rk->low;
+  *skip = rk->skip;
+  *high = rk->high;
+  *held = rk->held;
+  return rk->started;
 }
 
 int pdtm_raa(int handle, int subch, int rank, int group, int bank)

@@ -173,6 +173,8 @@ long long pdtm_last_skips(int handle);
 
 /* state read-back for self-checks */
 int pdtm_debt(int handle, int subch, int rank, long long *debt);
+int pdtm_debt_bounds(int handle, int subch, int rank, long long *low, int *skip, long long *high,
+                     int *held);
 int pdtm_raa(int handle, int subch, int rank, int group, int bank);
 
 #ifdef __cplusplus

@@ -1258,8 +1258,9 @@ module tb_checker #(
   endtask
 
   // Legal refresh traffic across a reset: four refreshes pulled in before it, one more at
-  // the next rise after it, then none until the true debt reaches the limit. The debt the
-  // checker rebuilds from its first REFab after the reset passes the limit first.
+  // the next rise after it, then none until the true debt reaches the limit. A debt counted
+  // from zero at the first REFab after the reset would pass the limit at CK 96,900, so the
+  // bounds must keep this traffic unreported.
   task automatic test_reset_refresh();
     apply_reset(4);
     put(8, CMD_PREAB);
