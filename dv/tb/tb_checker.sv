@@ -1016,12 +1016,52 @@ module tb_checker #(
     end
   endtask
 
+  // The refresh debt's bounds meet at a rank's first refresh only with both limits at zero.
+  // Tests that aim at the limits hold them at zero until every rank has refreshed once and
+  // its bounds have met, so the checker counts the debt the scheduler counts. The scheduler
+  // refreshes again only after a rise, which keeps a second refresh out of that window.
+  task automatic join_debt();
+    pd_timing_t values = timing;
+    pd_timing_t zero_limits = timing;
+    int low = sched.refresh_low;
+    int high = sched.refresh_high;
+    bit all_started;
+    zero_limits[T_REF_POSTPONE] = '0;
+    zero_limits[T_REF_PULLIN] = '0;
+    set_timing_all(zero_limits);
+    sched.refresh_low = 1;
+    sched.refresh_high = 1;
+    do begin
+      step();
+      all_started = 1;
+      for (int s = 0; s < NumSubch; s++) begin
+        for (int r = 0; r < Cfg.NumRanks; r++) begin
+          if (!sched.debt_started[s][r]) all_started = 0;
+        end
+      end
+    end while (!all_started);
+    run(16);
+    for (int s = 0; s < NumSubch; s++) begin
+      for (int r = 0; r < Cfg.NumRanks; r++) begin
+        longint debt;
+        if (!pdtm_debt(model, s, r, debt) || debt != longint'(sched.debt[s][r])) begin
+          fail($sformatf("sub %0d rank %0d: the model's debt is not the scheduler's %0d",
+                         s, r, sched.debt[s][r]));
+        end
+      end
+    end
+    set_timing_all(values);
+    sched.refresh_low = low;
+    sched.refresh_high = high;
+  endtask
+
   // tests
   task automatic test_rules(bit inject_it);
     int only = -1;
     bit skip_long = $test$plusargs("skip_long");
     void'($value$plusargs("rule=%d", only));
     sched.random_traffic = 0;
+    join_debt();
     run(20);
     for (int rule = 0; rule < NumRules; rule++) begin
       if (only >= 0 && rule != only) continue;
@@ -1228,17 +1268,25 @@ module tb_checker #(
     compare_totals("multi-bank commands");
   endtask
 
-  // refreshes pulled in, then a debt rise that leaves the debt below zero
+  // refreshes pulled in, then a debt rise that leaves the debt below zero; the limits are
+  // zero at the first refreshes so that the bounds meet
   task automatic test_postpone_margin();
+    pd_timing_t zero_limits = timing;
+    pd_timing_t values = timing;
+    zero_limits[T_REF_POSTPONE] = '0;
+    zero_limits[T_REF_PULLIN] = '0;
+    set_timing_all(zero_limits);
     apply_reset(4);
     put(8, CMD_PREAB);
     put(16, CMD_REFAB);
+    put(24, CMD_PREAB, 1);
+    put(32, CMD_REFAB, 1);
+    run_script("first refreshes with both limits at zero");
+    set_timing_all(values);
     put(1314, CMD_REFAB);
     put(2612, CMD_REFAB);
     put(3910, CMD_REFAB);
     // rank 1 pulls in two complete REFsb sets
-    put(24, CMD_PREAB, 1);
-    put(32, CMD_REFAB, 1);
     for (int i = 0; i < 8; i++) put(1400 + 132 * i, CMD_REFSB, 1, 0, i % 4);
     // commands after each rise in the same clock: one on the rank, one on the other rank
     put(16 + 17160 + 1, CMD_MRR, 0);
@@ -1281,13 +1329,35 @@ module tb_checker #(
     end
   endtask
 
-  // Banks left open for 65,636 and 75,000 CK, then broken against their opening ACTs. The
-  // first spacing is 100 above 2^16, so a stored time that wrapped would look like an RC
-  // violation. The run ends before the debt from the REFab at 16 passes its limit.
-  task automatic test_stale_open();
+  // The debt's bounds after a reset. Rank 0 withholds refreshes after its first REFab and is
+  // reported only at the ninth rise, when the low bound passes the limit. Rank 1 pulls in nine
+  // REFab after its first, and the ninth is the first that every history reports.
+  task automatic test_refresh_bounds();
     apply_reset(4);
     put(8, CMD_PREAB);
     put(16, CMD_REFAB);
+    put(24, CMD_PREAB, 1);
+    put(32, CMD_REFAB, 1);
+    for (int i = 1; i <= 9; i++) put(32 + 1298 * i, CMD_REFAB, 1);
+    want(32 + 1298 * 9, R_REF_PULLIN, 0, 0, 5, 4);
+    want(16 + 9 * 17160, R_REF_POSTPONE, 0, 0, 5, 4);
+    put(16 + 9 * 17160 + 100, CMD_REFAB);
+    put(32 + 9 * 17160 + 200, CMD_REFAB, 1);
+    run_script("refresh debt bounds");
+    begin
+      longint debt;
+      if (!pdtm_debt(model, 0, 0, debt) || debt != 4) fail("rank 0: the debt is not known as 4");
+      if (!pdtm_debt(model, 0, 1, debt) || debt != 3) fail("rank 1: the debt is not known as 3");
+    end
+    compare_totals("refresh debt bounds");
+  endtask
+
+  // Banks left open for 65,636 and 75,000 CK, then broken against their opening ACTs. The
+  // first spacing is 100 above 2^16, so a stored time that wrapped would look like an RC
+  // violation. No REFab is issued, so the refresh debt never rises.
+  task automatic test_stale_open();
+    apply_reset(4);
+    put(8, CMD_PREAB);
     put(8, CMD_PREAB, 1, 0, 0, 0, 0, 1);
     put(2000, CMD_ACT, 0, 1, 2, 0, 'h2A5A5);
     put(2008, CMD_ACT, 0, 3, 1, 0, 'h1F00F);
@@ -1303,7 +1373,6 @@ module tb_checker #(
     put(77300, CMD_PREPB, 0, 3, 1);
     put(77400, CMD_PREAB);
     put(77400, CMD_PREAB, 1, 0, 0, 0, 0, 1);
-    put(77800, CMD_REFAB);
     run_script("stale opening ACT");
     compare_totals("stale opening ACT");
   endtask
@@ -1317,6 +1386,7 @@ module tb_checker #(
     sched.random_traffic = 1;
     apply_reset(4);
     use_sched = 1;
+    join_debt();
     run(200);
     for (int round = 0; round < 2; round++) begin
       bit inject_it = round == 1;
@@ -1591,6 +1661,7 @@ module tb_checker #(
       "postpone_margin": test_postpone_margin();
       "reset_refresh": test_reset_refresh();
       "stale_open": test_stale_open();
+      "refresh_bounds": test_refresh_bounds();
       "refresh_skid": test_refresh(1);
       "reset_mid": test_reset_mid();
       "enable_mid": test_enable_mid();
