@@ -84,6 +84,17 @@ The test names are those of the list files.
    * - Reset and checker enable in mid-traffic, no report on legal traffic
      - checker_reset_mid, checker_enable_mid
      - CI
+   * - Refresh debt bounds after a reset: legal refreshes across it unreported, withheld
+       refreshes reported at the ninth rise, pulled-in ones at the ninth REFab
+     - checker_reset_refresh, checker_refresh_bounds
+     - CI
+   * - Refresh debt bounds in the timing model, rule by rule
+     - test_timing_model (``make cmodel-test``)
+     - not run in CI
+   * - Banks left open for 65,636 and 75,000 CK, then ILL_ACT_OPEN and ILL_REF_OPEN against
+       their opening ACTs
+     - checker_stale_open, checker_top_stale_open
+     - CI
    * - A violation straddling a system-time load
      - checker_straddle
      - CI
@@ -95,6 +106,9 @@ The test names are those of the list files.
      - CI
    * - 1,000,000 commands at minimum spacing, no loss
      - top_stress_legal, top_stress_peak
+     - dv/tests/long, not run in CI
+   * - 1,000,000 commands at minimum spacing through the checker, no report
+     - checker_soak_long
      - dv/tests/long, not run in CI
    * - Sustained AXI backpressure forcing a gap and a resync
      - none

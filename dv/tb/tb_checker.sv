@@ -1036,11 +1036,13 @@ module tb_checker #(
       all_started = 1;
       for (int s = 0; s < NumSubch; s++) begin
         for (int r = 0; r < Cfg.NumRanks; r++) begin
-          if (!sched.debt_started[s][r]) all_started = 0;
+          longint debt;
+          if (!sched.debt_started[s][r] || !pdtm_debt(model, s, r, debt)) all_started = 0;
         end
       end
     end while (!all_started);
-    run(16);
+    // the checker's pipeline holds the last first refresh a few clocks longer
+    run(8);
     for (int s = 0; s < NumSubch; s++) begin
       for (int r = 0; r < Cfg.NumRanks; r++) begin
         longint debt;
@@ -1139,6 +1141,7 @@ module tb_checker #(
     sched.refresh_high = 1;
     apply_reset(4);
     use_sched = 1;
+    join_debt();
     for (int round = 0; round < 4; round++) begin
       run(2000);
       check_sched("same bank");

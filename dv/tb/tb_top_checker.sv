@@ -399,6 +399,42 @@ module tb_top_checker #(
     end
   endtask
 
+  // The refresh debt's bounds meet at a rank's first refresh only with both limits at zero,
+  // so they stay zero until every rank has refreshed once. The scheduler refreshes again only
+  // after a rise, which keeps a second refresh out of that window.
+  task automatic join_debt(pd_timing_t timing);
+    bit all_started;
+    int low = sched.refresh_low;
+    int high = sched.refresh_high;
+    sched.refresh_low = 1;
+    sched.refresh_high = 1;
+    do begin
+      @(posedge clk);
+      all_started = 1;
+      for (int s = 0; s < NumSubch; s++) begin
+        for (int r = 0; r < int'(Cfg.NumRanks); r++) begin
+          if (!sched.debt_started[s][r]) all_started = 0;
+        end
+      end
+    end while (!all_started);
+    repeat (16) @(posedge clk);
+    for (int s = 0; s < NumSubch; s++) begin
+      for (int r = 0; r < int'(Cfg.NumRanks); r++) begin
+        longint debt;
+        if (!pdtm_debt(model, s, r, debt) || debt != longint'(sched.debt[s][r])) begin
+          fail($sformatf("sub %0d rank %0d: the model's debt is not the scheduler's %0d", s, r,
+                         sched.debt[s][r]));
+        end
+      end
+    end
+    apb_write(RegTiming0 + 16'(4 * T_REF_POSTPONE), 32'(timing[T_REF_POSTPONE]));
+    pdtm_set_timing(model, T_REF_POSTPONE, int'(timing[T_REF_POSTPONE]));
+    apb_write(RegTiming0 + 16'(4 * T_REF_PULLIN), 32'(timing[T_REF_PULLIN]));
+    pdtm_set_timing(model, T_REF_PULLIN, int'(timing[T_REF_PULLIN]));
+    sched.refresh_low = low;
+    sched.refresh_high = high;
+  endtask
+
   task automatic inject(int rule);
     sched.inject(rule, sched.below(NumSubch));
     while (sched.directed_busy()) @(posedge clk);
@@ -447,7 +483,11 @@ module tb_top_checker #(
     case (test_name)
       "top_checker_rules": begin
         // every rule broken once in random legal traffic, with a time load in between
-        start(team_timing());
+        pd_timing_t zero_limits = team_timing();
+        zero_limits[T_REF_POSTPONE] = '0;
+        zero_limits[T_REF_PULLIN] = '0;
+        start(zero_limits);
+        join_debt(team_timing());
         for (int rule = 0; rule < NumRules; rule++) begin
           if (rule inside {R_RR_RANK, R_WW_RANK, R_RW_RANK, R_WR_RANK} && Cfg.NumRanks < 2) continue;
           if (rule == R_FAW && Cfg.NumBankGroups < 3) continue;
@@ -476,7 +516,6 @@ module tb_top_checker #(
         traffic_on = 0;
         base = 8 * (cycle + 16);
         put(base + 8, CMD_PREAB);
-        put(base + 16, CMD_REFAB);
         put(base + 8, CMD_PREAB, 1, 0, 0, 0, 1);
         put(base + 2000, CMD_ACT, 0, 1, 2, 'h2A5A5);
         put(base + 2008, CMD_ACT, 0, 3, 1, 'h1F00F);
@@ -489,7 +528,6 @@ module tb_top_checker #(
         put(base + 77300, CMD_PREPB, 0, 3, 1);
         put(base + 77400, CMD_PREAB);
         put(base + 77400, CMD_PREAB, 1, 0, 0, 0, 1);
-        put(base + 77800, CMD_REFAB);
         script.sort() with (item.ck);
         while (script.size() > 0) @(posedge clk);
         repeat (QuietClocks) @(posedge clk);
