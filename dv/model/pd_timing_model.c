@@ -438,6 +438,13 @@ static void fill_times(const model_t *m, event_t *e, uint64_t first, uint64_t se
 
 /* refresh debt, a low and a high bound */
 
+/* a tREFI below 128 other than zero is taken as 128 */
+static int64_t refresh_interval(const model_t *m)
+{
+  int64_t refi = m->reg[PDTM_T_REFI];
+  return refi > 0 && refi < 128 ? 128 : refi;
+}
+
 static int64_t high_after_refresh(const rank_t *rk)
 {
   return rk->held ? rk->high : rk->high - 1;
@@ -448,7 +455,7 @@ static void refresh_done(model_t *m, rank_t *rk, const ref_t *ref)
   int64_t pullin = m->reg[PDTM_T_REF_PULLIN];
   if (!rk->started) {
     rk->started = 1;
-    rk->next_rise = m->reg[PDTM_T_REFI] > 0 ? ref->t + (uint64_t)m->reg[PDTM_T_REFI] : NO_TIME;
+    rk->next_rise = refresh_interval(m) > 0 ? ref->t + (uint64_t)refresh_interval(m) : NO_TIME;
     rk->low = -pullin;
     rk->skip = 0;
     rk->high = m->reg[PDTM_T_REF_POSTPONE];
@@ -473,7 +480,7 @@ static void debt_rise(model_t *m, int s, int r)
   int64_t limit = m->reg[PDTM_T_REF_POSTPONE];
   uint64_t ts = (t + sc->offset) & m->ts_mask;
 
-  rk->next_rise = m->reg[PDTM_T_REFI] > 0 ? t + (uint64_t)m->reg[PDTM_T_REFI] : NO_TIME;
+  rk->next_rise = refresh_interval(m) > 0 ? t + (uint64_t)refresh_interval(m) : NO_TIME;
 
   /* high bound */
   if (rk->high >= limit) {

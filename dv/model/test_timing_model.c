@@ -345,6 +345,37 @@ static void test_zero_limits(void)
   pdtm_free(h);
 }
 
+/* a tREFI from 1 to 127 is taken as 128, zero stops the rises */
+static void test_short_interval(void)
+{
+  int h = setup(0, 0);
+  pdtm_set_timing(h, PDTM_T_REFI, 100);
+  command(h, PDTM_CMD_PREAB, 0, 0, 0, 50);
+  command(h, PDTM_CMD_REFAB, 0, 0, 0, 100);
+  rises_to(h, 227);
+  CHECK(seen_count == 0, "a rise before 128 CK");
+  rises_to(h, 228);
+  CHECK(seen_count == 1 && seen[0].second_itime == 228, "no rise at 128 CK");
+  pdtm_free(h);
+
+  h = setup(0, 0);
+  pdtm_set_timing(h, PDTM_T_REFI, 128);
+  command(h, PDTM_CMD_PREAB, 0, 0, 0, 50);
+  command(h, PDTM_CMD_REFAB, 0, 0, 0, 100);
+  rises_to(h, 228);
+  CHECK(seen_count == 1 && seen[0].second_itime == 228, "tREFI of 128 did not rise at 128 CK");
+  pdtm_free(h);
+
+  h = setup(0, 0);
+  pdtm_set_timing(h, PDTM_T_REFI, 0);
+  command(h, PDTM_CMD_PREAB, 0, 0, 0, 50);
+  command(h, PDTM_CMD_REFAB, 0, 0, 0, 100);
+  rises_to(h, 100000);
+  CHECK(seen_count == 0 && pdtm_checked_total(h, PDTM_R_REF_POSTPONE) == 0,
+        "a tREFI of zero gave rises");
+  pdtm_free(h);
+}
+
 int main(void)
 {
   test_start();
@@ -355,6 +386,7 @@ int main(void)
   test_points();
   test_refsb_set();
   test_zero_limits();
+  test_short_interval();
   printf("%d checks, %d failures\n", checks, failures);
   return failures != 0;
 }
