@@ -1334,7 +1334,8 @@ module tb_checker #(
 
   // The debt's bounds after a reset. Rank 0 withholds refreshes after its first REFab and is
   // reported only at the ninth rise, when the low bound passes the limit. Rank 1 pulls in nine
-  // REFab after its first, and the ninth is the first that every history reports.
+  // REFab after its first, and the ninth is the first that every history reports. Rank 0
+  // does the same after an enable.
   task automatic test_refresh_bounds();
     apply_reset(4);
     put(8, CMD_PREAB);
@@ -1352,6 +1353,19 @@ module tb_checker #(
       if (!pdtm_debt(model, 0, 0, debt) || debt != 4) fail("rank 0: the debt is not known as 4");
       if (!pdtm_debt(model, 0, 1, debt) || debt != 3) fail("rank 1: the debt is not known as 3");
     end
+
+    // after an enable, rank 0 pulls in nine REFab past its first
+    set_enable(0);
+    run(2);
+    set_enable(1);
+    begin
+      longint start = (tap_clock + 4) * PhasesPerClock;
+      put(start, CMD_PREAB);
+      for (int i = 0; i <= 10; i++) put(start + 8 + 1298 * i, CMD_REFAB);
+      want(start + 8 + 1298 * 9, R_REF_PULLIN, 0, 0, 5, 4);
+      want(start + 8 + 1298 * 10, R_REF_PULLIN, 0, 0, 6, 4);
+    end
+    run_script("refresh debt bounds after an enable");
     compare_totals("refresh debt bounds");
   endtask
 
