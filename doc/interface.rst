@@ -136,6 +136,30 @@ subchannel (``SKID_DROPS``), reported in the trace by a gap record of source
 buffer empty, a command leaves on its record lane two clocks after the edge
 that sampled it.
 
+Store-qualify filters
+---------------------
+
+Each subchannel has four filters that decide which commands are written to
+the trace. A filter compares the 96-bit raw record that the command would
+have (section Trace format, with the timestamp field) with its ``MATCH``
+value in the bits set in its ``MASK`` value, and matches when
+``((raw ^ MATCH) & MASK) == 0``. A filter that is not enabled takes no part.
+An include filter passes the commands it matches and an exclude filter removes
+them.
+
+A command is written when it matches no enabled exclude filter and, if the
+subchannel has any enabled include filter, matches at least one of them. With
+no filter enabled every command is written. A command that is not written is
+filtered: it takes no room in the trace FIFO, is never part of a gap and is
+counted in the subchannel's ``FILTERED`` counter while capture is on. The
+timing checker, the tracker and every other unit of the event pipeline see
+every command, filtered or not.
+
+Filters act on commands that reach the trace FIFO from the clock after the
+write, and may be changed at any time, during capture too. A filtered command
+never enters the codec's state, so the trace decodes correctly whatever the
+filters are.
+
 Trace format
 ------------
 
@@ -151,7 +175,9 @@ First byte Record           Bytes   Written by
 ========== ================ ======= ==============================================
 0x00       padding          1       packer
 0x01-0x10  raw command      12      every subchannel with the codec off or left out
-0x11       sync             24 + C  packer, first record of every block
+0x20-0xFF  coded command    1-13    every subchannel with the codec on
+0x11       sync             24 + C  packer, first record of every block (C is
+                                    16 times NumSubch with the codec on, else 0)
 0x12       gap              16      trace FIFO, violation and side queues
 0x13       time-load        24      time base
 0x14       violation        32      timing checker
@@ -198,10 +224,12 @@ Bytes  Field  Meaning
               padding not counted)
 ====== ====== =====================================================================
 
-With the codec on, the context holds, for every subchannel and in packed
-order, the last timestamp, the previous timestamp delta, the last ACT row, the
-last column command and its column spacing, so a decoder can start at any
-block. Its layout is defined with the codec.
+With the codec on, bytes 24 onwards hold the codec context of every
+subchannel, 16 bytes each in subchannel order (subchannel ``s`` at byte 24 +
+16s). It is the state that a decoder holds after the last coded record of that
+subchannel packed before the block (section Codec state), so a decoder can
+start at any block. A subchannel with no coded record since capture was
+enabled has a context of zeros.
 
 A gap record reports commands or records that were lost.
 
@@ -268,6 +296,160 @@ Bytes  Field  Meaning
 15:10  zero
 ====== ====== =====================================================================
 
+Coded command records
+^^^^^^^^^^^^^^^^^^^^^
+
+With the codec on (``CTRL.codec`` set when capture started), every command is
+written as a coded command record instead of a raw one. The codec of each
+subchannel keeps a state that a decoder rebuilds from the records of that
+subchannel, and each record is coded against it. A decoder that reads the
+records of a subchannel in trace order recovers every field of the raw record
+that the command would have had with the codec off. ``CTRL.codec`` can be
+changed only while capture is off (a write while capturing leaves it as it
+was), and in a build without the codec it reads zero.
+
+The first byte of a coded record is its prefix.
+
+====== ====== ==================================================================
+Bits   Field  Meaning
+====== ====== ==================================================================
+2:0    subch  subchannel
+4:3    time   time form (table below)
+7:5    kind   1 NEXT, 2 COL, 3 ACTN, 4 ACTF, 5 CMDS, 6 CMDF, 7 RUN
+====== ====== ==================================================================
+
+A first byte with ``kind`` zero is padding or one of the records 0x11 to
+0x17, so the two sets never meet. A record is the prefix, then the body of
+its kind, then, for a COL record with row form 1, a 3-byte row (bits 17:0, the
+rest zero), and last the time field.
+
+==== ====================== ====== ===============================================
+time Form                   Bytes  Timestamp ``t`` of the (first) command
+==== ====================== ====== ===============================================
+0    repeat                 0      ``T + D``
+1    short delta            1      ``T + d``, d in 0 to 255
+2    long delta             2      ``T + d``, d in 0 to 65535
+3    absolute               6      low 48 bits of ``t``, extended as in Full
+                                   timestamps
+==== ====================== ====== ===============================================
+
+``T`` is the subchannel's last timestamp and ``D`` its delta register (Codec
+state). Sums are modulo 2 to the power TsWidth.
+
+==== ===== ========== =============================================================
+Kind Name  Body bytes Command and body fields (bit 0 is bit 0 of byte 1)
+==== ===== ========== =============================================================
+1    NEXT  0          column command with the command, auto-precharge and bank of
+                      ``P``, column ``P.column + S`` modulo 2048, row omitted
+2    COL   3          RD or WR: 10:0 column, 19:11 location, 20 ap, 21 write (0 RD,
+                      1 WR), 23:22 row form (0 omitted, 1 present, 2 not known)
+3    ACTN  2          ACT: 8:0 location, 9 ap, 15:10 row delta, signed, -32 to 31
+4    ACTF  4          ACT: 8:0 location, 9 ap, 27:10 row delta modulo 2^18, 31:28 zero
+5    CMDS  2          any other command with ``addr`` zero: 4:0 command code, 5 ap,
+                      9:6 rank, 12:10 bank group, 14:13 bank, 15 zero
+6    CMDF  5          any other command: 14:0 as CMDS, 32:15 ``addr``, 39:33 zero
+7    RUN   3          refresh run: 1:0 command (0 REFab, 1 REFsb, 2 RFMab, 3 RFMsb),
+                      2 step (0 rank, 1 bank), 3 ap, 7:4 rank, 10:8 bank group,
+                      12:11 bank, 16:13 members minus 2, 20:17 spacing, 23:21 zero
+==== ===== ========== =============================================================
+
+A location is 3:0 rank, 6:4 bank group, 8:7 bank. An ACT's row is the
+subchannel's previous ACT row ``R`` plus the row delta, modulo 2^18. Any
+other command code, including a code outside the command table, is a CMDS or
+CMDF record. The raw fields that a coded record does not carry are zero, as
+in the raw record (``col`` of every command but RD and WR, ``rowvalid`` of
+every command but RD and WR).
+
+A RUN record stands for ``n`` commands (``n`` is members plus two, 2 to 17) of
+one command code, all with the record's ap and bank group and ``addr`` zero.
+Member ``k`` (0 to ``n`` - 1) has timestamp ``t + k * spacing`` and either rank
+``rank + k`` and the record's bank (step 0) or bank ``bank + k`` and the
+record's rank (step 1). The codec writes a RUN only for consecutive commands
+of the subchannel whose spacing is 1 to 15 CK, with the whole run inside 16 CK
+(two DFI clocks) and no time load inside it. It joins only commands that
+reach it in one clock, so a run never delays a record.
+
+Row of a column command
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Per bank, a decoder holds a row ``H`` or nothing. It holds nothing for every
+bank when it starts, at the first block of a capture or at any later block. A
+record sets ``H`` of its bank to the row it carries: the row of an ACT, and the
+row of a COL record with row form 1. Nothing else changes ``H``. A filtered
+or lost ACT is not in the trace and leaves ``H`` as it was, and a sync record,
+a gap or a precharge clears nothing.
+
+The row of a column command decodes as follows.
+
+============================ ======================================================
+Row form                     Raw ``row`` and ``rowvalid``
+============================ ======================================================
+0 omitted (COL, every NEXT)  ``H`` of the bank and 1. If the decoder holds
+                             nothing for the bank, the row is not available.
+1 present                    the row carried and 1
+2 not known                  0 and 0
+============================ ======================================================
+
+The codec omits a row only when the tracker knows the command's open row and
+a decoder that has read every record of the capture holds exactly that row
+for the bank. Because the codec judges this only from records it has written,
+a filtered or lost ACT, whose new row the decoder never saw, makes the next
+column command to that bank carry its row. A decoder that started at a later
+block can meet an omitted row for a bank it holds nothing for. Then the row
+is not available until the bank's next ACT or COL record with a row, and no
+tap field is lost, because the tap carries only the column of a RD or WR. To
+keep that window short the codec forgets what it has sent at every block
+start and sends each bank's row again with its next column command.
+
+Codec state
+^^^^^^^^^^^
+
+Each subchannel's state is the following. At capture start every field is
+zero, and a decoder that starts at a block takes them from the block's sync
+record. Only coded command records of the subchannel change them.
+
+====== ========= ====== ===========================================================
+Field  Name      Bits   After a coded record
+====== ========= ====== ===========================================================
+T      last ts   64     timestamp of its (last) command
+D      delta     8      set to ``d`` by a record with time form 1, else unchanged
+R      ACT row   18     the row of an ACT
+P      column    22     column, location, write and ap of a RD or WR
+S      spacing   11     its column minus ``P.column`` before it, modulo 2048,
+                        written by a RD or WR together with ``P``
+====== ========= ====== ===========================================================
+
+The 16-byte context in the sync record holds the state in this layout.
+
+====== =================================================================
+Bytes  Field
+====== =================================================================
+7:0    T, zero above TsWidth
+8      D
+15:9   bits 17:0 R, 28:18 P.column, 37:29 P.location, 38 P.write,
+       39 P.ap, 50:40 S, 55:51 zero
+====== =================================================================
+
+Choice of forms
+^^^^^^^^^^^^^^^
+
+A decoder accepts every form wherever it is valid. The codec writes the
+shortest valid form, with these rules.
+
+* The first command of a subchannel after capture starts, the first after a
+  gap record of the trace FIFO (source 1) of the subchannel, and the first
+  after a time load, have an absolute time. The deltas are between the
+  records of the trace, so filtered and lost commands never enter them.
+* A delta form is used only for a delta below 65,536 that no time load lies
+  inside. Repeat is used when the delta equals ``D``.
+* NEXT is used for a RD or WR with the command, ap and bank of ``P``, the
+  column ``P.column + S`` and an omitted row. Any other RD or WR is a COL.
+* ACTN is used when the row delta lies in -32 to 31.
+* A refresh run is used where its rule allows.
+
+A skid-buffer gap (source 0) does not force an absolute time, because its
+commands were dropped before the codec and never entered the deltas.
+
 Full timestamps
 ^^^^^^^^^^^^^^^
 
@@ -287,7 +469,8 @@ time-load, and the moment of the trigger for a trigger record. Records are
 written in order of internal time, then class (time-load, command, violation,
 trigger, gap, statistics), then subchannel. Two subchannels issuing in the
 same phase are therefore written in subchannel order. Sync and padding records
-are placed by the packer and carry no internal time.
+are placed by the packer and carry no internal time. A RUN record has the
+internal time of its first command.
 
 A software trigger written in the APB access phase of clock ``c`` has internal
 time ``8c``, so it follows every command of clock ``c`` phase 0 and precedes
@@ -435,6 +618,29 @@ Window   Unit             Contents
 0x3000   statistics       hot-row tables and top-k readout
 0x4000   AXI drain        ring in system memory and drain status
 ======== ================ =====================================================
+
+Trace path registers
+^^^^^^^^^^^^^^^^^^^^
+
+The trace path window holds the filters of every subchannel and the
+qualifier's and codec's counters. Filter ``f`` (0 to 3) of subchannel ``s``
+starts at ``0x2000 + 0x80s + 0x20f``. The counters follow the rules of the
+register map above. The codec's counters read zero in a build without the
+codec, and every register of a subchannel above NumSubch reads zero.
+
+============== ================ ==== =============================================================
+Address        Name             Acc  Fields
+============== ================ ==== =============================================================
++0x00          FILTER_CTRL      RW   0 enable, 1 exclude (0 include, 1 exclude)
++0x04          FILTER_MASK0..2  RW   mask bits 31:0, 63:32, 95:64 of the raw record
++0x10          FILTER_MATCH0..2 RW   match bits 31:0, 63:32, 95:64 of the raw record
+0x2400         FILTERED0..7     RC   commands filtered, per subchannel
+0x2420         CODEC_CMDS0..7   RC   commands coded, per subchannel (a RUN counts its members)
+0x2440         CODEC_BYTES0..7  RC   bytes of coded command records, per subchannel
+============== ================ ==== =============================================================
+
+Every filter register resets to zero, which leaves the filter disabled. Word
+``0x2000 + 0x80s + 0x20f + 0x1C`` holds no register.
 
 Interrupts
 ^^^^^^^^^^
