@@ -152,22 +152,22 @@ reads at a constant spacing, then a precharge and the next row:
 ============================= ======= =====================================
 Command                       Bytes   Form
 ============================= ======= =====================================
-PREpb                         3 or 4  CMDS with a 1- or 2-byte delta
-ACT of the next row           3 or 4  ACTN (row delta +1)
+PREpb                         4 or 5  CMDS with a 1- or 2-byte delta
+ACT of the next row           4 or 5  ACTN (row delta +1)
 first RD (tRCD after the ACT) 2 or 5  NEXT or COL, row omitted, 1-byte delta
 second RD (new spacing)       2       NEXT, 1-byte delta
 every further RD              1       NEXT, repeat
 ============================= ======= =====================================
 
-With ``n`` = 16 that is at most 4 + 4 + 5 + 2 + 14 = 29 bytes against 18 raw
-records (216 bytes), 7.4:1, or 7.3:1 with the block overhead. Even if every
+With ``n`` = 16 that is at most 5 + 5 + 5 + 2 + 14 = 31 bytes against 18 raw
+records (216 bytes), 7.0:1, or 6.8:1 with the block overhead. Even if every
 read needed a delta byte (2 bytes each) the ratio stays above 5:1, so the 3:1
 target holds with margin for any row length of 4 reads or more.
 
 Uniform random addresses hit a page almost never, so each access is a PREpb,
 an ACT with a random row and a RD or WR whose row is omitted (the ACT gave
-it). With deltas below 256 CK this is 3 + 6 + 5 = 14 bytes against 36 (2.57:1),
-and with every delta in 256 to 65,535 CK it is 4 + 7 + 6 = 17 bytes (2.12:1).
+it). With deltas below 256 CK this is 4 + 6 + 5 = 15 bytes against 36 (2.40:1),
+and with every delta in 256 to 65,535 CK it is 5 + 7 + 6 = 18 bytes (2.00:1).
 Closed-page traffic without the PREpb (ACT and RDA) gives 11 to 13 bytes
 against 24, 2.18:1 to 1.85:1. With the block overhead the worst of these is
 1.82:1, which meets the 1.8:1 target only narrowly; it needs every command more
