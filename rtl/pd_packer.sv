@@ -34,7 +34,9 @@ module pd_packer #(
   localparam int unsigned ChunkBits = ChunkBytes * 8;
   localparam int unsigned WindowBits = ChunkBits + LineBits;
   localparam int unsigned SyncBytes = 24;
-  localparam int unsigned SyncBits = SyncBytes * 8;
+  localparam int unsigned CtxBytes = Cfg.HasCodec ? CodecCtxBytes * Cfg.NumSubch : 0;
+  localparam int unsigned CtxBits = CodecCtxBytes * 8;
+  localparam int unsigned SyncBits = (SyncBytes + CtxBytes) * 8;
   localparam int unsigned OffsetWidth = $clog2(NumRecs * MaxRecBytes + 1);
   localparam int unsigned LimitWidth = $clog2(BlockBytes + NumRecs * MaxRecBytes + 1);
   localparam int unsigned PlaceWidth = $clog2(ChunkBytes);
@@ -57,6 +59,16 @@ module pd_packer #(
   typedef logic [LimitWidth-1:0] limit_t;
   typedef logic [PlaceWidth-1:0] place_t;
   typedef logic [NumRecs-1:0] mask_t;
+  typedef logic [CtxBits-1:0] ctx_t;
+
+  // the codec context lengthens the sync record while the codec is on
+  offset_t sync_bytes;
+  offset_t sync_chunk_room;
+  limit_t  block_room;
+
+  assign sync_bytes      = offset_t'(SyncBytes) + (codec_i ? offset_t'(CtxBytes) : '0);
+  assign sync_chunk_room = offset_t'(ChunkBytes) - sync_bytes;
+  assign block_room      = limit_t'(BlockBytes) - limit_t'(sync_bytes);
 
   typedef struct packed {
     logic                trigger;
@@ -218,7 +230,7 @@ module pd_packer #(
   assign block_end = pad || fill;
   assign sync_now = sync_due_q && !hold_start && |pending_q;
   assign sync_due_next = block_end || (sync_due_q && !sync_now);
-  assign room_next = sync_due_next ? SyncChunkRoom : ChunkRoom;
+  assign room_next = sync_due_next ? sync_chunk_room : ChunkRoom;
   assign bundle_load = capturing_i && finish && in_valid_q;
 
   always_comb begin
@@ -252,8 +264,8 @@ module pd_packer #(
       total_q          <= '0;
       count_q          <= '0;
       base_q           <= '0;
-      chunk_limit_q    <= SyncChunkRoom;
-      block_limit_q    <= BlockRoom;
+      chunk_limit_q    <= sync_chunk_room;
+      block_limit_q    <= block_room;
       sync_due_q       <= 1'b1;
       bundle_records_q <= '0;
       last_ts_q        <= '0;
@@ -277,7 +289,7 @@ module pd_packer #(
         end
         base_q        <= '0;
         chunk_limit_q <= room_next;
-        block_limit_q <= fill ? BlockRoom : block_limit_q - limit_t'(total_q);
+        block_limit_q <= fill ? block_room : block_limit_q - limit_t'(total_q);
         if (bundle_load) begin
           pending_q       <= in_mask_q;
           first_trigger_q <= in_first_trigger;
@@ -296,7 +308,7 @@ module pd_packer #(
         base_q        <= base_after;
         chunk_limit_q <= base_after + room_next;
         if (block_end) begin
-          block_limit_q <= limit_t'(base_after) + BlockRoom;
+          block_limit_q <= limit_t'(base_after) + block_room;
         end
       end
     end
@@ -350,11 +362,76 @@ module pd_packer #(
     end
   end
 
+  // Codec context of each subchannel in packed order. Every coded record
+  // carries its subchannel's context after it in the bytes past its length.
+  logic [Cfg.NumSubch-1:0][CtxBits-1:0] sync_context;
+
+  if (Cfg.HasCodec) begin : g_context
+    ctx_t      [    NumRecs-1:0] in_ctx_q;
+    mask_t                       in_coded_q;
+    pd_subch_t [    NumRecs-1:0] in_subch_q;
+    ctx_t      [    NumRecs-1:0] rec_ctx_q;
+    mask_t                       rec_coded_q;
+    pd_subch_t [    NumRecs-1:0] rec_subch_q;
+    ctx_t      [Cfg.NumSubch-1:0] packed_ctx_q;
+
+    always_ff @(posedge clk_i) begin
+      if (in_take) begin
+        for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+          in_ctx_q[rec]   <= in_recs_i[rec].data[CmdRecBytes*8+:CtxBits];
+          in_coded_q[rec] <= in_recs_i[rec].cls == CLS_COMMAND;
+          in_subch_q[rec] <= in_recs_i[rec].subch;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rec_coded_q  <= '0;
+        packed_ctx_q <= '0;
+      end else if (!capturing_i || !codec_i) begin
+        rec_coded_q  <= '0;
+        packed_ctx_q <= '0;
+      end else if (finish) begin
+        for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+          if (rec_coded_q[rec] && 32'(rec_subch_q[rec]) < Cfg.NumSubch) begin
+            packed_ctx_q[rec_subch_q[rec]] <= rec_ctx_q[rec];
+          end
+        end
+        rec_coded_q <= bundle_load ? in_mask_q & in_coded_q : '0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (bundle_load) begin
+        rec_ctx_q   <= in_ctx_q;
+        rec_subch_q <= in_subch_q;
+      end
+    end
+
+    always_comb begin
+      sync_context = packed_ctx_q;
+      for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+        if (IndexWidth'(rec) < head && rec_coded_q[rec] && 32'(rec_subch_q[rec]) < Cfg.NumSubch) begin
+          sync_context[rec_subch_q[rec]] = rec_ctx_q[rec];
+        end
+      end
+    end
+  end else begin : g_no_context
+    assign sync_context = '0;
+  end
+
   assign sync_count = bundle_records_q + 64'(head);
-  assign sync_record = {
-    sync_count, sync_ts, sync_seq_q, 16'h0000, SyncFlags | 8'(codec_i), KIND_SYNC
-  };
-  assign place_base = (sync_now ? offset_t'(SyncBytes) : '0) - base_q;
+  assign sync_record = SyncBits'({
+    sync_context,
+    sync_count,
+    sync_ts,
+    sync_seq_q,
+    16'(codec_i ? CtxBytes : 0),
+    SyncFlags | 8'(codec_i),
+    KIND_SYNC
+  });
+  assign place_base = (sync_now ? sync_bytes : '0) - base_q;
 
   always_comb begin
     trigger_offset = '0;

@@ -349,6 +349,42 @@ package pd_pkg;
     logic [LineBits-1:0] data;
   } pd_line_t;
 
+  // codec state of one subchannel, in the byte order of a sync record's context
+  localparam int unsigned CodecCtxBytes = 16;
+  localparam int unsigned LocWidth      = 9;
+
+  typedef struct packed {
+    logic [4:0]          zero;
+    logic [ColWidth-1:0] spacing;
+    logic                col_ap;
+    logic                col_write;
+    logic [LocWidth-1:0] col_loc;
+    pd_col_t             col;
+    pd_row_t             act_row;
+    logic [7:0]          delta;
+    pd_ts_t              ts;
+  } pd_codec_ctx_t;
+
+  // one record of a bundle, as the codec's second stage takes it
+  typedef struct packed {
+    logic                valid;
+    logic                gap;
+    pd_itime_t           itime;
+    pd_ts_t              ts;
+    logic [4:0]          cmd;
+    logic                ap;
+    pd_rank_t            rank;
+    pd_bg_t              bg;
+    pd_bank_t            bank;
+    pd_row_t             field;
+    pd_col_t             col;
+    logic                row_valid;
+    logic                held_valid;
+    pd_row_t             held_row;
+    logic                pair_near;
+    logic [15:0]         pair_delta;
+  } pd_codec_in_t;
+
   // control fields of CTRL
   typedef struct packed {
     logic capture;

@@ -191,6 +191,10 @@ module pd_top #(
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .capture_i       (capturing),
+    .codec_i         (ctrl.codec),
+    .block_start_i   (packer_block_start),
+    .ureg_req_i      (unit_req[UnitTracePath]),
+    .ureg_rsp_o      (unit_rsp[UnitTracePath]),
     .lanes_i         (trace_lanes),
     .drop_i          (trace_drop),
     .released_i      (trace_released),
@@ -328,7 +332,6 @@ module pd_top #(
 
   // windows of units not built yet hold no register
   assign unit_rsp[UnitTrigger]   = '0;
-  assign unit_rsp[UnitTracePath] = '0;
   assign unit_rsp[UnitStats]     = '0;
   assign unit_rsp[UnitDrain]     = '0;
   assign window_event            = 1'b0;

@@ -1,7 +1,11 @@
 rtl/pd_fifo.sv
+rtl/pd_sat_counter.sv
 rtl/pd_gap_tracker.sv
 rtl/pd_raw_format.sv
+rtl/pd_qualifier.sv
 rtl/pd_trace_fifo.sv
+rtl/pd_codec_format.sv
+rtl/pd_codec.sv
 rtl/pd_record_queue.sv
 rtl/pd_side_queue.sv
 rtl/pd_merge_buffer.sv

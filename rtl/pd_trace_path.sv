@@ -1,5 +1,7 @@
 module pd_trace_path #(
-  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+  parameter pd_pkg::pd_cfg_t Cfg        = pd_pkg::PdDefaultCfg,
+  parameter type             ureg_req_t = pd_pkg::pd_ureg_req_t,
+  parameter type             ureg_rsp_t = pd_pkg::pd_ureg_rsp_t
 ) (
   input  logic                                                            clk_i,
   // Only the assertions' disable iff reads the reset at the clock.
@@ -7,6 +9,10 @@ module pd_trace_path #(
   input  logic                                                            rst_ni,
   // verilator lint_on SYNCASYNCNET
   input  logic                                                            capture_i,
+  input  logic                                                            codec_i,
+  input  logic                                                            block_start_i,
+  input  ureg_req_t                                                       ureg_req_i,
+  output ureg_rsp_t                                                       ureg_rsp_o,
   input  pd_pkg::pd_lanes_t [       Cfg.NumSubch-1:0]                     lanes_i,
   input  pd_pkg::pd_drop_t  [       Cfg.NumSubch-1:0]                     drop_i,
   input  pd_pkg::pd_itime_t [       Cfg.NumSubch-1:0]                     released_i,
@@ -44,7 +50,30 @@ module pd_trace_path #(
   // commands and skid gaps of each subchannel
   logic      [ NumSubch-1:0]              trace_gap_event;
 
+  // qualifier, trace FIFO and codec of each subchannel
+  pd_rec_t   [ NumSubch-1:0][LeafMax-1:0] fifo_recs;
+  pd_itime_t [ NumSubch-1:0]              fifo_bound;
+  logic      [ NumSubch-1:0][        2:0] fifo_take;
+  logic      [ NumSubch-1:0][       31:0] qual_rdata;
+  logic      [ NumSubch-1:0][       31:0] codec_rdata;
+
   for (genvar subch = 0; subch < NumSubch; subch++) begin : g_subch
+    pd_lanes_t qualified;
+
+    pd_qualifier #(
+      .Cfg       (Cfg),
+      .Subch     (subch),
+      .ureg_req_t(ureg_req_t)
+    ) u_qualifier (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .capture_i (capture_i),
+      .lanes_i   (lanes_i[subch]),
+      .lanes_o   (qualified),
+      .ureg_req_i(ureg_req_i),
+      .rdata_o   (qual_rdata[subch])
+    );
+
     pd_trace_fifo #(
       .Cfg  (Cfg),
       .Subch(subch)
@@ -52,18 +81,71 @@ module pd_trace_path #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .capture_i   (capture_i),
-      .lanes_i     (lanes_i[subch]),
+      .lanes_i     (qualified),
       .drop_i      (drop_i[subch]),
       .released_i  (released_i[subch]),
-      .cmd_recs_o  (cmd_recs[subch]),
-      .cmd_bound_o (src_bound[subch]),
-      .cmd_take_i  (src_take[subch]),
+      .cmd_recs_o  (fifo_recs[subch]),
+      .cmd_bound_o (fifo_bound[subch]),
+      .cmd_take_i  (fifo_take[subch]),
       .skid_rec_o  (skid_recs[subch]),
       .skid_bound_o(src_bound[NumSubch+subch]),
       .skid_take_i (src_take[NumSubch+subch][0]),
       .drop_inc_o  (trace_drop_inc_o[subch]),
       .gap_event_o (trace_gap_event[subch])
     );
+
+    // With the codec off or left out the raw records go straight to the
+    // merger. The mode changes only while capture is off.
+    if (Cfg.HasCodec) begin : g_codec
+      pd_rec_t   [LeafMax-1:0] coded;
+      pd_itime_t               coded_bound;
+      logic      [        2:0] codec_take;
+
+      pd_codec #(
+        .Cfg       (Cfg),
+        .Subch     (subch),
+        .ureg_req_t(ureg_req_t)
+      ) u_codec (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .enable_i     (codec_i),
+        .capture_i    (capture_i),
+        .block_start_i(block_start_i),
+        .in_recs_i    (codec_i ? fifo_recs[subch] : '0),
+        .in_bound_i   (fifo_bound[subch]),
+        .in_take_o    (codec_take),
+        .out_recs_o   (coded),
+        .out_bound_o  (coded_bound),
+        .out_take_i   (codec_i ? src_take[subch] : '0),
+        .ureg_req_i   (ureg_req_i),
+        .rdata_o      (codec_rdata[subch])
+      );
+
+      assign cmd_recs[subch]  = codec_i ? coded : fifo_recs[subch];
+      assign src_bound[subch] = codec_i ? coded_bound : fifo_bound[subch];
+      assign fifo_take[subch] = codec_i ? codec_take : src_take[subch];
+    end else begin : g_raw
+      assign cmd_recs[subch]    = fifo_recs[subch];
+      assign src_bound[subch]   = fifo_bound[subch];
+      assign fifo_take[subch]   = src_take[subch];
+      assign codec_rdata[subch] = '0;
+
+      logic unused_codec;
+      assign unused_codec = ^{codec_i, block_start_i};
+    end
+  end
+
+  // trace path registers: filters, then the counter blocks
+  always_comb begin
+    logic [UnitAddrWidth-1:0] addr;
+    addr             = ureg_req_i.addr;
+    ureg_rsp_o       = '0;
+    ureg_rsp_o.hit   = (addr[9:8] == 2'b00 && addr[2:0] != 3'd7) ||
+        addr[9:3] inside {7'h20, 7'h21, 7'h22};
+    ureg_rsp_o.rdata = '0;
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      ureg_rsp_o.rdata |= qual_rdata[subch] | codec_rdata[subch];
+    end
   end
 
   // violation, trigger and time-load records
