@@ -1,0 +1,5 @@
+rtl/pd_pkg.sv
+rtl/pd_sat_counter.sv
+rtl/pd_codec_format.sv
+rtl/pd_codec.sv
+dv/tb/tb_codec.sv

@@ -1,0 +1,500 @@
+module tb_codec;
+
+  import pd_pkg::*;
+
+  localparam pd_cfg_t Cfg = PdDefaultCfg;
+  localparam int unsigned Records = NumLanes + 1;
+  localparam int unsigned HalfPeriod = 5;
+  localparam int unsigned Subch = 1;
+  localparam pd_ts_t TsMask = (pd_ts_t'(1) << Cfg.TsWidth) - 1;
+
+  logic                       clk;
+  logic                       rst_n;
+  logic                       block_start;
+  pd_rec_t      [Records-1:0] in_recs;
+  pd_itime_t                  in_bound;
+  logic         [        2:0] in_take;
+  pd_rec_t      [Records-1:0] out_recs;
+  pd_itime_t                  out_bound;
+  logic         [        2:0] out_take;
+  pd_ureg_req_t               ureg_req;
+  logic         [       31:0] rdata;
+
+  pd_codec #(
+      .Cfg  (Cfg),
+      .Subch(Subch)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .enable_i     (1'b1),
+      .capture_i    (rst_n),
+      .block_start_i(block_start),
+      .in_recs_i    (in_recs),
+      .in_bound_i   (in_bound),
+      .in_take_o    (in_take),
+      .out_recs_o   (out_recs),
+      .out_bound_o  (out_bound),
+      .out_take_i   (out_take),
+      .ureg_req_i   (ureg_req),
+      .rdata_o      (rdata)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #HalfPeriod clk = ~clk;
+  end
+
+  // settings
+  int unsigned clocks;
+  int unsigned ready_pct;
+  int unsigned errors;
+  int unsigned checked;
+  int unsigned coded_bytes;
+  int unsigned form_seen[8];
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors < 20) $error("%s", message);
+  endfunction
+
+  // stimulus: bundles of raw records, as the trace FIFO shows them
+  typedef pd_rec_t bundle_t[$];
+  bundle_t     bundles        [$];
+  pd_rec_t     expected       [$];
+  pd_itime_t   itime_now;
+  pd_ts_t      offset;
+  int unsigned stream_col;
+  int unsigned stream_row;
+  int unsigned refresh_left;
+  int unsigned refresh_rank;
+  int unsigned refresh_bank;
+  int unsigned refresh_sb;
+  int unsigned refresh_gap;
+  int unsigned spacing;
+  pd_rank_t    bank_open_rank;
+
+  function automatic pd_rec_t [NumLanes:0] format_lanes(pd_lanes_t lanes);
+    pd_rec_t [NumLanes:0] recs;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      pd_lane_t source;
+      source     = lanes[lane];
+      recs[lane] = '0;
+      if (!source.valid) continue;
+      recs[lane].valid       = 1'b1;
+      recs[lane].itime       = source.itime;
+      recs[lane].ts          = source.ts;
+      recs[lane].cls         = CLS_COMMAND;
+      recs[lane].subch       = pd_subch_t'(Subch);
+      recs[lane].len         = 6'(RawRecBytes);
+      recs[lane].data[4:0]   = source.cmd;
+      recs[lane].data[5]     = source.ap;
+      recs[lane].data[8:6]   = pd_subch_t'(Subch);
+      recs[lane].data[12:9]  = source.rank;
+      recs[lane].data[15:13] = source.bg;
+      recs[lane].data[17:16] = source.bank;
+      if (source.cmd inside {CMD_RD, CMD_WR}) begin
+        recs[lane].data[35:18] = source.row_known ? source.row : '0;
+        recs[lane].data[46:36] = source.addr[10:0];
+        recs[lane].data[95]    = source.row_known;
+      end else begin
+        recs[lane].data[35:18] = source.addr;
+      end
+      recs[lane].data[94:47] = source.ts[47:0];
+    end
+    recs[NumLanes] = '0;
+    return recs;
+  endfunction
+
+  // one command of a mix of sequential streams, random accesses and refresh bursts
+  function automatic pd_lane_t next_command();
+    pd_lane_t lane;
+    int unsigned pick;
+    lane       = '0;
+    lane.valid = 1'b1;
+    pick       = $urandom % 100;
+    if (refresh_left != 0) begin
+      lane.cmd  = refresh_sb ? CMD_REFSB : CMD_REFAB;
+      lane.rank = pd_rank_t'(refresh_rank);
+      lane.bank = pd_bank_t'(refresh_bank);
+      if (refresh_sb) refresh_bank++;
+      else refresh_rank++;
+      refresh_left--;
+    end else if (pick < 45) begin
+      lane.cmd       = ($urandom % 10 == 0) ? CMD_WR : CMD_RD;
+      lane.rank      = 0;
+      lane.bg        = 2;
+      lane.bank      = 1;
+      stream_col     = (stream_col + 16) % 2048;
+      lane.addr      = AddrWidth'(stream_col);
+      lane.row_known = ($urandom % 20) != 0;
+      lane.row       = RowWidth'(stream_row);
+    end else if (pick < 55) begin
+      lane.cmd = CMD_ACT;
+      lane.rank = 0;
+      lane.bg = 2;
+      lane.bank = 1;
+      stream_row = ($urandom % 2) ? stream_row + 1 : $urandom % (1 << RowWidth);
+      lane.addr = AddrWidth'(stream_row);
+    end else if (pick < 70) begin
+      lane.cmd       = ($urandom % 2) ? CMD_RD : CMD_WR;
+      lane.ap        = $urandom % 2;
+      lane.rank      = $urandom % 2;
+      lane.bg        = $urandom % 8;
+      lane.bank      = $urandom % 4;
+      lane.addr      = AddrWidth'($urandom % 2048);
+      lane.row_known = ($urandom % 4) != 0;
+      lane.row       = ($urandom % 3 == 0) ? RowWidth'(stream_row) : RowWidth'($urandom % 8);
+    end else if (pick < 78) begin
+      lane.cmd  = CMD_ACT;
+      lane.ap   = $urandom % 2;
+      lane.rank = $urandom % 2;
+      lane.bg   = $urandom % 8;
+      lane.bank = $urandom % 4;
+      lane.addr = ($urandom % 2) ? AddrWidth'($urandom % 8) : AddrWidth'($urandom);
+    end else if (pick < 80) begin
+      refresh_sb   = $urandom % 2;
+      refresh_rank = refresh_sb ? ($urandom % 2) : ($urandom % 4);
+      refresh_bank = refresh_sb ? ($urandom % 2) : ($urandom % 4);
+      refresh_left = 1 + $urandom % 4;
+      refresh_gap  = 1 + $urandom % 3;
+      lane.cmd     = refresh_sb ? CMD_REFSB : CMD_REFAB;
+      lane.rank    = pd_rank_t'(refresh_rank);
+      lane.bank    = pd_bank_t'(refresh_bank);
+      if (refresh_sb) refresh_bank++;
+      else refresh_rank++;
+    end else begin
+      lane.cmd  = pd_cmd_e'(4 + $urandom % 13);
+      lane.ap   = $urandom % 2;
+      lane.rank = $urandom % 2;
+      lane.bg   = $urandom % 8;
+      lane.bank = $urandom % 4;
+      lane.addr = ($urandom % 3 == 0) ? AddrWidth'($urandom) : '0;
+    end
+    return lane;
+  endfunction
+
+  task automatic make_bundle();
+    bundle_t bundle;
+    pd_lanes_t lanes;
+    pd_rec_t [NumLanes:0] recs;
+    int unsigned count;
+    bundle = {};
+    lanes  = '0;
+    if ($urandom % 40 == 0) begin
+      pd_rec_t gap;
+      gap       = '0;
+      gap.valid = 1'b1;
+      gap.itime = itime_now + 1;
+      gap.ts    = (itime_now + 1 + offset) & TsMask;
+      gap.cls   = CLS_GAP;
+      gap.subch = pd_subch_t'(Subch);
+      gap.len   = 6'd16;
+      gap.data  = {$urandom, $urandom, $urandom, 8'h12};
+      bundle.push_back(gap);
+      expected.push_back(gap);
+    end
+    count = $urandom % (NumLanes + 1);
+    for (int lane = 0; lane < int'(count); lane++) begin
+      int unsigned step;
+      if (refresh_left != 0) begin
+        step = refresh_gap;
+      end else begin
+        case ($urandom % 10)
+          0: step = 1 + $urandom % 400;
+          1: step = 1 + $urandom % 100000;
+          default: step = spacing;
+        endcase
+        if ($urandom % 50 == 0) spacing = 1 + $urandom % 30;
+      end
+      itime_now += step;
+      if ($urandom % 200 == 0) offset = {$urandom, $urandom};
+      lanes[lane]       = next_command();
+      lanes[lane].itime = itime_now;
+      lanes[lane].ts    = (itime_now + offset) & TsMask;
+    end
+    recs = format_lanes(lanes);
+    for (int lane = 0; lane < int'(count); lane++) begin
+      bundle.push_back(recs[lane]);
+      expected.push_back(recs[lane]);
+    end
+    if (bundle.size() != 0) bundles.push_back(bundle);
+  endtask
+
+  // reference decoder from the specification
+  pd_ts_t        dec_t;
+  logic    [7:0] dec_d;
+  pd_row_t       dec_r;
+  pd_col_t       dec_col;
+  logic    [8:0] dec_loc;
+  logic          dec_write;
+  logic          dec_ap;
+  pd_col_t       dec_s;
+  pd_row_t       held      [int];
+
+  function automatic logic [95:0] raw_fields(logic [4:0] cmd, logic ap, logic [8:0] loc,
+                                             pd_row_t row, pd_col_t col, pd_ts_t ts,
+                                             logic row_valid);
+    logic [95:0] raw;
+    raw        = '0;
+    raw[4:0]   = cmd;
+    raw[5]     = ap;
+    raw[8:6]   = pd_subch_t'(Subch);
+    raw[17:9]  = {loc[8:7], loc[6:4], loc[3:0]};
+    raw[35:18] = row;
+    raw[46:36] = col;
+    raw[94:47] = ts[47:0];
+    raw[95]    = row_valid;
+    return raw;
+  endfunction
+
+  task automatic check_command(logic [95:0] raw, pd_ts_t ts);
+    pd_rec_t want;
+    if (expected.size() == 0) begin
+      fail("coded command with nothing expected");
+      return;
+    end
+    want = expected.pop_front();
+    checked++;
+    if (want.cls != CLS_COMMAND || want.data[95:0] !== raw || (want.ts & TsMask) !== ts) begin
+      fail($sformatf(
+           "command %0d: expected %h ts %h, decoded %h ts %h",
+           checked,
+           want.data[95:0],
+           want.ts & TsMask,
+           raw,
+           ts
+           ));
+    end
+  endtask
+
+  task automatic decode(pd_rec_t rec);
+    logic [7:0] prefix;
+    logic [2:0] kind;
+    logic [1:0] form;
+    int unsigned pos;
+    int unsigned delta;
+    pd_ts_t ts;
+    logic [127:0] bytes;
+    pd_codec_ctx_t ctx;
+    if (rec.cls == CLS_GAP) begin
+      pd_rec_t want;
+      want = expected.pop_front();
+      if (want.cls != CLS_GAP || want.data[127:0] !== rec.data[127:0]) fail("gap record changed");
+      return;
+    end
+    bytes  = rec.data[127:0];
+    prefix = bytes[7:0];
+    kind   = prefix[7:5];
+    form   = prefix[4:3];
+    coded_bytes += rec.len;
+    form_seen[kind]++;
+    if (prefix[2:0] != 3'(Subch) || kind == 0) fail($sformatf("bad prefix %h", prefix));
+    case (kind)
+      1: pos = 1;
+      2: pos = (bytes[8+22+:2] == 2'd1) ? 7 : 4;
+      3, 5: pos = 3;
+      4: pos = 5;
+      6: pos = 6;
+      default: pos = 4;
+    endcase
+    case (form)
+      0: begin
+        delta = dec_d;
+        ts = (dec_t + delta) & TsMask;
+      end
+      1: begin
+        delta = bytes[8*pos+:8];
+        ts    = (dec_t + delta) & TsMask;
+        dec_d = delta[7:0];
+        pos += 1;
+      end
+      2: begin
+        delta = bytes[8*pos+:16];
+        ts    = (dec_t + delta) & TsMask;
+        pos += 2;
+      end
+      default: begin
+        ts = {dec_t[63:48], bytes[8*pos+:48]};
+        pos += 6;
+      end
+    endcase
+    if (pos != rec.len)
+      fail($sformatf("kind %0d form %0d: length %0d, expected %0d", kind, form, rec.len, pos));
+    case (kind)
+      1, 2: begin
+        logic    [8:0] loc;
+        pd_col_t       col;
+        logic          write;
+        logic          ap;
+        logic    [1:0] row_form;
+        pd_row_t       row;
+        logic          row_valid;
+        if (kind == 1) begin
+          loc      = dec_loc;
+          col      = dec_col + dec_s;
+          write    = dec_write;
+          ap       = dec_ap;
+          row_form = 0;
+        end else begin
+          col      = bytes[8+:11];
+          loc      = bytes[8+11+:9];
+          ap       = bytes[8+20];
+          write    = bytes[8+21];
+          row_form = bytes[8+22+:2];
+        end
+        row_valid = 1'b1;
+        case (row_form)
+          0: begin
+            if (!held.exists(int'(loc))) fail("omitted row that the decoder does not hold");
+            row = held.exists(int'(loc)) ? held[int'(loc)] : '0;
+          end
+          1: begin
+            row = bytes[32+:18];
+            held[int'(loc)] = row;
+          end
+          default: begin
+            row       = '0;
+            row_valid = 1'b0;
+          end
+        endcase
+        check_command(raw_fields(write ? CMD_WR : CMD_RD, ap, loc, row, col, ts, row_valid), ts);
+        dec_s     = col - dec_col;
+        dec_col   = col;
+        dec_loc   = loc;
+        dec_write = write;
+        dec_ap    = ap;
+      end
+      3, 4: begin
+        logic [8:0] loc;
+        pd_row_t    row;
+        loc = bytes[8+:9];
+        row = (kind == 3) ? dec_r + RowWidth'($signed(bytes[8+10+:6])) : dec_r + bytes[8+10+:18];
+        held[int'(loc)] = row;
+        dec_r = row;
+        check_command(raw_fields(CMD_ACT, bytes[8+9], loc, row, '0, ts, 1'b0), ts);
+      end
+      5, 6: begin
+        pd_row_t addr;
+        addr = (kind == 6) ? bytes[8+15+:18] : '0;
+        check_command(raw_fields(
+                      bytes[8+:5],
+                      bytes[8+5],
+                      {
+                        bytes[8+13+:2], bytes[8+10+:3], bytes[8+6+:4]
+                      },
+                      addr,
+                      '0,
+                      ts,
+                      1'b0
+                      ), ts);
+      end
+      default: begin
+        int unsigned members;
+        int unsigned run_spacing;
+        logic [3:0] rank;
+        logic [1:0] bank;
+        members     = 2 + bytes[8+13+:4];
+        run_spacing = bytes[8+17+:4];
+        if (bytes[8+21+:3] != 0 || run_spacing == 0) fail("bad run record");
+        for (int member = 0; member < int'(members); member++) begin
+          rank = bytes[8+4+:4] + (bytes[8+2] ? 0 : member);
+          bank = bytes[8+11+:2] + (bytes[8+2] ? member : 0);
+          check_command(raw_fields(
+                        5'(CMD_REFAB + bytes[8+:2]),
+                        bytes[8+3],
+                        {
+                          bank, bytes[8+8+:3], rank
+                        },
+                        '0,
+                        '0,
+                        (ts + member * run_spacing) & TsMask,
+                        1'b0
+                        ), (ts + member * run_spacing) & TsMask);
+        end
+        ts = (ts + (members - 1) * run_spacing) & TsMask;
+      end
+    endcase
+    dec_t = ts;
+
+    // the context riding with the record is the state after it
+    ctx   = rec.data[255:128];
+    if (ctx.ts !== dec_t || ctx.delta !== dec_d || ctx.act_row !== dec_r || ctx.col !== dec_col ||
+        ctx.col_loc !== dec_loc || ctx.col_write !== dec_write || ctx.col_ap !== dec_ap ||
+        ctx.spacing !== dec_s || ctx.zero != 0) begin
+      fail($sformatf("context after record %0d differs", checked));
+    end
+  endtask
+
+  // drive
+  int unsigned shown_from;
+
+  always_comb begin
+    in_recs  = '0;
+    in_bound = itime_now + 1;
+    if (bundles.size() != 0) begin
+      for (int index = 0; index < bundles[0].size(); index++) begin
+        in_recs[index] = bundles[0][index];
+      end
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("clocks=%d", clocks)) clocks = 20000;
+    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
+    errors       = 0;
+    checked      = 0;
+    coded_bytes  = 0;
+    itime_now    = 64'd1000;
+    offset       = 64'd77;
+    spacing      = 8;
+    stream_col   = 0;
+    stream_row   = 5;
+    refresh_left = 0;
+    dec_t        = '0;
+    dec_d        = '0;
+    dec_r        = '0;
+    dec_col      = '0;
+    dec_loc      = '0;
+    dec_write    = 1'b0;
+    dec_ap       = 1'b0;
+    dec_s        = '0;
+    rst_n        = 1'b0;
+    block_start  = 1'b0;
+    out_take     = '0;
+    ureg_req     = '0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    for (int clock = 0; clock < int'(clocks); clock++) begin
+      if (bundles.size() < 4) make_bundle();
+      @(negedge clk);
+      block_start = ($urandom % 64) == 0;
+      out_take    = '0;
+      if (($urandom % 100) < ready_pct) begin
+        int unsigned shown;
+        shown = 0;
+        for (int index = 0; index < Records; index++) if (out_recs[index].valid) shown = index + 1;
+        out_take = 3'($urandom % (shown + 1));
+        if ($urandom % 2) out_take = 3'(shown);
+      end
+      @(posedge clk);
+      for (int index = 0; index < int'(out_take); index++) decode(out_recs[index]);
+      if (in_take != 0) begin
+        if (int'(in_take) != bundles[0].size()) fail("bundle taken in part");
+        void'(bundles.pop_front());
+      end
+    end
+    $display("tb_codec: %0d commands checked, %0d left, %0d coded bytes for %0d raw bytes",
+             checked, expected.size(), coded_bytes, checked * RawRecBytes);
+    $display(
+        "tb_codec: records per kind NEXT %0d COL %0d ACTN %0d ACTF %0d CMDS %0d CMDF %0d RUN %0d",
+        form_seen[1], form_seen[2], form_seen[3], form_seen[4], form_seen[5], form_seen[6],
+        form_seen[7]);
+    for (int kind = 1; kind < 8; kind++)
+    if (form_seen[kind] == 0) fail($sformatf("kind %0d never seen", kind));
+    if (checked < clocks / 4) fail("too few commands checked");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
