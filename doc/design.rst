@@ -88,8 +88,48 @@ pd_trace_fifo
   its path.
 
 pd_raw_format
-  Turns a bundle of lanes into raw command records (the codec replaces it when
-  built and enabled).
+  Turns a bundle of lanes into raw command records. The qualifier uses it to
+  see the record that each lane would become.
+
+pd_qualifier
+  One per subchannel, ahead of the trace FIFO and after the tap of the event
+  pipeline. It evaluates the four filters on all five lanes in parallel,
+  closes the holes that filtered lanes leave, and counts them. It is
+  combinational between the tracker's lanes and the trace FIFO's input
+  register, so it adds no clock, and ``released`` needs no delay.
+
+pd_codec and pd_codec_format
+  One codec per subchannel, between the trace FIFO's head and the merger,
+  built when HasCodec is set. It takes the whole head bundle (a gap record and
+  up to five commands) in one clock and codes it in the next, so it adds two
+  clocks and no stall at five records per clock. The first stage parses the
+  raw records, computes the deltas between neighbouring records and reads the
+  row table. The second stage (pd_codec_format) resolves the chain through the
+  bundle: every command's previous timestamp, delta register, ACT row, column
+  command and spacing come from the last earlier command of the bundle that
+  writes them, or from the state registers, so the loop from one bundle to the
+  next is only the state registers. Refresh runs are formed only inside one
+  bundle and never wait for the next. The coded bundle sits in a head register
+  that the merger reads from its first untaken record. The codec's watermark
+  is the first record of its first stage, then the trace FIFO's.
+
+  The row table holds one valid bit and an 18-bit row per bank (NumRanks x 32
+  entries, 1,216 bits in the default build and 9,728 in the maximum). It is a
+  packed vector of flip-flops written from the first stage, five reads and up
+  to five writes per clock, so no memory is inferred. Writes are taken from
+  every ACT and every RD or WR with a known row at the moment the bundle enters
+  the codec. Later records of the same bundle see earlier writes through a
+  forwarding compare. The table is cleared at capture start and at every
+  block start from the packer.
+
+  Each coded record carries its subchannel's codec state after it in bytes 16
+  to 31 of the merger's record, beyond its length. The packer keeps the last
+  such context of each subchannel in packed order and writes the set into
+  every sync record, so the context of a block is exact even for records
+  coded before the block began.
+
+  With the codec off the trace FIFO feeds the merger directly, so raw mode
+  has the same bytes and the same latency as without the codec.
 
 pd_side_queue
   Formats violation, trigger and time-load records and queues them. Losses are
@@ -124,8 +164,8 @@ pd_fifo and pd_sram_1p
 Planned units
 -------------
 
-The codec, qualifier, trigger sequencer, statistics and AXI drain are not
-built in this revision. Two rules for them are fixed already.
+The trigger sequencer, statistics and AXI drain are not built in this
+revision. One rule for them is fixed already.
 
 * The sequencer advances once per record, in time and then subchannel order.
   Earlier pipeline stages compute, for every state and lane, the state and
@@ -133,9 +173,6 @@ built in this revision. Two rules for them are fixed already.
   entered that state at that lane. The loop that closes each clock then
   resolves only the current state's first exit and selects the precomputed
   result, so it holds no chain of dependent state decisions.
-* The sync record's codec context includes each subchannel's previous
-  timestamp delta and column spacing, so the short forms for a repeated delta
-  and a repeated spacing decode from any block.
 
 Compression budget
 ------------------

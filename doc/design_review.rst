@@ -31,8 +31,8 @@ Plan review
    * - 3
      - A RD encoded against block 37 was packed into block 38, so a decoder starting at block 38 had no delta base.
      - High
-     - The sync context is taken by the packer in packed order.
-     - not built yet (codec)
+     - The sync context is taken by the packer in packed order. Every coded record carries its subchannel's context after it, and the packer keeps the last one per subchannel.
+     - codec_random_1 to 3 (context after every record against the decoder's state); top_codec_ring_wrap (ring wrap with the codec on, decoding from the oldest block and from every block) is to be written from the specification
    * - 4
      - Reset or checker enable in mid-traffic started with every bank closed. A legal RD was reported as RD to a closed bank.
      - High
@@ -67,12 +67,12 @@ Plan review
      - A RD with every field and a delta needs four bytes, which gives exactly 3:1 before overhead.
      - High
      - Column commands coded against the previous one, with a one-byte form for the next column at the same spacing.
-     - not built yet (codec)
+     - Arithmetic in the design document (Compression budget); codec_random_1 to 3 decode every form; top_codec_compress_seq and top_codec_compress_random (the measured ratios) are to be written from the specification
    * - 11
      - Tables over 4,096 bits on single-port SRAM could not serve four lookups and four updates per clock.
      - Medium
-     - Only the trace buffer uses SRAM. Other tables are flip-flops coded so that no memory is inferred.
-     - ``make elab``
+     - Only the trace buffer uses SRAM. Other tables are flip-flops coded so that no memory is inferred. The codec's row table is a packed vector (9,728 bits in the maximum build).
+     - ``make elab`` (memory report of each build); synthesis of pd_codec alone reports no memory
 
 Second review
 -------------
@@ -90,7 +90,7 @@ Second review
      - Sequential RDs in the one-byte form say "same spacing", which a decoder starting at a later block does not know.
      - High
      - The sync context holds each subchannel's previous timestamp delta and column spacing. Tests start a decoder at every block of a wrapped buffer.
-     - not built yet (codec)
+     - codec_random_1 to 3 (delta register and spacing in every record's context); top_codec_block_start (a decoder started at every block of a wrapped buffer) is to be written from the specification
    * - 13
      - ACT and PREpb on each of two ranks plus one column command fill 8 CK, five commands per clock, indefinitely. Four lanes drop legal traffic.
      - High

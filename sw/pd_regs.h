@@ -252,4 +252,20 @@
 #define PD_STATS_BASE                      0x3000u
 #define PD_DRAIN_BASE                      0x4000u
 
+/* store-qualify filters, four per subchannel, and the trace path counters */
+#define PD_FILTERS_PER_SUBCH               4u
+#define PD_FILTER(subch, filter)           (0x2000u + 0x80u * (unsigned)(subch) + 0x20u * (unsigned)(filter))
+#define PD_FILTER_CTRL(subch, filter)      (PD_FILTER(subch, filter) + 0x00u)
+#define PD_FILTER_MASK(subch, filter, n)   (PD_FILTER(subch, filter) + 0x04u + 4u * (unsigned)(n))
+#define PD_FILTER_MATCH(subch, filter, n)  (PD_FILTER(subch, filter) + 0x10u + 4u * (unsigned)(n))
+#define PD_FILTER_CTRL_ENABLE_SHIFT        0u
+#define PD_FILTER_CTRL_ENABLE_MASK         0x00000001u
+#define PD_FILTER_CTRL_EXCLUDE_SHIFT       1u
+#define PD_FILTER_CTRL_EXCLUDE_MASK        0x00000002u
+
+/* counters, cleared by writing any value */
+#define PD_FILTERED(subch)                 (0x2400u + 4u * (unsigned)(subch))
+#define PD_CODEC_CMDS(subch)               (0x2420u + 4u * (unsigned)(subch))
+#define PD_CODEC_BYTES(subch)              (0x2440u + 4u * (unsigned)(subch))
+
 #endif
