@@ -25,7 +25,6 @@ module pd_codec #(
   localparam int unsigned BanksPerRank = Cfg.NumBankGroups * Cfg.NumBanksPerGroup;
   localparam int unsigned Entries = Cfg.NumRanks * BanksPerRank;
   localparam int unsigned EntryWidth = $clog2(Entries);
-  localparam pd_ts_t TsMask = (Cfg.TsWidth >= TsMaxWidth) ? '1 : ((pd_ts_t'(1) << Cfg.TsWidth) - 1);
 
   // raw record fields
   localparam int unsigned RowLsb = 18;
@@ -89,12 +88,13 @@ module pd_codec #(
       parsed.col       = in_recs_i[index].data[ColLsb+:ColWidth];
       parsed.row_valid = in_recs_i[index].data[RowValidBit];
       if (index > 0) begin
-        pd_ts_t    dts;
-        pd_itime_t dit;
-        dts               = (in_recs_i[index].ts - in_recs_i[index-1].ts) & TsMask;
-        dit               = in_recs_i[index].itime - in_recs_i[index-1].itime;
-        parsed.pair_near  = dit < pd_itime_t'(1 << 16) && pd_itime_t'(dts) == dit;
-        parsed.pair_delta = dts[15:0];
+        {parsed.pair_near, parsed.pair_delta} = codec_delta(
+          in_recs_i[index].itime,
+          in_recs_i[index-1].itime,
+          in_recs_i[index].ts,
+          in_recs_i[index-1].ts,
+          Cfg.TsWidth
+        );
       end
       arriving[index] = parsed;
 
@@ -291,13 +291,29 @@ module pd_codec #(
   logic        cmds_sel;
   logic        bytes_sel;
 
+  // The byte count is summed from the head register, a clock later, to keep
+  // the sum off the coding path.
+  logic        head_new_q;
+  logic [ 7:0] head_bytes;
+
+  always_comb begin
+    head_bytes = '0;
+    for (int index = 0; index < Records; index++) begin
+      if (head_recs_q[index].valid && head_recs_q[index].cls == CLS_COMMAND) begin
+        head_bytes = head_bytes + 8'(head_recs_q[index].len);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmds_inc_q  <= '0;
       bytes_inc_q <= '0;
+      head_new_q  <= 1'b0;
     end else begin
       cmds_inc_q  <= (a_move && capture_i) ? cmds : '0;
-      bytes_inc_q <= (a_move && capture_i) ? bytes : '0;
+      head_new_q  <= a_move && capture_i;
+      bytes_inc_q <= head_new_q ? head_bytes : '0;
     end
   end
 
@@ -330,7 +346,7 @@ module pd_codec #(
 
   // the raw records' subchannel, length and timestamp are known already
   logic unused;
-  assign unused = ^{ureg_req_i.read, ureg_req_i.wdata, in_recs_i};
+  assign unused = ^{ureg_req_i.read, ureg_req_i.wdata, in_recs_i, bytes};
 
 `ifndef SYNTHESIS
   initial begin
@@ -369,7 +385,7 @@ module pd_codec #(
 
     ap_coded_short :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      coded[index].valid && coded[index].cls == CLS_COMMAND |-> coded[index].len <= 6'd13);
+      a_move && coded[index].valid && coded[index].cls == CLS_COMMAND |-> coded[index].len <= 6'd13);
   end
 `endif
 

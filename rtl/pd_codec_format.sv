@@ -70,17 +70,13 @@ module pd_codec_format #(
 
   always_comb begin
     for (int index = 0; index < Records; index++) begin
-      pd_ts_t    dts;
-      pd_itime_t dit;
-      dts = (recs_i[index].ts - state_i.ts) & TsMask;
-      dit = recs_i[index].itime - itime_i;
       if (index > 0 && is_cmd[index-1]) begin
         near[index]   = recs_i[index].pair_near;
         delta[index]  = recs_i[index].pair_delta;
         forced[index] = 1'b0;
       end else begin
-        near[index]   = dit < pd_itime_t'(1 << 16) && pd_itime_t'(dts) == dit;
-        delta[index]  = dts[15:0];
+        {near[index], delta[index]} =
+            codec_delta(recs_i[index].itime, itime_i, recs_i[index].ts, state_i.ts, Cfg.TsWidth);
         forced[index] = force_i || recs_i[0].gap;
       end
     end

@@ -696,6 +696,12 @@ module pd_packer #(
     assert (LinesPerClock == 2);
   end
 
+  // the sync record and a coded record of the largest size share the first chunk
+  ap_sync_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    codec_i |-> 32'(sync_bytes) + CmdRecBytes <= ChunkBytes)
+  else $error("pd_packer: sync record of %0d bytes leaves no room in the chunk", sync_bytes);
+
   // input handshake
   ap_input_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -385,6 +385,44 @@ package pd_pkg;
     logic [15:0]         pair_delta;
   } pd_codec_in_t;
 
+  // Whether x equals y + 1 in the low width bits, without a carry chain: bit
+  // k of y + 1 is y[k] flipped when every bit below it is one.
+  function automatic logic codec_is_next(logic [47:0] x, logic [47:0] y, int unsigned width);
+    logic [47:0] ones_below;
+    logic [47:0] in_width;
+    ones_below[0] = 1'b1;
+    for (int bit_index = 1; bit_index < 48; bit_index++) begin
+      ones_below[bit_index] = &(y | ~((48'd1 << bit_index) - 1));
+    end
+    for (int bit_index = 0; bit_index < 48; bit_index++) begin
+      in_width[bit_index] = bit_index < width;
+    end
+    return ((x ^ y ^ ones_below) & in_width) == '0;
+  endfunction
+
+  // A later record's delta to an earlier one is codable when the internal
+  // time moved less than 2^16 and the timestamp moved the same, so that no
+  // time load lies between them. Only 16-bit subtracts are needed.
+  function automatic logic [16:0] codec_delta(pd_itime_t later_itime, pd_itime_t earlier_itime,
+                                               pd_ts_t later_ts, pd_ts_t earlier_ts,
+                                               int unsigned ts_width);
+    logic [16:0] itime_low;
+    logic [16:0] ts_low;
+    logic [47:0] ts_mask;
+    logic        itime_ok;
+    logic        ts_ok;
+    itime_low = {1'b0, later_itime[15:0]} - {1'b0, earlier_itime[15:0]};
+    ts_low    = {1'b0, later_ts[15:0]} - {1'b0, earlier_ts[15:0]};
+    for (int bit_index = 0; bit_index < 48; bit_index++) begin
+      ts_mask[bit_index] = bit_index + 16 < ts_width;
+    end
+    itime_ok = itime_low[16] ? codec_is_next(later_itime[63:16], earlier_itime[63:16], 48)
+                             : later_itime[63:16] == earlier_itime[63:16];
+    ts_ok = ts_low[16] ? codec_is_next(later_ts[63:16], earlier_ts[63:16], ts_width - 16)
+                       : ((later_ts[63:16] ^ earlier_ts[63:16]) & ts_mask) == '0;
+    return {itime_ok && ts_ok && itime_low[15:0] == ts_low[15:0], itime_low[15:0]};
+  endfunction
+
   // control fields of CTRL
   typedef struct packed {
     logic capture;

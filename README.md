@@ -14,7 +14,7 @@ scheduler. The RTL is SystemVerilog for a single 550 MHz clock domain on ASAP7.
    |                                         |                           |
  pd_timebase (time offset, loads)            |                      violations, margins
                                              v                           |
-                           pd_trace_fifo --> raw records --> pd_merger <--+
+       pd_qualifier --> pd_trace_fifo --> pd_codec --> pd_merger <--+
                                                                 |
                                    pd_packer (512-bit lines, 4 KiB blocks with sync)
                                                                 |
@@ -31,7 +31,7 @@ scheduler. The RTL is SystemVerilog for a single 550 MHz clock domain on ASAP7.
 | Per-rule violation counters and minimum margins | built |
 | Raw 96-bit trace records, sync record every 4 KiB, time-ordered merge | built |
 | On-chip ring, stop and trigger modes, pre-trigger depth, APB line readout | built |
-| Compressor and store-qualify filters | not built |
+| Compressor (per-subchannel codec) and store-qualify filters, four per subchannel | built, codec not yet checked at the top level |
 | Trigger sequencer, trigger in and out | not built |
 | Hot-row tables and top-k units | not built |
 | AXI4 drain | not built |
@@ -52,7 +52,7 @@ step, and their versions, are listed in `tools/README.rst`.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | 0 of 1,000,292 in the simulator and 0 of 1,000,171 in Verilator (legal traffic, checker off, measured on a revision before the last checker changes) | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200` |
-| Compression, sequential page hits and uniform random | 3:1 and 1.8:1 | not built | none |
+| Compression, sequential page hits and uniform random | 3:1 and 1.8:1 | not measured yet (the design document gives the arithmetic) | none |
 | Trigger out after the matching slot | 10 clocks | not built | none |
 | Violation record in the trace after the slot | 16 clocks | not measured yet | none |
 | Inexact events, worst-case stream, k = 32 | 0 | not built | none |
