@@ -108,9 +108,15 @@ The test names are those of the list files.
    * - The sequencer's per-clock loop closing at 550 MHz in the default build
      - make synth
      - not built (sequencer)
-   * - Decoding from every block of a wrapped buffer with the codec on
-     - none
-     - not built (codec)
+   * - Every coded record form decoded by a decoder written from the specification, with the context that rides with each record (refresh runs, time loads, long deltas, gaps, block starts, partial takes)
+     - codec_random_1 to 3
+     - CI
+   * - Store-qualify filters of every kind against the include and exclude rule, the FILTERED counter
+     - qualifier_random_1, qualifier_random_2
+     - CI
+   * - Decoding from every block of a wrapped buffer with the codec on, a filtered ACT before a page hit, compression of sequential and random traffic
+     - top_codec_* (to be written from the specification)
+     - not written yet
 
 Whether a test passes at a given revision is what ``make test`` prints. Tests
 that fail and are kept in the suite are listed in ``dv/tests/known_issues.list``.
