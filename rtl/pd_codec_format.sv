@@ -116,24 +116,20 @@ module pd_codec_format #(
 
   // members of the run that starts at each slot
   logic [Records-1:0][2:0] members;
-  logic [Records-1:0][2:0] last_member;
   logic [Records-1:0][3:0] run_spacing;
   logic [Records-1:0]      run_bank;
 
   always_comb begin
     members[Records-1]     = 3'd1;
-    last_member[Records-1] = 3'(Records - 1);
     run_spacing[Records-1] = '0;
     run_bank[Records-1]    = 1'b0;
     for (int index = Records - 2; index >= 0; index--) begin
       run_spacing[index] = 4'(delta[index+1]);
       run_bank[index]    = bank_step[index+1];
       if (cont[index+1]) begin
-        members[index]     = members[index+1] + 1'b1;
-        last_member[index] = last_member[index+1];
+        members[index] = members[index+1] + 1'b1;
       end else begin
-        members[index]     = 3'd1;
-        last_member[index] = 3'(index);
+        members[index] = 3'd1;
       end
     end
   end
@@ -278,6 +274,16 @@ module pd_codec_format #(
     state_o = state;
   end
 
+  // a run record carries the state after its last member
+  pd_codec_ctx_t [Records-1:0] run_after;
+
+  always_comb begin
+    run_after[Records-1] = after[Records-1];
+    for (int index = Records - 2; index >= 0; index--) begin
+      run_after[index] = cont[index+1] ? run_after[index+1] : after[index];
+    end
+  end
+
   // drop the run members behind their first one and close the holes
   logic [Records-1:0] emit;
 
@@ -298,7 +304,7 @@ module pd_codec_format #(
         out.cls   = CLS_COMMAND;
         out.subch = pd_subch_t'(Subch);
         out.len   = 6'(coded_len[index]);
-        out.data  = {CtxBits'(after[last_member[index]]), coded[index]};
+        out.data  = {CtxBits'(run_after[index]), coded[index]};
       end
       if (emit[index]) begin
         for (int slot = 0; slot <= index; slot++) begin
