@@ -108,8 +108,59 @@ pd_trace_fifo
   its path.
 
 pd_raw_format
-  Turns a bundle of lanes into raw command records (the codec replaces it when
-  built and enabled).
+  Turns a bundle of lanes into raw command records. The qualifier uses it to
+  see the record that each lane would become.
+
+pd_qualifier
+  One per subchannel, ahead of the trace FIFO and after the tap of the event
+  pipeline. It evaluates the four filters on all five lanes in parallel,
+  closes the holes that filtered lanes leave, and counts them. It is
+  combinational between the tracker's lanes and the trace FIFO's input
+  register, so it adds no clock, and ``released`` needs no delay.
+
+pd_codec and pd_codec_format
+  One codec per subchannel, between the trace FIFO's head and the merger,
+  built when HasCodec is set. It takes the whole head bundle (a gap record and
+  up to five commands) in one clock and codes it in the next, so it adds two
+  clocks and no stall at five records per clock. The first stage parses the
+  raw records, computes the deltas between neighbouring records and reads the
+  row table. The second stage (pd_codec_format) resolves the chain through the
+  bundle: every command's previous timestamp, delta register, ACT row, column
+  command and spacing come from the last earlier command of the bundle that
+  writes them, or from the state registers, so the loop from one bundle to the
+  next is only the state registers. Refresh runs are formed only inside one
+  bundle and never wait for the next. The coded bundle sits in a head register
+  that the merger reads from its first untaken record. The codec's watermark
+  is the first record of its first stage, then the trace FIFO's.
+
+  The row table holds one valid bit and an 18-bit row per bank (NumRanks x 32
+  entries, 1,216 bits in the default build and 9,728 in the maximum). It is a
+  packed vector of flip-flops written from the first stage, five reads and up
+  to five writes per clock, so no memory is inferred. Writes are taken from
+  every ACT and every RD or WR with a known row at the moment the bundle enters
+  the codec. Later records of the same bundle see earlier writes through a
+  forwarding compare. The table is cleared at capture start and at every
+  block start from the packer.
+
+  Each coded record carries its subchannel's codec state after it in bytes 16
+  to 31 of the merger's record, beyond its length. The packer keeps the last
+  such context of each subchannel in packed order and writes the set into
+  every sync record, so the context of a block is exact even for records
+  coded before the block began.
+
+  With the codec off the trace FIFO feeds the merger directly, so raw mode
+  has the same bytes and the same latency as without the codec.
+
+  Synthesized alone in the default build at 1818 ps (the ASAP7 slow corner,
+  ``make synth``'s settings and script with SYNTH_TOP set to pd_codec), the
+  codec has 5,326 flip-flops and 44,782 cells and infers no memory. Its worst
+  path by ideal clocks, before repair, misses by 120 ps, and the synthesis
+  estimate of the layout meets the period with 19 ps to spare. That path runs
+  from the records at the input through the row table's forwarding compare
+  into the first-stage register, and carries the constraint file's input
+  delay of 30 percent of the period. The worst internal path (71 ps short)
+  runs from the state registers through the delta test, the form choice and
+  the byte placement into the head register.
 
 pd_side_queue
   Formats violation, trigger and time-load records and queues them. Losses are
@@ -281,12 +332,41 @@ pd_trigger
 Planned units
 -------------
 
-The codec, qualifier, trigger sequencer and AXI drain are not built in this
-revision. Two rules for them are fixed already.
+The AXI drain is not built in this revision.
 
-The codec, qualifier, statistics and AXI drain are not built in this
-revision. One rule for them is fixed already.
+Compression budget
+------------------
 
-* The sync record's codec context includes each subchannel's previous
-  timestamp delta and column spacing, so the short forms for a repeated delta
-  and a repeated spacing decode from any block.
+The ratio is raw bytes (12 per command) over every byte written to the
+buffer. The fixed cost per 4 KiB block is the sync record (24 bytes and 16 per
+subchannel, 56 in the default build) and at most 12 bytes of padding at the
+block end, because no coded record is longer than 13 bytes. That is at most
+68 bytes, or 1.7 percent.
+
+Sequential reads with page hits, one stream per subchannel, a row of ``n``
+reads at a constant spacing, then a precharge and the next row:
+
+============================= ======= =====================================
+Command                       Bytes   Form
+============================= ======= =====================================
+PREpb                         4 or 5  CMDS with a 1- or 2-byte delta
+ACT of the next row           4 or 5  ACTN (row delta +1)
+first RD (tRCD after the ACT) 2 or 5  NEXT or COL, row omitted, 1-byte delta
+second RD (new spacing)       2       NEXT, 1-byte delta
+every further RD              1       NEXT, repeat
+============================= ======= =====================================
+
+With ``n`` = 16 that is at most 5 + 5 + 5 + 2 + 14 = 31 bytes against 18 raw
+records (216 bytes), 7.0:1, or 6.8:1 with the block overhead. Even if every
+read needed a delta byte (2 bytes each) the ratio stays above 5:1, so the 3:1
+target holds with margin for any row length of 4 reads or more.
+
+Uniform random addresses hit a page almost never, so each access is a PREpb,
+an ACT with a random row and a RD or WR whose row is omitted (the ACT gave
+it). With deltas below 256 CK this is 4 + 6 + 5 = 15 bytes against 36 (2.40:1),
+and with every delta in 256 to 65,535 CK it is 5 + 7 + 6 = 18 bytes (2.00:1).
+Closed-page traffic without the PREpb (ACT and RDA) gives 11 to 13 bytes
+against 24, 2.18:1 to 1.85:1. With the block overhead the worst of these is
+1.82:1, which meets the 1.8:1 target only narrowly; it needs every command more
+than 255 CK from the previous one of its subchannel, and any refresh, a
+repeated delta or a near row raises it.

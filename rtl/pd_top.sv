@@ -216,6 +216,10 @@ module pd_top #(
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .capture_i       (capturing),
+    .codec_i         (ctrl.codec),
+    .block_start_i   (packer_block_start),
+    .ureg_req_i      (unit_req[UnitTracePath]),
+    .ureg_rsp_o      (unit_rsp[UnitTracePath]),
     .lanes_i         (trace_lanes),
     .drop_i          (trace_drop),
     .released_i      (trace_released),
@@ -385,7 +389,6 @@ module pd_top #(
   assign axi_req_o = '0;
 
   // windows of units not built yet hold no register
-  assign unit_rsp[UnitTracePath] = '0;
   assign unit_rsp[UnitDrain]     = '0;
   assign drain_error             = 1'b0;
   assign ring_threshold          = 1'b0;
