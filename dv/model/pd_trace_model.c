@@ -1,5 +1,7 @@
 #include "pd_trace_model.h"
 
+#include "pd_codec_model.h"
+
 #include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -291,6 +293,12 @@ struct pd_dec {
   uint64_t last_itime;
   int last_subch;
 
+  /* codec state per subchannel; absolute is 0 free, 1 required, 2 not known */
+  pd_codec_ctx_t codec_ctx[PD_MAX_SUBCH];
+  pd_codec_rows_t codec_rows[PD_MAX_SUBCH];
+  int codec_known[PD_MAX_SUBCH];
+  int codec_absolute[PD_MAX_SUBCH];
+
   pd_recent_t recent[PD_MAX_SUBCH][PD_RECENT];
   unsigned recent_head[PD_MAX_SUBCH];
 
@@ -419,6 +427,10 @@ void pd_dec_begin(pd_dec_t *dec, int at_capture_start, int offset_known, uint64_
   }
   dec->offset_absolute = offset_known;
   dec->offset = offset_known ? (offset & dec->ts_mask) : 0;
+  for (int s = 0; s < PD_MAX_SUBCH; s++) {
+    dec->codec_known[s] = at_capture_start;
+    dec->codec_absolute[s] = at_capture_start ? 1 : 2;
+  }
 }
 
 void pd_dec_set_reference(pd_dec_t *dec, uint64_t ts)
@@ -603,6 +615,34 @@ static void match_side(pd_dec_t *dec, pd_vec_t *log, size_t *next, pd_vec_t *mis
 
 /* record handlers */
 
+static void handle_context(pd_dec_t *dec, const uint8_t *bytes, uint32_t ctxlen)
+{
+  if (ctxlen != (uint32_t)(PD_CONTEXT_BYTES * dec->num_subch)) {
+    dec_error(dec, "sync ctxlen %u with the codec on, %d subchannels need %d", ctxlen, dec->num_subch,
+              PD_CONTEXT_BYTES * dec->num_subch);
+    return;
+  }
+  for (int s = 0; s < dec->num_subch; s++) {
+    const uint8_t *field = bytes + PD_SYNC_BYTES + PD_CONTEXT_BYTES * s;
+    pd_codec_ctx_t ctx;
+    pd_codec_ctx_unpack(field, &ctx, dec->ts_width);
+    if ((get_le(field, 8) & ~dec->ts_mask) != 0 || (field[15] & 0xf8) != 0) {
+      dec_error(dec, "sync context of subchannel %d has reserved bits set", s);
+    }
+    if (dec->codec_known[s] && !pd_codec_ctx_equal(&ctx, &dec->codec_ctx[s])) {
+      const pd_codec_ctx_t *own = &dec->codec_ctx[s];
+      dec_error(dec,
+                "sync context of subchannel %d differs from the decoded state: T 0x%llx/0x%llx D %u/%u R 0x%05x/0x%05x "
+                "P.column 0x%03x/0x%03x P.location 0x%03x/0x%03x P.write %d/%d P.ap %d/%d S 0x%03x/0x%03x "
+                "(sync/decoder)",
+                s, (unsigned long long)ctx.t, (unsigned long long)own->t, ctx.d, own->d, ctx.r, own->r, ctx.column,
+                own->column, ctx.location, own->location, ctx.write, own->write, ctx.ap, own->ap, ctx.s, own->s);
+    }
+    dec->codec_ctx[s] = ctx;
+    dec->codec_known[s] = 1;
+  }
+}
+
 static void handle_sync(pd_dec_t *dec, const uint8_t *bytes, uint64_t line)
 {
   pd_record_t rec;
@@ -670,6 +710,10 @@ static void handle_sync(pd_dec_t *dec, const uint8_t *bytes, uint64_t line)
     dec->last_ts = 0;
   } else {
     note_timestamp(dec, rec.ts & dec->ts_mask);
+  }
+
+  if (codec) {
+    handle_context(dec, bytes, rec.ctxlen);
   }
 
   pd_block_t *block = vec_push(&dec->blocks, sizeof(pd_block_t));
@@ -762,6 +806,16 @@ static void handle_gap(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *rec)
     printf("[%s] gap s%d src%d count %u first 0x%llx last 0x%llx\n", dec->name, rec->subch, rec->source,
            rec->count, (unsigned long long)rec->first_ts, (unsigned long long)rec->last_ts);
   }
+  if (rec->source == 1 && rec->subch < dec->num_subch) {
+    dec->codec_absolute[rec->subch] = 1;
+  }
+  if (rec->source == 3) {
+    for (int s = 0; s < PD_MAX_SUBCH; s++) {
+      if (dec->codec_absolute[s] == 0) {
+        dec->codec_absolute[s] = 2;
+      }
+    }
+  }
   if (rec->source <= 1 && rec->subch < dec->num_subch) {
     dec->counts[PD_COUNT_GAP_LOST_CMDS] += rec->count;
     dec->counts[(rec->source ? PD_COUNT_TRACE_LOST0 : PD_COUNT_SKID_LOST0) + rec->subch] += rec->count;
@@ -800,6 +854,9 @@ static void handle_time_load(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *r
   check_order(dec, rec->itime, PD_CLS_TIME_LOAD, 0, "time-load");
   dec->offset = (dec->offset + rec->new_ts - rec->old_ts) & dec->ts_mask;
   note_timestamp(dec, rec->new_ts & dec->ts_mask);
+  for (int s = 0; s < PD_MAX_SUBCH; s++) {
+    dec->codec_absolute[s] = 1;
+  }
   dec->counts[PD_COUNT_TIME_LOADS]++;
   if (dec->verbose > 0) {
     printf("[%s] time-load new 0x%llx old 0x%llx\n", dec->name, (unsigned long long)rec->new_ts,
@@ -1004,6 +1061,113 @@ static void handle_topk(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *rec)
   queue_record(dec, rec);
 }
 
+/* coded command records */
+
+static void check_forms(pd_dec_t *dec, const pd_coded_t *coded, const pd_codec_ctx_t *before)
+{
+  int subch = coded->subch;
+  int absolute = dec->codec_absolute[subch];
+  uint64_t delta = coded->delta;
+  if (absolute == 1 && coded->time_form != PD_TIME_ABSOLUTE) {
+    dec_error(dec, "subch %d: delta time form %d where an absolute time is required", subch, coded->time_form);
+  }
+  if (absolute == 0 && coded->time_form == PD_TIME_ABSOLUTE && delta < 65536) {
+    dec_error(dec, "subch %d: absolute time for a delta of %llu", subch, (unsigned long long)delta);
+  }
+  if (absolute != 1 && coded->time_form != PD_TIME_ABSOLUTE && coded->time_form != PD_TIME_REPEAT) {
+    if (delta == before->d) {
+      dec_error(dec, "subch %d: time form %d for a delta equal to D (%u), repeat is shorter", subch,
+                coded->time_form, before->d);
+    } else if (coded->time_form == PD_TIME_LONG && delta < 256) {
+      dec_error(dec, "subch %d: long delta %llu, a short delta fits", subch, (unsigned long long)delta);
+    }
+  }
+  const pd_coded_cmd_t *cmd = &coded->cmd[0];
+  if (coded->kind == PD_CODED_COL && coded->row_form == PD_ROW_OMITTED &&
+      cmd->tap.cmd == (before->write ? PD_CMD_WR : PD_CMD_RD) && cmd->tap.ap == before->ap &&
+      (uint32_t)pd_codec_location(cmd->tap.rank, cmd->tap.bg, cmd->tap.bank) == before->location &&
+      cmd->tap.addr == ((before->column + before->s) & 0x7ffu)) {
+    dec_error(dec, "subch %d: COL record where NEXT applies (column 0x%03x)", subch, cmd->tap.addr);
+  }
+  if (coded->kind == PD_CODED_ACTF) {
+    uint32_t row_delta = (cmd->row - before->r) & 0x3ffffu;
+    if (row_delta < 32 || row_delta >= 0x40000 - 32) {
+      dec_error(dec, "subch %d: ACTF for row delta 0x%05x, ACTN fits", subch, row_delta);
+    }
+  }
+  if (coded->kind == PD_CODED_CMDF && cmd->tap.addr == 0) {
+    dec_error(dec, "subch %d: CMDF with addr zero, CMDS fits", subch);
+  }
+}
+
+static void handle_coded(pd_dec_t *dec, const uint8_t *bytes, size_t length, pd_record_t *base)
+{
+  int subch = bytes[0] & 7;
+  if (subch >= dec->num_subch) {
+    dec_error(dec, "coded record on subchannel %d of a %d-subchannel build", subch, dec->num_subch);
+    return;
+  }
+  if (!dec->codec_known[subch]) {
+    dec_error(dec, "coded record of subchannel %d before its context is known", subch);
+    return;
+  }
+  pd_codec_ctx_t before = dec->codec_ctx[subch];
+  pd_coded_t coded;
+  char message[96];
+  if (pd_codec_decode(bytes, &dec->codec_ctx[subch], &dec->codec_rows[subch], dec->ts_width, dec->have_ref,
+                      dec->ts_ref, &coded, message, sizeof(message)) != 0) {
+    dec_error(dec, "coded record 0x%02x of subch %d: %s", bytes[0], subch, message);
+    return;
+  }
+  check_forms(dec, &coded, &before);
+  dec->codec_absolute[subch] = 0;
+  dec->counts[PD_COUNT_CODED_BYTES0 + subch] += length;
+  dec->counts[PD_COUNT_CODED_CMDS0 + subch] += (uint64_t)coded.count;
+  dec->counts[PD_COUNT_CODED_RECORDS]++;
+  if (coded.kind == PD_CODED_RUN) {
+    dec->counts[PD_COUNT_RUNS]++;
+  }
+
+  /* a run is one record at the time of its first member */
+  note_timestamp(dec, coded.cmd[0].ts);
+  uint64_t first_itime = to_itime(dec, coded.cmd[0].ts);
+  check_order(dec, first_itime, PD_CLS_COMMAND, subch, "coded command");
+  for (int k = 0; k < coded.count; k++) {
+    const pd_coded_cmd_t *cmd = &coded.cmd[k];
+    pd_record_t rec = *base;
+    rec.kind = PD_KIND_COMMAND;
+    rec.subch = subch;
+    rec.tap = cmd->tap;
+    rec.ts = cmd->ts;
+    rec.itime = to_itime(dec, cmd->ts);
+    rec.row = cmd->row;
+    rec.rowvalid = cmd->rowvalid;
+    rec.inexact = !cmd->row_available;
+    if (!cmd->row_available) {
+      dec->counts[PD_COUNT_ROWS_UNAVAILABLE]++;
+      if (dec->at_capture_start) {
+        dec_error(dec, "subch %d: omitted row for rank %d bg %d bank %d, which the trace has not given", subch,
+                  cmd->tap.rank, cmd->tap.bg, cmd->tap.bank);
+      }
+    }
+    dec->counts[PD_COUNT_COMMANDS]++;
+    pd_recent_t *slot = &dec->recent[subch][dec->recent_head[subch]++ % PD_RECENT];
+    slot->ts = rec.ts;
+    slot->cmd = rec.tap.cmd;
+    slot->rank = rec.tap.rank;
+    if (dec->verbose > 0) {
+      printf("[%s] coded kind %d time %d s%d %2d ap%d r%d bg%d b%d addr 0x%05x row 0x%05x rv%d%s ts 0x%llx\n",
+             dec->name, coded.kind, coded.time_form, subch, rec.tap.cmd, rec.tap.ap, rec.tap.rank, rec.tap.bg,
+             rec.tap.bank, rec.tap.addr, rec.row, rec.rowvalid, cmd->row_available ? "" : " (row not available)",
+             (unsigned long long)rec.ts);
+    }
+    match_command(dec, &rec);
+    if (dec->keep_commands) {
+      queue_record(dec, &rec);
+    }
+  }
+}
+
 static size_t record_length(int first_byte)
 {
   int code = first_byte & 0x1f;
@@ -1086,7 +1250,21 @@ static void parse_block(pd_dec_t *dec)
       dec->lost = 1;
       continue;
     }
-    size_t length = record_length(bytes[0]);
+    int coded = dec->codec && (bytes[0] >> 5) != 0;
+    size_t length = coded ? pd_codec_length(bytes, dec->fill - dec->pos) : record_length(bytes[0]);
+    if (coded && length == 0) {
+      if (dec->fill == PD_BLOCK_BYTES) {
+        dec_error(dec, "coded record straddles the block end");
+        dec->lost = 1;
+        continue;
+      }
+      break;
+    }
+    if (dec->codec && !coded && length == PD_RAW_BYTES) {
+      dec_error(dec, "raw command record 0x%02x with the codec on", bytes[0]);
+      dec->lost = 1;
+      continue;
+    }
     if (length == 0) {
       dec_error(dec, "unknown record kind 0x%02x, skipping to the next block", bytes[0]);
       dec->lost = 1;
@@ -1111,7 +1289,9 @@ static void parse_block(pd_dec_t *dec)
     memset(&rec, 0, sizeof(rec));
     rec.index = dec->rec_count;
     rec.line = line;
-    if (length == PD_RAW_BYTES) {
+    if (coded) {
+      handle_coded(dec, bytes, length, &rec);
+    } else if (length == PD_RAW_BYTES) {
       handle_command(dec, bytes, &rec);
     } else if (bytes[0] == PD_KIND_GAP) {
       handle_gap(dec, bytes, &rec);
@@ -1614,6 +1794,11 @@ void pd_dpi_dec_verbose(void *dec, int verbose)
   pd_dec_set_verbose(dec, verbose);
 }
 
+void pd_dpi_dec_codec(void *dec, int codec)
+{
+  pd_dec_set_codec(dec, codec);
+}
+
 void pd_dpi_dec_free(void *dec)
 {
   pd_dec_destroy(dec);
@@ -1663,7 +1848,7 @@ int pd_dpi_dec_pop(void *dec, int *kind, int *subch, uint64_t *index, uint64_t *
   switch (rec.kind) {
   case PD_KIND_COMMAND:
     *field_a = tap_key(&rec.tap);
-    *field_b = (uint64_t)rec.row | ((uint64_t)rec.rowvalid << 32);
+    *field_b = (uint64_t)rec.row | ((uint64_t)rec.rowvalid << 32) | ((uint64_t)rec.inexact << 33);
     break;
   case PD_KIND_SYNC:
     *field_a = rec.seq;

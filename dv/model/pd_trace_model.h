@@ -89,6 +89,11 @@ enum pd_count {
   PD_COUNT_FIRST_COUNT,
   PD_COUNT_HOTROWS,
   PD_COUNT_TOPKS,
+  PD_COUNT_CODED_BYTES0,
+  PD_COUNT_CODED_CMDS0 = PD_COUNT_CODED_BYTES0 + PD_MAX_SUBCH,
+  PD_COUNT_CODED_RECORDS = PD_COUNT_CODED_CMDS0 + PD_MAX_SUBCH,
+  PD_COUNT_RUNS,
+  PD_COUNT_ROWS_UNAVAILABLE,
   PD_COUNT_NUM
 };
 
@@ -202,6 +207,7 @@ void *pd_dpi_dec_new(void *sb, int num_subch, int ts_width, const char *name);
 void pd_dpi_dec_begin(void *dec, int at_capture_start, int offset_known, uint64_t offset);
 void pd_dpi_dec_reference(void *dec, uint64_t ts);
 void pd_dpi_dec_verbose(void *dec, int verbose);
+void pd_dpi_dec_codec(void *dec, int codec);
 void pd_dpi_dec_free(void *dec);
 int pd_dpi_dec_line(void *dec, const uint32_t *line);
 int pd_dpi_dec_tail(void *dec, const uint32_t *line);

@@ -4,4 +4,5 @@ dv/tb/pd_host_sched.sv
 dv/tb/tb_top.sv
 dv/tb/pd_tb_builds.sv
 dv/model/pd_trace_model.c
+dv/model/pd_codec_model.c
 dv/model/pd_trigger_model.c

@@ -1,0 +1,111 @@
+#ifndef PD_CODEC_MODEL_H
+#define PD_CODEC_MODEL_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#include "pd_trace_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* coded record kinds, prefix bits 7:5 */
+#define PD_CODED_NEXT 1
+#define PD_CODED_COL  2
+#define PD_CODED_ACTN 3
+#define PD_CODED_ACTF 4
+#define PD_CODED_CMDS 5
+#define PD_CODED_CMDF 6
+#define PD_CODED_RUN  7
+
+/* time forms, prefix bits 4:3 */
+#define PD_TIME_REPEAT   0
+#define PD_TIME_SHORT    1
+#define PD_TIME_LONG     2
+#define PD_TIME_ABSOLUTE 3
+
+/* row forms of a COL record */
+#define PD_ROW_OMITTED 0
+#define PD_ROW_PRESENT 1
+#define PD_ROW_UNKNOWN 2
+
+#define PD_CODED_MAX_BYTES 13
+#define PD_CONTEXT_BYTES   16
+#define PD_RUN_MAX         17
+#define PD_CODEC_BANKS     (16 * 8 * 4)
+
+/* codec state of one subchannel */
+typedef struct pd_codec_ctx {
+  uint64_t t;
+  uint32_t d;
+  uint32_t r;
+  uint32_t column;
+  uint32_t location;
+  int write;
+  int ap;
+  uint32_t s;
+} pd_codec_ctx_t;
+
+/* rows a decoder holds, per bank */
+typedef struct pd_codec_rows {
+  uint8_t known[PD_CODEC_BANKS];
+  uint32_t row[PD_CODEC_BANKS];
+} pd_codec_rows_t;
+
+typedef struct pd_coded_cmd {
+  pd_tap_cmd_t tap;
+  uint64_t ts;
+  uint32_t row;
+  int rowvalid;
+  int row_available;
+} pd_coded_cmd_t;
+
+/* one decoded coded record */
+typedef struct pd_coded {
+  int kind;
+  int time_form;
+  int subch;
+  int row_form;
+  size_t length;
+  uint64_t delta;
+  int count;
+  pd_coded_cmd_t cmd[PD_RUN_MAX];
+} pd_coded_t;
+
+int pd_codec_location(int rank, int bg, int bank);
+int pd_codec_bank_index(int location);
+
+/* length of the record at bytes, 0 if more than avail bytes are needed to tell */
+size_t pd_codec_length(const uint8_t *bytes, size_t avail);
+
+/* decodes one record against ctx and rows, which it updates; returns 0 or -1 with err filled */
+int pd_codec_decode(const uint8_t *bytes, pd_codec_ctx_t *ctx, pd_codec_rows_t *rows, int ts_width, int have_ref,
+                    uint64_t ref, pd_coded_t *out, char *err, size_t err_size);
+
+void pd_codec_ctx_pack(uint8_t out[PD_CONTEXT_BYTES], const pd_codec_ctx_t *ctx, int ts_width);
+void pd_codec_ctx_unpack(const uint8_t in[PD_CONTEXT_BYTES], pd_codec_ctx_t *ctx, int ts_width);
+int pd_codec_ctx_equal(const pd_codec_ctx_t *a, const pd_codec_ctx_t *b);
+
+/* encoder: shortest form per the choice rules */
+typedef struct pd_codec_enc {
+  int num_subch;
+  int ts_width;
+  pd_codec_ctx_t ctx[PD_MAX_SUBCH];
+  pd_codec_rows_t sent[PD_MAX_SUBCH];
+  int absolute[PD_MAX_SUBCH];
+} pd_codec_enc_t;
+
+void pd_codec_enc_init(pd_codec_enc_t *enc, int num_subch, int ts_width);
+void pd_codec_enc_block_start(pd_codec_enc_t *enc);
+void pd_codec_enc_force_absolute(pd_codec_enc_t *enc, int subch);
+size_t pd_codec_enc_command(pd_codec_enc_t *enc, const pd_tap_cmd_t *tap, uint64_t ts, uint32_t row, int rowvalid,
+                            uint8_t *out);
+size_t pd_codec_enc_run(pd_codec_enc_t *enc, const pd_tap_cmd_t *first, int step, int count, int spacing, uint64_t ts,
+                        uint8_t *out);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
