@@ -4,4 +4,5 @@ dv/tb/pd_checker_model_pkg.sv
 dv/tb/pd_host_sched.sv
 dv/tb/tb_top_checker.sv
 dv/model/pd_trace_model.c
+dv/model/pd_codec_model.c
 dv/model/pd_timing_model.c
