@@ -1799,6 +1799,11 @@ void pd_dpi_dec_codec(void *dec, int codec)
   pd_dec_set_codec(dec, codec);
 }
 
+void pd_dpi_dec_keep(void *dec, int keep)
+{
+  pd_dec_keep_commands(dec, keep);
+}
+
 void pd_dpi_dec_free(void *dec)
 {
   pd_dec_destroy(dec);

@@ -208,6 +208,7 @@ void pd_dpi_dec_begin(void *dec, int at_capture_start, int offset_known, uint64_
 void pd_dpi_dec_reference(void *dec, uint64_t ts);
 void pd_dpi_dec_verbose(void *dec, int verbose);
 void pd_dpi_dec_codec(void *dec, int codec);
+void pd_dpi_dec_keep(void *dec, int keep);
 void pd_dpi_dec_free(void *dec);
 int pd_dpi_dec_line(void *dec, const uint32_t *line);
 int pd_dpi_dec_tail(void *dec, const uint32_t *line);

@@ -632,6 +632,10 @@ static void test_detects_faults(void)
 
 int main(void)
 {
+  /* the testbench reads these counters by number */
+  CHECK(PD_COUNT_CODED_BYTES0 == 36 && PD_COUNT_CODED_CMDS0 == 44 && PD_COUNT_CODED_RECORDS == 52 &&
+          PD_COUNT_RUNS == 53 && PD_COUNT_ROWS_UNAVAILABLE == 54,
+        "codec counter numbers moved");
   test_known_records();
   round_trip(1, 48, 1, 20000, 1);
   round_trip(2, 48, 2, 60000, 2);
