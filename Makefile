@@ -53,6 +53,7 @@ help:
 	@echo "make test         every test of dv/tests/*.list in the simulator and in Verilator"
 	@echo "make synth        default build at the ASAP7 slow corner into $(SYNTH_DIR)"
 	@echo "make cmodel-test  C unit tests of the reference models"
+	@echo "make compression  codec compression on sequential page hits and uniform random addresses"
 	@echo "make mutants      mutants of the units in MUTANT_UNITS against their own tests"
 
 # inputs
@@ -136,6 +137,15 @@ cmodel-test:
 	done; \
 	exit $$failed
 
+# The two compression tests of dv/tests/top.list, run alone. Their logs give
+# the ratio over every byte written to the buffer, and a ratio below its
+# target fails the test.
+compression:
+	@mkdir -p $(BUILD)
+	@grep -E '^top_codec_compression_' dv/tests/top.list > $(BUILD)/compression.list
+	@$(MAKE) --no-print-directory test TEST_LISTS=$(BUILD)/compression.list
+	@grep -h '^compression ' $(BUILD)/test/top_codec_compression_*/*.log
+
 # not yet available
 model pnr coverage formal:
 	@echo "make $@: not yet available" >&2
@@ -145,4 +155,4 @@ clean:
 	rm -rf $(BUILD)
 
 .PHONY: help check-rtl-list check-verilator check-flow-home lint elab synth \
-  cmodel-test model pnr coverage formal mutants clean
+  cmodel-test compression model pnr coverage formal mutants clean

@@ -1247,6 +1247,7 @@ module tb_top #(
     $display("stress: %0d commands decoded, %0d lost in gap records, %0d clocks, %0d lines, %0d laps of the buffer",
              pd_dpi_dec_count(mon_dec, CountMatched), pd_dpi_dec_count(mon_dec, CountGapLost), cycle, monitor_lines,
              monitor_lines / BufferLines);
+    codec_stress_check();
   endtask
 
   // trigger sequencer against its model
@@ -2258,6 +2259,20 @@ module tb_top #(
     if (codec_on) begin
       expect_reg(RegCodecCmds0 + 16'(4 * last), 32'h0, '1, "CODEC_CMDS of the filtered subchannel");
     end
+  endtask
+
+  // coded records are small enough that even the five-command peak loses nothing
+  task automatic codec_stress_check();
+    longint unsigned lines;
+    longint unsigned commands;
+    if (!codec_on) return;
+    lines = monitor_lines + (open_line_used() ? 1 : 0);
+    commands = pd_dpi_dec_count(mon_dec, CountCommands);
+    check(pd_dpi_dec_count(mon_dec, CountGaps) == 0,
+          $sformatf("%0d gap records (%0d commands lost) with the codec on", pd_dpi_dec_count(mon_dec, CountGaps),
+                    pd_dpi_dec_count(mon_dec, CountGapLost)));
+    $display("stress with the codec: %0d commands in %0d bytes, ratio %.2f:1", commands, 64 * lines,
+             real'(12 * commands) / real'(64 * lines));
   endtask
 
   // ratio of raw bytes to every byte written to the buffer
