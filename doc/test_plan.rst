@@ -6,7 +6,9 @@ holds the bank states and timing rules (``dv/model/pd_timing_model.c``), the
 trace decoder (``dv/model/pd_trace_model.c``), the trigger sequencer
 (``dv/model/pd_trigger_model.c``), the top-k unit with its exact top-k
 (``dv/model/pd_topk_model.c``) and the space-saving hot-row table
-(``dv/model/pd_hotrow_model.c``). Traffic comes from a host
+(``dv/model/pd_hotrow_model.c``). The coded command records have an encoder
+and decoder of their own (``dv/model/pd_codec_model.c``) that the trace
+decoder calls. Traffic comes from a host
 scheduler model (``dv/tb/pd_host_sched.sv``) that issues legal commands at the
 programmed minimum spacings and injects violations. A monitor on the packer's
 closed lines feeds the decoder, so runs longer than the ring are checked whole.
@@ -135,9 +137,33 @@ The test names are those of the list files.
    * - The sequencer's per-clock loop closing at 550 MHz in the default build
      - make synth
      - not built (sequencer)
-   * - Decoding from every block of a wrapped buffer with the codec on
-     - none
-     - not built (codec)
+   * - Coded records and their encoder against the decoder, random streams with refresh runs, gaps, time loads and 48-bit wraps, decoded from the first and from later blocks
+     - test_codec_model (make cmodel-test)
+     - CI
+   * - Every top-level case above with the codec on, the sync record's codec context against the decoded state, CODEC_CMDS and CODEC_BYTES against the decoded records
+     - top_codec_* (random, same phase, bursts, overload, 48-bit and 64-bit wrap, time loads, ring wrap, stop when full, trigger, reset in mid-traffic, legal, sequencer)
+     - CI
+   * - CTRL.codec reads zero in a build without the codec
+     - top_codec_min_random
+     - CI
+   * - Decoding from every block of a wrapped buffer with the codec on, every row the decoder gives equal to the full decode
+     - top_codec_blocks
+     - CI
+   * - Compression, sequential reads with page hits (3:1) and uniform random addresses (1.8:1), over every byte written
+     - top_codec_compression_seq, top_codec_compression_random (make compression)
+     - CI
+   * - Include and exclude filters, mask and match on every raw field, filters rewritten during capture, FILTERED counters, filter registers
+     - top_qual_fields, top_qual_fields_codec
+     - CI
+   * - Filtered ACTs followed by column commands to their banks, rows of every decoded column command against a tracker model
+     - top_qual_act, top_qual_act_codec
+     - CI
+   * - Every command of one subchannel filtered
+     - top_qual_subch, top_qual_subch_codec
+     - CI
+   * - 1,000,000 commands at minimum spacing and the sustained five-command peak with the codec on, no lost record
+     - top_codec_stress_legal, top_codec_stress_peak
+     - dv/tests/long, not run in CI
 
 Whether a test passes at a given revision is what ``make test`` prints. Tests
 that fail and are kept in the suite are listed in ``dv/tests/known_issues.list``.
