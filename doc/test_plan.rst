@@ -141,7 +141,10 @@ The test names are those of the list files.
      - test_codec_model (make cmodel-test)
      - CI
    * - Every top-level case above with the codec on, the sync record's codec context against the decoded state, CODEC_CMDS and CODEC_BYTES against the decoded records
-     - top_codec_* (random, same phase, bursts, overload, 48-bit and 64-bit wrap, time loads, ring wrap, stop when full, trigger, reset in mid-traffic, legal, sequencer)
+     - top_codec_* (random, same phase, bursts, overload, 48-bit and 64-bit wrap, time loads, ring wrap, stop when full, trigger, reset in mid-traffic, legal)
+     - CI
+   * - Refresh runs of every kind and step inside one clock, and near misses, against the count of RUN records
+     - top_codec_runs
      - CI
    * - CTRL.codec reads zero in a build without the codec
      - top_codec_min_random

@@ -2275,6 +2275,104 @@ module tb_top #(
              real'(12 * commands) / real'(64 * lines));
   endtask
 
+  // refresh runs inside one clock, and near misses that must stay single records
+  task automatic run_codec_runs();
+    longint unsigned runs_expected;
+    runs_expected = 0;
+    check(codec_on, "the refresh-run test needs +codec and a build with the codec");
+    begin_capture(32'h0);
+    for (int round = 0; round < 400; round++) begin
+      bundle_t bundle;
+      bundle = '0;
+      for (int s = 0; s < NumSubch; s++) begin
+        int kind;
+        int spacing;
+        int count;
+        int rank;
+        int bg;
+        bit ap;
+        kind = $urandom_range(4);
+        bg = $urandom_range(Cfg.NumBankGroups - 1);
+        rank = $urandom_range(Cfg.NumRanks - 1);
+        ap = ($urandom_range(3) == 0);
+        case (kind)
+          0, 1: begin
+            // REFsb or RFMsb over consecutive banks at a constant spacing
+            count = $urandom_range(Cfg.NumBanksPerGroup, 2);
+            spacing = $urandom_range(7 / (count - 1), 1);
+            for (int k = 0; k < count; k++) begin
+              pd_slot_t slot;
+              slot = '0;
+              slot.valid = 1'b1;
+              slot.cmd = pd_cmd_e'(kind == 0 ? CmdRefSb : CmdRfmSb);
+              slot.ap = ap;
+              slot.rank = pd_rank_t'(rank);
+              slot.bg = pd_bg_t'(bg);
+              slot.bank = pd_bank_t'(k);
+              bundle[s][k*spacing] = slot;
+            end
+            runs_expected++;
+          end
+          2: begin
+            // REFab or RFMab over consecutive ranks
+            if (Cfg.NumRanks < 2) continue;
+            count = $urandom_range((Cfg.NumRanks > 8) ? 8 : Cfg.NumRanks, 2);
+            spacing = $urandom_range(7 / (count - 1), 1);
+            for (int k = 0; k < count; k++) begin
+              pd_slot_t slot;
+              slot = '0;
+              slot.valid = 1'b1;
+              slot.cmd = pd_cmd_e'($urandom_range(1) ? CmdRefAb : CmdRfmAb);
+              slot.cmd = (k == 0) ? slot.cmd : bundle[s][0].cmd;
+              slot.ap = ap;
+              slot.rank = pd_rank_t'(k);
+              slot.bg = pd_bg_t'(bg);
+              bundle[s][k*spacing] = slot;
+            end
+            runs_expected++;
+          end
+          3: begin
+            // uneven spacing: the first two, or the last two, form a run and the third stays alone
+            for (int k = 0; k < 3; k++) begin
+              pd_slot_t slot;
+              slot = '0;
+              slot.valid = 1'b1;
+              slot.cmd = pd_cmd_e'(CmdRefSb);
+              slot.rank = pd_rank_t'(rank);
+              slot.bg = pd_bg_t'(bg);
+              slot.bank = pd_bank_t'(k % Cfg.NumBanksPerGroup);
+              bundle[s][(k == 2) ? 6 : k] = slot;
+            end
+            runs_expected++;
+          end
+          default: begin
+            // a changed bank group breaks the run
+            for (int k = 0; k < 2; k++) begin
+              pd_slot_t slot;
+              slot = '0;
+              slot.valid = 1'b1;
+              slot.cmd = pd_cmd_e'(CmdRefSb);
+              slot.rank = pd_rank_t'(rank);
+              slot.bg = pd_bg_t'((bg + k) % Cfg.NumBankGroups);
+              slot.bank = pd_bank_t'(k % Cfg.NumBanksPerGroup);
+              bundle[s][2*k] = slot;
+            end
+            if (Cfg.NumBankGroups < 2) runs_expected++;
+          end
+        endcase
+      end
+      bundle_queue.push_back(bundle);
+      repeat (3) @(posedge clk);
+    end
+    while (bundle_queue.size() > 0) @(posedge clk);
+    end_capture();
+    check_capture_registers();
+    $display("runs: %0d refresh-run records, %0d expected", pd_dpi_dec_count(mon_dec, CountRuns), runs_expected);
+    check(pd_dpi_dec_count(mon_dec, CountRuns) == runs_expected,
+          $sformatf("%0d refresh-run records, the shortest forms have %0d", pd_dpi_dec_count(mon_dec, CountRuns),
+                    runs_expected));
+  endtask
+
   // ratio of raw bytes to every byte written to the buffer
   task automatic compression_traffic(input string pattern, input int commands);
     longint unsigned issued;
@@ -2394,9 +2492,7 @@ module tb_top #(
 
   // a decoder started at each block of a wrapped buffer, against the decoder that read every line
   task automatic run_codec_blocks();
-    longint unsigned lines;
     longint unsigned first_seq;
-    longint unsigned first_count;
     longint unsigned total_lines;
     longint unsigned total_records;
     longint unsigned last_block;
@@ -2419,8 +2515,13 @@ module tb_top #(
     while (monitor_lines < longint'(BufferLines) * 3 / 2 + 37) @(posedge clk);
     end_capture();
     check_capture_registers();
-    read_buffer(1'b1, 1'b0, 1'b0, lines, first_seq, first_count);
+    // the buffer's lines are the packer's, which top_codec_ring_wrap checks over APB, so the decoders read them
+    // from the monitor's copy
     total_lines = monitor_lines + (open_line_used() ? 1 : 0);
+    last_block = (total_lines - 1) / LinesPerBlock;
+    first_seq = last_block + 1 - BufferBlocks;
+    expect_reg(RegOldestLine, 32'((first_seq * LinesPerBlock) % BufferLines), '1,
+               "OLDEST_LINE against the blocks the packer wrote");
     total_records = pd_dpi_dec_count(mon_dec, CountRecords);
     while (pd_dpi_dec_pop(mon_dec, kind, subch, index, line, ts, field_a, field_b, field_c) != 0) begin
       if (kind == 'h100) full.push_back('{key: {field_a[60:0], 3'(subch)}, ts: ts, row: field_b});
@@ -2429,7 +2530,6 @@ module tb_top #(
     block_dec = pd_dpi_dec_new(sb, NumSubch, TsWidth, "block");
     pd_dpi_dec_codec(block_dec, int'(codec_on));
     pd_dpi_dec_verbose(block_dec, 0);
-    last_block = (total_lines - 1) / LinesPerBlock;
     unavailable = 0;
     for (longint unsigned block = first_seq; block <= last_block; block++) begin
       int new_errors;
@@ -2530,6 +2630,7 @@ module tb_top #(
       "top_qual_subch": run_qual_subch();
       "top_codec_compression": run_compression();
       "top_codec_blocks": run_codec_blocks();
+      "top_codec_runs": run_codec_runs();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 
