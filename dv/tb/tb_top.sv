@@ -2194,10 +2194,11 @@ module tb_top #(
           qual_write_filter(s, 1, field_filter(7, 1'b1));
         end else begin
           for (int f = 0; f < 4; f++) begin
-            filter = '{default: '0};
+            qual_filter_t other;
+            filter = field_filter($urandom_range(9), 1'($urandom_range(1)));
+            other = field_filter($urandom_range(9), 1'b0);
             filter.enable = $urandom_range(1);
-            filter.exclude = $urandom_range(1);
-            filter.mask = field_filter($urandom_range(9), 1'b0).mask | field_filter($urandom_range(9), 1'b0).mask;
+            filter.mask |= other.mask;
             filter.match = {$urandom(), $urandom(), $urandom()};
             qual_write_filter(s, f, filter);
           end
