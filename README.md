@@ -53,6 +53,7 @@ step, and their versions, are listed in `tools/README.rst`.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | 0 of 1,000,292 in the simulator and 0 of 1,000,171 in Verilator (legal traffic, checker off, measured on a revision before the last checker changes) | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200` |
+| Lost records with the codec on, default build, on-chip | none | legal traffic 0 of 100,474 (ratio 2.20:1), five commands every clock on both subchannels 1,270 of 110,000 (trace FIFO gaps), both in Verilator with `+commands=100000`; the 1,000,000-command runs were not completed | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200` |
 | Compression against the 96-bit raw record over every byte written, sequential reads with page hits and uniform random addresses, default build | 3:1 and 1.8:1 | 6.86:1 and 2.38:1 in the simulator (tests top_codec_compression_seq and top_codec_compression_random) | `make compression` |
 | Trigger out after the matching slot | 10 clocks | not built | none |
 | Violation record in the trace after the slot | 16 clocks | not measured yet | none |
