@@ -56,6 +56,7 @@ help:
 	@echo "make synth-unit   one unit alone (UNIT_TOP, default pd_topk_k64, through its wrapper in syn/ if there is one)"
 	@echo "make trig-latency trigger-out latency of a command, a violation and trig_i"
 	@echo "make cmodel-test  C unit tests of the reference models"
+	@echo "make compression  codec compression on sequential page hits and uniform random addresses"
 	@echo "make mutants      mutants of the units in MUTANT_UNITS against their own tests"
 	@echo "make latency      violation-record latency at the top level against its 16-clock target"
 
@@ -170,6 +171,15 @@ cmodel-test:
 	done; \
 	exit $$failed
 
+# The two compression tests of dv/tests/top.list, run alone. Their logs give
+# the ratio over every byte written to the buffer, and a ratio below its
+# target fails the test.
+compression:
+	@mkdir -p $(BUILD)
+	@grep -E '^top_codec_compression_' dv/tests/top.list > $(BUILD)/compression.list
+	@$(MAKE) --no-print-directory test TEST_LISTS=$(BUILD)/compression.list
+	@grep -h '^compression ' $(BUILD)/test/top_codec_compression_*/*.log
+
 # not yet available
 model pnr coverage formal:
 	@echo "make $@: not yet available" >&2
@@ -179,4 +189,4 @@ clean:
 	rm -rf $(BUILD)
 
 .PHONY: help check-rtl-list check-verilator check-flow-home lint elab synth synth-unit topk-inexact trig-latency \
-  cmodel-test model pnr coverage formal mutants clean
+  cmodel-test compression model pnr coverage formal mutants clean

@@ -5,6 +5,7 @@ dv/tb/pd_host_sched.sv
 dv/tb/tb_top.sv
 dv/tb/pd_tb_builds.sv
 dv/model/pd_trace_model.c
+dv/model/pd_codec_model.c
 dv/model/pd_trigger_model.c
 dv/model/pd_timing_model.c
 dv/model/pd_hotrow_model.c
