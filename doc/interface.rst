@@ -644,8 +644,15 @@ Each violating command yields one violation record (above). Its location is the
 later command's rank, bank group and bank (the covered bank that gave the
 reference, for a command covering several banks). The straddle flag is set when
 a time load took effect after the reference and at or before the later command.
-Timestamps and spacings use the full internal time of both commands, however
-long ago the reference was. Spacings saturate at 2^24 - 1.
+Timestamps and spacings use the full internal time of both commands, and
+spacings saturate at 2^24 - 1. A reference time is kept only that far back.
+When the reference lies 2^24 - 1 CK or more before the later command, the time
+exactly 2^24 - 1 CK before the later command is used in its place. The spacing
+then reads 2^24 - 1, ``first_ts`` reads ``second_ts`` minus 2^24 - 1, and the
+straddle flag is judged against that time. The rule, the reference's command
+code and its location stay those of the true reference. The references of
+REF_POSTPONE and REF_PULLIN (earlier refreshes of the rank) are kept at full
+width and never replaced.
 
 Each checked pair of a timing or count rule also gives a margin: programmed
 minus measured for a count rule, measured minus programmed for a timing rule,
