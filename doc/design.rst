@@ -29,97 +29,43 @@ Shared types
 ``pd_pkg`` holds the configuration struct, the command, record-kind, class,
 timing-register and rule enums, and the structs that pass between units.
 
-============== ===================================================================
-Type           Use
-============== ===================================================================
-pd_slot_t      one tap slot (default of the ``slot_t`` type parameter)
-pd_lane_t      one command on a record lane: tap fields, internal time ``itime``,
-               full trace timestamp ``ts``, and the open row added by the tracker
-pd_lanes_t     the five lanes of one subchannel in one clock, oldest in lane 0,
-               valid lanes packed from lane 0
-pd_drop_t      skid-buffer losses of one subchannel in one clock, with the ranks hit
-pd_crec_t      a record of a subchannel's command stream, up to 16 bytes
-pd_rec_t       a record of any kind, up to 32 bytes
-pd_line_t      one 512-bit trace line
-pd_viol_t      a violation event before formatting
-pd_margin_t    a checked pair's margin with its tag
-pd_ctrl_t      the CTRL register fields
-============== ===================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 16 64 20
 
-A record struct carries its bytes (byte 0 in bits 7:0), its length in bytes,
-its class, subchannel, internal time and full trace timestamp. The merger uses
-``itime``, ``cls`` and ``subch`` to order; the packer uses ``ts`` for the sync
-record.
+   * - Table
+     - Contents
+     - Stamps
+   * - pd_bank_table
+     - Per bank the open state, row, closer command and the held ACT, RD, WR
+       and closer times. Per rank each bank's place in the order of last ACT,
+       of last RD and of last WR.
+     - 4 per bank
+   * - pd_rank_table
+     - Per rank the last PRE, REFab, RFMab, MRW, MRR, PDX, PDE, SRX, SRE, exit
+       (SRX or PDX) and REFsb, per bank group the last ACT, RD and WR, per
+       bank index the last REFsb and RFMsb, the last and second ACT, RD, WR
+       and REFsb of another group or index, the four newest ACTs, the power
+       state and the refresh set.
+     - 55 per rank at the default build
+   * - pd_cross_table
+     - Per subchannel the last RD and WR and the last of another rank, with
+       the drop hiding state.
+     - 4
+   * - pd_raa_track
+     - Per bank the RAA counter, 16 bits.
+     - none
 
-Units
------
-
-pd_timebase
-  Counts DFI clocks, holds the time offset and applies loads. It supplies the
-  ingress with the internal time and the trace timestamp of phase 0 of the
-  clock it stamps, with any load already applied, so the ingress adds only the
-  phase. It supplies the
-  tracker with the internal time of the most recent load (for the straddle
-  flag). It emits a time-load record per load to its side queue.
-
-pd_ingress
-  One instance for all subchannels. Per subchannel it registers the slots,
-  stamps them and writes the occupied ones into a 32-entry skid buffer that
-  releases up to five per clock. A small release stage across subchannels keeps
-  the skid buffers in step. Per subchannel it outputs the lanes, the drops of
-  the clock and ``released``, the internal time before which every command has
-  left (on a lane or dropped).
-
-pd_bank_tracker and pd_timing_checker
-  One pair per subchannel. The tracker holds the state table, resolves
-  references within a clock and annotates the lanes with the open row. Lanes,
-  drops and ``released`` leave the tracker delayed by the same fixed number of
-  clocks, so ``released`` stays a valid bound for the lanes it accompanies. The
-  checker computes spacings and margins, applies priority and emits violation
-  events, per-rule counts and margin samples.
-
-pd_trace_fifo
-  One per subchannel. Queues bundles of up to five lanes and accounts for
-  losses. While it is backed up, arriving lanes are packed into full bundles,
-  so a backlog drains faster than it arrives. A trace-FIFO gap record rides in
-  a slot at the front of a bundle. Skid-buffer gaps form a merger source of
-  their own, because where a drop falls among the lanes is known only once
-  ``released`` passes it. Its watermark is the oldest internal time anywhere in
-  its path.
-
-pd_raw_format
-  Turns a bundle of lanes into raw command records (the codec replaces it when
-  built and enabled).
-
-pd_side_queue
-  Formats violation, trigger and time-load records and queues them. Losses are
-  counted and reported by a gap record.
-
-pd_merger
-  A binary tree of merge nodes over the sources (per subchannel the commands,
-  the skid gaps and the violations, then the trigger and time-load sources).
-  Each node passes on the next ten records of its two inputs in order, two
-  clocks per level. Keys are 18 bits, 12 bits of time relative to a merge base
-  counted in 1024-CK blocks, then class and subchannel. A record enters the
-  tree only when its time lies in the base block or the next, and the base
-  moves only as records leave, so the reduced keys never alias. Up to ten
-  records per clock go to the packer, in every build, and each subchannel's
-  violations drain at two per clock.
-
-pd_packer
-  Packs records into 512-bit lines, closes up to two lines per clock, starts
-  every 4 KiB block with a sync record and reports record counts and trigger
-  records to the buffer.
-
-pd_trace_buffer
-  Sixteen banks of ``pd_sram_1p``, ring pointers, block table, capture modes,
-  trigger and pre-trigger handling, and the APB line readout.
-
-pd_regs
-  The APB4 subordinate, registers, counters and interrupts.
-
-pd_fifo and pd_sram_1p
-  The one FIFO of the design and the single-port RAM wrapper.
+Precharge, refresh and RFM commands that cover several banks need the newest
+ACT, RD or WR over the covered banks that are open (RAS, RTP, WRPRE and
+ILL_REF_OPEN). The covered set and the open banks change from lane to lane,
+so the table keeps an order instead of comparing stamps. Each bank of a rank
+holds its place (5 bits at 32 banks) in the order of last ACT, and likewise
+of last RD and last WR. The banks written in a clock take places 0 up, the
+newest first, and every other bank moves down by the number of written banks
+that were behind it. The lane compares places to find the newest bank of its
+set. The state grows with the bank count times the place width, where pairwise
+age bits grew with its square.
 
 Planned units
 -------------

@@ -6,6 +6,8 @@ module pd_bank_table #(
   input  pd_pkg::pd_lanes_t                                  lanes_i,
   input  pd_chk_pkg::pd_cmd_dec_t [pd_pkg::NumLanes-1:0]     dec_i,
   input  pd_chk_pkg::pd_barrier_t                            barrier_i,
+  input  logic                                               sweep_i,
+  input  pd_chk_pkg::pd_epoch_t                              epoch_i,
   output pd_chk_pkg::pd_ref_t [pd_pkg::NumLanes-1:0]         bank_ref_o,
   output pd_chk_pkg::pd_ref_t [pd_pkg::NumLanes-1:0]         close_ref_o,
   output pd_chk_pkg::pd_ref_t [pd_pkg::NumLanes-1:0]         rd_ref_o,
@@ -26,22 +28,41 @@ module pd_bank_table #(
 
   typedef logic [BanksPerRank-1:0] bank_mask_t;
   typedef logic [BanksPerRank-1:0][BanksPerRank-1:0] age_t;
+  typedef logic [BanksPerRank-1:0][BankWidth-1:0] order_t;
 
-  // table
+  // Table. The known bit of the closer, RD and WR times is whether the bank
+  // has one (closer_known, and RD or WR since the ACT). The order of a rank
+  // gives each bank its place, 0 for the newest, by its last ACT, RD or WR.
   pd_bank_st_e [Banks-1:0]          state_q;
-  logic [Banks-1:0]                 closer_known_q;
-  pd_pkg::pd_itime_t [Banks-1:0]    closer_itime_q;
+  pd_held_t [Banks-1:0]             closer_q;
   pd_pkg::pd_cmd_e [Banks-1:0]      closer_cmd_q;
   pd_pkg::pd_row_t [Banks-1:0]      row_q;
-  logic [Banks-1:0]                 act_known_q;
-  pd_pkg::pd_itime_t [Banks-1:0]    act_itime_q;
-  logic [Banks-1:0]                 rd_seen_q;
-  pd_pkg::pd_itime_t [Banks-1:0]    rd_itime_q;
-  logic [Banks-1:0]                 wr_seen_q;
-  pd_pkg::pd_itime_t [Banks-1:0]    wr_itime_q;
-  age_t [Ranks-1:0]                 act_newer_q;
-  age_t [Ranks-1:0]                 rd_newer_q;
-  age_t [Ranks-1:0]                 wr_newer_q;
+  pd_held_t [Banks-1:0]             act_q;
+  pd_held_t [Banks-1:0]             rd_q;
+  pd_held_t [Banks-1:0]             wr_q;
+  order_t [Ranks-1:0]               act_order_q;
+  order_t [Ranks-1:0]               rd_order_q;
+  order_t [Ranks-1:0]               wr_order_q;
+
+  // lane bases for the stamps
+  pd_base_t [Lanes-1:0] base;
+
+  always_comb begin
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      base[k] = base_of(lanes_i[k].itime);
+    end
+  end
+
+  // which of two banks is newer, from their places
+  function automatic age_t newer_of(order_t order);
+    age_t newer;
+    for (int unsigned a = 0; a < BanksPerRank; a++) begin
+      for (int unsigned b = 0; b < BanksPerRank; b++) begin
+        newer[a][b] = order[a] < order[b];
+      end
+    end
+    return newer;
+  endfunction
 
   // lane targets
   logic [Lanes-1:0][BankWidth-1:0] lane_bank;
@@ -103,11 +124,11 @@ module pd_bank_table #(
 
     for (int unsigned i = 0; i < Banks; i++) begin
       state[i]        = barrier_i.clear ? BANK_UNKNOWN : state_q[i];
-      closer_known[i] = closer_known_q[i] && !barrier_i.clear;
+      closer_known[i] = closer_q[i].known && !barrier_i.clear;
+      rd_seen[i]      = rd_q[i].known;
+      wr_seen[i]      = wr_q[i].known;
     end
     closer_src = '0;
-    rd_seen    = rd_seen_q;
-    wr_seen    = wr_seen_q;
     for (int unsigned j = 0; j <= Lanes; j++) begin
       // lane j-1
       if (j > 0) begin
@@ -180,11 +201,10 @@ module pd_bank_table #(
       logic [BanksPerRank-1:0]                        rank_wr_seen;
       logic [BanksPerRank-1:0]                        rank_closer_known;
       logic [BanksPerRank-1:0][LaneSrcWidth-1:0]      rank_closer_src;
-      logic [BanksPerRank-1:0]                        rank_act_known;
-      pd_pkg::pd_itime_t [BanksPerRank-1:0]           rank_act_itime;
-      pd_pkg::pd_itime_t [BanksPerRank-1:0]           rank_rd_itime;
-      pd_pkg::pd_itime_t [BanksPerRank-1:0]           rank_wr_itime;
-      pd_pkg::pd_itime_t [BanksPerRank-1:0]           rank_closer_itime;
+      pd_held_t [BanksPerRank-1:0]                    rank_act;
+      pd_held_t [BanksPerRank-1:0]                    rank_rd;
+      pd_held_t [BanksPerRank-1:0]                    rank_wr;
+      pd_held_t [BanksPerRank-1:0]                    rank_closer;
       pd_pkg::pd_cmd_e [BanksPerRank-1:0]             rank_closer_cmd;
       pd_pkg::pd_row_t [BanksPerRank-1:0]             rank_row;
       age_t                                           rank_act_newer;
@@ -203,11 +223,10 @@ module pd_bank_table #(
       rank_wr_seen      = '0;
       rank_closer_known = '0;
       rank_closer_src   = '0;
-      rank_act_known    = '0;
-      rank_act_itime    = '0;
-      rank_rd_itime     = '0;
-      rank_wr_itime     = '0;
-      rank_closer_itime = '0;
+      rank_act          = '0;
+      rank_rd           = '0;
+      rank_wr           = '0;
+      rank_closer       = '0;
       rank_closer_cmd   = '{default: pd_pkg::CMD_NONE};
       rank_row          = '0;
       rank_act_newer    = '0;
@@ -215,20 +234,19 @@ module pd_bank_table #(
       rank_wr_newer     = '0;
       for (int unsigned r = 0; r < Ranks; r++) begin
         if (r == rank) begin
-          rank_act_newer = act_newer_q[r];
-          rank_rd_newer  = rd_newer_q[r];
-          rank_wr_newer  = wr_newer_q[r];
+          rank_act_newer = newer_of(act_order_q[r]);
+          rank_rd_newer  = newer_of(rd_order_q[r]);
+          rank_wr_newer  = newer_of(wr_order_q[r]);
           for (int unsigned b = 0; b < BanksPerRank; b++) begin
             rank_state[b]        = state_v[k][r*BanksPerRank+b];
             rank_rd_seen[b]      = rd_seen_v[k][r*BanksPerRank+b];
             rank_wr_seen[b]      = wr_seen_v[k][r*BanksPerRank+b];
             rank_closer_known[b] = closer_known_v[k][r*BanksPerRank+b];
             rank_closer_src[b]   = closer_src_v[k][r*BanksPerRank+b];
-            rank_act_known[b]    = act_known_q[r*BanksPerRank+b];
-            rank_act_itime[b]    = act_itime_q[r*BanksPerRank+b];
-            rank_rd_itime[b]     = rd_itime_q[r*BanksPerRank+b];
-            rank_wr_itime[b]     = wr_itime_q[r*BanksPerRank+b];
-            rank_closer_itime[b] = closer_itime_q[r*BanksPerRank+b];
+            rank_act[b]          = act_q[r*BanksPerRank+b];
+            rank_rd[b]           = rd_q[r*BanksPerRank+b];
+            rank_wr[b]           = wr_q[r*BanksPerRank+b];
+            rank_closer[b]       = closer_q[r*BanksPerRank+b];
             rank_closer_cmd[b]   = closer_cmd_q[r*BanksPerRank+b];
             rank_row[b]          = row_q[r*BanksPerRank+b];
           end
@@ -275,9 +293,9 @@ module pd_bank_table #(
         if (pick[LaneSrcWidth]) begin
           bank_ref_o[k].st    = CHK_CHECK;
           bank_ref_o[k].itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
-        end else if (tbl_ok && rank_act_known[index]) begin
+        end else if (tbl_ok && rank_act[index].known) begin
           bank_ref_o[k].st    = CHK_CHECK;
-          bank_ref_o[k].itime = rank_act_itime[index];
+          bank_ref_o[k].itime = expand(base[k], rank_act[index].stamp, rank_act[index].stale);
         end else begin
           bank_ref_o[k].st = CHK_SKIP;
         end
@@ -287,7 +305,8 @@ module pd_bank_table #(
         close_ref_o[k].bg   = lanes_i[k].bg;
         close_ref_o[k].bank = lanes_i[k].bank;
         if (src == '0) begin
-          close_ref_o[k].itime = rank_closer_itime[index];
+          close_ref_o[k].itime = expand(base[k], rank_closer[index].stamp,
+                                        rank_closer[index].stale);
           close_ref_o[k].cmd   = rank_closer_cmd[index];
         end else begin
           close_ref_o[k].itime = itime_at(lanes_i, src - 1'b1);
@@ -320,16 +339,16 @@ module pd_bank_table #(
         // newest ACT of a covered open bank
         pick = newest(act_mask & lane_in_set(open_set));
         sel  = newest_bank(open_set, rank_act_newer);
-        bank_ref_o[k]     = select_ref(pick, sel, open_set, unknown_any, rank_act_itime);
+        bank_ref_o[k]     = select_ref(pick, sel, open_set, unknown_any, rank_act, base[k]);
         bank_ref_o[k].cmd = pd_pkg::CMD_ACT;
         if (dec_i[k].pre) begin
           pick = newest(rd_mask & lane_in_set(rd_set));
           sel  = newest_bank(rd_set, rank_rd_newer);
-          rd_ref_o[k]     = select_ref(pick, sel, rd_set, unknown_any, rank_rd_itime);
+          rd_ref_o[k]     = select_ref(pick, sel, rd_set, unknown_any, rank_rd, base[k]);
           rd_ref_o[k].cmd = pd_pkg::CMD_RD;
           pick = newest(wr_mask & lane_in_set(wr_set));
           sel  = newest_bank(wr_set, rank_wr_newer);
-          wr_ref_o[k]     = select_ref(pick, sel, wr_set, unknown_any, rank_wr_itime);
+          wr_ref_o[k]     = select_ref(pick, sel, wr_set, unknown_any, rank_wr, base[k]);
           wr_ref_o[k].cmd = pd_pkg::CMD_WR;
         end
       end
@@ -348,9 +367,11 @@ module pd_bank_table #(
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic pd_ref_t select_ref(logic [LaneSrcWidth:0] pick, bank_mask_t sel,
                                          bank_mask_t set, logic unknown_any,
-                                         pd_pkg::pd_itime_t [BanksPerRank-1:0] itimes);
+                                         pd_held_t [BanksPerRank-1:0] times, pd_base_t lane_base);
     pd_ref_t result;
+    pd_held_t held;
     result = '0;
+    held   = '0;
     if (unknown_any) begin
       result.st = CHK_SKIP;
     end else if (pick[LaneSrcWidth]) begin
@@ -362,11 +383,12 @@ module pd_bank_table #(
       result.st = CHK_CHECK;
       for (int unsigned b = 0; b < BanksPerRank; b++) begin
         if (sel[b]) begin
-          result.itime = result.itime | itimes[b];
-          result.bg    = pd_pkg::pd_bg_t'(b / Cfg.NumBanksPerGroup);
-          result.bank  = pd_pkg::pd_bank_t'(b % Cfg.NumBanksPerGroup);
+          held        = held | times[b];
+          result.bg   = pd_pkg::pd_bg_t'(b / Cfg.NumBanksPerGroup);
+          result.bank = pd_pkg::pd_bank_t'(b % Cfg.NumBanksPerGroup);
         end
       end
+      result.itime = expand(lane_base, held.stamp, held.stale);
     end
     return result;
   endfunction
@@ -375,20 +397,20 @@ module pd_bank_table #(
   // end of clock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= '{default: BANK_UNKNOWN};
-      closer_known_q <= '0;
-      closer_itime_q <= '0;
-      closer_cmd_q   <= '{default: pd_pkg::CMD_NONE};
-      row_q          <= '0;
-      act_known_q    <= '0;
-      act_itime_q    <= '0;
-      rd_seen_q      <= '0;
-      rd_itime_q     <= '0;
-      wr_seen_q      <= '0;
-      wr_itime_q     <= '0;
-      act_newer_q    <= '0;
-      rd_newer_q     <= '0;
-      wr_newer_q     <= '0;
+      state_q      <= '{default: BANK_UNKNOWN};
+      closer_q     <= '0;
+      closer_cmd_q <= '{default: pd_pkg::CMD_NONE};
+      row_q        <= '0;
+      act_q        <= '0;
+      rd_q         <= '0;
+      wr_q         <= '0;
+      for (int unsigned r = 0; r < Ranks; r++) begin
+        for (int unsigned b = 0; b < BanksPerRank; b++) begin
+          act_order_q[r][b] <= BankWidth'(b);
+          rd_order_q[r][b]  <= BankWidth'(b);
+          wr_order_q[r][b]  <= BankWidth'(b);
+        end
+      end
     end else begin
       for (int unsigned i = 0; i < Banks; i++) begin
         logic [NumDrops-1:0] hit;
@@ -397,6 +419,10 @@ module pd_bank_table #(
         logic [Lanes-1:0] wr_lanes;
         logic [LaneSrcWidth:0] pick;
         logic [LaneSrcWidth-1:0] src;
+        pd_held_t closer;
+        pd_held_t act;
+        pd_held_t rd;
+        pd_held_t wr;
 
         hit = drop_hit(barrier_i, i / BanksPerRank);
         for (int unsigned j = 0; j < Lanes; j++) begin
@@ -408,70 +434,97 @@ module pd_bank_table #(
           wr_lanes[j]  = target && dec_i[j].wr;
         end
 
-        state_q[i]        <= state_v[Lanes][i];
-        closer_known_q[i] <= closer_known_v[Lanes][i];
-        rd_seen_q[i]      <= rd_seen_v[Lanes][i];
-        wr_seen_q[i]      <= wr_seen_v[Lanes][i];
+        state_q[i] <= state_v[Lanes][i];
+        closer       = closer_q[i];
+        closer.known = closer_known_v[Lanes][i];
         src = closer_src_v[Lanes][i];
         if (src != '0) begin
-          closer_itime_q[i] <= itime_at(lanes_i, src - 1'b1);
-          closer_cmd_q[i]   <= cmd_at(lanes_i, src - 1'b1);
+          closer          = held_at(closer.known, itime_at(lanes_i, src - 1'b1));
+          closer_cmd_q[i] <= cmd_at(lanes_i, src - 1'b1);
         end
+        closer_q[i] <= swept(closer, sweep_i, epoch_i);
 
+        act  = act_q[i];
         pick = newest(act_lanes);
         if (pick[LaneSrcWidth]) begin
-          act_itime_q[i] <= itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
-          row_q[i]       <= addr_at(lanes_i, pick[LaneSrcWidth-1:0]);
+          act      = held_at(1'b0, itime_at(lanes_i, pick[LaneSrcWidth-1:0]));
+          row_q[i] <= addr_at(lanes_i, pick[LaneSrcWidth-1:0]);
         end
-        act_known_q[i] <= (pick[LaneSrcWidth] &&
-                           lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]))) ||
-                          (act_known_q[i] && !marked(barrier_i, hit));
+        act.known = (pick[LaneSrcWidth] &&
+                     lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]))) ||
+                    (act_q[i].known && !marked(barrier_i, hit));
+        act_q[i] <= swept(act, sweep_i, epoch_i);
+
+        rd   = rd_q[i];
         pick = newest(rd_lanes);
         if (pick[LaneSrcWidth]) begin
-          rd_itime_q[i] <= itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
+          rd = held_at(1'b0, itime_at(lanes_i, pick[LaneSrcWidth-1:0]));
         end
+        rd.known = rd_seen_v[Lanes][i];
+        rd_q[i] <= swept(rd, sweep_i, epoch_i);
+
+        wr   = wr_q[i];
         pick = newest(wr_lanes);
         if (pick[LaneSrcWidth]) begin
-          wr_itime_q[i] <= itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
+          wr = held_at(1'b0, itime_at(lanes_i, pick[LaneSrcWidth-1:0]));
         end
+        wr.known = wr_seen_v[Lanes][i];
+        wr_q[i] <= swept(wr, sweep_i, epoch_i);
       end
 
-      // age matrices
       for (int unsigned r = 0; r < Ranks; r++) begin
-        act_newer_q[r] <= age_update(act_newer_q[r], pd_pkg::pd_rank_t'(r), 2'd0);
-        rd_newer_q[r]  <= age_update(rd_newer_q[r], pd_pkg::pd_rank_t'(r), 2'd1);
-        wr_newer_q[r]  <= age_update(wr_newer_q[r], pd_pkg::pd_rank_t'(r), 2'd2);
+        act_order_q[r] <= order_update(act_order_q[r], pd_pkg::pd_rank_t'(r), 2'd0);
+        rd_order_q[r]  <= order_update(rd_order_q[r], pd_pkg::pd_rank_t'(r), 2'd1);
+        wr_order_q[r]  <= order_update(wr_order_q[r], pd_pkg::pd_rank_t'(r), 2'd2);
       end
     end
   end
 
-  function automatic age_t age_update(age_t newer, pd_pkg::pd_rank_t rank, logic [1:0] kind);
-    age_t result;
-    logic [BanksPerRank-1:0] written;
-    logic [BanksPerRank-1:0][LaneSrcWidth-1:0] last;
-    for (int unsigned b = 0; b < BanksPerRank; b++) begin
-      written[b] = 1'b0;
-      last[b]    = '0;
-      for (int unsigned j = 0; j < Lanes; j++) begin
-        logic kind_hit;
-        kind_hit = (kind == 2'd0) ? dec_i[j].act : (kind == 2'd1) ? dec_i[j].rd : dec_i[j].wr;
-        if (kind_hit && lanes_i[j].rank == rank &&
-            int'(lane_bank[j]) == int'(b)) begin
-          written[b] = 1'b1;
-          last[b]    = LaneSrcWidth'(j);
+  // The banks written this clock take places 0 up, the newest first, and
+  // every other bank moves down by the written banks that were behind it.
+  function automatic order_t order_update(order_t order, pd_pkg::pd_rank_t rank, logic [1:0] kind);
+    order_t result;
+    logic [Lanes-1:0] hit;
+    logic [Lanes-1:0] last;
+    logic [Lanes-1:0][BankWidth-1:0] place;
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      logic kind_hit;
+      kind_hit = (kind == 2'd0) ? dec_i[j].act : (kind == 2'd1) ? dec_i[j].rd : dec_i[j].wr;
+      hit[j]   = kind_hit && lanes_i[j].rank == rank && int'(lane_bank[j]) < BanksPerRank;
+      place[j] = '0;
+      for (int unsigned b = 0; b < BanksPerRank; b++) begin
+        if (int'(lane_bank[j]) == b) begin
+          place[j] = order[b];
         end
       end
     end
-    for (int unsigned a = 0; a < BanksPerRank; a++) begin
-      for (int unsigned b = 0; b < BanksPerRank; b++) begin
-        if (written[a] && written[b]) begin
-          result[a][b] = last[a] > last[b];
-        end else if (written[a] || written[b]) begin
-          result[a][b] = written[a];
-        end else begin
-          result[a][b] = newer[a][b];
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      last[j] = hit[j];
+      for (int unsigned n = j + 1; n < Lanes; n++) begin
+        if (hit[n] && lane_bank[n] == lane_bank[j]) begin
+          last[j] = 1'b0;
         end
       end
+    end
+    for (int unsigned b = 0; b < BanksPerRank; b++) begin
+      logic written;
+      logic [BankWidth-1:0] ahead;
+      logic [BankWidth-1:0] behind;
+      written = 1'b0;
+      ahead   = '0;
+      behind  = '0;
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        if (last[j] && int'(lane_bank[j]) == b) begin
+          written = 1'b1;
+          ahead   = '0;
+        end else if (last[j]) begin
+          ahead = ahead + 1'b1;
+        end
+        if (last[j] && place[j] > order[b]) begin
+          behind = behind + 1'b1;
+        end
+      end
+      result[b] = written ? ahead : order[b] + behind;
     end
     return result;
   endfunction

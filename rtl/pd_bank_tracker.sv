@@ -72,6 +72,23 @@ module pd_bank_tracker #(
     .after_q       (after)
   );
 
+  // Stamp sweep. Lanes of later clocks are never older than `released`, so a
+  // stamp that it has left two epochs behind is past the horizon for good.
+  pd_epoch_t epoch_q;
+  pd_epoch_t epoch;
+  logic      sweep;
+
+  assign epoch = epoch_of(released);
+  assign sweep = epoch != epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+    end else begin
+      epoch_q <= epoch;
+    end
+  end
+
   // tables
   pd_ref_t [Lanes-1:0]                bank_ref;
   pd_ref_t [Lanes-1:0]                close_ref;
@@ -102,6 +119,8 @@ module pd_bank_tracker #(
     .lanes_i     (lanes),
     .dec_i       (dec),
     .barrier_i   (barrier),
+    .sweep_i     (sweep),
+    .epoch_i     (epoch),
     .bank_ref_o  (bank_ref),
     .close_ref_o (close_ref),
     .rd_ref_o    (rd_ref),
@@ -120,6 +139,8 @@ module pd_bank_tracker #(
     .lanes_i          (lanes),
     .dec_i            (dec),
     .barrier_i        (barrier),
+    .sweep_i          (sweep),
+    .epoch_i          (epoch),
     .slot_o           (rank_slot),
     .legal_o          (rank_legal),
     .refresh_done_o   (refresh_done),
@@ -134,6 +155,8 @@ module pd_bank_tracker #(
     .lanes_i  (lanes),
     .dec_i    (dec),
     .barrier_i(barrier),
+    .sweep_i  (sweep),
+    .epoch_i  (epoch),
     .rd_ref_o (cross_rd_ref),
     .wr_ref_o (cross_wr_ref)
   );

@@ -494,4 +494,78 @@ package pd_chk_pkg;
     return '1;
   endfunction
 
+  // Stored reference times keep the low StampWidth bits of the internal time.
+  // The top two bits are the epoch (2^24 CK), and a stamp turns stale when the
+  // released time is two epochs on, so a live stamp is less than 2^25 CK old
+  // and its difference to any later lane never aliases.
+  localparam int unsigned StampWidth = pd_pkg::SpacingWidth + 2;
+  localparam int unsigned HeldWidth  = pd_pkg::ITimeWidth - StampWidth;
+
+  typedef logic [StampWidth-1:0] pd_stamp_t;
+  typedef logic [1:0]            pd_epoch_t;
+
+  typedef struct packed {
+    logic      known;
+    logic      stale;
+    pd_stamp_t stamp;
+  } pd_held_t;
+
+  // per-lane constants for turning stamps back into internal times
+  typedef struct packed {
+    pd_pkg::pd_itime_t     itime;
+    logic [HeldWidth-1:0]  high_dec;
+    pd_pkg::pd_itime_t     oldest;
+  } pd_base_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic pd_epoch_t epoch_of(pd_pkg::pd_itime_t itime);
+    return itime[StampWidth-1:pd_pkg::SpacingWidth];
+  endfunction
+
+  function automatic pd_stamp_t stamp_of(pd_pkg::pd_itime_t itime);
+    return itime[StampWidth-1:0];
+  endfunction
+
+  function automatic pd_base_t base_of(pd_pkg::pd_itime_t itime);
+    pd_base_t base;
+    base.itime    = itime;
+    base.high_dec = itime[pd_pkg::ITimeWidth-1:StampWidth] - 1'b1;
+    base.oldest   = itime - ((pd_pkg::pd_itime_t'(1) << pd_pkg::SpacingWidth) - 1'b1);
+    return base;
+  endfunction
+
+  // A reference 2^24 CK or more before the lane reads as exactly 2^24 - 1 CK
+  // before it, which the specification defines as the kept horizon.
+  function automatic pd_pkg::pd_itime_t expand(pd_base_t base, pd_stamp_t stamp, logic stale);
+    logic [StampWidth:0] age;
+    age = {1'b0, base.itime[StampWidth-1:0]} - {1'b0, stamp};
+    if (stale || age[StampWidth-1:pd_pkg::SpacingWidth] != '0) begin
+      return base.oldest;
+    end
+    return {age[StampWidth] ? base.high_dec : base.itime[pd_pkg::ITimeWidth-1:StampWidth], stamp};
+  endfunction
+
+  function automatic pd_held_t held_at(logic known, pd_pkg::pd_itime_t itime);
+    pd_held_t held;
+    held.known = known;
+    held.stale = 1'b0;
+    held.stamp = stamp_of(itime);
+    return held;
+  endfunction
+
+  // The sweep: when the released time enters a new epoch, stamps two epochs
+  // old turn stale. It is applied to the value being stored, so a copied
+  // stamp of the horizon is caught in the clock it is written.
+  function automatic logic turns_stale(logic sweep, pd_epoch_t epoch, pd_stamp_t stamp);
+    return sweep && stamp[StampWidth-1:pd_pkg::SpacingWidth] == pd_epoch_t'(epoch - 2'd2);
+  endfunction
+
+  function automatic pd_held_t swept(pd_held_t held, logic sweep, pd_epoch_t epoch);
+    pd_held_t result;
+    result       = held;
+    result.stale = held.stale || turns_stale(sweep, epoch, held.stamp);
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

@@ -6,6 +6,8 @@ module pd_cross_table #(
   input  pd_pkg::pd_lanes_t                                   lanes_i,
   input  pd_chk_pkg::pd_cmd_dec_t [pd_pkg::NumLanes-1:0]      dec_i,
   input  pd_chk_pkg::pd_barrier_t                             barrier_i,
+  input  logic                                                sweep_i,
+  input  pd_chk_pkg::pd_epoch_t                               epoch_i,
   output pd_chk_pkg::pd_ref_t [pd_pkg::NumLanes-1:0]          rd_ref_o,
   output pd_chk_pkg::pd_ref_t [pd_pkg::NumLanes-1:0]          wr_ref_o
 );
@@ -18,11 +20,9 @@ module pd_cross_table #(
   // the subchannel's latest RD (kind 0) or WR (kind 1) and the latest of
   // another rank than that one
   typedef struct packed {
-    logic              known;
-    pd_pkg::pd_itime_t itime;
-    logic [3:0]        rank;
-    logic              second_known;
-    pd_pkg::pd_itime_t second_itime;
+    pd_held_t   last;
+    logic [3:0] rank;
+    pd_held_t   second;
   } pair_t;
 
   // A drop of rank q hides rank q's RD and WR from the other ranks until rank
@@ -41,13 +41,27 @@ module pd_cross_table #(
   hide_t [1:0][Ranks-1:0]  hide_q;
 
   logic [1:0][Lanes-1:0] kind_hit;
+  pd_base_t [Lanes-1:0]  base;
 
   always_comb begin
     for (int unsigned j = 0; j < Lanes; j++) begin
       kind_hit[0][j] = dec_i[j].rd;
       kind_hit[1][j] = dec_i[j].wr;
+      base[j]        = base_of(lanes_i[j].itime);
     end
   end
+
+  // the base of a lane by a computed index
+  function automatic pd_base_t base_at(int unsigned index);
+    pd_base_t result;
+    result = '0;
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      if (index == j) begin
+        result = base[j];
+      end
+    end
+    return result;
+  endfunction
 
   // helpers take indices and whole fields and read a few bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -71,12 +85,12 @@ module pd_cross_table #(
     if (pick[LaneSrcWidth]) begin
       result.st    = CHK_CHECK;
       result.itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
-    end else if (!barrier_i.clear && pair.known && int'(pair.rank) != rank) begin
+    end else if (!barrier_i.clear && pair.last.known && int'(pair.rank) != rank) begin
       result.st    = CHK_CHECK;
-      result.itime = pair.itime;
-    end else if (!barrier_i.clear && pair.known && pair.second_known) begin
+      result.itime = expand(base_at(k), pair.last.stamp, pair.last.stale);
+    end else if (!barrier_i.clear && pair.last.known && pair.second.known) begin
       result.st    = CHK_CHECK;
-      result.itime = pair.second_itime;
+      result.itime = expand(base_at(k), pair.second.stamp, pair.second.stale);
     end
     return result;
   endfunction
@@ -183,17 +197,20 @@ module pd_cross_table #(
       hide_q <= hide_v[Lanes];
       for (int unsigned t = 0; t < 2; t++) begin
         logic [LaneSrcWidth:0] pick;
+        pair_t next;
         pick = newest(kind_hit[t]);
+        next = pair_q[t];
         if (pick[LaneSrcWidth]) begin
-          pair_q[t].known        <= 1'b1;
-          pair_q[t].itime        <= itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
-          pair_q[t].rank         <= 4'(rank_of(pick[LaneSrcWidth-1:0]));
-          pair_q[t].second_known <= second[t].st == CHK_CHECK;
-          pair_q[t].second_itime <= second[t].itime;
+          next.last   = held_at(1'b1, itime_at(lanes_i, pick[LaneSrcWidth-1:0]));
+          next.rank   = 4'(rank_of(pick[LaneSrcWidth-1:0]));
+          next.second = held_at(second[t].st == CHK_CHECK, second[t].itime);
         end else if (barrier_i.clear) begin
-          pair_q[t].known        <= 1'b0;
-          pair_q[t].second_known <= 1'b0;
+          next.last.known   = 1'b0;
+          next.second.known = 1'b0;
         end
+        next.last   = swept(next.last, sweep_i, epoch_i);
+        next.second = swept(next.second, sweep_i, epoch_i);
+        pair_q[t] <= next;
       end
     end
   end

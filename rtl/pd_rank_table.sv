@@ -6,6 +6,8 @@ module pd_rank_table #(
   input  pd_pkg::pd_lanes_t                                            lanes_i,
   input  pd_chk_pkg::pd_cmd_dec_t [pd_pkg::NumLanes-1:0]               dec_i,
   input  pd_chk_pkg::pd_barrier_t                                      barrier_i,
+  input  logic                                                         sweep_i,
+  input  pd_chk_pkg::pd_epoch_t                                        epoch_i,
   output pd_chk_pkg::pd_ref_t [pd_pkg::NumLanes-1:0][pd_chk_pkg::NumSlots-1:0] slot_o,
   output pd_chk_pkg::pd_chk_st_e [pd_pkg::NumLanes-1:0][pd_chk_pkg::NumLegal-1:0] legal_o,
   output logic [pd_pkg::NumLanes-1:0]                                  refresh_done_o,
@@ -43,33 +45,46 @@ module pd_rank_table #(
   localparam int unsigned Kinds = 3;
 
   typedef struct packed {
-    logic              known;
-    pd_pkg::pd_itime_t itime;
-    pd_pkg::pd_cmd_e   cmd;
+    pd_held_t        last;
+    pd_pkg::pd_cmd_e cmd;
   } entry_t;
 
+  // the latest of a scope and the latest with another key than that one
   typedef struct packed {
-    logic              known;
-    pd_pkg::pd_itime_t itime;
-    logic [3:0]        key;
-    logic              second_known;
-    pd_pkg::pd_itime_t second_itime;
+    pd_held_t   last;
+    logic [3:0] key;
+    pd_held_t   second;
   } pair_t;
-
-  typedef struct packed {
-    logic              known;
-    pd_pkg::pd_itime_t itime;
-  } stamp_t;
 
   entry_t [RankFields-1:0][Ranks-1:0]    rank_q;
   pair_t [Ranks-1:0]                     refsb_pair_q;
   entry_t [1:0][Ranks-1:0][Indexes-1:0]  index_q;
   entry_t [Kinds-1:0][Ranks-1:0][Groups-1:0] group_q;
   pair_t [Kinds-1:0][Ranks-1:0]          pair_q;
-  stamp_t [Ranks-1:0][3:0]               faw_q;
+  pd_held_t [Ranks-1:0][3:0]             faw_q;
   pd_power_e [Ranks-1:0]                 power_q;
   logic [Ranks-1:0]                      set_known_q;
   logic [Ranks-1:0][Indexes-1:0]         set_q;
+
+  pd_base_t [Lanes-1:0] base;
+
+  always_comb begin
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      base[k] = base_of(lanes_i[k].itime);
+    end
+  end
+
+  // the base of a lane by a computed index
+  function automatic pd_base_t base_at(int unsigned index);
+    pd_base_t result;
+    result = '0;
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      if (index == j) begin
+        result = base[j];
+      end
+    end
+    return result;
+  endfunction
 
   // lane predicates
   logic [RankFields-1:0][Lanes-1:0] rank_hit;
@@ -130,9 +145,9 @@ module pd_rank_table #(
       result.st    = CHK_CHECK;
       result.itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
       result.cmd   = cmd_at(lanes_i, pick[LaneSrcWidth-1:0]);
-    end else if (table_ok && entry.known) begin
+    end else if (table_ok && entry.last.known) begin
       result.st    = CHK_CHECK;
-      result.itime = entry.itime;
+      result.itime = expand(base_at(k), entry.last.stamp, entry.last.stale);
       result.cmd   = entry.cmd;
     end else begin
       result.st = CHK_SKIP;
@@ -154,12 +169,12 @@ module pd_rank_table #(
     if (pick[LaneSrcWidth]) begin
       result.st    = CHK_CHECK;
       result.itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
-    end else if (table_ok && pair.known && pair.key != key) begin
+    end else if (table_ok && pair.last.known && pair.key != key) begin
       result.st    = CHK_CHECK;
-      result.itime = pair.itime;
-    end else if (table_ok && pair.known && pair.second_known) begin
+      result.itime = expand(base_at(k), pair.last.stamp, pair.last.stale);
+    end else if (table_ok && pair.last.known && pair.second.known) begin
       result.st    = CHK_CHECK;
-      result.itime = pair.second_itime;
+      result.itime = expand(base_at(k), pair.second.stamp, pair.second.stale);
     end
     return result;
   endfunction
@@ -193,8 +208,8 @@ module pd_rank_table #(
   endfunction
 
   // the table's entry of the fourth newest ACT when `count` newer ones came in this clock
-  function automatic stamp_t faw_entry(int unsigned rank, logic [LaneSrcWidth-1:0] count);
-    stamp_t result;
+  function automatic pd_held_t faw_entry(int unsigned rank, logic [LaneSrcWidth-1:0] count);
+    pd_held_t result;
     result = '0;
     for (int unsigned r = 0; r < Ranks; r++) begin
       for (int unsigned n = 0; n < 4; n++) begin
@@ -323,7 +338,8 @@ module pd_rank_table #(
         faw_ref.itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
       end else if (table_ok && faw_entry(rank, count).known) begin
         faw_ref.st    = CHK_CHECK;
-        faw_ref.itime = faw_entry(rank, count).itime;
+        faw_ref.itime = expand(base_at(k), faw_entry(rank, count).stamp,
+                               faw_entry(rank, count).stale);
       end else begin
         faw_ref.st = CHK_SKIP;
       end
@@ -426,9 +442,8 @@ module pd_rank_table #(
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic entry_t pair_entry(pair_t pair);
     entry_t entry;
-    entry.known = pair.known;
-    entry.itime = pair.itime;
-    entry.cmd   = pd_pkg::CMD_RD;
+    entry.last = pair.last;
+    entry.cmd  = pd_pkg::CMD_RD;
     return entry;
   endfunction
 
@@ -520,19 +535,8 @@ module pd_rank_table #(
           rank_q[f][r] <= write_entry(rank_q[f][r], in_rank & rank_hit[f], hit);
         end
         pick = newest(in_rank & rank_hit[F_REFSB]);
-        if (pick[LaneSrcWidth]) begin
-          refsb_pair_q[r].known        <= lane_survives(barrier_i, hit,
-                                                        int'(pick[LaneSrcWidth-1:0]));
-          refsb_pair_q[r].itime        <= itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
-          refsb_pair_q[r].key          <= 4'(index_of(pick[LaneSrcWidth-1:0]));
-          refsb_pair_q[r].second_known <= refsb_second[r].st == CHK_CHECK &&
-                                          lane_survives(barrier_i, hit,
-                                                        int'(pick[LaneSrcWidth-1:0]));
-          refsb_pair_q[r].second_itime <= refsb_second[r].itime;
-        end else if (gone) begin
-          refsb_pair_q[r].known        <= 1'b0;
-          refsb_pair_q[r].second_known <= 1'b0;
-        end
+        refsb_pair_q[r] <= write_pair(refsb_pair_q[r], pick, refsb_second[r],
+                                      4'(index_of(pick[LaneSrcWidth-1:0])), hit, gone);
         for (int unsigned b = 0; b < Indexes; b++) begin
           logic [Lanes-1:0] same_index;
           for (int unsigned j = 0; j < Lanes; j++) begin
@@ -550,35 +554,28 @@ module pd_rank_table #(
             group_q[t][r][g] <= write_entry(group_q[t][r][g], same_group & kind_hit[t], hit);
           end
           pick = newest(in_rank & kind_hit[t]);
-          if (pick[LaneSrcWidth]) begin
-            pair_q[t][r].known        <= lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]));
-            pair_q[t][r].itime        <= itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
-            pair_q[t][r].key          <= 4'(group_of(pick[LaneSrcWidth-1:0]));
-            pair_q[t][r].second_known <= pair_second[t][r].st == CHK_CHECK &&
-                                         lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]));
-            pair_q[t][r].second_itime <= pair_second[t][r].itime;
-          end else if (gone) begin
-            pair_q[t][r].known        <= 1'b0;
-            pair_q[t][r].second_known <= 1'b0;
-          end
+          pair_q[t][r] <= write_pair(pair_q[t][r], pick, pair_second[t][r],
+                                     4'(group_of(pick[LaneSrcWidth-1:0])), hit, gone);
         end
 
         // four newest ACTs
         count = count_ones(acts);
         for (int unsigned n = 0; n < 4; n++) begin
+          pd_held_t next;
+          next = faw_q[r][n];
           if (n < count) begin
             pick = nth_newest(acts, n);
-            faw_q[r][n].known <= 1'b1;
-            faw_q[r][n].itime <= itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
+            next = held_at(1'b1, itime_at(lanes_i, pick[LaneSrcWidth-1:0]));
           end else if (gone) begin
-            faw_q[r][n].known <= 1'b0;
+            next.known = 1'b0;
           end else begin
             for (int unsigned m = 0; m < n; m++) begin
               if (int'(count) == n - m) begin
-                faw_q[r][n] <= faw_q[r][m];
+                next = faw_q[r][m];
               end
             end
           end
+          faw_q[r][n] <= swept(next, sweep_i, epoch_i);
         end
 
         pick = newest(in_rank & any_hit);
@@ -598,13 +595,37 @@ module pd_rank_table #(
     pick   = newest(mask);
     result = entry;
     if (pick[LaneSrcWidth]) begin
-      result.known = lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]));
-      result.itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
-      result.cmd   = cmd_at(lanes_i, pick[LaneSrcWidth-1:0]);
+      result.last = held_at(lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0])),
+                         itime_at(lanes_i, pick[LaneSrcWidth-1:0]));
+      result.cmd  = cmd_at(lanes_i, pick[LaneSrcWidth-1:0]);
     end else if (marked(barrier_i, hit)) begin
-      result.known = 1'b0;
+      result.last.known = 1'b0;
     end
+    result.last = swept(result.last, sweep_i, epoch_i);
     return result;
   endfunction
+
+  // The second is stored from its expanded time. A second at the horizon is
+  // 2^24 - 1 CK old when written, so it keeps reading as the horizon.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic pair_t write_pair(pair_t pair, logic [LaneSrcWidth:0] pick, pd_ref_t second,
+                                       logic [3:0] key, logic [NumDrops-1:0] hit, logic gone);
+    pair_t result;
+    logic survives;
+    result   = pair;
+    survives = lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]));
+    if (pick[LaneSrcWidth]) begin
+      result.last   = held_at(survives, itime_at(lanes_i, pick[LaneSrcWidth-1:0]));
+      result.key    = key;
+      result.second = held_at(second.st == CHK_CHECK && survives, second.itime);
+    end else if (gone) begin
+      result.last.known   = 1'b0;
+      result.second.known = 1'b0;
+    end
+    result.last   = swept(result.last, sweep_i, epoch_i);
+    result.second = swept(result.second, sweep_i, epoch_i);
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
