@@ -114,5 +114,5 @@ Second review
    * - 17
      - An ACT to a bank opened 75,000 CK earlier, after the sweep marked the opening ACT stale, had no first timestamp.
      - High
-     - References of legality rules are kept at full internal-time width. Staleness only skips minimum-spacing comparisons.
-     - not covered yet: the full-width references are built, no test opens a bank for 75,000 CK
+     - Reference times are exact up to 2^24 - 1 CK, the spacing's saturation, and the specification defines the reference time past it. Stored stamps carry that horizon, and a sweep marks older ones stale.
+     - checker_stale_refs (ACT, RD, RAA and REFab against references 69,844 to 90,020 CK old)

@@ -1257,6 +1257,38 @@ module tb_checker #(
     compare_totals("postpone margin");
   endtask
 
+  // Review case 17: legality and count rules against references left 70,000 CK
+  // and more earlier, past any 16-bit timing register
+  task automatic test_stale_refs();
+    pd_timing_t tight = '0;
+    tight[T_RCD] = 3;  tight[T_RP] = 2;  tight[T_RAS] = 5;  tight[T_RC] = 9;
+    tight[T_RTP] = 3;  tight[T_WRPRE] = 4; tight[T_RRD_L] = 4; tight[T_RRD_S] = 3;
+    tight[T_FAW] = 14; tight[T_PPD] = 2; tight[T_RFC] = 12; tight[T_REF_PULLIN] = 8;
+    tight[T_RAAMMT] = 1; tight[T_RAAIMT] = 4; tight[T_RAA_REF_DEC] = 4;
+    set_timing_all(tight);
+    apply_reset(4);
+    put(16, CMD_PREAB);
+    put(64, CMD_ACT, 0, 2, 1, 0, 'h155);
+    put(100, CMD_ACT, 0, 5, 2, 0, 'h77);
+    put(200, CMD_ACT, 0, 3, 0, 0, 'h31);
+    put(220, CMD_PREPB, 0, 3, 0);
+    // ACT to the bank opened 75,000 CK earlier (RAA_MMT too)
+    put(75064, CMD_ACT, 0, 2, 1, 0, 'h156);
+    want(75064, R_ILL_ACT_OPEN, 2, 1, 75000, 0);
+    // RD to the bank closed 80,000 CK earlier
+    put(80220, CMD_RD, 0, 3, 0);
+    want(80220, R_ILL_CAS_CLOSED, 3, 0, 80000, 0);
+    // RAA against the bank's previous ACT, 90,020 CK earlier
+    put(90220, CMD_ACT, 0, 3, 0, 0, 'h32);
+    want(90220, R_RAA_MMT, 3, 0, 2, 1);
+    // REFab with three banks open, the newest opened 69,844 CK earlier
+    put(160064, CMD_REFAB);
+    want(160064, R_ILL_REF_OPEN, 3, 0, 69844, 0);
+    put(160200, CMD_PREAB);
+    run_script("stale references");
+    compare_totals("stale references");
+  endtask
+
   // Legal refresh traffic across a reset: four refreshes pulled in before it, one more at
   // the next rise after it, then none until the true debt reaches the limit. The debt the
   // checker rebuilds from its first REFab after the reset passes the limit first.
@@ -1569,6 +1601,7 @@ module tb_checker #(
       "skid_drop": test_skid_drop();
       "margins": test_margins();
       "random_init": test_random_init();
+      "stale_refs": test_stale_refs();
       "soak": begin
         if (!$value$plusargs("commands=%d", commands)) commands = 20000;
         sched.slack_percent = 0;
