@@ -171,14 +171,15 @@ module pd_raa_track #(
     end
   end
 
-  // The candidate sums are registered only with InputStage, where the lanes
-  // come a clock early; the largest floor is registered always.
+  // The candidate sums are registered at the end of the lanes' clock, and the
+  // largest floor is found in the next clock beside the add it competes with.
+  // InputStage, where the lanes come a clock early, adds one more register.
   localparam int unsigned Delay = InputStage ? 2 : 1;
 
   sums_t [Lanes-1:0]                before_s;
   sums_t [Lanes-1:0]                whole_s;
-  effect_t [Lanes-1:0]              before_q;
-  effect_t [Lanes-1:0]              whole_q;
+  sums_t [Lanes-1:0]                before_q;
+  sums_t [Lanes-1:0]                whole_q;
   logic [Delay-1:0][Lanes-1:0]      act_q;
   logic [Delay-1:0][Lanes-1:0]      last_act_q;
   logic [Delay-1:0][Lanes-1:0][IndexWidth-1:0] lane_bank_q;
@@ -212,10 +213,8 @@ module pd_raa_track #(
       clamp_q     <= '0;
       drop_q      <= '0;
     end else begin
-      for (int unsigned k = 0; k < Lanes; k++) begin
-        before_q[k] <= largest(before_s[k]);
-        whole_q[k]  <= largest(whole_s[k]);
-      end
+      before_q       <= before_s;
+      whole_q        <= whole_s;
       act_q[0]       <= act_d;
       last_act_q[0]  <= last_act_d;
       lane_bank_q[0] <= lane_bank_d;
@@ -247,6 +246,16 @@ module pd_raa_track #(
     return result[RaaWidth-1:0];
   endfunction
 
+  effect_t [Lanes-1:0] before_effect;
+  effect_t [Lanes-1:0] whole_effect;
+
+  always_comb begin
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      before_effect[k] = largest(before_q[k]);
+      whole_effect[k]  = largest(whole_q[k]);
+    end
+  end
+
   // counters
   logic [Banks-1:0][RaaWidth-1:0] raa_q;
   logic [Banks-1:0][RaaWidth-1:0] raa_d;
@@ -268,7 +277,7 @@ module pd_raa_track #(
       end
       for (int unsigned k = 0; k < Lanes; k++) begin
         if (last_act_q[Delay-1][k] && int'(lane_bank_q[Delay-1][k]) == int'(i)) begin
-          raa_d[i] = apply(whole_q[k], raa_q[i]);
+          raa_d[i] = apply(whole_effect[k], raa_q[i]);
         end
       end
     end
@@ -283,7 +292,7 @@ module pd_raa_track #(
       raa_q <= raa_d;
       for (int unsigned k = 0; k < Lanes; k++) begin
         logic [RaaWidth:0] after;
-        after      = {1'b0, apply(before_q[k], raa_q[lane_bank_q[Delay-1][k]])} + 1'b1;
+        after      = {1'b0, apply(before_effect[k], raa_q[lane_bank_q[Delay-1][k]])} + 1'b1;
         over_o[k]  <= act_q[Delay-1][k] && after > {1'b0, mmt_i};
         count_o[k] <= CountWidth'(after);
       end
