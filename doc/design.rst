@@ -67,6 +67,17 @@ that were behind it. The lane compares places to find the newest bank of its
 set. The state grows with the bank count times the place width, where pairwise
 age bits grew with its square.
 
+RAA counters
+^^^^^^^^^^^^
+
+A clock's lanes change a bank's RAA counter to the larger of a floor and the
+counter plus a step, where each decrement or barrier offers a floor.
+``pd_raa_track`` sums the step and every floor candidate in the lanes' clock
+and registers the sums. In the next clock it picks the largest floor while the
+counter is added to the step, applies the result and compares it with
+``RAAMMT``, so the RAA result meets the rule evaluation of the same lanes and
+the violation event still leaves five clocks after the sampling edge.
+
 Planned units
 -------------
 
