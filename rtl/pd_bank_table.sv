@@ -64,6 +64,18 @@ module pd_bank_table #(
     return newer;
   endfunction
 
+  age_t [Ranks-1:0] act_newer;
+  age_t [Ranks-1:0] rd_newer;
+  age_t [Ranks-1:0] wr_newer;
+
+  always_comb begin
+    for (int unsigned r = 0; r < Ranks; r++) begin
+      act_newer[r] = newer_of(act_order_q[r]);
+      rd_newer[r]  = newer_of(rd_order_q[r]);
+      wr_newer[r]  = newer_of(wr_order_q[r]);
+    end
+  end
+
   // lane targets
   logic [Lanes-1:0][BankWidth-1:0] lane_bank;
   logic [Lanes-1:0][Lanes-1:0]     same_bank;
@@ -234,9 +246,9 @@ module pd_bank_table #(
       rank_wr_newer     = '0;
       for (int unsigned r = 0; r < Ranks; r++) begin
         if (r == rank) begin
-          rank_act_newer = newer_of(act_order_q[r]);
-          rank_rd_newer  = newer_of(rd_order_q[r]);
-          rank_wr_newer  = newer_of(wr_order_q[r]);
+          rank_act_newer = act_newer[r];
+          rank_rd_newer  = rd_newer[r];
+          rank_wr_newer  = wr_newer[r];
           for (int unsigned b = 0; b < BanksPerRank; b++) begin
             rank_state[b]        = state_v[k][r*BanksPerRank+b];
             rank_rd_seen[b]      = rd_seen_v[k][r*BanksPerRank+b];
