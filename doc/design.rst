@@ -210,6 +210,68 @@ pd_regs
 pd_fifo and pd_sram_1p
   The one FIFO of the design and the single-port RAM wrapper.
 
+Tracker storage
+---------------
+
+The tracker keeps every reference time as a 26-bit stamp with a known bit and
+a stale bit. The top two bits of a stamp count epochs of 2^24 CK. When the
+released time enters a new epoch, every stamp two epochs old is marked stale
+in that clock, so a live stamp is less than 2^25 CK old and never aliases.
+Each lane turns its stamps back into full internal times, so the rule
+evaluation sees the same references as before. A reference older than
+2^24 - 1 CK is replaced by the time 2^24 - 1 CK before the later command, as
+the specification states. Each rank's last refresh stays at full width in
+``pd_refresh_track``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 64 20
+
+   * - Table
+     - Contents
+     - Stamps
+   * - pd_bank_table
+     - Per bank the open state, row, closer command and the held ACT, RD, WR
+       and closer times. Per rank each bank's place in the order of last ACT,
+       of last RD and of last WR.
+     - 4 per bank
+   * - pd_rank_table
+     - Per rank the last PRE, REFab, RFMab, MRW, MRR, PDX, PDE, SRX, SRE, exit
+       (SRX or PDX) and REFsb, per bank group the last ACT, RD and WR, per
+       bank index the last REFsb and RFMsb, the last and second ACT, RD, WR
+       and REFsb of another group or index, the four newest ACTs, the power
+       state and the refresh set.
+     - 55 per rank at the default build
+   * - pd_cross_table
+     - Per subchannel the last RD and WR and the last of another rank, with
+       the drop hiding state.
+     - 4
+   * - pd_raa_track
+     - Per bank the RAA counter, 16 bits.
+     - none
+
+Precharge, refresh and RFM commands that cover several banks need the newest
+ACT, RD or WR over the covered banks that are open (RAS, RTP, WRPRE and
+ILL_REF_OPEN). The covered set and the open banks change from lane to lane,
+so the table keeps an order instead of comparing stamps. Each bank of a rank
+holds its place (5 bits at 32 banks) in the order of last ACT, and likewise
+of last RD and last WR. The banks written in a clock take places 0 up, the
+newest first, and every other bank moves down by the number of written banks
+that were behind it. The lane compares places to find the newest bank of its
+set. The state grows with the bank count times the place width, where pairwise
+age bits grew with its square.
+
+RAA counters
+^^^^^^^^^^^^
+
+A clock's lanes change a bank's RAA counter to the larger of a floor and the
+counter plus a step, where each decrement or barrier offers a floor.
+``pd_raa_track`` sums the step and every floor candidate in the lanes' clock
+and registers the sums. In the next clock it picks the largest floor while the
+counter is added to the step, applies the result and compares it with
+``RAAMMT``, so the RAA result meets the rule evaluation of the same lanes and
+the violation event still leaves five clocks after the sampling edge.
+
 Statistics
 ----------
 
