@@ -69,32 +69,23 @@ module pd_side_queue #(
   // verilator lint_on UNUSEDSIGNAL
 
   // input stage
-  logic                                 capture_q;
-  logic      [NumSubch-1:0][Events-1:0] viol_valid_q;
-  pd_viol_t  [NumSubch-1:0][Events-1:0] viol_q;
-  pd_itime_t [NumSubch-1:0]             viol_wm_q;
-  logic                                 load_valid_q;
-  pd_rec_t                              load_q;
-  pd_itime_t                            now_q;
-  logic                                 trig_a_q;
-  pd_ts_t                               offset_q;
+  // Violation events come from the checker's output register and go to their
+  // queues without another register, gated by capture_i of the same clock.
+  logic      capture_q;
+  logic      load_valid_q;
+  pd_rec_t   load_q;
+  pd_itime_t now_q;
+  logic      trig_a_q;
+  pd_ts_t    offset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       capture_q    <= 1'b0;
-      viol_valid_q <= '0;
-      viol_wm_q    <= '0;
       load_valid_q <= 1'b0;
       now_q        <= '0;
       trig_a_q     <= 1'b0;
     end else begin
-      capture_q <= capture_i;
-      for (int subch = 0; subch < NumSubch; subch++) begin
-        for (int index = 0; index < Events; index++) begin
-          viol_valid_q[subch][index] <= viol_i[subch][index].valid;
-        end
-      end
-      viol_wm_q    <= viol_wm_i;
+      capture_q    <= capture_i;
       load_valid_q <= tl_rec_i.valid;
       now_q        <= now_i;
       trig_a_q     <= sw_trigger_i;
@@ -102,7 +93,6 @@ module pd_side_queue #(
   end
 
   always_ff @(posedge clk_i) begin
-    viol_q   <= viol_i;
     load_q   <= tl_rec_i;
     offset_q <= offset_i;
   end
@@ -119,8 +109,8 @@ module pd_side_queue #(
       compact  = '0;
       position = '0;
       for (int index = 0; index < Events; index++) begin
-        if (viol_valid_q[subch][index]) begin
-          compact[position] = violation_record(viol_q[subch][index], pd_subch_t'(subch));
+        if (viol_i[subch][index].valid) begin
+          compact[position] = violation_record(viol_i[subch][index], pd_subch_t'(subch));
           position          = position + 1'b1;
         end
       end
@@ -135,9 +125,9 @@ module pd_side_queue #(
     ) u_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .capture_i   (capture_q),
+      .capture_i   (capture_i),
       .in_recs_i   (compact),
-      .in_bound_i  (viol_wm_q[subch]),
+      .in_bound_i  (viol_wm_i[subch]),
       .out_recs_o  (viol_recs_o[subch]),
       .out_bound_o (viol_bound_o[subch]),
       .take_i      (viol_take_i[subch]),
