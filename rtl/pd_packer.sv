@@ -422,59 +422,9 @@ module pd_packer #(
 
   assign place_bytes = place_pad_q ? place_pad_bytes_q : BytesWidth'(place_end_q + place_base_q);
 
-  // byte placement into the chunk
-
-  logic [ChunkBits-1:0] chunk;
-
-  always_comb begin
-    chunk = ChunkBits'(place_sync_q ? place_sync_record_q : '0);
-    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-      if (place_take_q[rec]) begin
-        chunk |= ChunkBits'(place_data_q[rec]) << (8 * place_offset_q[rec]);
-      end
-    end
-  end
-
-  // chunk register
-
-  logic chunk_valid_q;
-  logic [ChunkBits-1:0] chunk_q;
-  logic [BytesWidth-1:0] chunk_bytes_q;
-  logic chunk_sync_q;
-  logic [31:0] chunk_sync_seq_q;
-  logic [31:0] chunk_block_count_q;
-  logic chunk_block_end_q;
-  logic [31:0] chunk_records_q;
-  logic chunk_trigger_q;
-  logic [31:0] chunk_trigger_count_q;
-  place_t chunk_trigger_offset_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chunk_valid_q     <= 1'b0;
-      chunk_sync_q      <= 1'b0;
-      chunk_block_end_q <= 1'b0;
-      chunk_trigger_q   <= 1'b0;
-    end else begin
-      chunk_valid_q     <= capturing_i && place_valid_q;
-      chunk_sync_q      <= capturing_i && place_sync_q;
-      chunk_block_end_q <= capturing_i && place_block_end_q;
-      chunk_trigger_q   <= capturing_i && place_trigger_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    chunk_q                <= chunk;
-    chunk_bytes_q          <= place_bytes;
-    chunk_sync_seq_q       <= place_sync_record_q[63:32];
-    chunk_block_count_q    <= place_sync_record_q[159:128];
-    chunk_records_q        <= place_records_base_q + 32'(place_consumed_q);
-    chunk_trigger_count_q  <= place_trigger_count_q;
-    chunk_trigger_offset_q <= place_trigger_offset_q;
-  end
-
-  // merge with the open line and close full lines
-
+  // Records are placed straight into the window behind the open line, so no
+  // register sits between the placement and the line outputs. A sync record
+  // always opens a line, so it goes in at byte 0.
   logic [FillWidth-1:0] fill_q;
   logic [LinePosWidth-1:0] line_pos_q;
   logic [LineBits-1:0] open_q;
@@ -486,9 +436,17 @@ module pd_packer #(
   logic capture_start;
   logic capturing_q;
 
-  assign total  = TotalWidth'(fill_q) + chunk_bytes_q;
+  assign total  = TotalWidth'(fill_q) + place_bytes;
   assign closed = total[TotalWidth-1:FillWidth];
-  assign window = WindowBits'(open_q) | (WindowBits'(chunk_q) << (8 * fill_q));
+
+  always_comb begin
+    window = WindowBits'(open_q) | WindowBits'(place_sync_q ? place_sync_record_q : '0);
+    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+      if (place_take_q[rec]) begin
+        window |= WindowBits'(place_data_q[rec]) << (8 * (TotalWidth'(fill_q) + TotalWidth'(place_offset_q[rec])));
+      end
+    end
+  end
 
   always_comb begin
     open_next = window[0+:LineBits];
@@ -500,7 +458,7 @@ module pd_packer #(
   end
 
   assign trigger_step =
-      ClosedWidth'((TotalWidth'(fill_q) + TotalWidth'(chunk_trigger_offset_q)) >> FillWidth);
+      ClosedWidth'((TotalWidth'(fill_q) + TotalWidth'(place_trigger_offset_q)) >> FillWidth);
   assign capture_start = capturing_i && !capturing_q;
 
   // output register
@@ -523,7 +481,7 @@ module pd_packer #(
   logic update;
   logic updated_q;
 
-  assign update = capturing_i && chunk_valid_q && !discard_i;
+  assign update = capturing_i && place_valid_q && !discard_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -550,9 +508,9 @@ module pd_packer #(
         line_valid_q[line] <= update && closed > ClosedWidth'(line);
       end
       open_valid_q  <= update && total[FillWidth-1:0] != '0;
-      block_start_q <= update && chunk_sync_q;
-      block_end_q   <= update && chunk_block_end_q;
-      trigger_q     <= update && chunk_trigger_q;
+      block_start_q <= update && place_sync_q;
+      block_end_q   <= update && place_block_end_q;
+      trigger_q     <= update && place_trigger_q;
       updated_q     <= update;
       // a dropped output takes back its count and block
       if (discard_i) begin
@@ -575,15 +533,15 @@ module pd_packer #(
         fill_q           <= total[FillWidth-1:0];
         line_pos_out_q   <= line_pos_q;
         line_pos_q       <= line_pos_q + LinePosWidth'(closed);
-        records_q        <= chunk_records_q;
+        records_q        <= place_records_base_q + 32'(place_consumed_q);
         records_prev_q   <= records_q;
         block_seq_prev_q <= block_seq_q;
-        if (chunk_sync_q) begin
-          block_seq_q   <= chunk_sync_seq_q;
-          block_count_q <= chunk_block_count_q;
+        if (place_sync_q) begin
+          block_seq_q   <= place_sync_record_q[63:32];
+          block_count_q <= place_sync_record_q[159:128];
         end
-        if (chunk_trigger_q) begin
-          trigger_count_q <= chunk_trigger_count_q;
+        if (place_trigger_q) begin
+          trigger_count_q <= place_trigger_count_q;
           trigger_pos_q   <= line_pos_q + LinePosWidth'(trigger_step);
         end
       end
@@ -632,13 +590,13 @@ module pd_packer #(
   ap_input_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     in_valid_i && !in_ready_o |=> in_valid_i && $stable(
-    in_recs_i
+      in_recs_i
   ))
   else $error("pd_packer: bundle changed while stalled");
 
   ap_input_packed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> in_mask_prefix_ok(
-    in_recs_i
+      in_recs_i
   ))
   else $error("pd_packer: valid records not packed from index 0");
 
@@ -686,18 +644,18 @@ module pd_packer #(
 
   ap_sync_at_block_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    chunk_valid_q && chunk_sync_q |-> fill_q == '0 && line_pos_q == '0)
+    place_valid_q && place_sync_q |-> fill_q == '0 && line_pos_q == '0)
   else $error("pd_packer: sync record not at the start of a block");
 
   ap_lines_in_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    chunk_valid_q |-> 7'(line_pos_q) + 7'(closed) <= 7'(LinesPerBlock) &&
-      ((7'(line_pos_q) + 7'(closed) == 7'(LinesPerBlock)) == chunk_block_end_q))
+    place_valid_q |-> 7'(line_pos_q) + 7'(closed) <= 7'(LinesPerBlock) &&
+      ((7'(line_pos_q) + 7'(closed) == 7'(LinesPerBlock)) == place_block_end_q))
   else $error("pd_packer: lines of one clock cross a block end");
 
   ap_block_end_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    chunk_valid_q && chunk_block_end_q |-> total[FillWidth-1:0] == '0)
+    place_valid_q && place_block_end_q |-> total[FillWidth-1:0] == '0)
   else $error("pd_packer: block ends inside a line");
 
   for (genvar line = 1; line < LinesPerClock; line++) begin : g_line_checks
