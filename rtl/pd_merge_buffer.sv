@@ -4,6 +4,8 @@ module pd_merge_buffer #(
   parameter  int unsigned RelBits      = 10,
   parameter  int unsigned WidthIn      = 6,
   parameter  int unsigned Window       = 10,
+  // the writer's batch lands in the clock it is offered (a leaf)
+  parameter  bit          Direct       = 1'b0,
   localparam int unsigned InCountWidth = $clog2(WidthIn + 1),
   localparam int unsigned PopWidth     = $clog2(Window + 1),
   localparam int unsigned OffsetWidth  = (Window > 1) ? $clog2(Window) : 1,
@@ -172,7 +174,13 @@ module pd_merge_buffer #(
     end
   end
 
-  assign ready_o = 32'(count_q) + 32'(held_q) + 32'(in_count_i) + WidthIn <= Depth;
+  // A direct writer's batch is the one that ready admits, so ready leaves
+  // it out.
+  if (Direct) begin : g_direct_ready
+    assign ready_o = 32'(count_q) + 32'(held_q) + WidthIn <= Depth;
+  end else begin : g_ready
+    assign ready_o = 32'(count_q) + 32'(held_q) + 32'(in_count_i) + WidthIn <= Depth;
+  end
 
 `ifndef SYNTHESIS
   ap_count_bound :

@@ -129,47 +129,35 @@ module pd_merge_leaf #(
         last_taken = rec_key[index];
       end
     end
-    bound_next = (bound_key > last_taken_q) ? bound_key : last_taken_q;
+    bound_next = (bound_key > last_taken) ? bound_key : last_taken;
   end
-
-  logic   [Width-1:0] valid_q;
-  entry_t [Width-1:0] entries_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q      <= '0;
-      out_count_o  <= '0;
+      out_bound_o  <= '0;
+      last_taken_q <= '0;
+    end else if (jump_i) begin
       out_bound_o  <= '0;
       last_taken_q <= '0;
     end else begin
-      out_count_o <= take_o;
-      if (jump_i) begin
-        out_bound_o  <= '0;
-        last_taken_q <= '0;
-      end else begin
-        out_bound_o  <= step_i ? rebase(bound_next) : bound_next;
-        last_taken_q <= step_i ? rebase(last_taken) : last_taken;
-      end
-      for (int index = 0; index < Width; index++) begin
-        valid_q[index] <= CountWidth'(index) < take_o;
-      end
+      out_bound_o  <= step_i ? rebase(bound_next) : bound_next;
+      last_taken_q <= step_i ? rebase(last_taken) : last_taken;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int index = 0; index < Width; index++) begin
-      entries_q[index]     <= '0;
-      entries_q[index].key <= step_i ? rebase(rec_key[index]) : rec_key[index];
-      entries_q[index].rec <= recs_i[index];
-    end
-  end
-
+  // The taken records go to the node's buffer in the clock they are taken,
+  // and the buffer rebases their keys on a step. The bound above already
+  // covers them.
   always_comb begin
-    out_entries_o = entries_q;
     for (int index = 0; index < Width; index++) begin
-      out_entries_o[index].rec.valid = valid_q[index];
+      out_entries_o[index]           = '0;
+      out_entries_o[index].key       = rec_key[index];
+      out_entries_o[index].rec       = recs_i[index];
+      out_entries_o[index].rec.valid = CountWidth'(index) < take_o;
     end
   end
+
+  assign out_count_o = take_o;
 
   // full-width watermark for the base
   assign wm_hi_o = recs_i[0].valid ? recs_i[0].itime[ITimeWidth-1:RelBits]

@@ -6,6 +6,8 @@ module pd_merge_node #(
   parameter  int unsigned WidthA      = 10,
   parameter  int unsigned WidthB      = 10,
   parameter  bit          Root        = 1'b0,
+  parameter  bit          DirectA     = 1'b0,
+  parameter  bit          DirectB     = 1'b0,
   localparam int unsigned CountWidth  = $clog2(Width + 1),
   localparam int unsigned CountWidthA = $clog2(WidthA + 1),
   localparam int unsigned CountWidthB = $clog2(WidthB + 1)
@@ -93,7 +95,8 @@ module pd_merge_node #(
     .KeyWidth(KeyWidth),
     .RelBits (RelBits),
     .WidthIn (WidthA),
-    .Window  (Width)
+    .Window  (Width),
+    .Direct  (DirectA)
   ) u_buffer_a (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -116,7 +119,8 @@ module pd_merge_node #(
     .KeyWidth(KeyWidth),
     .RelBits (RelBits),
     .WidthIn (WidthB),
-    .Window  (Width)
+    .Window  (Width),
+    .Direct  (DirectB)
   ) u_buffer_b (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -220,24 +224,13 @@ module pd_merge_node #(
   end
 
   // An inner node's selection is read by its parent in the next clock. The
-  // root's moves on into the output register when that is free, and its
-  // records stay held in the buffers until then.
+  // root's selection is the merger's output and is held, with its records
+  // in the buffers, until the packer takes it. The packer registers it, so
+  // the root has no output register of its own.
   if (Root) begin : g_root_flow
-    logic [CountWidth-1:0] out_count_q;
-
-    assign sel_advance = sel_count_q != '0 && (out_count_q == '0 || out_ready_i);
+    assign sel_advance = sel_count_q != '0 && out_ready_i;
     assign sel_load    = sel_count_q == '0 || sel_advance;
-    assign out_count_o = out_count_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        out_count_q <= '0;
-      end else if (sel_advance) begin
-        out_count_q <= sel_count_q;
-      end else if (out_ready_i) begin
-        out_count_q <= '0;
-      end
-    end
+    assign out_count_o = sel_count_q;
   end else begin : g_inner_flow
     assign sel_advance = 1'b1;
     assign sel_load    = 1'b1;
@@ -293,24 +286,7 @@ module pd_merge_node #(
     end
   end
 
-  if (Root) begin : g_root_out
-    entry_t [Width-1:0] out_q;
-
-    always_ff @(posedge clk_i) begin
-      if (sel_advance) begin
-        out_q <= selected;
-      end
-    end
-
-    always_comb begin
-      out_entries_o = out_q;
-      for (int slot = 0; slot < Width; slot++) begin
-        out_entries_o[slot].rec.valid = CountWidth'(slot) < out_count_o;
-      end
-    end
-  end else begin : g_inner_out
-    assign out_entries_o = selected;
-  end
+  assign out_entries_o = selected;
 
   // Lower bound of what the parent has not received yet: the lower of the
   // two heads before this clock's pops, raised to the last record already
@@ -386,11 +362,22 @@ module pd_merge_node #(
   end
 
   if (Root) begin : g_root_checks
-    ap_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_count_o != '0 && !out_ready_i |=> out_entries_o == $past(
-        out_entries_o
-    ));
+    // a held selection keeps its records, and its keys follow the base
+    for (genvar slot = 0; slot < Width; slot++) begin : g_held
+      ap_held :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_count_o != '0 && !out_ready_i |=> out_count_o == $past(
+          out_count_o
+      ) && out_entries_o[slot].rec == $past(
+          out_entries_o[slot].rec
+      ) && out_entries_o[slot].key == ($past(
+          step_i
+      ) ? rebase(
+          $past(out_entries_o[slot].key)
+      ) : $past(
+          out_entries_o[slot].key
+      )));
+    end
   end
 `endif
 

@@ -101,6 +101,7 @@ module pd_merger #(
 
   // leaves
   logic   [NumLeaves-1:0][2:0] leaf_take;
+  logic   [NumLeaves-1:0][2:0] leaf_taken_q;
   hi_t    [NumLeaves-1:0]      leaf_wm_hi;
 
   for (genvar leaf = 0; leaf < HeapLeaves; leaf++) begin : g_leaf
@@ -139,6 +140,14 @@ module pd_merger #(
         leaf_take[leaf][$bits(take)-1:0] = take;
       end
 
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          leaf_taken_q[leaf] <= '0;
+        end else begin
+          leaf_taken_q[leaf] <= leaf_take[leaf];
+        end
+      end
+
       always_comb begin
         stream_entries[Position] = '0;
         stream_entries[Position][LeafWidth-1:0] = entries;
@@ -174,7 +183,9 @@ module pd_merger #(
         .Width   (NodeWidth),
         .WidthA  (LeftWidth),
         .WidthB  (RightWidth),
-        .Root    (node == 1)
+        .Root    (node == 1),
+        .DirectA (Left >= HeapLeaves),
+        .DirectB (Right >= HeapLeaves)
       ) u_node (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -224,9 +235,9 @@ module pd_merger #(
 
   assign out_valid_o = stream_count[1] != '0;
 
-  // Records in the nodes, counted from the leaves' output registers so that
-  // the takes stay off this path, and counted high while a root batch is
-  // settled. Records still in a leaf's output register are seen apart.
+  // Records in the nodes, counted a clock after their take so that the
+  // takes stay off this path, and counted high while a root batch is
+  // settled. Records taken in the clock before are seen apart.
   logic                      root_took_q;
   logic                      root_fresh;
   logic [TreeCountWidth-1:0] in_tree_q;
@@ -236,7 +247,7 @@ module pd_merger #(
   always_comb begin
     taken = '0;
     for (int leaf = 0; leaf < NumLeaves; leaf++) begin
-      taken = taken + TreeCountWidth'(stream_count[HeapLeaves+leaf]);
+      taken = taken + TreeCountWidth'(leaf_taken_q[leaf]);
     end
   end
 
@@ -281,8 +292,9 @@ module pd_merger #(
   end
 
   // The base steps when the root has emitted a record of the second window,
-  // and jumps to the lowest watermark when the tree is empty. Both only ever
-  // move it up to a value that no record still to come can be below.
+  // and jumps to the lowest watermark when the tree and the output are empty.
+  // Both only ever move it up to a value that no record still to come can be
+  // below.
   hi_t  low_q;
   hi_t  low_next_q;
   logic low_above_q;
@@ -298,7 +310,7 @@ module pd_merger #(
     end
   end
 
-  assign jump = low_above_q && base_settled_q && in_tree_q == '0 && leaves_empty;
+  assign jump = low_above_q && base_settled_q && in_tree_q == '0 && leaves_empty && !out_valid_o;
   assign step = step_q && !jump;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
