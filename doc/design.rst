@@ -23,6 +23,38 @@ The event half (ingress, tracker, checker) never stalls. The trace half may
 back up behind the packer and loses records only at the trace FIFO and the side
 queues, where every loss is counted and reported by a gap record.
 
+Violation-record latency
+------------------------
+
+The record of a violation is written after the record of the later command
+of its pair, so the command's path through the merger sets the latency. In
+``top_viol_latency`` the steps fall on these edges, counted from the edge that
+samples the later command:
+
+==== ==================================================================
+Edge Step
+==== ==================================================================
+5    violation event in the checker's output register
+6    violation record in its side queue
+7    violation record in its leaf node's buffer
+8    command record in its leaf node's buffer
+9    selection of the leaf nodes
+10   command and violation records in the buffers of the second level
+11   selection of the second level
+12   both records in the root's buffers
+13   root selection, the merger's output
+14   packer input register
+15   packer bundle register
+16   packer placement register
+17   closed and open lines at the packer's outputs
+18   line written into the trace buffer
+==== ==================================================================
+
+``make latency`` measures 18 clocks in the simulator, above the 16-clock
+target. The steps were read from a trace of this test. The command record
+reaches its leaf at edge 7, so only shorter paths in the merger or the
+packer can close the remaining two clocks.
+
 Shared types
 ------------
 
@@ -104,7 +136,10 @@ pd_merger
   A binary tree of merge nodes over the sources (per subchannel the commands,
   the skid gaps and the violations, then the trigger and time-load sources).
   Each node passes on the next twelve records of its two inputs in order,
-  two clocks per level. Keys are 18 bits, 12 bits of time relative to a merge base
+  two clocks per level (its input buffer, then its selection). A leaf writes
+  the records it takes into its node's buffer in the clock of the take, and
+  the root's selection is the merger's output, held with its records in the
+  root's buffers until the packer takes it. Keys are 18 bits, 12 bits of time relative to a merge base
   counted in 1024-CK blocks, then class and subchannel. A record enters the
   tree only when its time lies in the base block or the next, and the base
   moves only as records leave, so the reduced keys never alias. Up to twelve
@@ -125,7 +160,10 @@ pd_packer
   lines (192 bytes) take a full bundle of twelve raw records with the sync
   record. A bundle that crosses a block end still takes two clocks, which the
   merger's spare places make up. The sync record is formed in one place in
-  the packer, where the codec context will be appended.
+  the packer, where the codec context will be appended. The packer has four
+  register stages: the input, the bundle, the placement, and the closed and
+  open lines. Each record is shifted straight into the window behind the
+  open line, by the open line's fill plus its place in the clock's bytes.
 
 pd_trace_buffer
   Sixteen banks of ``pd_sram_1p``, ring pointers, block table, capture modes,

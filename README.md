@@ -55,7 +55,7 @@ step, and their versions, are listed in `tools/README.rst`.
 | Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | 0 of 1,000,292 in the simulator and 0 of 1,000,171 in Verilator (legal traffic, checker off, measured on a revision before the last checker changes) | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200` |
 | Compression, sequential page hits and uniform random | 3:1 and 1.8:1 | not built | none |
 | Trigger out after the matching slot | 10 clocks | not built | none |
-| Violation record in the trace after the slot | 16 clocks | not measured yet | none |
+| Violation record in the trace after the slot | 16 clocks | 18 clocks in the simulator | `make latency` |
 | Inexact events, worst-case stream, k = 32, victim banks of 8, one pair per clock | 0 | 0 busy and 0 missed of 1,000,000 pairs in the simulator (also 0 at k = 4, 5 and 64) | `make topk-inexact` |
 | Timing of pd_topk alone, k = 64, hot-row pair, 550 MHz, ASAP7 slow corner | no negative slack | +26 ps worst slack after synthesis, 4,513 flip-flops, no layout | `make synth-unit UNIT_TOP=pd_topk_k64` |
 | Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | not measured yet | `make synth` |
