@@ -92,6 +92,7 @@ module pd_merger #(
   logic                        step_q;
   logic                        jump;
   logic                        step;
+  logic                        root_valid;
 
   // streams between heap positions
   entry_t [    Width-1:0]      stream_entries [HeapSize];
@@ -211,6 +212,11 @@ module pd_merger #(
         stream_count[node] = '0;
         stream_count[node][$bits(count)-1:0] = count;
       end
+
+      // read apart from the stream arrays, which the leaves' takes also drive
+      if (node == 1) begin : g_root_valid
+        assign root_valid = count != '0;
+      end
     end else begin : g_pass
       assign stream_entries[node] = '0;
       assign stream_count[node]   = '0;
@@ -233,7 +239,7 @@ module pd_merger #(
     end
   end
 
-  assign out_valid_o = stream_count[1] != '0;
+  assign out_valid_o = root_valid;
 
   // Records in the nodes, counted a clock after their take so that the
   // takes stay off this path, and counted high while a root batch is
