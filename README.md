@@ -57,7 +57,7 @@ step, and their versions, are listed in `tools/README.rst`.
 | Compression against the 96-bit raw record over every byte written, sequential reads with page hits and uniform random addresses, default build | 3:1 and 1.8:1 | 6.86:1 and 2.38:1 in the simulator (tests top_codec_compression_seq and top_codec_compression_random) | `make compression` |
 | Trigger out after the matching command, and after the command of a violation-event condition (skid buffers empty) | 10 clocks | 7 and 7 clocks (trig_i: 7) in the simulator | `make trig-latency` |
 | Timing of pd_trigger alone, default build, 550 MHz (1818 ps), ASAP7 slow corner | no negative slack | worst slack -6727 ps on the sequencer loop, 22,466 flip-flops, 157,617 cells (an earlier revision of the loop: -5258 ps, 20,705 flip-flops) | `make synth-unit UNIT_TOP=pd_trigger` |
-| Violation record in the trace after the slot | 16 clocks | not measured yet | none |
+| Violation record in the trace after the slot | 16 clocks | 18 clocks in the simulator (top_viol_latency) | `make latency` |
 | Inexact events, worst-case stream, k = 32, victim banks of 8, one pair per clock | 0 | 0 of 100,000 pairs in the simulator and in Verilator (topk_worst, checked in every clock against the C model of the ordered buffer) | `make topk-inexact` |
 | Timing of pd_topk alone, k = 64, hot-row pair, 550 MHz, ASAP7 slow corner | no negative slack | +26 ps worst slack after synthesis, 4,513 flip-flops, no layout | `make synth-unit UNIT_TOP=pd_topk_k64` |
 | Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | not measured yet | `make synth` |
