@@ -17,6 +17,7 @@ module tb_buffer #(
   localparam int unsigned NumBlocks = NumLines / LinesPerBlock;
   localparam longint unsigned TsMask = (64'd1 << Cfg.TsWidth) - 1;
   localparam int unsigned SyncBytes = 24;
+  localparam int unsigned ContextBytes = Cfg.HasCodec ? CodecCtxBytes * Cfg.NumSubch : 0;
   localparam longint unsigned WatchdogCycles = 200000;
 
   // clock and reset
@@ -162,6 +163,7 @@ module tb_buffer #(
   int unsigned depth;
   bit trigger_mode;
   bit codec_bit;
+  logic [CodecCtxBytes*8-1:0] model_context[MaxSubch];
   longint unsigned protect_block;
   longint unsigned freeze_block;
 
@@ -179,6 +181,13 @@ module tb_buffer #(
     trigger_index = -1;
     protect_block = 0;
     freeze_block  = 0;
+    foreach (model_context[subch]) model_context[subch] = '0;
+  endfunction
+
+  // With the codec on, the sync record carries every subchannel's codec
+  // context, the bytes past each command record's length, in packed order.
+  function automatic int unsigned sync_bytes();
+    return SyncBytes + (codec_bit ? ContextBytes : 0);
   endfunction
 
   function automatic void push_le(longint unsigned value, int unsigned bytes);
@@ -190,13 +199,20 @@ module tb_buffer #(
   function automatic void model_sync();
     stream.push_back(8'h11);
     stream.push_back(8'h02 | 8'(codec_bit));
-    push_le(0, 2);
+    push_le(sync_bytes() - SyncBytes, 2);
     push_le(model_seq, 4);
     push_le(model_last_ts, 8);
     push_le(model_records, 8);
+    if (codec_bit) begin
+      for (int unsigned subch = 0; subch < Cfg.NumSubch; subch++) begin
+        for (int unsigned index = 0; index < CodecCtxBytes; index++) begin
+          stream.push_back(model_context[subch][8*index+:8]);
+        end
+      end
+    end
     block_first_count.push_back(model_records);
     model_seq++;
-    block_fill = SyncBytes;
+    block_fill = sync_bytes();
   endfunction
 
   function automatic void model_add(pd_rec_t rec);
@@ -219,6 +235,9 @@ module tb_buffer #(
       block_fill = 0;
     end
     rec_end.push_back(stream.size());
+    if (codec_bit && rec.cls == CLS_COMMAND && rec.subch < Cfg.NumSubch) begin
+      model_context[rec.subch] = rec.data[CmdRecBytes*8+:CodecCtxBytes*8];
+    end
     if (rec.cls == CLS_TRIGGER && trigger_index < 0) begin
       longint unsigned trigger_block = model_seq - 1;
       longint unsigned oldest = (trigger_block >= NumBlocks) ? trigger_block - NumBlocks + 1 : 0;
@@ -394,7 +413,7 @@ module tb_buffer #(
       end
       bundle_opens[rec] = plan_fill == 0;
       if (plan_fill == 0) begin
-        plan_fill = SyncBytes;
+        plan_fill = sync_bytes();
       end
       plan_fill += bundle[rec].len;
       if (plan_fill == BlockBytes) begin
