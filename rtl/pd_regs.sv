@@ -698,7 +698,7 @@ module pd_regs #(
 
   always_comb begin
     read_word = '0;
-    unique case (region_q)
+    case (region_q)
       RegionMisc:   read_word = misc_word;
       RegionLine:   read_word = line_words[index_q[3:0]];
       RegionDrops:  read_word = drops_word;
@@ -707,7 +707,7 @@ module pd_regs #(
       RegionViol:   read_word = viol_words[index_q[5:0]];
       RegionMargin: read_word = Cfg.HasChecker ? margin_word : '0;
       RegionUnit:   read_word = unit_word;
-      RegionNone:   read_word = '0;
+      default:      read_word = '0;
     endcase
   end
 
