@@ -205,6 +205,21 @@ module pd_trig_seq #(
     end
   end
 
+  // thresholds of the entered state per position, state and branch taken, so
+  // the walk selects them with the same state index as the conditions
+  narrow_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0][NumBranches-1:0] thr_next;
+
+  always_comb begin
+    thr_next = '0;
+    for (int pos = 0; pos < NumPos; pos++) begin
+      for (int state = 0; state < NumStates; state++) begin
+        for (int taken = 0; taken < NumBranches; taken++) begin
+          thr_next[pos][state][taken] = thr_after[pos][next_q[state][taken]];
+        end
+      end
+    end
+  end
+
   pd_trig_state_t                         state_q;
   thr_t           [ NumBranches-1:0]      remain_q;
   logic           [TimeoutWidth-1:0]      timer_q;
@@ -241,20 +256,33 @@ module pd_trig_seq #(
     take_code = '0;
     take_from = '0;
     for (int pos = 0; pos < NumPos; pos++) begin
-      logic [NumBranches-1:0] reach;
-      for (int branch = 0; branch < NumBranches; branch++) begin
-        reach[branch] = e_arm_q && e_cond_q[pos][current][branch] &&
-            thr[branch] == narrow_t'(e_prefix_q[pos][current][branch]);
-      end
-      take_from[pos] = current;
-      for (int taken = 0; taken < NumBranches; taken++) begin
-        if (reach[taken] && (taken == 0 || !reach[0])) begin
-          take_code[pos] = (taken == 0) ? TakeBranch0 : TakeBranch1;
-          thr            = thr_after[pos][next_q[current][taken]];
-          current        = next_q[current][taken];
-          moved          = 1'b1;
-          entry          = PosWidth'(pos);
+      logic [  MaxStates-1:0][NumBranches-1:0] match;
+      logic [NumBranches-1:0]                  reach;
+
+      // every state compares its count with the threshold before the
+      // current state is known, which leaves one selection per position
+      match = '0;
+      for (int state = 0; state < NumStates; state++) begin
+        for (int branch = 0; branch < NumBranches; branch++) begin
+          match[state][branch] = e_cond_q[pos][state][branch] &&
+              thr[branch] == narrow_t'(e_prefix_q[pos][state][branch]);
         end
+      end
+      reach = e_arm_q ? match[current] : '0;
+
+      take_from[pos] = current;
+      if (reach[0]) begin
+        take_code[pos] = TakeBranch0;
+        thr            = thr_next[pos][current][0];
+        current        = next_q[current][0];
+        moved          = 1'b1;
+        entry          = PosWidth'(pos);
+      end else if (reach[1]) begin
+        take_code[pos] = TakeBranch1;
+        thr            = thr_next[pos][current][1];
+        current        = next_q[current][1];
+        moved          = 1'b1;
+        entry          = PosWidth'(pos);
       end
     end
 
