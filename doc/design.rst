@@ -244,20 +244,28 @@ pd_trigger
   then meets the checker's violation events at clock 5 and forms, for every
   position of the step (the records and the clock slot), every state and both
   branches, the condition and the running count of positions on which it has
-  held. At clock 6 the loop walks the positions in order. Each position costs
-  one state selection: the current state picks its condition and count, the
-  count is compared with a saturated threshold of a few bits, and a reached
-  branch selects the next state from a registered table. Remaining occurrence
-  counts and the timeout are rebuilt after the walk. ``trig_o`` is the
-  registered OR of the fire actions and is high in clock 7. At clock 7 the step's trigger record is chosen and the counters are
+  held. At clock 6 the loop walks the positions in order. At each position
+  every state compares its running count with the threshold in parallel, and
+  the thresholds of a state entered there are taken from a table selected
+  ahead of the walk. The current state then makes one selection per position,
+  which picks its comparison result, the next state and the next threshold.
+  Remaining occurrence counts and the timeout are rebuilt after the walk.
+  ``trig_o`` is the registered OR of the fire actions and is high in clock 7.
+  At clock 7 the step's trigger record is chosen and the counters are
   updated, and the record reaches the trace path at clock 8 with a bound equal
   to the lower of the next step's clock slot and the ingress release time.
 
-  The loop holds one state selection per position, eleven in the default
-  build, which is more than the clock period allows (see the synthesis figure
-  in ``README.md``). The planned structure, with the end-of-step result of
-  entering each state at each position computed ahead of the loop, is not
-  built.
+  The walk still holds one state selection per position, eleven in the
+  default build, and misses the clock period. ``make synth-unit
+  UNIT_TOP=pd_trigger`` gives a worst slack of -5623 ps on this path (ideal
+  clocks, before repair) with 22,466 flip-flops. The structure that computes
+  the end-of-step result of entering each state at each position ahead of the
+  loop is not built. The counter factor limits it, because the factor of step
+  ``n`` uses the counters after step ``n - 3``. The loop of step ``n - 3``,
+  the counter update and the loop of step ``n`` already fill those three
+  clocks, so every stage that depends on the counter factor must sit in the
+  loop's own clock or the one before it, and the end-of-step table depends on
+  it at every position.
 
 Planned units
 -------------
