@@ -205,21 +205,6 @@ module pd_trig_seq #(
     end
   end
 
-  // thresholds of the entered state per position, state and branch taken, so
-  // the walk selects them with the same state index as the conditions
-  narrow_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0][NumBranches-1:0] thr_next;
-
-  always_comb begin
-    thr_next = '0;
-    for (int pos = 0; pos < NumPos; pos++) begin
-      for (int state = 0; state < NumStates; state++) begin
-        for (int taken = 0; taken < NumBranches; taken++) begin
-          thr_next[pos][state][taken] = thr_after[pos][next_q[state][taken]];
-        end
-      end
-    end
-  end
-
   pd_trig_state_t                         state_q;
   thr_t           [ NumBranches-1:0]      remain_q;
   logic           [TimeoutWidth-1:0]      timer_q;
@@ -233,79 +218,129 @@ module pd_trig_seq #(
   pd_trig_state_t [      NumPos-1:0]      take_from;
   logic                                   fire_any;
 
+  // The walk passes a one-hot token between nodes: the state carried in from
+  // the last step, and every state entered after each position. A state
+  // entered within the step has its threshold fixed by where it was entered,
+  // so its hits do not wait for the token. Each position then costs one OR
+  // over the live nodes, written as reductions so that it is built as a tree.
   always_comb begin
-    pd_trig_state_t                    start;
-    thr_t           [ NumBranches-1:0] start_remain;
-    pd_trig_state_t                    current;
-    narrow_t        [ NumBranches-1:0] thr;
-    logic           [TimeoutWidth-1:0] timer;
-    logic                              moved;
-    logic                              timed_out;
-    logic           [    PosWidth-1:0] entry;
+    pd_trig_state_t                                                                 start;
+    thr_t           [ NumBranches-1:0]                                              start_remain;
+    logic           [TimeoutWidth-1:0]                                              timer;
+    logic                                                                           start_live;
+    logic           [      NumPos-1:0][MaxStates-1:0]                               live;
+    logic           [  StateWidth-1:0][   NumPos-1:0][MaxStates-1:0]                state_bits;
+    logic           [ NumBranches-1:0][ ThrWidth-1:0][   NumPos-1:0][MaxStates-1:0] remain_bits;
+    logic                                                                           timed_out;
     first        = e_arm_q && !armed_q;
     start        = first ? '0 : state_q;
     start_remain = first ? occ_q[0] : remain_q;
     timer        = first ? timeout_q[0] : timer_q;
-    current      = start;
-    for (int branch = 0; branch < NumBranches; branch++) begin
-      thr[branch] = narrow(start_remain[branch]);
-    end
-    moved     = 1'b0;
-    timed_out = 1'b0;
-    entry     = '0;
-    take_code = '0;
-    take_from = '0;
+    start_live   = 1'b1;
+    live         = '0;
+    take_code    = '0;
+    take_from    = '0;
     for (int pos = 0; pos < NumPos; pos++) begin
-      logic [  MaxStates-1:0][NumBranches-1:0] match;
-      logic [NumBranches-1:0]                  reach;
+      logic           [NumBranches-1:0]                            hit;
+      logic           [NumBranches-1:0]                            start_leave;
+      logic           [NumBranches-1:0][NumPos-1:0][MaxStates-1:0] leave;
+      logic           [  MaxStates-1:0]                            start_go;
+      logic           [  MaxStates-1:0][NumPos-1:0][MaxStates-1:0] go;
+      logic           [ StateWidth-1:0][NumPos-1:0][MaxStates-1:0] from_bits;
+      pd_trig_state_t                                              code;
 
-      // every state compares its count with the threshold before the
-      // current state is known, which leaves one selection per position
-      match = '0;
-      for (int state = 0; state < NumStates; state++) begin
-        for (int branch = 0; branch < NumBranches; branch++) begin
-          match[state][branch] = e_cond_q[pos][state][branch] &&
-              thr[branch] == narrow_t'(e_prefix_q[pos][state][branch]);
+      // state carried in from the last step
+      for (int branch = 0; branch < NumBranches; branch++) begin
+        hit[branch] = e_arm_q && e_cond_q[pos][start][branch] &&
+            narrow(start_remain[branch]) == narrow_t'(e_prefix_q[pos][start][branch]);
+      end
+      start_leave[0] = start_live && hit[0];
+      start_leave[1] = start_live && hit[1] && !hit[0];
+      for (int target = 0; target < NumStates; target++) begin
+        start_go[target] = start_leave[0] && next_q[start][0] == pd_trig_state_t'(target) ||
+            start_leave[1] && next_q[start][1] == pd_trig_state_t'(target);
+      end
+
+      // states entered after an earlier position
+      leave     = '0;
+      go        = '0;
+      from_bits = '0;
+      for (int entry = 0; entry < pos; entry++) begin
+        for (int state = 0; state < NumStates; state++) begin
+          code = pd_trig_state_t'(state);
+          for (int branch = 0; branch < NumBranches; branch++) begin
+            hit[branch] = e_arm_q && e_cond_q[pos][state][branch] &&
+                thr_after[entry][state][branch] == narrow_t'(e_prefix_q[pos][state][branch]);
+          end
+          leave[0][entry][state] = live[entry][state] && hit[0];
+          leave[1][entry][state] = live[entry][state] && hit[1] && !hit[0];
+          for (int target = 0; target < NumStates; target++) begin
+            go[target][entry][state] =
+                leave[0][entry][state] && next_q[state][0] == pd_trig_state_t'(target) ||
+                leave[1][entry][state] && next_q[state][1] == pd_trig_state_t'(target);
+          end
+          for (int bit_index = 0; bit_index < StateWidth; bit_index++) begin
+            from_bits[bit_index][entry][state] = live[entry][state] && code[bit_index];
+          end
         end
       end
-      reach = e_arm_q ? match[current] : '0;
 
-      take_from[pos] = current;
-      if (reach[0]) begin
+      // one node is live, so at most one of these holds
+      if (start_leave[0] || |leave[0]) begin
         take_code[pos] = TakeBranch0;
-        thr            = thr_next[pos][current][0];
-        current        = next_q[current][0];
-        moved          = 1'b1;
-        entry          = PosWidth'(pos);
-      end else if (reach[1]) begin
+      end else if (start_leave[1] || |leave[1]) begin
         take_code[pos] = TakeBranch1;
-        thr            = thr_next[pos][current][1];
-        current        = next_q[current][1];
-        moved          = 1'b1;
-        entry          = PosWidth'(pos);
+      end
+      for (int bit_index = 0; bit_index < StateWidth; bit_index++) begin
+        take_from[pos][bit_index] = start_live && start[bit_index] || |from_bits[bit_index];
+      end
+
+      start_live = start_live && !start_leave[0] && !start_leave[1];
+      live       = live & ~leave[0] & ~leave[1];
+      for (int target = 0; target < NumStates; target++) begin
+        live[pos][target] = start_go[target] || |go[target];
+      end
+    end
+
+    // the live node after the clock slot
+    state_bits  = '0;
+    remain_bits = '0;
+    for (int entry = 0; entry < NumPos; entry++) begin
+      for (int state = 0; state < NumStates; state++) begin
+        pd_trig_state_t code;
+        code = pd_trig_state_t'(state);
+        for (int bit_index = 0; bit_index < StateWidth; bit_index++) begin
+          state_bits[bit_index][entry][state] = live[entry][state] && code[bit_index];
+        end
+        for (int branch = 0; branch < NumBranches; branch++) begin
+          for (int bit_index = 0; bit_index < ThrWidth; bit_index++) begin
+            remain_bits[branch][bit_index][entry][state] =
+                live[entry][state] && remain_after[entry][state][branch][bit_index];
+          end
+        end
+      end
+    end
+    for (int bit_index = 0; bit_index < StateWidth; bit_index++) begin
+      state_d[bit_index] = start_live && start[bit_index] || |state_bits[bit_index];
+    end
+    for (int branch = 0; branch < NumBranches; branch++) begin
+      thr_t rest;
+      rest = start_remain[branch] - thr_t'(e_prefix_q[Slot][start][branch]);
+      for (int bit_index = 0; bit_index < ThrWidth; bit_index++) begin
+        remain_d[branch][bit_index] = start_live && rest[bit_index] ||
+            |remain_bits[branch][bit_index];
       end
     end
 
     // timeout after the clock slot's branches
-    if (e_arm_q && !moved && timer == TimeoutWidth'(1)) begin
-      take_code[Slot] = TakeTimeout;
-      current         = next_q[current][NumBranches];
-      moved           = 1'b1;
-      timed_out       = 1'b1;
-    end
-
-    state_d = current;
+    timed_out = e_arm_q && start_live && timer == TimeoutWidth'(1);
     if (timed_out) begin
-      remain_d = occ_q[current];
-    end else if (moved) begin
-      remain_d = remain_after[entry][current];
-    end else begin
-      for (int branch = 0; branch < NumBranches; branch++) begin
-        remain_d[branch] = start_remain[branch] - thr_t'(e_prefix_q[Slot][start][branch]);
-      end
+      take_code[Slot] = TakeTimeout;
+      state_d         = next_q[start][NumBranches];
+      remain_d        = occ_q[next_q[start][NumBranches]];
     end
-    if (moved) begin
-      timer_d = timeout_q[current];
+    if (timed_out || !start_live) begin
+      timer_d = timeout_q[state_d];
     end else if (timer != '0) begin
       timer_d = timer - 1'b1;
     end else begin
