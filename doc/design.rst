@@ -244,28 +244,35 @@ pd_trigger
   then meets the checker's violation events at clock 5 and forms, for every
   position of the step (the records and the clock slot), every state and both
   branches, the condition and the running count of positions on which it has
-  held. At clock 6 the loop walks the positions in order. At each position
-  every state compares its running count with the threshold in parallel, and
-  the thresholds of a state entered there are taken from a table selected
-  ahead of the walk. The current state then makes one selection per position,
-  which picks its comparison result, the next state and the next threshold.
-  Remaining occurrence counts and the timeout are rebuilt after the walk.
-  ``trig_o`` is the registered OR of the fire actions and is high in clock 7.
-  At clock 7 the step's trigger record is chosen and the counters are
-  updated, and the record reaches the trace path at clock 8 with a bound equal
-  to the lower of the next step's clock slot and the ingress release time.
+  held. At clock 6 the loop walks the positions in order. A one-hot token
+  marks the live node, which is either the state carried in from the previous
+  step or a state entered after a given position. A state entered within the
+  step has its threshold fixed by the position where it was entered, so the
+  hits of every such node at every later position are formed in parallel,
+  before the token reaches them. The carried state's hits, which need the
+  state and remaining counts of the previous step, are also formed for all
+  positions at once. Each position then costs one OR over the live nodes'
+  exits, which places the token on the target state. The state after the
+  step and its remaining occurrence counts are read from the final node in
+  the same way. ``trig_o`` is the registered OR of the fire actions
+  and is high in clock 7. At clock 7 the step's trigger record is chosen and
+  the counters are updated, and the record reaches the trace path at clock 8
+  with a bound equal to the lower of the next step's clock slot and the
+  ingress release time.
 
-  The walk still holds one state selection per position, eleven in the
-  default build, and misses the clock period. ``make synth-unit
-  UNIT_TOP=pd_trigger`` gives a worst slack of -5623 ps on this path (ideal
-  clocks, before repair) with 22,466 flip-flops. The structure that computes
-  the end-of-step result of entering each state at each position ahead of the
-  loop is not built. The counter factor limits it, because the factor of step
-  ``n`` uses the counters after step ``n - 3``. The loop of step ``n - 3``,
-  the counter update and the loop of step ``n`` already fill those three
-  clocks, so every stage that depends on the counter factor must sit in the
-  loop's own clock or the one before it, and the end-of-step table depends on
-  it at every position.
+  The token still passes the positions one after another, and the loop misses
+  the clock period. ``make synth-unit UNIT_TOP=pd_trigger`` gives a worst
+  slack of -1952 ps (ideal clocks, before repair) with 22,466 flip-flops and
+  198,692 cells. The worst path runs from the carried state's thresholds
+  through the token chain to the timer. A walk with one state selection per
+  position gave -6727 ps with the same flip-flops. The
+  end-of-step result of entering each state at each position is not computed
+  in stages ahead of the loop, because it depends on the counter factor at
+  every position. The factor of step ``n`` uses the counters after step
+  ``n - 3``, and the loop of step ``n - 3``, the counter update and the
+  condition stage of step ``n`` already fill those three clocks. Nothing that
+  depends on the factor can therefore be placed earlier than the clock before
+  the loop.
 
 Planned units
 -------------
