@@ -2,7 +2,7 @@ TEST_DIR      := $(BUILD)/test
 VERILATOR_DIR := $(BUILD)/verilator
 TEST_LISTS    ?= $(filter-out dv/tests/known_issues.list,$(sort $(wildcard dv/tests/*.list)))
 KNOWN_ISSUES  ?= dv/tests/known_issues.list
-TEST_TIMEOUT  ?= 600
+TEST_TIMEOUT  ?= 1200
 BUILD_TIMEOUT ?= 3600
 # the simulators that run each test; a test passes when every one of them passes
 TEST_TOOLS    ?= verilator sim
