@@ -57,7 +57,7 @@ Plan review
      - A one-transition-per-clock sequencer missed a two-step sequence within one clock.
      - High
      - The sequencer advances once per record in time and subchannel order.
-     - trig_bringup (two steps in one clock, both orders, and across subchannels at one phase); top_trig_directed, top_trig_random_1 and 2 (see the test plan)
+     - trig_bringup in dv/tests/long (two steps in one clock, both orders, and across subchannels at one phase); top_trig_directed, top_trig_random_1 and 2 (see the test plan)
    * - 9
      - The margin top-k takes one pair per clock, so a pair sharing a clock with a smaller margin is never ranked.
      - Medium
@@ -100,7 +100,7 @@ Second review
      - A burst in subchannel 0's skid buffer delays its ACT past a later RD of subchannel 1, and the sequencer sees them in the wrong order.
      - High
      - The skid buffers release in step, and "same clock" means the tap clock.
-     - ingress_default_1 to 3 (in-step release with one subchannel held); trig_bringup (subchannel order at one phase); top_trig_random_1 and 2 (see the test plan)
+     - ingress_default_1 to 3 (in-step release with one subchannel held); trig_bringup in dv/tests/long (subchannel order at one phase); top_trig_random_1 and 2 (see the test plan)
    * - 15
      - A legal REF issued at the postponement deadline waited in the skid buffer while the deadline passed, and was reported.
      - High
@@ -139,3 +139,18 @@ Code review
      - High
      - The checker builds one postponement event per rank and merges them with the command events by time, with a carry for a clock that has more than six. A tREFI below 128 CK is taken as 128, so a rank rises at most once in the clocks that the deadline compare needs.
      - top_checker_parse, checker_post_order
+   * - 20
+     - The bank table kept four 64-bit times per bank and three bank-by-bank age matrices per rank in flip-flops, about 48,000 flip-flops for the default build's bank tables and over a million in the maximum build, and synthesis of the whole default top ran out of memory.
+     - High
+     - Reference times are 26-bit stamps with a known bit and a stale bit, kept by a sweep of 2^24-CK epochs, and each bank holds its place in the order of last ACT, RD and WR instead of age bits. The bank tables fell to 19,456 flip-flops. Each rank's last refresh stays full width.
+     - checker.list (every rule against the reference model), checker_stale_refs, checker_stale_open; synthesis of pd_checker alone (README results). The whole default top has not been synthesized since (known issue target:synth).
+   * - 21
+     - Five commands in every clock on both subchannels lost 4.1% of the records, because the packer took at most ten records per clock and a sync record took one of them.
+     - High
+     - The merger passes twelve records per clock and the packer closes up to three lines per clock, so a bundle of twelve raw records and a sync record fit in one clock.
+     - merger_sustain; a 60,000-command run of the peak shape lost none. top_stress_peak (dv/tests/long) has not been run to its end on the widened path (known issue target:peak-load).
+   * - 22
+     - A violation record reached the trace buffer 21 clocks after its later command's slot, against a target of 16.
+     - Medium
+     - Violation events enter their queues without a register, leaves write taken records into the node buffers in the clock of the take, the root's selection is the merger output, and the packer lost a register stage. The figure is now 18 clocks, still above the target.
+     - top_viol_latency (make latency), listed as a known issue

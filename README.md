@@ -3,22 +3,26 @@
 Perdido-DTC is a DDR5 command-trace instrument that sits inside a memory
 controller beside one channel's DFI interface. It captures every command that
 the scheduler issues on one to eight subchannels with a CK-phase timestamp,
-checks each against per-bank DDR5 timing rules and writes the trace into a
-256 KiB on-chip ring that software reads over APB4. It never stalls the
-scheduler. The RTL is SystemVerilog for a single 550 MHz clock domain on ASAP7.
+checks each against per-bank DDR5 timing rules, ranks timing margins and hot
+rows, triggers on programmable sequences, compresses the trace and writes it
+into a 256 KiB on-chip ring that software reads over APB4. It never stalls the
+scheduler. The RTL is SystemVerilog for a single 550 MHz clock domain on
+ASAP7.
 
 ```
  tap slots, 8 per subchannel per clock
    |
  pd_ingress (stamp, skid buffer, 5 lanes) --+--> pd_bank_tracker --> pd_timing_checker
-   |                                         |                           |
- pd_timebase (time offset, loads)            |                      violations, margins
-                                             v                           |
-       pd_qualifier --> pd_trace_fifo --> pd_codec --> pd_merger <--+
-                                                                |
-                                   pd_packer (512-bit lines, 4 KiB blocks with sync)
-                                                                |
-                              APB4 <--> pd_regs <--> pd_trace_buffer (16 SRAM banks)
+   |                                        |                           |
+ pd_timebase (time offset, loads)           +--> pd_trigger <-----------+ violations
+                                            |      | trig_o, trigger    |
+                                            +--> pd_stats (hot rows, top-k) <--+ margins
+                                            v      |                  |
+       pd_qualifier --> pd_trace_fifo --> pd_codec --> pd_merger <----+
+                                                          |
+                              pd_packer (512-bit lines, 4 KiB blocks with sync)
+                                                          |
+                         APB4 <--> pd_regs <--> pd_trace_buffer (16 SRAM banks)
 ```
 
 ## Features
@@ -31,9 +35,9 @@ scheduler. The RTL is SystemVerilog for a single 550 MHz clock domain on ASAP7.
 | Per-rule violation counters and minimum margins | built |
 | Raw 96-bit trace records, sync record every 4 KiB, time-ordered merge | built |
 | On-chip ring, stop and trigger modes, pre-trigger depth, APB line readout | built |
-| Compressor (per-subchannel codec) and store-qualify filters, four per subchannel | built, codec not yet checked at the top level |
-| Trigger sequencer, trigger in and out | built, the sequencer loop misses the clock period (see Results) |
-| Hot-row tables and top-k units, window dumps, register readout | built |
+| Compressor (per-subchannel codec) and store-qualify filters, four per subchannel | built; loses records at the sustained five-command peak with the codec on (see known issues) |
+| Trigger sequencer, 32 comparators, 16 states, counters, trigger in and out | built; the sequencer loop misses the clock period and the model-based tests disagree with it on trig_o timing (see known issues) |
+| Hot-row tables and top-k units, window dumps, report records and registers | built |
 | AXI4 drain | not built |
 
 The specification is in `doc/interface.rst`, the microarchitecture in
@@ -45,8 +49,10 @@ uses `sw/pd_regs.h`.
 The test command is `make test`. `make lint`, `make elab` and `make mutants`
 (the rows of `dv/mutants/mutants.tsv` whose units pass their own tests, run
 against those tests) complete the per-landing checks, and `bash .ci/run`
-installs what it needs and runs all four. `make synth` synthesizes the default build. The tools that run each
-step, and their versions, are listed in `tools/README.rst`.
+installs what it needs and runs all four. `make synth` synthesizes the default
+build and `make synth-unit UNIT_TOP=...` one unit. Long runs are listed in
+`dv/tests/long/`. The tools that run each step, and their versions, are listed
+in `tools/README.rst`.
 
 ## Results
 
@@ -56,11 +62,14 @@ step, and their versions, are listed in `tools/README.rst`.
 | Lost records with the codec on, default build, on-chip | none | legal traffic 0 of 100,474 (ratio 2.20:1), five commands every clock on both subchannels 1,270 of 110,000 (trace FIFO gaps), both in Verilator with `+commands=100000`; the 1,000,000-command runs were not completed | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200` |
 | Compression against the 96-bit raw record over every byte written, sequential reads with page hits and uniform random addresses, default build | 3:1 and 1.8:1 | 6.86:1 and 2.38:1 in the simulator (tests top_codec_compression_seq and top_codec_compression_random) | `make compression` |
 | Trigger out after the matching command, and after the command of a violation-event condition (skid buffers empty) | 10 clocks | 7 and 7 clocks (trig_i: 7) in the simulator | `make trig-latency` |
-| Timing of pd_trigger alone, default build, 550 MHz (1818 ps), ASAP7 slow corner | no negative slack | worst slack -6727 ps on the sequencer loop, 22,466 flip-flops, 157,617 cells (an earlier revision of the loop: -5258 ps, 20,705 flip-flops) | `make synth-unit UNIT_TOP=pd_trigger` |
+| Timing of pd_trigger alone, default build, 550 MHz (1818 ps), ASAP7 slow corner | no negative slack | worst slack -1952 ps on the sequencer loop (ideal clocks, before repair), 22,466 flip-flops, 198,692 cells; the two earlier loops gave -6727 and -5623 ps | `make synth-unit UNIT_TOP=pd_trigger` |
 | Violation record in the trace after the slot | 16 clocks | 18 clocks in the simulator (top_viol_latency) | `make latency` |
 | Inexact events, worst-case stream, k = 32, victim banks of 8, one pair per clock | 0 | 0 of 100,000 pairs in the simulator and in Verilator (topk_worst, checked in every clock against the C model of the ordered buffer) | `make topk-inexact` |
 | Timing of pd_topk alone, k = 64, hot-row pair, 550 MHz, ASAP7 slow corner | no negative slack | +26 ps worst slack after synthesis, 4,513 flip-flops, no layout | `make synth-unit UNIT_TOP=pd_topk_k64` |
-| Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | not measured yet | `make synth` |
+| Timing of pd_codec alone, default build, 550 MHz, ASAP7 slow corner | no negative slack | worst slack -120 ps (ideal clocks, before repair), 5,326 flip-flops, 44,782 cells | `make synth-unit UNIT_TOP=pd_codec` (the synth settings and script on pd_codec) |
+| Timing of pd_packer alone, default build, 550 MHz, ASAP7 slow corner | no negative slack | +66 ps worst slack (bundle end offsets) | `make synth-unit UNIT_TOP=pd_packer_default` |
+| Flip-flops and timing of pd_checker alone (both subchannels), default build, ASAP7 slow corner | no negative slack | 105,739 flip-flops and 1,004,316 cells, against 141,911 and 1,139,622 before the tracker kept reduced-width stamps (bank tables 48,384 to 19,456 flip-flops, rank tables 14,286 to 6,286); worst slack -988 ps from drop_i through the tracker (ports under a 30% input delay) | `make synth-unit UNIT_TOP=pd_checker` runs the same script |
+| Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | not measured on this revision | `make synth` |
 
 The unit and top-level tests, their state and the review findings they cover
 are listed in `doc/test_plan.rst` and `doc/design_review.rst`.
