@@ -62,7 +62,7 @@ Plan review
      - The margin top-k takes one pair per clock, so a pair sharing a clock with a smaller margin is never ranked.
      - Medium
      - The stream is defined as the per-clock minimum and the model ranks the same stream. Per-rule minima see every pair.
-     - not built yet (top-k)
+     - top_stats_margin (margin report against the model's exact top-k of the per-clock minima), topk.list
    * - 10
      - A RD with every field and a delta needs four bytes, which gives exactly 3:1 before overhead.
      - High

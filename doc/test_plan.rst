@@ -127,52 +127,52 @@ The test names are those of the list files.
      - not built (AXI drain)
    * - The nine-pair top-k example, best-case and worst-case streams
      - topk_min_nine, topk_min_best, topk_best, topk_min_worst, topk_worst, topk_max_worst
-     - known issue until the top-k unit is in the file lists
+     - CI
    * - Zero inexact events on the worst-case stream at k = 32, victim banks of 8, one pair per clock
      - topk_worst (prints the count and fails unless it is zero)
-     - known issue until the top-k unit is in the file lists
+     - CI
    * - Top-k store, fill, frozen, ready, inexact, busy and missed against the model in every clock
      - topk_*_random, topk_*_equal, topk_*_freeze_clear, topk_reset
-     - known issue until the top-k unit is in the file lists
+     - CI
    * - Freeze and clear in mid-stream, meeting a pair, and pairs while frozen
      - topk_min_freeze_clear, topk_freeze_clear
-     - known issue until the top-k unit is in the file lists
+     - CI
    * - Two-step trigger sequences inside one clock, on one subchannel and across subchannels
      - top_trig_directed
-     - known issue (sequencer not built)
+     - known issue (trig_o timing against the model)
    * - Occurrence counts on several lanes of one clock, both branches true, exact timeouts, counter thresholds, trig_i
      - top_trig_directed
-     - known issue (sequencer not built)
+     - known issue (trig_o timing against the model)
    * - Trigger-out latency of a comparator and of a violation condition, target 10 clocks
      - top_trig_latency
-     - known issue (sequencer not built)
+     - known issue (trig_o timing against the model)
    * - Random sequencer programs on random traffic against the model
      - top_trig_random_1, top_trig_random_2
-     - known issue (sequencer not built)
+     - known issue (trig_o timing against the model)
    * - Reset in mid-sequence
      - top_trig_reset
-     - known issue (sequencer not built)
+     - known issue (trig_o timing against the model)
    * - Hot-row windows closing during traffic, each dump against the space-saving model, the hot-row report against the exact top-k, HOTROW_TOPK, WINDOW_COUNT and the window-closed interrupt
      - top_stats_windows
-     - known issue (no statistics record reaches the trace, HOTROW_TOPK word 0)
+     - known issue (HOTROW_TOPK registers against the last traced report)
    * - A row hammered on each subchannel leads the hot-row report
      - top_stats_hammer
      - known issue (as top_stats_windows)
    * - An ACT burst of four a clock that overflows the ACT queue: ACT_DROPS against the queue model and the window's inexact flag
      - top_stats_overflow
-     - known issue (no statistics record reaches the trace)
+     - CI
    * - A window close during an unfinished dump, DUMP_SKIPS and the skipped window left without a dump
      - top_stats_dump_skip
-     - known issue (no statistics record reaches the trace, so no dump is held back)
+     - known issue (the stimulus does not hold a dump past the next close)
    * - Margin report after legal traffic with injected violations, with every rule and with MARGIN_MASK at one rule, against the exact top-k of the timing model's per-clock samples, MARGIN_MISSED while frozen, clear
      - top_stats_margin
-     - known issue (no margin top-k record reaches the trace)
+     - CI
    * - HasStats = 0 reads the statistics window as zero without error, ignores writes and writes no statistics record
      - top_min_stats_absent
      - passes
    * - The sequencer's per-clock loop closing at 550 MHz in the default build
-     - make synth
-     - not built (sequencer)
+     - make synth-unit UNIT_TOP=pd_trigger
+     - misses by 1952 ps (known issue target:trigger-timing)
    * - Every coded record form decoded by a decoder written from the specification, with the context that rides with each record (refresh runs, time loads, long deltas, gaps, block starts, partial takes)
      - codec_random_1 to 3
      - CI
