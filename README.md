@@ -69,7 +69,7 @@ in `tools/README.rst`.
 | Timing of pd_codec alone, default build, 550 MHz, ASAP7 slow corner | no negative slack | worst slack -120 ps (ideal clocks, before repair), 5,326 flip-flops, 44,782 cells | `make synth-unit UNIT_TOP=pd_codec` (the synth settings and script on pd_codec) |
 | Timing of pd_packer alone, default build, 550 MHz, ASAP7 slow corner | no negative slack | +66 ps worst slack (bundle end offsets) | `make synth-unit UNIT_TOP=pd_packer_default` |
 | Flip-flops and timing of pd_checker alone (both subchannels), default build, ASAP7 slow corner | no negative slack | 105,739 flip-flops and 1,004,316 cells, against 141,911 and 1,139,622 before the tracker kept reduced-width stamps (bank tables 48,384 to 19,456 flip-flops, rank tables 14,286 to 6,286); worst slack -988 ps from drop_i through the tracker (ports under a 30% input delay) | `make synth-unit UNIT_TOP=pd_checker` runs the same script |
-| Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | not measured on this revision | `make synth` |
+| Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,355,360 cells and 414,830 flip-flops; the clock is missed by 1,143 ps by the synthesis estimate of the layout. Worst path into each unit: tracker -1,398 ps (from the drop queue), codec -1,130 ps, hot-row table -1,061 ps, packer -609 ps (sync record placement), registers -562 ps (unit window read mux), ingress -315 ps, trace buffer -209 ps, time base +163 ps. Synthesis aims at what is in reach once the clock is missed, so the smaller misses are not final | `make synth` |
 
 The unit and top-level tests, their state and the review findings they cover
 are listed in `doc/test_plan.rst` and `doc/design_review.rst`.
