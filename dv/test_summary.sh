@@ -1,5 +1,6 @@
 #!/bin/sh
-# usage: TEST_TOOLS="verilator sim" test_summary.sh RESULT_DIR KNOWN_ISSUES TEST...
+# usage: TEST_TOOLS="verilator sim" SIM_ONLY="TEST..." test_summary.sh RESULT_DIR KNOWN_ISSUES TEST...
+# Tests named in SIM_ONLY are judged by the event simulator alone.
 # Prints a line for each test and the totals. Exits 1 when a test that is
 # not a known issue failed, or when there was no test to run.
 
@@ -30,12 +31,22 @@ for test in "$@"; do
   simulator="not run"
   verilator="not run"
   all=PASS
-  case " $tools " in
+  test_tools=$tools
+  case " ${SIM_ONLY:-} " in
+    *" $test "*)
+      test_tools=sim
+      case " $tools " in
+        *" sim "*) ;;
+        *) all=FAIL ;;
+      esac
+      ;;
+  esac
+  case " $test_tools " in
     *" sim "*)
       simulator=$(result_of "$results/$test/sim.result")
       [ "$simulator" = PASS ] || all=FAIL ;;
   esac
-  case " $tools " in
+  case " $test_tools " in
     *" verilator "*)
       verilator=$(result_of "$results/$test/verilator.result")
       [ "$verilator" = PASS ] || all=FAIL ;;

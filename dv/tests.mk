@@ -7,6 +7,13 @@ BUILD_TIMEOUT ?= 3600
 # the simulators that run each test; a test passes when every one of them passes
 TEST_TOOLS    ?= verilator sim
 
+# Tests of these tops run in the event simulator alone. Each of their
+# Verilator models compiles the whole top-level testbench again, which takes
+# about half an hour, so they are left out of the default run; set
+# SIM_ONLY_TOPS empty to run them in Verilator too.
+SIM_ONLY_TOPS ?= tb_top_min tb_top_max tb_top_ts64
+test_tools = $(if $(filter $($(1).top),$(SIM_ONLY_TOPS)),$(filter sim,$(TEST_TOOLS)),$(TEST_TOOLS))
+
 # Verilator builds. The maximum build of the top level takes 4 GB to
 # verilate and 25 CPU minutes to compile, so the model is written in small
 # files, verilated before the compiler starts, and no more than
@@ -47,8 +54,10 @@ endif
 
 # The Verilator runs come first so that their builds, the longest jobs, start
 # at once and the simulator runs fill the other job slots.
-test-summary: $(foreach tool,$(TEST_TOOLS),$(TESTS:%=$(TEST_DIR)/%/$(tool).result))
-	@TEST_TOOLS='$(TEST_TOOLS)' sh dv/test_summary.sh $(TEST_DIR) '$(KNOWN_ISSUES)' $(TESTS)
+test-summary: $(foreach test,$(TESTS),$(foreach tool,$(call test_tools,$(test)),$(TEST_DIR)/$(test)/$(tool).result))
+	@TEST_TOOLS='$(TEST_TOOLS)' \
+	SIM_ONLY='$(foreach test,$(TESTS),$(if $(filter $($(test).top),$(SIM_ONLY_TOPS)),$(test)))' \
+	sh dv/test_summary.sh $(TEST_DIR) '$(KNOWN_ISSUES)' $(TESTS)
 
 # simulator
 $(TEST_DIR)/%/sim.result: FORCE

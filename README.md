@@ -51,7 +51,8 @@ The test command is `make test`. `make lint`, `make elab` and `make mutants`
 against those tests) complete the per-landing checks, and `bash .ci/run`
 installs what it needs and runs all four. `make synth` synthesizes the default
 build and `make synth-unit UNIT_TOP=...` one unit. Long runs are listed in
-`dv/tests/long/`. The tools that run each step, and their versions, are listed
+`dv/tests/long/`. Tests of the minimum, maximum and 64-bit top builds run
+in the simulator alone unless `SIM_ONLY_TOPS` is set empty. The tools that run each step, and their versions, are listed
 in `tools/README.rst`.
 
 ## Results
