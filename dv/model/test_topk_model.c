@@ -4,19 +4,7 @@
 #include <stdlib.h>
 #include <string.h>
 
-static int failures;
-static int checks;
-
-#define CHECK(cond, ...)                                                                                              \
-  do {                                                                                                                \
-    checks++;                                                                                                         \
-    if (!(cond)) {                                                                                                    \
-      failures++;                                                                                                     \
-      printf("FAIL %s:%d: ", __FILE__, __LINE__);                                                                     \
-      printf(__VA_ARGS__);                                                                                            \
-      printf("\n");                                                                                                   \
-    }                                                                                                                 \
-  } while (0)
+#include "test_check.h"
 
 static uint64_t rng_state = 1;
 

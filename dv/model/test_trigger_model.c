@@ -3,19 +3,7 @@
 #include <stdio.h>
 #include <string.h>
 
-static int failures;
-static int checks;
-
-#define CHECK(cond, ...)                                                                                              \
-  do {                                                                                                                \
-    checks++;                                                                                                         \
-    if (!(cond)) {                                                                                                    \
-      failures++;                                                                                                     \
-      printf("FAIL %s:%d: ", __FILE__, __LINE__);                                                                     \
-      printf(__VA_ARGS__);                                                                                            \
-      printf("\n");                                                                                                   \
-    }                                                                                                                 \
-  } while (0)
+#include "test_check.h"
 
 #define CMD_ACT   1
 #define CMD_RD    2
