@@ -263,7 +263,6 @@ module pd_regs #(
   logic                     rd_req_q;
   region_e                  region_d;
   logic [UnitAddrWidth-1:0] unit_addr_q;
-  logic                     unit_hit_q;
   logic                     unit_hit;
   logic [    DataWidth-1:0] unit_word;
 
@@ -321,12 +320,8 @@ module pd_regs #(
       offset_low_read_q  <= 1'b0;
       offset_high_read_q <= 1'b0;
       unit_addr_q <= '0;
-      unit_hit_q  <= 1'b0;
     end else begin
       state_q <= state_d;
-      if (state_q == StRead) begin
-        unit_hit_q <= unit_hit;
-      end
       if (capture) begin
         region_q <= decode_region;
         index_q  <= decode_index;
@@ -687,7 +682,7 @@ module pd_regs #(
       unit_req_o[unit].wdata = wdata_q;
       unit_req_o[unit].read  = (state_q == StRead) && !write_q && (region_q == RegionUnit) &&
                                (index_q == IndexWidth'(unit));
-      unit_req_o[unit].write = write_commit && unit_hit_q && (region_q == RegionUnit) &&
+      unit_req_o[unit].write = write_commit && !pslverr_q && (region_q == RegionUnit) &&
                                (index_q == IndexWidth'(unit));
       if (index_q == IndexWidth'(unit)) begin
         unit_hit  = unit_rsp_i[unit].hit;
