@@ -16,6 +16,12 @@ min.wrapper := syn/pd_top_min.sv
 max.top     := pd_top_max
 max.wrapper := syn/pd_top_max.sv
 
+# default build with one unit left out
+OMITTED_UNITS := codec checker stats axi
+BUILDS        += $(OMITTED_UNITS:%=no_%)
+$(foreach unit,$(OMITTED_UNITS),$(eval no_$(unit).top := pd_top_no_$(unit)))
+$(foreach unit,$(OMITTED_UNITS),$(eval no_$(unit).wrapper := syn/pd_top_no_$(unit).sv))
+
 RAM_WRAPPER := pd_sram_1p
 RAM_SOURCE  ?= rtl/pd_sram_1p.sv
 
@@ -48,7 +54,7 @@ include dv/tests.mk
 include dv/mutants/mutants.mk
 
 help:
-	@echo "make lint         Verilator and slang on the minimum, default and maximum builds"
+	@echo "make lint         Verilator and slang on every shipped build"
 	@echo "make elab         synthesis front end: latches, loops, drivers and memories"
 	@echo "make test         every test of dv/tests/*.list in the simulator and in Verilator"
 	@echo "make synth        default build at the ASAP7 slow corner into $(SYNTH_DIR)"

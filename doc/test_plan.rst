@@ -75,6 +75,9 @@ The test names are those of the list files.
    * - Minimum and maximum builds
      - top_min_*, top_max_*, ingress_min_*, ingress_max_*, regs_min_*, regs_max_*, checker_min_*, checker_max_*
      - CI
+   * - The default build with the codec, the checker, the statistics or the AXI drain left out alone (registers read zero, the feature register, a random trace decoded)
+     - top_no_codec_*, top_no_checker_*, top_no_stats_*, top_no_axi_*
+     - CI, simulator only
    * - Every rule met at its limit and missed by one
      - checker_rules_exact, checker_rules_miss
      - CI

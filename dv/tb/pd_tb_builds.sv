@@ -23,3 +23,56 @@ module tb_top_ts64;
     .Cfg(wide_cfg())
   ) tb ();
 endmodule
+
+// default build with one unit left out
+module tb_top_no_codec;
+  function automatic pd_pkg::pd_cfg_t build_cfg();
+    pd_pkg::pd_cfg_t cfg;
+    cfg = pd_pkg::PdDefaultCfg;
+    cfg.HasCodec = 1'b0;
+    return cfg;
+  endfunction
+
+  tb_top #(
+    .Cfg(build_cfg())
+  ) tb ();
+endmodule
+
+module tb_top_no_checker;
+  function automatic pd_pkg::pd_cfg_t build_cfg();
+    pd_pkg::pd_cfg_t cfg;
+    cfg = pd_pkg::PdDefaultCfg;
+    cfg.HasChecker = 1'b0;
+    return cfg;
+  endfunction
+
+  tb_top #(
+    .Cfg(build_cfg())
+  ) tb ();
+endmodule
+
+module tb_top_no_stats;
+  function automatic pd_pkg::pd_cfg_t build_cfg();
+    pd_pkg::pd_cfg_t cfg;
+    cfg = pd_pkg::PdDefaultCfg;
+    cfg.HasStats = 1'b0;
+    return cfg;
+  endfunction
+
+  tb_top #(
+    .Cfg(build_cfg())
+  ) tb ();
+endmodule
+
+module tb_top_no_axi;
+  function automatic pd_pkg::pd_cfg_t build_cfg();
+    pd_pkg::pd_cfg_t cfg;
+    cfg = pd_pkg::PdDefaultCfg;
+    cfg.HasAxiDrain = 1'b0;
+    return cfg;
+  endfunction
+
+  tb_top #(
+    .Cfg(build_cfg())
+  ) tb ();
+endmodule

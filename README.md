@@ -51,9 +51,28 @@ The test command is `make test`. `make lint`, `make elab` and `make mutants`
 against those tests) complete the per-landing checks, and `bash .ci/run`
 installs what it needs and runs all four. `make synth` synthesizes the default
 build and `make synth-unit UNIT_TOP=...` one unit. Long runs are listed in
-`dv/tests/long/`. Tests of the minimum, maximum and 64-bit top builds run
-in the simulator alone unless `SIM_ONLY_TOPS` is set empty. The tools that run each step, and their versions, are listed
+`dv/tests/long/`. The tools that run each step, and their versions, are listed
 in `tools/README.rst`.
+
+## Builds
+
+Every parameter of the specification is run at its minimum, default and
+maximum in the top-level builds below. Each shipped build passes `make lint`
+and `make elab`. The tests of every build but the default run in the
+simulator alone (`SIM_ONLY_TOPS` in `dv/tests.mk`).
+
+| Build | Parameters | Top-level tests (`dv/tests/top.list`) |
+| --- | --- | --- |
+| default (`pd_top`) | 2 subchannels, 2 ranks, 8 bank groups of 4, 48-bit time, 16 states, 32 comparators, k = 32, 256 KiB, AXI 256 bits, every unit | every `tb_top` and `tb_top_checker` test, in both simulators |
+| minimum (`pd_top_min`) | 1 subchannel, 1 rank, 2 bank groups of 2, 48-bit time, 4 states, 4 comparators, k = 4, 64 KiB, AXI 128 bits, no codec, checker, statistics or AXI drain | `top_min_*`, `top_codec_min_random` |
+| maximum (`pd_top_max`) | 8 subchannels, 16 ranks, 8 bank groups of 4, 64-bit time, 16 states, 32 comparators, k = 64, 1 MiB, AXI 512 bits, every unit | `top_max_*` |
+| default with 64-bit time (testbench only) | as the default, 64-bit time | `top_ts64_*`, `top_codec_ts64_*` |
+| default without one unit (`pd_top_no_codec`, `_no_checker`, `_no_stats`, `_no_axi`) | as the default, with the codec, the checker, the statistics or the AXI drain left out | `top_no_*`: the register map with the unit's registers reading zero, and a random test decoded |
+
+The unit testbenches add their own extremes: `tb_checker_min`/`_max`,
+`tb_ingress_min`/`_max`, `tb_merger_max`, `tb_topk_min`/`_max` (k = 4 and
+64) and the buffers of `tb_buffer` (64 KiB), `tb_buffer_256` and
+`tb_buffer_1024` (1 MiB).
 
 ## Results
 
