@@ -56,6 +56,18 @@ UNIT_TESTS = {
     "pd_merge_leaf.sv": "merger_random",
     "pd_merge_node.sv": "merger_random",
     "pd_merger.sv": "merger_random",
+    "pd_cross_table.sv": "checker_rules_miss",
+    "pd_codec.sv": "codec_random_1",
+    "pd_codec_format.sv": "codec_random_1",
+    "pd_qualifier.sv": "qualifier_random_1",
+    "pd_topk.sv": "topk_random_1",
+    "pd_hotrow.sv": "hotrow_2",
+    "pd_stats.sv": "top_stats_margin",
+    "pd_merge_pair.sv": "top_random_1",
+    "pd_trigger.sv": None,
+    "pd_trig_seq.sv": None,
+    "pd_trig_compare.sv": None,
+    "pd_trig_regs.sv": None,
 }
 
 # wrappers with no logic of their own; packages are found by their keyword
