@@ -1,8 +1,10 @@
 #!/bin/sh
-# usage: TEST_TOOLS="verilator sim" SIM_ONLY="TEST..." test_summary.sh RESULT_DIR KNOWN_ISSUES TEST...
+# usage: TEST_TOOLS="verilator sim" SIM_ONLY="TEST..." VERILATOR_BUILDS="DIR..." \
+#   test_summary.sh RESULT_DIR KNOWN_ISSUES TEST...
 # Tests named in SIM_ONLY are judged by the event simulator alone.
-# Prints a line for each test and the totals. Exits 1 when a test that is
-# not a known issue failed, or when there was no test to run.
+# Prints a line for each Verilator build and each test, with their wall
+# times, and the totals. Exits 1 when a test that is not a known issue
+# failed, or when there was no test to run.
 
 results=$1
 known=$2
@@ -20,6 +22,16 @@ result_of() {
     echo "FAIL no result"
   fi
 }
+
+# wall time of a run, from the second line of its result file
+seconds_of() {
+  [ -f "$1" ] && sed -n 's/^seconds \([0-9]*\).*$/\1 s/p' "$1" | head -n 1
+}
+
+for build in ${VERILATOR_BUILDS:-}; do
+  times=$(sed -n 's/^seconds \([0-9]*\) verilate \([0-9]*\)$/\1 s, verilation \2 s/p' "$build/build.result" 2> /dev/null)
+  echo "build $(basename "$build"): $(result_of "$build/build.result")${times:+ ($times)}"
+done
 
 tools=${TEST_TOOLS:-verilator sim}
 [ -n "$tools" ] || { echo "TEST_TOOLS names no simulator"; exit 1; }
@@ -51,22 +63,31 @@ for test in "$@"; do
       verilator=$(result_of "$results/$test/verilator.result")
       [ "$verilator" = PASS ] || all=FAIL ;;
   esac
+  times=
+  for tool in $test_tools; do
+    case $tool in
+      sim) seconds=$(seconds_of "$results/$test/sim.result"); name=simulator ;;
+      *) seconds=$(seconds_of "$results/$test/$tool.result"); name=$tool ;;
+    esac
+    [ -n "$seconds" ] && times="${times:+$times, }$name $seconds"
+  done
+  times=${times:+ [$times]}
   reason=$(reason_of "$test")
   if [ "$all" = PASS ]; then
     passed=$((passed + 1))
     if [ -n "$reason" ]; then
-      echo "PASS $test (listed as a known issue: $reason)"
+      echo "PASS $test (listed as a known issue: $reason)$times"
     else
-      echo "PASS $test"
+      echo "PASS $test$times"
     fi
   else
     failed=$((failed + 1))
     detail="simulator: $simulator, verilator: $verilator"
     if [ -n "$reason" ]; then
-      echo "FAIL $test ($detail) known issue: $reason"
+      echo "FAIL $test ($detail)$times known issue: $reason"
     else
       unexpected=$((unexpected + 1))
-      echo "FAIL $test ($detail)"
+      echo "FAIL $test ($detail)$times"
     fi
   fi
 done

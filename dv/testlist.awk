@@ -1,12 +1,32 @@
 # Turns the test lists into make variables. A line is
 #   name top filelist seed [plusargs...]
 # and # starts a comment. The seed must be above zero, because a seed of
-# zero makes Verilator draw its own. Each Verilator build waits for the one
-# that came slots builds before it, so that no more than slots run at once.
+# zero makes Verilator draw its own.
+#
+# Verilator builds are ordered by the number of tests that run on them,
+# largest first, because the testbench with the most tests is also the one
+# whose model takes longest to compile. Each build waits for the one that
+# came slots builds before it, so that no more than slots run at once. Only
+# builds that are run (tools holds verilator and the top is not in
+# sim_only) are chained: a build in the chain is made even when no test
+# asks for it. TESTS lists the tests of the larger builds first.
 
 function fail(message) {
   printf "%s:%d: %s\n", FILENAME, FNR, message > "/dev/stderr"
   failed = 1
+}
+
+BEGIN {
+  split(tools, tool_list)
+  for (i in tool_list) {
+    if (tool_list[i] == "verilator") {
+      verilator = 1
+    }
+  }
+  split(sim_only, sim_only_list)
+  for (i in sim_only_list) {
+    is_sim_only[sim_only_list[i]] = 1
+  }
 }
 
 {
@@ -46,24 +66,52 @@ $4 !~ /^[0-9]+$/ || $4 + 0 == 0 {
   gsub(/\$/, "$$", args)
   key = $2 "__" $3
   gsub(/[^A-Za-z0-9_]/, "_", key)
-  print "TESTS += " $1
+  test_count++
+  names[test_count] = $1
+  test_key[test_count] = key
   print $1 ".top := " $2
   print $1 ".flist := " $3
   print $1 ".seed := " $4
   print $1 ".args :=" args
   print $1 ".build := " key
-  if (!(key in builds)) {
-    builds[key] = ++build_count
-    keys[build_count] = key
+  if (!(key in uses)) {
+    keys[++build_count] = key
     print "BUILD_KEYS += " key
     print "build." key ".top := " $2
     print "build." key ".flist := " $3
-    if (slots > 0 && build_count > slots) {
-      print "build." key ".after := " keys[build_count - slots]
-    }
+    run[key] = verilator && !($2 in is_sim_only)
   }
+  uses[key]++
 }
 
 END {
+  # stable sort of the builds, most tests first
+  for (i = 2; i <= build_count; i++) {
+    key = keys[i]
+    for (j = i - 1; j >= 1 && uses[keys[j]] < uses[key]; j--) {
+      keys[j + 1] = keys[j]
+    }
+    keys[j + 1] = key
+  }
+
+  chained = 0
+  for (i = 1; i <= build_count; i++) {
+    key = keys[i]
+    if (run[key]) {
+      chain[++chained] = key
+      print "RUN_BUILDS += " key
+      if (slots > 0 && chained > slots) {
+        print "build." key ".after := " chain[chained - slots]
+      }
+    }
+  }
+
+  for (i = 1; i <= build_count; i++) {
+    for (j = 1; j <= test_count; j++) {
+      if (test_key[j] == keys[i]) {
+        print "TESTS += " names[j]
+      }
+    }
+  }
   exit failed
 }

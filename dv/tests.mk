@@ -45,25 +45,29 @@ endef
 
 test:
 	@mkdir -p $(TEST_DIR)
-	@awk -v slots=$(VERILATOR_SLOTS) -f dv/testlist.awk /dev/null $(TEST_LISTS) > $(TEST_DIR)/tests.mk
+	@awk -v slots=$(VERILATOR_SLOTS) -v tools='$(TEST_TOOLS)' -v sim_only='$(SIM_ONLY_TOPS)' \
+	  -f dv/testlist.awk /dev/null $(TEST_LISTS) > $(TEST_DIR)/tests.mk
 	@$(MAKE) --no-print-directory -j$(JOBS) TEST_RUN=1 test-summary
 
 ifeq ($(TEST_RUN),1)
 include $(TEST_DIR)/tests.mk
 endif
 
-# The Verilator runs come first so that their builds, the longest jobs, start
-# at once and the simulator runs fill the other job slots.
-test-summary: $(foreach test,$(TESTS),$(foreach tool,$(call test_tools,$(test)),$(TEST_DIR)/$(test)/$(tool).result))
+# The Verilator builds come first, largest first, so that the longest jobs
+# start at once and the runs fill the other job slots. A build's result
+# only feeds its tests, which fail when it does.
+test-summary: $(RUN_BUILDS:%=$(VERILATOR_DIR)/%/build.result) \
+  $(foreach test,$(TESTS),$(foreach tool,$(call test_tools,$(test)),$(TEST_DIR)/$(test)/$(tool).result))
 	@TEST_TOOLS='$(TEST_TOOLS)' \
 	SIM_ONLY='$(foreach test,$(TESTS),$(if $(filter $($(test).top),$(SIM_ONLY_TOPS)),$(test)))' \
+	VERILATOR_BUILDS='$(RUN_BUILDS:%=$(VERILATOR_DIR)/%)' \
 	sh dv/test_summary.sh $(TEST_DIR) '$(KNOWN_ISSUES)' $(TESTS)
 
 # simulator
 $(TEST_DIR)/%/sim.result: FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
-	@status=0; \
+	@status=0; start=$$(date +%s); \
 	awk -f dv/flist.awk $($*.flist) > $(@D)/sim.f 2> $(@D)/sim.log || status=$$?; \
 	awk -v mode=c -f dv/flist.awk $($*.flist) > $(@D)/sim.c 2>> $(@D)/sim.log || status=$$?; \
 	if [ $$status -ne 0 ]; then \
@@ -72,7 +76,8 @@ $(TEST_DIR)/%/sim.result: FORCE
 	  timeout $(TEST_TIMEOUT) $(call sim_command,$($*.top),$(@D)/sim.f,$$(cat $(@D)/sim.c),$($*.seed),$($*.args)) \
 	    >> $(@D)/sim.log 2>&1 || status=$$?; \
 	  $(call judge,$@,$(@D)/sim.log,$(SIM_ERROR_LINES)); \
-	fi
+	fi; \
+	echo "seconds $$(($$(date +%s) - start))" >> $@
 
 # Verilator, one build for each pair of top and file list
 # The model's own make runs outside the job server of this one, because a
@@ -84,7 +89,7 @@ C_FLAGS ?= -O2 -std=gnu11 -fPIC -Wall -I$(CMODEL_DIR) -I$(VERILATOR_ROOT_DIR)/in
 $(VERILATOR_DIR)/%/build.result: FORCE
 	@mkdir -p $(@D)/c
 	@rm -f $@
-	@status=0; \
+	@status=0; start=$$(date +%s); verilated=$$start; \
 	awk -f dv/flist.awk $(build.$*.flist) > $(@D)/sources.f 2> $(@D)/build.log || status=$$?; \
 	awk -v mode=c -f dv/flist.awk $(build.$*.flist) > $(@D)/sources.c 2>> $(@D)/build.log || status=$$?; \
 	objects=; \
@@ -96,6 +101,7 @@ $(VERILATOR_DIR)/%/build.result: FORCE
 	if [ $$status -eq 0 ]; then \
 	  timeout $(BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --top-module $(build.$*.top) \
 	    -f $(@D)/sources.f $$objects --Mdir $(@D)/obj -o simv >> $(@D)/build.log 2>&1 || status=$$?; \
+	  verilated=$$(date +%s); \
 	fi; \
 	if [ $$status -eq 0 ]; then \
 	  timeout $(BUILD_TIMEOUT) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
@@ -108,21 +114,24 @@ $(VERILATOR_DIR)/%/build.result: FORCE
 	  echo "FAIL build time-out after $(BUILD_TIMEOUT) s" > $@; \
 	else \
 	  echo "FAIL build error" > $@; \
-	fi
+	fi; \
+	echo "seconds $$(($$(date +%s) - start)) verilate $$((verilated - start))" >> $@
 
 $(TEST_DIR)/%/verilator.result: FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
-	@status=0; \
+	@status=0; start=$$(date +%s); \
 	build=$(VERILATOR_DIR)/$($*.build); \
-	built=$$(cat $$build/build.result 2> /dev/null || echo "FAIL no build"); \
+	built=$$(head -n 1 $$build/build.result 2> /dev/null); \
+	built=$${built:-FAIL no build}; \
 	if [ "$$built" != PASS ]; then \
 	  echo "$$built, see $$build/build.log" > $@; \
 	else \
 	  timeout $(TEST_TIMEOUT) $$build/obj/simv +verilator+seed+$($*.seed) $(VERILATOR_RUN_FLAGS) \
 	    $($*.args) > $(@D)/verilator.log 2>&1 || status=$$?; \
 	  $(call judge,$@,$(@D)/verilator.log,$(VERILATOR_ERROR_LINES)); \
-	fi
+	fi; \
+	echo "seconds $$(($$(date +%s) - start))" >> $@
 
 $(foreach test,$(TESTS),$(eval $(TEST_DIR)/$(test)/verilator.result: $(VERILATOR_DIR)/$($(test).build)/build.result))
 $(foreach key,$(BUILD_KEYS),$(if $(build.$(key).after),$(eval \
