@@ -23,13 +23,14 @@ result_of() {
   fi
 }
 
-# wall time of a run, from the second line of its result file
+# wall and CPU time of a run, from the second line of its result file
 seconds_of() {
-  [ -f "$1" ] && sed -n 's/^seconds \([0-9]*\).*$/\1 s/p' "$1" | head -n 1
+  [ -f "$1" ] && sed -n 's/^seconds \([0-9]*\) cpu \([0-9]*\).*$/\1 s (cpu \2 s)/p' "$1" | head -n 1
 }
 
 for build in ${VERILATOR_BUILDS:-}; do
-  times=$(sed -n 's/^seconds \([0-9]*\) verilate \([0-9]*\)$/\1 s, verilation \2 s/p' "$build/build.result" 2> /dev/null)
+  times=$(sed -n 's/^seconds \([0-9]*\) cpu \([0-9]*\) verilate \([0-9]*\)$/\1 s, cpu \2 s, verilation \3 s/p' \
+    "$build/build.result" 2> /dev/null)
   echo "build $(basename "$build"): $(result_of "$build/build.result")${times:+ ($times)}"
 done
 

@@ -24,9 +24,20 @@ VERILATOR_SLOTS      ?= 3
 VERILATOR_BUILD_JOBS ?= 3
 VERILATOR_TEST_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --quiet --output-split 5000
-VERILATOR_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
+VERILATOR_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 INITIAL_BLOCK_OPT=-O0 INITIAL_BLOCK_MIN_BYTES=1000000
 VERILATOR_RUN_FLAGS  := +verilator+rand+reset+2
 VERILATOR_ERROR_LINES := ^%(Error|Fatal)
+
+# Wall and CPU seconds of a recipe, from $(2) (its start) and the times of
+# the shell's waited-for children, and $(3) onto the second line of result
+# file $(1).
+# The builtin writes to a file because a subshell would not see the times.
+define record_times
+times > $(1).times; \
+echo "seconds $$(($$(date +%s) - $(2))) cpu $$(awk 'END { \
+  split($$0, part, /[ ms]+/); printf "%d", part[1] * 60 + part[2] + part[3] * 60 + part[4] }' $(1).times)$(3)" >> $(1); \
+rm -f $(1).times
+endef
 
 # A test passes when its run ends with 0, within the time-out, and its log
 # holds no error line of the tool. $(1) result file, $(2) log, $(3) error
@@ -77,7 +88,7 @@ $(TEST_DIR)/%/sim.result: FORCE
 	    >> $(@D)/sim.log 2>&1 || status=$$?; \
 	  $(call judge,$@,$(@D)/sim.log,$(SIM_ERROR_LINES)); \
 	fi; \
-	echo "seconds $$(($$(date +%s) - start))" >> $@
+	$(call record_times,$@,$$start)
 
 # Verilator, one build for each pair of top and file list
 # The model's own make runs outside the job server of this one, because a
@@ -105,7 +116,8 @@ $(VERILATOR_DIR)/%/build.result: FORCE
 	fi; \
 	if [ $$status -eq 0 ]; then \
 	  timeout $(BUILD_TIMEOUT) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-	    make -s -C $(@D)/obj -f V$(build.$*.top).mk -j $(VERILATOR_BUILD_JOBS) $(VERILATOR_MAKE_FLAGS) \
+	    make -s -C $(@D)/obj -f V$(build.$*.top).mk -f $(CURDIR)/dv/verilator_model.mk \
+	    -j $(VERILATOR_BUILD_JOBS) $(VERILATOR_MAKE_FLAGS) \
 	    >> $(@D)/build.log 2>&1 || status=$$?; \
 	fi; \
 	if [ $$status -eq 0 ]; then \
@@ -115,7 +127,7 @@ $(VERILATOR_DIR)/%/build.result: FORCE
 	else \
 	  echo "FAIL build error" > $@; \
 	fi; \
-	echo "seconds $$(($$(date +%s) - start)) verilate $$((verilated - start))" >> $@
+	$(call record_times,$@,$$start, verilate $$((verilated - start)))
 
 $(TEST_DIR)/%/verilator.result: FORCE
 	@mkdir -p $(@D)
@@ -131,7 +143,7 @@ $(TEST_DIR)/%/verilator.result: FORCE
 	    $($*.args) > $(@D)/verilator.log 2>&1 || status=$$?; \
 	  $(call judge,$@,$(@D)/verilator.log,$(VERILATOR_ERROR_LINES)); \
 	fi; \
-	echo "seconds $$(($$(date +%s) - start))" >> $@
+	$(call record_times,$@,$$start)
 
 $(foreach test,$(TESTS),$(eval $(TEST_DIR)/$(test)/verilator.result: $(VERILATOR_DIR)/$($(test).build)/build.result))
 $(foreach key,$(BUILD_KEYS),$(if $(build.$(key).after),$(eval \
