@@ -119,32 +119,34 @@ run_test() {
   fi
 }
 
-# plain tree first, so that a failing test is never counted as a kill
+# The plain tree's runs share the job pool with the mutants, and a mutant
+# whose test fails on the plain tree is judged "plain test fails" afterwards,
+# so that a failing test is never counted as a kill.
 mkdir -p "$work"
-make_copy "$work/base"
-declare -A base_result
+declare -A base_unit
 tests=()
 for id in "${ids[@]}"; do
   case " ${tests[*]} " in
     *" ${row_test[$id]} "*) ;;
-    *) tests+=("${row_test[$id]}") ;;
+    *)
+      tests+=("${row_test[$id]}")
+      base_unit[${row_test[$id]}]=${row_unit[$id]}
+      ;;
   esac
 done
-for test in "${tests[@]}"; do
+
+# one test on the plain tree: result and seconds into its folder
+run_base() {
+  local test=$1 copy=$work/base-$1 start result
   start=$(date +%s)
-  for id in "${ids[@]}"; do
-    if [ "${row_test[$id]}" = "$test" ]; then
-      unit=${row_unit[$id]}
-      break
-    fi
-  done
-  if [ "$unit" = none ]; then
-    base_result[$test]="FAIL test is in no dv/tests/*.list"
+  make_copy "$copy"
+  if [ "${base_unit[$test]}" = none ]; then
+    result="FAIL test is in no dv/tests/*.list"
   else
-    base_result[$test]=$(run_test "$work/base" "$test" "$unit")
+    result=$(run_test "$copy" "$test" "${base_unit[$test]}")
   fi
-  echo "plain tree, $test: ${base_result[$test]} ($(($(date +%s) - start)) s)"
-done
+  printf '%s\t%s\n' "$result" "$(($(date +%s) - start))" > "$copy/base"
+}
 
 # A testbench that goes on after its first error can write gigabytes before
 # its watchdog ends it, so only the head of a long log is kept.
@@ -173,9 +175,6 @@ run_mutant() {
     outcome="line gone"
     count=${found#x}
     [ -n "$found" ] && [ "${count:-0}" -gt 1 ] && detail="the old text is on $count lines"
-  elif [ "${base_result[${row_test[$id]}]}" != PASS ]; then
-    outcome="plain test fails"
-    detail=${base_result[${row_test[$id]}]}
   else
     [ "$found" != "${row_line[$id]}" ] && detail="line moved to $found"
     NEW=${row_new[$id]} awk -v line="$found" '
@@ -203,8 +202,11 @@ run_mutant() {
 }
 
 running=0
-for id in "${ids[@]}"; do
-  run_mutant "$id" &
+for job in "${tests[@]/#/base:}" "${ids[@]}"; do
+  case "$job" in
+    base:*) run_base "${job#base:}" & ;;
+    *) run_mutant "$job" & ;;
+  esac
   running=$((running + 1))
   if [ "$running" -ge "$jobs" ]; then
     wait -n || true
@@ -212,6 +214,17 @@ for id in "${ids[@]}"; do
   fi
 done
 wait
+
+declare -A base_result
+for test in "${tests[@]}"; do
+  result="FAIL no result"
+  seconds=0
+  if [ -s "$work/base-$test/base" ]; then
+    IFS=$'\t' read -r result seconds < "$work/base-$test/base"
+  fi
+  base_result[$test]=$result
+  echo "plain tree, $test: $result ($seconds s)"
+done
 
 # summary
 passed=0
@@ -224,6 +237,10 @@ for id in "${ids[@]}"; do
   detail=
   if [ -s "$work/$id/outcome" ]; then
     IFS=$'\t' read -r outcome seconds detail < "$work/$id/outcome"
+  fi
+  if [ "$outcome" != "line gone" ] && [ "${base_result[${row_test[$id]}]}" != PASS ]; then
+    outcome="plain test fails"
+    detail=${base_result[${row_test[$id]}]}
   fi
   if [ "$outcome" = killed ]; then
     passed=$((passed + 1))
