@@ -12,8 +12,13 @@ decoder calls. Traffic comes from a host
 scheduler model (``dv/tb/pd_host_sched.sv``) that issues legal commands at the
 programmed minimum spacings and injects violations. A monitor on the packer's
 closed lines feeds the decoder, so runs longer than the ring are checked whole.
-Every test runs in the simulator and under Verilator on a fixed seed with
-assertions on, and is listed in ``dv/tests/*.list``.
+Every test is listed in ``dv/tests/*.list`` and runs on a fixed seed with
+assertions on. ``make test``, which CI runs, takes each test through the
+simulator and Verilator, except the tests of the minimum, maximum and 64-bit
+top builds (``tb_top_min``, ``tb_top_max`` and ``tb_top_ts64``), which run in
+the simulator alone because each of their Verilator models is another full
+compile of the top-level testbench. Long runs are listed in
+``dv/tests/long/`` and run outside CI.
 
 Invariants
 ----------

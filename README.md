@@ -51,9 +51,15 @@ The test command is `make test`. `make lint`, `make elab` and `make mutants`
 against those tests) complete the per-landing checks, and `bash .ci/run`
 installs what it needs and runs all four. `make synth` synthesizes the default
 build and `make synth-unit UNIT_TOP=...` one unit. Long runs are listed in
-`dv/tests/long/`. Tests of the minimum, maximum and 64-bit top builds run
-in the simulator alone unless `SIM_ONLY_TOPS` is set empty. The tools that run each step, and their versions, are listed
-in `tools/README.rst`.
+`dv/tests/long/` and are not run in CI. Tests of the minimum, maximum and
+64-bit top builds run in the simulator alone unless `SIM_ONLY_TOPS` is set
+empty, and `doc/test_plan.rst` says where the others run. The tools that run
+each step, and their versions, are listed in `tools/README.rst`.
+
+`make test` starts the Verilator builds first, the one with the most tests
+first, and its summary gives the wall and CPU seconds of each build and of
+each test in each simulator. On a shared machine the CPU seconds are the
+figure to compare.
 
 ## Results
 
