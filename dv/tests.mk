@@ -22,9 +22,13 @@ test_tools = $(if $(filter $($(1).top),$(SIM_ONLY_TOPS)),$(filter sim,$(TEST_TOO
 # With none at all the runs were fifteen times slower.
 VERILATOR_SLOTS      ?= 3
 VERILATOR_BUILD_JOBS ?= 3
+# The first build (tb_top's) is the longest job of the run and every
+# one of its tests waits for it, so its compile takes a job for each core
+# (JOBS) and the simulator runs share the machine with it.
+VERILATOR_FIRST_BUILD_JOBS ?= $(JOBS)
 VERILATOR_TEST_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --quiet --output-split 5000
-VERILATOR_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 INITIAL_BLOCK_OPT=-O0 INITIAL_BLOCK_MIN_BYTES=1000000
+VERILATOR_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 INITIAL_BLOCK_OPT=-O0 INITIAL_BLOCK_MIN_LINES=20000
 VERILATOR_RUN_FLAGS  := +verilator+rand+reset+2
 VERILATOR_ERROR_LINES := ^%(Error|Fatal)
 
@@ -117,7 +121,7 @@ $(VERILATOR_DIR)/%/build.result: FORCE
 	if [ $$status -eq 0 ]; then \
 	  timeout $(BUILD_TIMEOUT) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
 	    make -s -C $(@D)/obj -f V$(build.$*.top).mk -f $(CURDIR)/dv/verilator_model.mk \
-	    -j $(VERILATOR_BUILD_JOBS) $(VERILATOR_MAKE_FLAGS) \
+	    -j $(if $(build.$*.first),$(VERILATOR_FIRST_BUILD_JOBS),$(VERILATOR_BUILD_JOBS)) $(VERILATOR_MAKE_FLAGS) \
 	    >> $(@D)/build.log 2>&1 || status=$$?; \
 	fi; \
 	if [ $$status -eq 0 ]; then \
