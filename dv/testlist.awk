@@ -9,7 +9,8 @@
 # came slots builds before it, so that no more than slots run at once. Only
 # builds that are run (tools holds verilator and the top is not in
 # sim_only) are chained: a build in the chain is made even when no test
-# asks for it. TESTS lists the tests of the larger builds first.
+# asks for it. The first of them is marked, so that it can compile with more
+# jobs. TESTS lists the tests of the larger builds first.
 
 function fail(message) {
   printf "%s:%d: %s\n", FILENAME, FNR, message > "/dev/stderr"
@@ -100,6 +101,9 @@ END {
     if (run[key]) {
       chain[++chained] = key
       print "RUN_BUILDS += " key
+      if (chained == 1) {
+        print "build." key ".first := 1"
+      }
       if (slots > 0 && chained > slots) {
         print "build." key ".after := " chain[chained - slots]
       }
