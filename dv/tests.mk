@@ -19,7 +19,8 @@ test_tools = $(if $(filter $($(1).top),$(SIM_ONLY_TOPS)),$(filter sim,$(TEST_TOO
 # files, verilated before the compiler starts, and no more than
 # VERILATOR_SLOTS builds run at once. Light C++ optimisation (-O1, and none
 # for the start-up code) compiles in about half the time of the default.
-# With none at all the runs were fifteen times slower.
+# With none at all the runs were fifteen times slower. The testbench's long
+# initial-block coroutines are the exception, see dv/verilator_model.mk.
 VERILATOR_SLOTS      ?= 3
 VERILATOR_BUILD_JOBS ?= 3
 # The first build (tb_top's) is the longest job of the run and every
