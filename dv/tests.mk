@@ -29,7 +29,7 @@ VERILATOR_BUILD_JOBS ?= 3
 VERILATOR_FIRST_BUILD_JOBS ?= $(JOBS)
 VERILATOR_TEST_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --quiet --output-split 5000
-VERILATOR_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 INITIAL_BLOCK_OPT=-O0 INITIAL_BLOCK_MIN_LINES=20000
+VERILATOR_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
 VERILATOR_RUN_FLAGS  := +verilator+rand+reset+2
 VERILATOR_ERROR_LINES := ^%(Error|Fatal)
 

@@ -6,6 +6,9 @@
 # of the model. Files that hold such a coroutine of more than
 # INITIAL_BLOCK_MIN_LINES lines are compiled at INITIAL_BLOCK_OPT, and
 # without the precompiled header, which was built for the other level.
+INITIAL_BLOCK_MIN_LINES ?= 20000
+INITIAL_BLOCK_OPT       ?= -O0
+
 INITIAL_BLOCK_OBJS := $(shell awk -v limit=$(INITIAL_BLOCK_MIN_LINES) ' \
   FNR == 1 { start = 0 } \
   /^VlCoroutine .*___eval_initial__/ { start = FNR } \
