@@ -20,14 +20,30 @@ test_tools = $(if $(filter $($(1).top),$(SIM_ONLY_TOPS)),$(filter sim,$(TEST_TOO
 # files, verilated before the compiler starts, and no more than
 # VERILATOR_SLOTS builds run at once. Light C++ optimisation (-O1, and none
 # for the start-up code) compiles in about half the time of the default.
-# With none at all the runs were fifteen times slower.
+# With none at all the runs were fifteen times slower. The testbench's long
+# initial-block coroutines are the exception, see dv/verilator_model.mk.
 VERILATOR_SLOTS      ?= 3
 VERILATOR_BUILD_JOBS ?= 3
+# The first build (tb_top's) is the longest job of the run and every
+# one of its tests waits for it, so its compile takes a job for each core
+# (JOBS) and the simulator runs share the machine with it.
+VERILATOR_FIRST_BUILD_JOBS ?= $(JOBS)
 VERILATOR_TEST_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --quiet --output-split 5000
 VERILATOR_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
 VERILATOR_RUN_FLAGS  := +verilator+rand+reset+2
 VERILATOR_ERROR_LINES := ^%(Error|Fatal)
+
+# Wall and CPU seconds of a recipe, from $(2) (its start) and the times of
+# the shell's waited-for children, and $(3) onto the second line of result
+# file $(1).
+# The builtin writes to a file because a subshell would not see the times.
+define record_times
+times > $(1).times; \
+echo "seconds $$(($$(date +%s) - $(2))) cpu $$(awk 'END { \
+  split($$0, part, /[ ms]+/); printf "%d", part[1] * 60 + part[2] + part[3] * 60 + part[4] }' $(1).times)$(3)" >> $(1); \
+rm -f $(1).times
+endef
 
 # A test passes when its run ends with 0, within the time-out, and its log
 # holds no error line of the tool. $(1) result file, $(2) log, $(3) error
@@ -46,25 +62,29 @@ endef
 
 test:
 	@mkdir -p $(TEST_DIR)
-	@awk -v slots=$(VERILATOR_SLOTS) -f dv/testlist.awk /dev/null $(TEST_LISTS) > $(TEST_DIR)/tests.mk
+	@awk -v slots=$(VERILATOR_SLOTS) -v tools='$(TEST_TOOLS)' -v sim_only='$(SIM_ONLY_TOPS)' \
+	  -f dv/testlist.awk /dev/null $(TEST_LISTS) > $(TEST_DIR)/tests.mk
 	@$(MAKE) --no-print-directory -j$(JOBS) TEST_RUN=1 test-summary
 
 ifeq ($(TEST_RUN),1)
 include $(TEST_DIR)/tests.mk
 endif
 
-# The Verilator runs come first so that their builds, the longest jobs, start
-# at once and the simulator runs fill the other job slots.
-test-summary: $(foreach test,$(TESTS),$(foreach tool,$(call test_tools,$(test)),$(TEST_DIR)/$(test)/$(tool).result))
+# The Verilator builds come first, largest first, so that the longest jobs
+# start at once and the runs fill the other job slots. A build's result
+# only feeds its tests, which fail when it does.
+test-summary: $(RUN_BUILDS:%=$(VERILATOR_DIR)/%/build.result) \
+  $(foreach test,$(TESTS),$(foreach tool,$(call test_tools,$(test)),$(TEST_DIR)/$(test)/$(tool).result))
 	@TEST_TOOLS='$(TEST_TOOLS)' \
 	SIM_ONLY='$(foreach test,$(TESTS),$(if $(filter $($(test).top),$(SIM_ONLY_TOPS)),$(test)))' \
+	VERILATOR_BUILDS='$(RUN_BUILDS:%=$(VERILATOR_DIR)/%)' \
 	sh dv/test_summary.sh $(TEST_DIR) '$(KNOWN_ISSUES)' $(TESTS)
 
 # simulator
 $(TEST_DIR)/%/sim.result: FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
-	@status=0; \
+	@status=0; start=$$(date +%s); \
 	awk -f dv/flist.awk $($*.flist) > $(@D)/sim.f 2> $(@D)/sim.log || status=$$?; \
 	awk -v mode=c -f dv/flist.awk $($*.flist) > $(@D)/sim.c 2>> $(@D)/sim.log || status=$$?; \
 	if [ $$status -ne 0 ]; then \
@@ -73,7 +93,8 @@ $(TEST_DIR)/%/sim.result: FORCE
 	  timeout $(TEST_TIMEOUT) $(call sim_command,$($*.top),$(@D)/sim.f,$$(cat $(@D)/sim.c),$($*.seed),$($*.args)) \
 	    >> $(@D)/sim.log 2>&1 || status=$$?; \
 	  $(call judge,$@,$(@D)/sim.log,$(SIM_ERROR_LINES)); \
-	fi
+	fi; \
+	$(call record_times,$@,$$start)
 
 # Verilator, one build for each pair of top and file list
 # The model's own make runs outside the job server of this one, because a
@@ -85,7 +106,7 @@ C_FLAGS ?= -O2 -std=gnu11 -fPIC -Wall -I$(CMODEL_DIR) -I$(VERILATOR_ROOT_DIR)/in
 $(VERILATOR_DIR)/%/build.result: FORCE
 	@mkdir -p $(@D)/c
 	@rm -f $@
-	@status=0; \
+	@status=0; start=$$(date +%s); verilated=$$start; \
 	awk -f dv/flist.awk $(build.$*.flist) > $(@D)/sources.f 2> $(@D)/build.log || status=$$?; \
 	awk -v mode=c -f dv/flist.awk $(build.$*.flist) > $(@D)/sources.c 2>> $(@D)/build.log || status=$$?; \
 	objects=; \
@@ -97,10 +118,12 @@ $(VERILATOR_DIR)/%/build.result: FORCE
 	if [ $$status -eq 0 ]; then \
 	  timeout $(BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --top-module $(build.$*.top) \
 	    -f $(@D)/sources.f $$objects --Mdir $(@D)/obj -o simv >> $(@D)/build.log 2>&1 || status=$$?; \
+	  verilated=$$(date +%s); \
 	fi; \
 	if [ $$status -eq 0 ]; then \
 	  timeout $(BUILD_TIMEOUT) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-	    make -s -C $(@D)/obj -f V$(build.$*.top).mk -j $(VERILATOR_BUILD_JOBS) $(VERILATOR_MAKE_FLAGS) \
+	    make -s -C $(@D)/obj -f V$(build.$*.top).mk -f $(CURDIR)/dv/verilator_model.mk \
+	    -j $(if $(build.$*.first),$(VERILATOR_FIRST_BUILD_JOBS),$(VERILATOR_BUILD_JOBS)) $(VERILATOR_MAKE_FLAGS) \
 	    >> $(@D)/build.log 2>&1 || status=$$?; \
 	fi; \
 	if [ $$status -eq 0 ]; then \
@@ -109,21 +132,24 @@ $(VERILATOR_DIR)/%/build.result: FORCE
 	  echo "FAIL build time-out after $(BUILD_TIMEOUT) s" > $@; \
 	else \
 	  echo "FAIL build error" > $@; \
-	fi
+	fi; \
+	$(call record_times,$@,$$start, verilate $$((verilated - start)))
 
 $(TEST_DIR)/%/verilator.result: FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
-	@status=0; \
+	@status=0; start=$$(date +%s); \
 	build=$(VERILATOR_DIR)/$($*.build); \
-	built=$$(cat $$build/build.result 2> /dev/null || echo "FAIL no build"); \
+	built=$$(head -n 1 $$build/build.result 2> /dev/null); \
+	built=$${built:-FAIL no build}; \
 	if [ "$$built" != PASS ]; then \
 	  echo "$$built, see $$build/build.log" > $@; \
 	else \
 	  timeout $(TEST_TIMEOUT) $$build/obj/simv +verilator+seed+$($*.seed) $(VERILATOR_RUN_FLAGS) \
 	    $($*.args) > $(@D)/verilator.log 2>&1 || status=$$?; \
 	  $(call judge,$@,$(@D)/verilator.log,$(VERILATOR_ERROR_LINES)); \
-	fi
+	fi; \
+	$(call record_times,$@,$$start)
 
 $(foreach test,$(TESTS),$(eval $(TEST_DIR)/$(test)/verilator.result: $(VERILATOR_DIR)/$($(test).build)/build.result))
 $(foreach key,$(BUILD_KEYS),$(if $(build.$(key).after),$(eval \

@@ -51,8 +51,14 @@ The test command is `make test`. `make lint`, `make elab` and `make mutants`
 against those tests) complete the per-landing checks, and `bash .ci/run`
 installs what it needs and runs all four. `make synth` synthesizes the default
 build and `make synth-unit UNIT_TOP=...` one unit. Long runs are listed in
-`dv/tests/long/`. The tools that run each step, and their versions, are listed
-in `tools/README.rst`.
+`dv/tests/long/` and are not run in CI. The Builds section and `doc/test_plan.rst`
+say which simulator runs each test. The tools that run
+each step, and their versions, are listed in `tools/README.rst`.
+
+`make test` starts the Verilator builds first, the one with the most tests
+first, and its summary gives the wall and CPU seconds of each build and of
+each test in each simulator. On a shared machine the CPU seconds are the
+figure to compare.
 
 ## Builds
 
