@@ -87,10 +87,16 @@ package pd_chk_pkg;
   // lane 0 (clear), and the ranks of up to two skid drops each before its lane
   localparam int unsigned NumDrops = 2;
 
+  // low bits of internal times that lie within a few clocks of each other
+  localparam int unsigned OrderWidth = 16;
+
+  // A drop also carries the low bits of its first dropped command's time, so
+  // that a debt rise between the same two lanes can be put ahead of it.
   typedef struct packed {
     logic                             valid;
     logic [LaneSrcWidth-1:0]          pos;
     logic [pd_pkg::MaxRanks-1:0]      ranks;
+    logic [OrderWidth-1:0]            itime;
   } pd_drop_mark_t;
 
   typedef struct packed {
@@ -266,6 +272,19 @@ package pd_chk_pkg;
     for (int unsigned d = 0; d < NumDrops; d++) begin
       result = result || (barrier.drop[d].valid && barrier.drop[d].ranks[rank] &&
                           int'(barrier.drop[d].pos) == pos);
+    end
+    return result;
+  endfunction
+
+  // as drop_at, for the drops that are (late) or are not later than a time
+  function automatic logic drop_at_order(pd_barrier_t barrier, int unsigned rank,
+                                         int unsigned pos, logic [NumDrops-1:0] later,
+                                         logic late);
+    logic result;
+    result = 1'b0;
+    for (int unsigned d = 0; d < NumDrops; d++) begin
+      result = result || (barrier.drop[d].valid && barrier.drop[d].ranks[rank] &&
+                          int'(barrier.drop[d].pos) == pos && later[d] == late);
     end
     return result;
   endfunction

@@ -17,7 +17,6 @@ module pd_drop_queue #(
 
   localparam int unsigned Lanes      = pd_pkg::NumLanes;
   localparam int unsigned PtrWidth   = $clog2(Depth);
-  localparam int unsigned OrderWidth = 16;
 
   typedef struct packed {
     logic [pd_pkg::MaxRanks-1:0] ranks;
@@ -84,6 +83,7 @@ module pd_drop_queue #(
       barrier_o.drop[d].valid = apply[d];
       barrier_o.drop[d].pos   = pos[d];
       barrier_o.drop[d].ranks = apply[d] ? cand[d].ranks : '0;
+      barrier_o.drop[d].itime = cand[d].first[OrderWidth-1:0];
     end
   end
 

@@ -30,7 +30,6 @@ module pd_lane_prep #(
 
   localparam int unsigned Lanes      = pd_pkg::NumLanes;
   localparam int unsigned Ranks      = Cfg.NumRanks;
-  localparam int unsigned OrderWidth = 16;
   localparam pd_pkg::pd_ts_t TsMask = Cfg.TsWidth >= 64 ? '1 :
                                       (pd_pkg::pd_ts_t'(1) << Cfg.TsWidth) - 1'b1;
 

@@ -39,7 +39,6 @@ module pd_timing_checker #(
   localparam int unsigned StreamWidth = $clog2(Events + Carry + 1);
   localparam int unsigned Rules   = pd_pkg::NumRules;
   localparam int unsigned SpWidth = pd_pkg::SpacingWidth;
-  localparam int unsigned OrderWidth = 16;
   localparam pd_pkg::pd_ts_t TsMask = Cfg.TsWidth >= 64 ? '1 :
                                       (pd_pkg::pd_ts_t'(1) << Cfg.TsWidth) - 1'b1;
 
