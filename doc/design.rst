@@ -255,11 +255,15 @@ The tracker keeps every reference time as a 26-bit stamp with a known bit and
 a stale bit. The top two bits of a stamp count epochs of 2^24 CK. When the
 released time enters a new epoch, every stamp two epochs old is marked stale
 in that clock, so a live stamp is less than 2^25 CK old and never aliases.
-Each lane turns its stamps back into full internal times, so the rule
-evaluation sees the same references as before. A reference older than
-2^24 - 1 CK is replaced by the time 2^24 - 1 CK before the later command, as
-the specification states. Each rank's last refresh stays at full width in
-``pd_refresh_track``.
+References leave the tracker as stamps with their stale bit. The rule
+evaluation forms each spacing from the low 26 bits of the lane's time and the
+stamp, and a stale stamp or a difference of 2^24 CK or more reads as
+2^24 - 1, so a reference older than that stands for the time 2^24 - 1 CK
+before the later command, as the specification states. The checker rebuilds
+the reference time of a violation record from the later command's time and
+the spacing. Each rank's last refresh stays at full width in
+``pd_refresh_track`` and reaches the checker beside the lane, for the
+REF_PULLIN record.
 
 .. list-table::
    :header-rows: 1

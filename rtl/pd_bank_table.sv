@@ -44,15 +44,6 @@ module pd_bank_table #(
   order_t [Ranks-1:0]               rd_order_q;
   order_t [Ranks-1:0]               wr_order_q;
 
-  // lane bases for the stamps
-  pd_base_t [Lanes-1:0] base;
-
-  always_comb begin
-    for (int unsigned k = 0; k < Lanes; k++) begin
-      base[k] = base_of(lanes_i[k].itime);
-    end
-  end
-
   // which of two banks is newer, from their places
   function automatic age_t newer_of(order_t order);
     age_t newer;
@@ -304,10 +295,11 @@ module pd_bank_table #(
         bank_ref_o[k].cmd  = pd_pkg::CMD_ACT;
         if (pick[LaneSrcWidth]) begin
           bank_ref_o[k].st    = CHK_CHECK;
-          bank_ref_o[k].itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
+          bank_ref_o[k].stamp = stamp_of(itime_at(lanes_i, pick[LaneSrcWidth-1:0]));
         end else if (tbl_ok && rank_act[index].known) begin
           bank_ref_o[k].st    = CHK_CHECK;
-          bank_ref_o[k].itime = expand(base[k], rank_act[index].stamp, rank_act[index].stale);
+          bank_ref_o[k].stale = rank_act[index].stale;
+          bank_ref_o[k].stamp = rank_act[index].stamp;
         end else begin
           bank_ref_o[k].st = CHK_SKIP;
         end
@@ -317,11 +309,11 @@ module pd_bank_table #(
         close_ref_o[k].bg   = lanes_i[k].bg;
         close_ref_o[k].bank = lanes_i[k].bank;
         if (src == '0) begin
-          close_ref_o[k].itime = expand(base[k], rank_closer[index].stamp,
-                                        rank_closer[index].stale);
+          close_ref_o[k].stale = rank_closer[index].stale;
+          close_ref_o[k].stamp = rank_closer[index].stamp;
           close_ref_o[k].cmd   = rank_closer_cmd[index];
         end else begin
-          close_ref_o[k].itime = itime_at(lanes_i, src - 1'b1);
+          close_ref_o[k].stamp = stamp_of(itime_at(lanes_i, src - 1'b1));
           close_ref_o[k].cmd   = cmd_at(lanes_i, src - 1'b1);
         end
         case (rank_state[index])
@@ -351,16 +343,16 @@ module pd_bank_table #(
         // newest ACT of a covered open bank
         pick = newest(act_mask & lane_in_set(open_set));
         sel  = newest_bank(open_set, rank_act_newer);
-        bank_ref_o[k]     = select_ref(pick, sel, open_set, unknown_any, rank_act, base[k]);
+        bank_ref_o[k]     = select_ref(pick, sel, open_set, unknown_any, rank_act);
         bank_ref_o[k].cmd = pd_pkg::CMD_ACT;
         if (dec_i[k].pre) begin
           pick = newest(rd_mask & lane_in_set(rd_set));
           sel  = newest_bank(rd_set, rank_rd_newer);
-          rd_ref_o[k]     = select_ref(pick, sel, rd_set, unknown_any, rank_rd, base[k]);
+          rd_ref_o[k]     = select_ref(pick, sel, rd_set, unknown_any, rank_rd);
           rd_ref_o[k].cmd = pd_pkg::CMD_RD;
           pick = newest(wr_mask & lane_in_set(wr_set));
           sel  = newest_bank(wr_set, rank_wr_newer);
-          wr_ref_o[k]     = select_ref(pick, sel, wr_set, unknown_any, rank_wr, base[k]);
+          wr_ref_o[k]     = select_ref(pick, sel, wr_set, unknown_any, rank_wr);
           wr_ref_o[k].cmd = pd_pkg::CMD_WR;
         end
       end
@@ -379,7 +371,7 @@ module pd_bank_table #(
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic pd_ref_t select_ref(logic [LaneSrcWidth:0] pick, bank_mask_t sel,
                                          bank_mask_t set, logic unknown_any,
-                                         pd_held_t [BanksPerRank-1:0] times, pd_base_t lane_base);
+                                         pd_held_t [BanksPerRank-1:0] times);
     pd_ref_t result;
     pd_held_t held;
     result = '0;
@@ -388,7 +380,7 @@ module pd_bank_table #(
       result.st = CHK_SKIP;
     end else if (pick[LaneSrcWidth]) begin
       result.st    = CHK_CHECK;
-      result.itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
+      result.stamp = stamp_of(itime_at(lanes_i, pick[LaneSrcWidth-1:0]));
       result.bg    = place_at(lanes_i, pick[LaneSrcWidth-1:0])[4:2];
       result.bank  = place_at(lanes_i, pick[LaneSrcWidth-1:0])[1:0];
     end else if (|set) begin
@@ -400,7 +392,8 @@ module pd_bank_table #(
           result.bank = pd_pkg::pd_bank_t'(b % Cfg.NumBanksPerGroup);
         end
       end
-      result.itime = expand(lane_base, held.stamp, held.stale);
+      result.stale = held.stale;
+      result.stamp = held.stamp;
     end
     return result;
   endfunction

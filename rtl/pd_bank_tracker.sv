@@ -103,6 +103,7 @@ module pd_bank_tracker #(
   logic [Lanes-1:0]                   refresh_done;
   logic [Lanes-1:0]                   refresh_unknown;
   pd_ref_t [Lanes-1:0]                prev_ref;
+  pd_pkg::pd_itime_t [Lanes-1:0]      prev_itime;
   pd_ref_t [Lanes-1:0]                cross_rd_ref;
   pd_ref_t [Lanes-1:0]                cross_wr_ref;
   pd_chk_st_e [Lanes-1:0]             pullin;
@@ -164,24 +165,25 @@ module pd_bank_tracker #(
   pd_refresh_track #(
     .Cfg(Cfg)
   ) u_refresh_track (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .lanes_i   (lanes),
-    .barrier_i (barrier),
-    .done_i    (refresh_done),
-    .unknown_i (refresh_unknown),
-    .refi_i    (refi_i),
-    .due_i     (due),
-    .after_i   (after),
-    .restart_i (restart),
-    .known_o   (debt_known),
-    .deadline_o(deadline),
-    .prev_o    (prev_ref),
-    .pullin_o  (pullin),
-    .ahead_o   (ahead),
-    .post_o    (post),
-    .rise_o    (rise),
-    .hold_o    (hold)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .lanes_i     (lanes),
+    .barrier_i   (barrier),
+    .done_i      (refresh_done),
+    .unknown_i   (refresh_unknown),
+    .refi_i      (refi_i),
+    .due_i       (due),
+    .after_i     (after),
+    .restart_i   (restart),
+    .known_o     (debt_known),
+    .deadline_o  (deadline),
+    .prev_o      (prev_ref),
+    .prev_itime_o(prev_itime),
+    .pullin_o    (pullin),
+    .ahead_o     (ahead),
+    .post_o      (post),
+    .rise_o      (rise),
+    .hold_o      (hold)
   );
 
   pd_raa_track #(
@@ -243,7 +245,8 @@ module pd_bank_tracker #(
           lanes_d[k].slot[SlotClose] = prev_ref[k];
         end
       end
-      lanes_d[k].pullin = pullin[k];
+      lanes_d[k].pullin     = pullin[k];
+      lanes_d[k].prev_itime = prev_itime[k];
       lanes_d[k].ahead  = ahead[k];
     end
   end

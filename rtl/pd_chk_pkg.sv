@@ -53,9 +53,21 @@ package pd_chk_pkg;
   localparam int unsigned NumSlots    = 15;
   localparam int unsigned NumLegal    = 7;
 
+  // Stored reference times keep the low StampWidth bits of the internal time.
+  // The top two bits are the epoch (2^24 CK), and a stamp turns stale when the
+  // released time is two epochs on, so a live stamp is less than 2^25 CK old
+  // and its difference to any later lane never aliases.
+  localparam int unsigned StampWidth = pd_pkg::SpacingWidth + 2;
+
+  typedef logic [StampWidth-1:0] pd_stamp_t;
+  typedef logic [1:0]            pd_epoch_t;
+
+  // A reference leaves the tracker as a stamp. The rule evaluation forms its
+  // spacing to the lane, so no full time is rebuilt in the tables' clock.
   typedef struct packed {
     pd_chk_st_e        st;
-    pd_pkg::pd_itime_t itime;
+    logic              stale;
+    pd_stamp_t         stamp;
     pd_pkg::pd_cmd_e   cmd;
     pd_pkg::pd_bg_t    bg;
     pd_pkg::pd_bank_t  bank;
@@ -112,6 +124,7 @@ package pd_chk_pkg;
     pd_ref_t [NumSlots-1:0]         slot;
     pd_chk_st_e [NumLegal-1:0]      legal;
     pd_chk_st_e                     pullin;
+    pd_pkg::pd_itime_t              prev_itime;
     logic signed [CountWidth-1:0]   ahead;
   } pd_chk_lane_t;
 
@@ -168,6 +181,7 @@ package pd_chk_pkg;
     pd_pkg::pd_cmd_e [NumSlots-1:0]                   cmd;
     pd_pkg::pd_bg_t [NumSlots-1:0]                    bg;
     pd_pkg::pd_bank_t [NumSlots-1:0]                  bank;
+    logic                                             full_wide;
     pd_pkg::pd_itime_t                                full_itime;
     pd_pkg::pd_cmd_e                                  full_cmd;
     pd_pkg::pd_bg_t                                   full_bg;
@@ -513,28 +527,11 @@ package pd_chk_pkg;
     return '1;
   endfunction
 
-  // Stored reference times keep the low StampWidth bits of the internal time.
-  // The top two bits are the epoch (2^24 CK), and a stamp turns stale when the
-  // released time is two epochs on, so a live stamp is less than 2^25 CK old
-  // and its difference to any later lane never aliases.
-  localparam int unsigned StampWidth = pd_pkg::SpacingWidth + 2;
-  localparam int unsigned HeldWidth  = pd_pkg::ITimeWidth - StampWidth;
-
-  typedef logic [StampWidth-1:0] pd_stamp_t;
-  typedef logic [1:0]            pd_epoch_t;
-
   typedef struct packed {
     logic      known;
     logic      stale;
     pd_stamp_t stamp;
   } pd_held_t;
-
-  // per-lane constants for turning stamps back into internal times
-  typedef struct packed {
-    pd_pkg::pd_itime_t     itime;
-    logic [HeldWidth-1:0]  high_dec;
-    pd_pkg::pd_itime_t     oldest;
-  } pd_base_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic pd_epoch_t epoch_of(pd_pkg::pd_itime_t itime);
@@ -545,23 +542,42 @@ package pd_chk_pkg;
     return itime[StampWidth-1:0];
   endfunction
 
-  function automatic pd_base_t base_of(pd_pkg::pd_itime_t itime);
-    pd_base_t base;
-    base.itime    = itime;
-    base.high_dec = itime[pd_pkg::ITimeWidth-1:StampWidth] - 1'b1;
-    base.oldest   = itime - ((pd_pkg::pd_itime_t'(1) << pd_pkg::SpacingWidth) - 1'b1);
-    return base;
-  endfunction
-
   // A reference 2^24 CK or more before the lane reads as exactly 2^24 - 1 CK
   // before it, which the specification defines as the kept horizon.
-  function automatic pd_pkg::pd_itime_t expand(pd_base_t base, pd_stamp_t stamp, logic stale);
-    logic [StampWidth:0] age;
-    age = {1'b0, base.itime[StampWidth-1:0]} - {1'b0, stamp};
-    if (stale || age[StampWidth-1:pd_pkg::SpacingWidth] != '0) begin
-      return base.oldest;
+  function automatic logic [pd_pkg::SpacingWidth-1:0] stamp_spacing(pd_pkg::pd_itime_t later,
+                                                                    pd_ref_t earlier);
+    pd_stamp_t age;
+    age = stamp_of(later) - earlier.stamp;
+    if (earlier.stale || age[StampWidth-1:pd_pkg::SpacingWidth] != '0) begin
+      return '1;
     end
-    return {age[StampWidth] ? base.high_dec : base.itime[pd_pkg::ITimeWidth-1:StampWidth], stamp};
+    return age[pd_pkg::SpacingWidth-1:0];
+  endfunction
+
+  // a reference to a lane of the same clock
+  function automatic pd_ref_t ref_at(pd_ref_t base, pd_pkg::pd_itime_t itime);
+    pd_ref_t result;
+    result       = base;
+    result.stale = 1'b0;
+    result.stamp = stamp_of(itime);
+    return result;
+  endfunction
+
+  // a reference read from a stored stamp
+  function automatic pd_ref_t ref_held(pd_ref_t base, pd_held_t held);
+    pd_ref_t result;
+    result       = base;
+    result.stale = held.stale;
+    result.stamp = held.stamp;
+    return result;
+  endfunction
+
+  function automatic pd_held_t held_of(logic known, pd_ref_t ref_time);
+    pd_held_t held;
+    held.known = known;
+    held.stale = ref_time.stale;
+    held.stamp = ref_time.stamp;
+    return held;
   endfunction
 
   function automatic pd_held_t held_at(logic known, pd_pkg::pd_itime_t itime);

@@ -41,27 +41,13 @@ module pd_cross_table #(
   hide_t [1:0][Ranks-1:0]  hide_q;
 
   logic [1:0][Lanes-1:0] kind_hit;
-  pd_base_t [Lanes-1:0]  base;
 
   always_comb begin
     for (int unsigned j = 0; j < Lanes; j++) begin
       kind_hit[0][j] = dec_i[j].rd;
       kind_hit[1][j] = dec_i[j].wr;
-      base[j]        = base_of(lanes_i[j].itime);
     end
   end
-
-  // the base of a lane by a computed index
-  function automatic pd_base_t base_at(int unsigned index);
-    pd_base_t result;
-    result = '0;
-    for (int unsigned j = 0; j < Lanes; j++) begin
-      if (index == j) begin
-        result = base[j];
-      end
-    end
-    return result;
-  endfunction
 
   // helpers take indices and whole fields and read a few bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -84,13 +70,15 @@ module pd_cross_table #(
     result.st   = CHK_SKIP;
     if (pick[LaneSrcWidth]) begin
       result.st    = CHK_CHECK;
-      result.itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
+      result.stamp = stamp_of(itime_at(lanes_i, pick[LaneSrcWidth-1:0]));
     end else if (!barrier_i.clear && pair.last.known && int'(pair.rank) != rank) begin
       result.st    = CHK_CHECK;
-      result.itime = expand(base_at(k), pair.last.stamp, pair.last.stale);
+      result.stale = pair.last.stale;
+      result.stamp = pair.last.stamp;
     end else if (!barrier_i.clear && pair.last.known && pair.second.known) begin
       result.st    = CHK_CHECK;
-      result.itime = expand(base_at(k), pair.second.stamp, pair.second.stale);
+      result.stale = pair.second.stale;
+      result.stamp = pair.second.stamp;
     end
     return result;
   endfunction
@@ -203,7 +191,7 @@ module pd_cross_table #(
         if (pick[LaneSrcWidth]) begin
           next.last   = held_at(1'b1, itime_at(lanes_i, pick[LaneSrcWidth-1:0]));
           next.rank   = 4'(rank_of(pick[LaneSrcWidth-1:0]));
-          next.second = held_at(second[t].st == CHK_CHECK, second[t].itime);
+          next.second = held_of(second[t].st == CHK_CHECK, second[t]);
         end else if (barrier_i.clear) begin
           next.last.known   = 1'b0;
           next.second.known = 1'b0;

@@ -66,26 +66,6 @@ module pd_rank_table #(
   logic [Ranks-1:0]                      set_known_q;
   logic [Ranks-1:0][Indexes-1:0]         set_q;
 
-  pd_base_t [Lanes-1:0] base;
-
-  always_comb begin
-    for (int unsigned k = 0; k < Lanes; k++) begin
-      base[k] = base_of(lanes_i[k].itime);
-    end
-  end
-
-  // the base of a lane by a computed index
-  function automatic pd_base_t base_at(int unsigned index);
-    pd_base_t result;
-    result = '0;
-    for (int unsigned j = 0; j < Lanes; j++) begin
-      if (index == j) begin
-        result = base[j];
-      end
-    end
-    return result;
-  endfunction
-
   // lane predicates
   logic [RankFields-1:0][Lanes-1:0] rank_hit;
   logic [Kinds-1:0][Lanes-1:0]      kind_hit;
@@ -143,11 +123,12 @@ module pd_rank_table #(
     result.bank  = place_at(lanes_i, LaneSrcWidth'(k))[1:0];
     if (pick[LaneSrcWidth]) begin
       result.st    = CHK_CHECK;
-      result.itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
+      result.stamp = stamp_of(itime_at(lanes_i, pick[LaneSrcWidth-1:0]));
       result.cmd   = cmd_at(lanes_i, pick[LaneSrcWidth-1:0]);
     end else if (table_ok && entry.last.known) begin
       result.st    = CHK_CHECK;
-      result.itime = expand(base_at(k), entry.last.stamp, entry.last.stale);
+      result.stale = entry.last.stale;
+      result.stamp = entry.last.stamp;
       result.cmd   = entry.cmd;
     end else begin
       result.st = CHK_SKIP;
@@ -168,13 +149,15 @@ module pd_rank_table #(
     result.st   = CHK_SKIP;
     if (pick[LaneSrcWidth]) begin
       result.st    = CHK_CHECK;
-      result.itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
+      result.stamp = stamp_of(itime_at(lanes_i, pick[LaneSrcWidth-1:0]));
     end else if (table_ok && pair.last.known && pair.key != key) begin
       result.st    = CHK_CHECK;
-      result.itime = expand(base_at(k), pair.last.stamp, pair.last.stale);
+      result.stale = pair.last.stale;
+      result.stamp = pair.last.stamp;
     end else if (table_ok && pair.last.known && pair.second.known) begin
       result.st    = CHK_CHECK;
-      result.itime = expand(base_at(k), pair.second.stamp, pair.second.stale);
+      result.stale = pair.second.stale;
+      result.stamp = pair.second.stamp;
     end
     return result;
   endfunction
@@ -335,11 +318,11 @@ module pd_rank_table #(
       if (count >= 3'd4) begin
         pick          = nth_newest(usable & same_rank & kind_hit[K_ACT], 3);
         faw_ref.st    = CHK_CHECK;
-        faw_ref.itime = itime_at(lanes_i, pick[LaneSrcWidth-1:0]);
+        faw_ref.stamp = stamp_of(itime_at(lanes_i, pick[LaneSrcWidth-1:0]));
       end else if (table_ok && faw_entry(rank, count).known) begin
         faw_ref.st    = CHK_CHECK;
-        faw_ref.itime = expand(base_at(k), faw_entry(rank, count).stamp,
-                               faw_entry(rank, count).stale);
+        faw_ref.stale = faw_entry(rank, count).stale;
+        faw_ref.stamp = faw_entry(rank, count).stamp;
       end else begin
         faw_ref.st = CHK_SKIP;
       end
@@ -605,8 +588,8 @@ module pd_rank_table #(
     return result;
   endfunction
 
-  // The second is stored from its expanded time. A second at the horizon is
-  // 2^24 - 1 CK old when written, so it keeps reading as the horizon.
+  // The second keeps the stamp and stale bit it was read with, so a second
+  // past the horizon keeps reading as the horizon.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic pair_t write_pair(pair_t pair, logic [LaneSrcWidth:0] pick, pd_ref_t second,
                                        logic [3:0] key, logic [NumDrops-1:0] hit, logic gone);
@@ -617,7 +600,7 @@ module pd_rank_table #(
     if (pick[LaneSrcWidth]) begin
       result.last   = held_at(survives, itime_at(lanes_i, pick[LaneSrcWidth-1:0]));
       result.key    = key;
-      result.second = held_at(second.st == CHK_CHECK && survives, second.itime);
+      result.second = held_of(second.st == CHK_CHECK && survives, second);
     end else if (gone) begin
       result.last.known   = 1'b0;
       result.second.known = 1'b0;

@@ -14,6 +14,7 @@ module pd_refresh_track #(
   output logic [Cfg.NumRanks-1:0]                              known_o,
   output pd_pkg::pd_itime_t [Cfg.NumRanks-1:0]                 deadline_o,
   output pd_chk_pkg::pd_ref_t [pd_pkg::NumLanes-1:0]           prev_o,
+  output pd_pkg::pd_itime_t [pd_pkg::NumLanes-1:0]             prev_itime_o,
   output pd_chk_pkg::pd_chk_st_e [pd_pkg::NumLanes-1:0]        pullin_o,
   output logic [pd_pkg::NumLanes-1:0][pd_chk_pkg::CountWidth-1:0] ahead_o,
   output pd_chk_pkg::pd_post_t                                 post_o,
@@ -266,12 +267,13 @@ module pd_refresh_track #(
       pullin_o[k]    = CHK_NONE;
       ahead_o[k]     = CountWidth'(lane_high[k]);
       if (lane_src[k] == '0) begin
-        prev_o[k].itime = last_itime_q[rank];
+        prev_itime_o[k] = last_itime_q[rank];
         prev_o[k].cmd   = last_cmd_q[rank];
       end else begin
-        prev_o[k].itime = itime_at(lanes_i, lane_src[k] - 1'b1);
+        prev_itime_o[k] = itime_at(lanes_i, lane_src[k] - 1'b1);
         prev_o[k].cmd   = cmd_at(lanes_i, lane_src[k] - 1'b1);
       end
+      prev_o[k].stamp = stamp_of(prev_itime_o[k]);
       if (done_i[k]) begin
         pullin_o[k]  = lane_started[k] ? CHK_CHECK : CHK_SKIP;
         prev_o[k].st = pullin_o[k];

@@ -47,7 +47,7 @@ module pd_rule_eval #(
 
       // spacing to every reference
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        eval_d[k].spacing[s] = spacing(lane.lane.itime, lane.slot[s].itime);
+        eval_d[k].spacing[s] = stamp_spacing(lane.lane.itime, lane.slot[s]);
         eval_d[k].cmd[s]     = lane.slot[s].cmd;
         eval_d[k].bg[s]      = lane.slot[s].bg;
         eval_d[k].bank[s]    = lane.slot[s].bank;
@@ -90,7 +90,9 @@ module pd_rule_eval #(
       end
       eval_d[k].ahead = $signed(lane.ahead) - postpone;
 
-      // full-width reference of the first broken legality rule, else of the count rules
+      // reference of the first broken legality rule, else of the count rules. Only the
+      // previous refresh of REF_PULLIN is kept at full width; the others are rebuilt
+      // from their spacing in the next stage.
       legal_pick = '0;
       for (int r = NumLegal - 1; r >= 0; r--) begin
         if (eval_d[k].broken[r]) begin
@@ -104,7 +106,8 @@ module pd_rule_eval #(
       end else begin
         full_slot = SlotClose;
       end
-      eval_d[k].full_itime   = lane.slot[full_slot].itime;
+      eval_d[k].full_wide    = !legal_pick[LaneSrcWidth] && !lane.dec.act;
+      eval_d[k].full_itime   = lane.prev_itime;
       eval_d[k].full_cmd     = lane.slot[full_slot].cmd;
       eval_d[k].full_bg      = lane.slot[full_slot].bg;
       eval_d[k].full_bank    = lane.slot[full_slot].bank;

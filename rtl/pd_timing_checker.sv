@@ -186,9 +186,17 @@ module pd_timing_checker #(
         viol_d[k].bg          = eval[k].full_bg;
         viol_d[k].bank        = eval[k].full_bank;
         viol_d[k].first_cmd   = eval[k].full_cmd;
-        viol_d[k].first_itime = eval[k].full_itime;
-        viol_d[k].first_ts    = (eval[k].full_itime + eval[k].offset) & TsMask;
-        viol_d[k].straddle    = eval[k].load_valid && eval[k].full_itime < eval[k].load_itime;
+        if (eval[k].full_wide) begin
+          viol_d[k].first_itime = eval[k].full_itime;
+          viol_d[k].first_ts    = (eval[k].full_itime + eval[k].offset) & TsMask;
+          viol_d[k].straddle    = eval[k].load_valid && eval[k].full_itime < eval[k].load_itime;
+        end else begin
+          viol_d[k].first_itime = minus_spacing(eval[k].lane.itime, eval[k].itime_high_dec,
+                                                eval[k].full_spacing);
+          viol_d[k].first_ts    = minus_spacing(eval[k].lane.ts, eval[k].ts_high_dec,
+                                                eval[k].full_spacing) & TsMask;
+          viol_d[k].straddle    = eval[k].load_valid && eval[k].load_gap < eval[k].full_spacing;
+        end
         if (winner == pd_pkg::R_RAA_MMT) begin
           viol_d[k].measured   = saturate_count(raa_count_i[k]);
           viol_d[k].programmed = SpWidth'(timing_i[pd_pkg::T_RAAMMT]);
