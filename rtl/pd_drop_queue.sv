@@ -16,7 +16,7 @@ module pd_drop_queue #(
   import pd_chk_pkg::*;
 
   localparam int unsigned Lanes      = pd_pkg::NumLanes;
-  localparam int unsigned PtrWidth   = $clog2(Depth);
+  localparam int unsigned FillWidth  = $clog2(Depth + 1);
 
   typedef struct packed {
     logic [pd_pkg::MaxRanks-1:0] ranks;
@@ -24,37 +24,24 @@ module pd_drop_queue #(
     pd_pkg::pd_itime_t           last;
   } entry_t;
 
-  entry_t [Depth-1:0]  entry_q;
-  logic [PtrWidth-1:0] head_q;
-  logic [PtrWidth-1:0] tail_q;
-  logic [PtrWidth:0]   count_q;
-  logic                poison_q;
-  pd_pkg::pd_itime_t   poison_itime_q;
-  pd_pkg::pd_itime_t   released_q;
+  // The queue shifts towards entry 0, so the oldest drops sit in fixed
+  // registers and no read pointer lies on the path into the tables.
+  entry_t [Depth-1:0]      entry_q;
+  logic [FillWidth-1:0]    count_q;
+  logic                    poison_q;
+  pd_pkg::pd_itime_t       poison_itime_q;
+  pd_pkg::pd_itime_t       released_q;
 
-  // the oldest drops, with the incoming one behind the queued ones
-  logic                          incoming;
-  entry_t [NumDrops-1:0]         cand;
-  logic [NumDrops-1:0]           cand_valid;
-  logic [NumDrops-1:0]           cand_queued;
+  logic incoming;
 
-  always_comb begin
-    incoming = drop_i.valid && |drop_i.ranks;
-    for (int unsigned d = 0; d < NumDrops; d++) begin
-      cand[d]        = entry_q[head_q + PtrWidth'(d)];
-      cand_valid[d]  = count_q > (PtrWidth+1)'(d);
-      cand_queued[d] = cand_valid[d];
-      if (count_q == (PtrWidth+1)'(d) && incoming) begin
-        cand[d].ranks = drop_i.ranks;
-        cand[d].first = drop_i.first_itime;
-        cand[d].last  = drop_i.last_itime;
-        cand_valid[d] = 1'b1;
-      end
-    end
-  end
+  assign incoming = drop_i.valid && |drop_i.ranks;
 
   // A drop takes effect before the first lane that is younger than it, or at
-  // the end of the clock once every older command has arrived.
+  // the end of the clock once every older command has arrived. A drop is never
+  // due in the clock that reports it, because the skid buffer was full and
+  // still holds older commands, so only queued drops are candidates. Queued
+  // drops lie within a few clocks of the lanes and of `released`, so the order
+  // compares are narrow.
   logic [NumDrops-1:0]                   apply;
   logic [NumDrops-1:0][LaneSrcWidth-1:0] pos;
 
@@ -63,17 +50,19 @@ module pd_drop_queue #(
     earlier = 1'b1;
     for (int unsigned d = 0; d < NumDrops; d++) begin
       logic found;
+      logic [OrderWidth-1:0] passed;
       found  = 1'b0;
       pos[d] = LaneSrcWidth'(Lanes);
       for (int j = Lanes - 1; j >= 0; j--) begin
         logic [OrderWidth-1:0] diff;
-        diff = lanes_i[j].itime[OrderWidth-1:0] - cand[d].first[OrderWidth-1:0];
+        diff = lanes_i[j].itime[OrderWidth-1:0] - entry_q[d].first[OrderWidth-1:0];
         if (lanes_i[j].valid && !diff[OrderWidth-1]) begin
           found  = 1'b1;
           pos[d] = LaneSrcWidth'(j);
         end
       end
-      apply[d] = earlier && cand_valid[d] && (found || released_i >= cand[d].first);
+      passed   = released_i[OrderWidth-1:0] - entry_q[d].first[OrderWidth-1:0];
+      apply[d] = earlier && count_q > FillWidth'(d) && (found || !passed[OrderWidth-1]);
       earlier  = apply[d];
     end
 
@@ -82,35 +71,26 @@ module pd_drop_queue #(
     for (int unsigned d = 0; d < NumDrops; d++) begin
       barrier_o.drop[d].valid = apply[d];
       barrier_o.drop[d].pos   = pos[d];
-      barrier_o.drop[d].ranks = apply[d] ? cand[d].ranks : '0;
-      barrier_o.drop[d].itime = cand[d].first[OrderWidth-1:0];
+      barrier_o.drop[d].ranks = apply[d] ? entry_q[d].ranks : '0;
+      barrier_o.drop[d].itime = entry_q[d].first[OrderWidth-1:0];
     end
   end
 
   // queue
-  logic [PtrWidth:0] pops;
-  logic              push;
-  logic              overflow;
+  logic [FillWidth-1:0] pops;
+  logic                 overflow;
 
   always_comb begin
     pops = '0;
-    push = incoming;
     for (int unsigned d = 0; d < NumDrops; d++) begin
-      if (apply[d] && cand_queued[d]) begin
-        pops = pops + 1'b1;
-      end
-      if (apply[d] && !cand_queued[d]) begin
-        push = 1'b0;
-      end
+      pops = pops + FillWidth'(apply[d]);
     end
-    overflow = push && count_q - pops == (PtrWidth+1)'(Depth);
+    overflow = incoming && count_q - pops == FillWidth'(Depth);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q        <= '0;
-      head_q         <= '0;
-      tail_q         <= '0;
       count_q        <= '0;
       poison_q       <= 1'b0;
       poison_itime_q <= '0;
@@ -120,20 +100,26 @@ module pd_drop_queue #(
       if (overflow) begin
         // every queued drop is older than the new one, so clearing all state
         // until the new one has passed covers them too
-        head_q         <= '0;
-        tail_q         <= '0;
         count_q        <= '0;
         poison_q       <= 1'b1;
         poison_itime_q <= drop_i.last_itime;
       end else begin
-        if (push) begin
-          entry_q[tail_q].ranks <= drop_i.ranks;
-          entry_q[tail_q].first <= drop_i.first_itime;
-          entry_q[tail_q].last  <= drop_i.last_itime;
-          tail_q                <= tail_q + 1'b1;
+        for (int unsigned i = 0; i < Depth; i++) begin
+          entry_t next;
+          next = entry_q[i];
+          for (int unsigned p = 1; p <= NumDrops; p++) begin
+            if (int'(pops) == p) begin
+              next = i + p < Depth ? entry_q[(i+p)%Depth] : entry_q[i];
+            end
+          end
+          if (incoming && int'(count_q) - int'(pops) == int'(i)) begin
+            next.ranks = drop_i.ranks;
+            next.first = drop_i.first_itime;
+            next.last  = drop_i.last_itime;
+          end
+          entry_q[i] <= next;
         end
-        head_q  <= head_q + PtrWidth'(pops);
-        count_q <= count_q + (PtrWidth+1)'(push) - pops;
+        count_q <= count_q + FillWidth'(incoming) - pops;
         if (poison_q && released_q > poison_itime_q) begin
           poison_q <= 1'b0;
         end
@@ -142,10 +128,17 @@ module pd_drop_queue #(
   end
 
 `ifndef SYNTHESIS
-  ap_no_pop_empty: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pops <= count_q);
   ap_count_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    count_q <= (PtrWidth+1)'(Depth));
+    count_q <= FillWidth'(Depth));
+
+  // a reported drop is younger than every lane and than `released` of its clock
+  for (genvar j = 0; j < Lanes; j++) begin : g_drop_order
+    ap_drop_after_lane: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      incoming && lanes_i[j].valid |-> lanes_i[j].itime < drop_i.first_itime);
+  end
+
+  ap_drop_after_released: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    incoming |-> released_i < drop_i.first_itime);
 `endif
 
 endmodule
