@@ -114,7 +114,10 @@ pd_bank_tracker and pd_timing_checker
   low bound as its height above minus ``REF_PULLIN`` and the high bound as its
   depth below ``REF_POSTPONE``. Both clamps are then compares with zero, and
   the limits enter only in the rule evaluation, which turns the two offsets
-  back into the debt and the refreshes ahead. Both bounds rise at the single
+  back into the debt and the refreshes ahead. The bounds are counts, so when
+  either limit is written the offsets are moved by the change as they are
+  written back, and the rule evaluation takes the limits one clock late, as
+  the tracker saw them. Both bounds rise at the single
   deadline per rank that the lane preparation compares, which is why the low
   bound skips a rise instead of restarting its phase. The tracker takes at most
   one rise per rank in a clock, and after a skid backlog ``released`` can jump

@@ -77,6 +77,24 @@ module pd_checker #(
   assign refi = timing_q[pd_pkg::T_REFI] != '0 && timing_q[pd_pkg::T_REFI] < MinRefi ?
                 MinRefi : timing_q[pd_pkg::T_REFI];
 
+  // The tracker keeps the debt bounds as offsets from the limits of its own
+  // clock, so the rule evaluation of its lanes a clock later takes the limits
+  // of that clock too.
+  pd_pkg::pd_timing_t debt_timing;
+  pd_pkg::pd_treg_t   postpone_q;
+  pd_pkg::pd_treg_t   pullin_q;
+
+  always_ff @(posedge clk_i) begin
+    postpone_q <= timing_q[pd_pkg::T_REF_POSTPONE];
+    pullin_q   <= timing_q[pd_pkg::T_REF_PULLIN];
+  end
+
+  always_comb begin
+    debt_timing                         = timing_q;
+    debt_timing[pd_pkg::T_REF_POSTPONE] = postpone_q;
+    debt_timing[pd_pkg::T_REF_PULLIN]   = pullin_q;
+  end
+
   // one tracker and one checker per subchannel
   logic [Subchs-1:0][Lanes:0][Rules-1:0] broken;
   logic [Subchs-1:0][8:0]                skipped;
@@ -102,25 +120,29 @@ module pd_checker #(
       .Cfg       (Cfg),
       .InputStage(InputStage)
     ) u_tracker (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .enable_i   (enable_i),
-      .refi_i     (refi),
-      .dec_step_i (dec_step_q),
-      .imt_step_i (imt_step_q),
-      .mmt_i      (timing_q[pd_pkg::T_RAAMMT]),
-      .lanes_i    (lanes_i[s]),
-      .drop_i     (drop_i[s]),
-      .released_i (released_i[s]),
-      .lanes_o    (tracked),
-      .post_o     (post),
-      .rise_o     (rise),
-      .offset_o   (offset),
-      .wm_o       (wm),
-      .drop_o     (drop),
-      .released_o (released),
-      .raa_over_o (raa_over),
-      .raa_count_o(raa_count)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable_i),
+      .refi_i         (refi),
+      .postpone_i     (timing_q[pd_pkg::T_REF_POSTPONE]),
+      .pullin_i       (timing_q[pd_pkg::T_REF_PULLIN]),
+      .postpone_next_i(timing_i[pd_pkg::T_REF_POSTPONE]),
+      .pullin_next_i  (timing_i[pd_pkg::T_REF_PULLIN]),
+      .dec_step_i     (dec_step_q),
+      .imt_step_i     (imt_step_q),
+      .mmt_i          (timing_q[pd_pkg::T_RAAMMT]),
+      .lanes_i        (lanes_i[s]),
+      .drop_i         (drop_i[s]),
+      .released_i     (released_i[s]),
+      .lanes_o        (tracked),
+      .post_o         (post),
+      .rise_o         (rise),
+      .offset_o       (offset),
+      .wm_o           (wm),
+      .drop_o         (drop),
+      .released_o     (released),
+      .raa_over_o     (raa_over),
+      .raa_count_o    (raa_count)
     );
 
     pd_timing_checker #(
@@ -129,7 +151,7 @@ module pd_checker #(
     ) u_timing (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .timing_i     (timing_q),
+      .timing_i     (debt_timing),
       .rule_enable_i(rule_enable_q),
       .margin_mask_i(margin_mask_q),
       .loads_i      (loads_q),

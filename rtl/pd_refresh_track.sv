@@ -8,6 +8,11 @@ module pd_refresh_track #(
   input  logic [pd_pkg::NumLanes-1:0]                          done_i,
   input  logic [pd_pkg::NumLanes-1:0]                          unknown_i,
   input  pd_pkg::pd_treg_t                                     refi_i,
+  // the debt limits of this clock and of the next
+  input  pd_pkg::pd_treg_t                                     postpone_i,
+  input  pd_pkg::pd_treg_t                                     pullin_i,
+  input  pd_pkg::pd_treg_t                                     postpone_next_i,
+  input  pd_pkg::pd_treg_t                                     pullin_next_i,
   input  logic [Cfg.NumRanks-1:0]                              due_i,
   input  logic [Cfg.NumRanks-1:0][pd_pkg::NumLanes-1:0]        after_i,
   input  pd_pkg::pd_itime_t [pd_pkg::NumLanes-1:0]             restart_i,
@@ -32,7 +37,8 @@ module pd_refresh_track #(
   // The low bound is kept as its height above minus REF_PULLIN and the high
   // bound as its depth below REF_POSTPONE, so that the clamps of both bounds
   // are compares with zero and the registers are needed only in the rule
-  // evaluation.
+  // evaluation. The bounds are counts, so a write of either limit moves the
+  // stored offsets by the change in the limit as they are written back.
   logic              [Ranks-1:0] started_q;
   count_t            [Ranks-1:0] low_q;
   logic              [Ranks-1:0] skip_q;
@@ -86,17 +92,19 @@ module pd_refresh_track #(
   delta_t [Lanes-1:0]                   lane_high_delta;
   logic   [Lanes-1:0][LaneSrcWidth-1:0] lane_src;
 
-  // stored bounds equal to small counts
-  logic [Ranks-1:0][ZeroTests-1:0] low_is;
-  logic [Ranks-1:0][1:0]           high_is;
+  // Stored bounds at or below small counts. After a limit write an offset
+  // can lie below zero, so the clamps test for zero or less.
+  logic [Ranks-1:0][ZeroTests:0]   low_le;
+  logic [Ranks-1:0][ZeroTests-1:0] high_le;
 
   always_comb begin
     for (int unsigned r = 0; r < Ranks; r++) begin
-      for (int unsigned v = 0; v < ZeroTests; v++) begin
-        low_is[r][v] = low_q[r] == count_t'(v);
+      for (int v = -1; v < int'(ZeroTests); v++) begin
+        low_le[r][v+1] = low_q[r] <= count_t'(v);
       end
-      high_is[r][0] = high_q[r] == count_t'(0);
-      high_is[r][1] = high_q[r] == count_t'(1);
+      for (int unsigned v = 0; v < ZeroTests; v++) begin
+        high_le[r][v] = high_q[r] <= -count_t'(v);
+      end
     end
   end
 
@@ -127,8 +135,8 @@ module pd_refresh_track #(
       logic high_table;
       delta_t high_delta;
       logic held;
-      logic low_zero;
-      logic high_zero;
+      logic low_floor;
+      logic high_floor;
       logic [LaneSrcWidth-1:0] src;
       logic [LaneSrcWidth-1:0] rise_pos;
       logic [LaneSrcWidth:0] first_after;
@@ -142,8 +150,8 @@ module pd_refresh_track #(
       rise_pos = first_after[LaneSrcWidth] ? first_after[LaneSrcWidth-1:0] : LaneSrcWidth'(Lanes);
 
       started         = started_q[r] && !barrier_i.clear;
-      low_zero        = 1'b0;
-      high_zero       = 1'b0;
+      low_floor       = 1'b0;
+      high_floor      = 1'b0;
       low_table       = 1'b1;
       low_delta       = '0;
       skip            = skip_q[r];
@@ -165,10 +173,13 @@ module pd_refresh_track #(
         // rise of both bounds
         if (rise_pos == LaneSrcWidth'(j) && due[r] && started && !restart[r]) begin
           rise[r] = 1'b1;
-          high_zero = high_table ? (high_delta == delta_t'(0) && high_is[r][0]) ||
-                                   (high_delta == -delta_t'(1) && high_is[r][1]) :
-                                   high_delta == delta_t'(0);
-          if (high_zero) begin
+          // the high bound at or above REF_POSTPONE
+          high_floor = !high_table && high_delta <= delta_t'(0);
+          for (int unsigned v = 0; v < ZeroTests; v++) begin
+            high_floor = high_floor ||
+                         (high_table && high_delta == delta_t'(v) && high_le[r][v]);
+          end
+          if (high_floor) begin
             held = 1'b1;
           end else if (!held) begin
             high_delta = high_delta - delta_t'(1);
@@ -198,12 +209,16 @@ module pd_refresh_track #(
               end else begin
                 high_delta = high_delta + delta_t'(1);
               end
-              low_zero = !low_table && low_delta == delta_t'(0);
-              for (int unsigned v = 0; v < ZeroTests; v++) begin
-                low_zero = low_zero || (low_table && low_delta == -delta_t'(v) && low_is[r][v]);
+              // the low bound would fall below minus REF_PULLIN
+              low_floor = !low_table && low_delta <= delta_t'(0);
+              for (int v = -1; v < int'(ZeroTests); v++) begin
+                low_floor = low_floor ||
+                            (low_table && low_delta == -delta_t'(v) && low_le[r][v+1]);
               end
-              if (low_zero) begin
-                skip = 1'b1;
+              if (low_floor) begin
+                skip      = 1'b1;
+                low_table = 1'b0;
+                low_delta = '0;
               end else begin
                 low_delta = low_delta - delta_t'(1);
               end
@@ -237,15 +252,21 @@ module pd_refresh_track #(
   end
 
   // whole bounds, off the walk
+  count_t             low_shift;
+  count_t             high_shift;
   count_t [Ranks-1:0] low_end;
   count_t [Ranks-1:0] high_end;
   count_t [Ranks-1:0] rise_low;
   count_t [Lanes-1:0] lane_high;
 
   always_comb begin
+    low_shift  = count_t'(pullin_next_i) - count_t'(pullin_i);
+    high_shift = count_t'(postpone_next_i) - count_t'(postpone_i);
     for (int unsigned r = 0; r < Ranks; r++) begin
-      low_end[r]  = (low_table_end[r] ? low_q[r] : count_t'(0)) + count_t'(low_delta_end[r]);
-      high_end[r] = (high_table_end[r] ? high_q[r] : count_t'(0)) + count_t'(high_delta_end[r]);
+      low_end[r]  = (low_table_end[r] ? low_q[r] : count_t'(0)) + count_t'(low_delta_end[r]) +
+                    low_shift;
+      high_end[r] = (high_table_end[r] ? high_q[r] : count_t'(0)) +
+                    count_t'(high_delta_end[r]) + high_shift;
       rise_low[r] = (rise_table[r] ? low_q[r] : count_t'(0)) + count_t'(rise_delta[r]);
     end
     for (int unsigned k = 0; k < Lanes; k++) begin
