@@ -260,13 +260,16 @@ module pd_refresh_track #(
   count_t [Lanes-1:0] lane_high;
 
   always_comb begin
+    // the shift is added to the stored bounds beside the walk, not after it
     low_shift  = count_t'(pullin_next_i) - count_t'(pullin_i);
     high_shift = count_t'(postpone_next_i) - count_t'(postpone_i);
     for (int unsigned r = 0; r < Ranks; r++) begin
-      low_end[r]  = (low_table_end[r] ? low_q[r] : count_t'(0)) + count_t'(low_delta_end[r]) +
-                    low_shift;
-      high_end[r] = (high_table_end[r] ? high_q[r] : count_t'(0)) +
-                    count_t'(high_delta_end[r]) + high_shift;
+      count_t low_base;
+      count_t high_base;
+      low_base    = low_q[r] + low_shift;
+      high_base   = high_q[r] + high_shift;
+      low_end[r]  = (low_table_end[r] ? low_base : low_shift) + count_t'(low_delta_end[r]);
+      high_end[r] = (high_table_end[r] ? high_base : high_shift) + count_t'(high_delta_end[r]);
       rise_low[r] = (rise_table[r] ? low_q[r] : count_t'(0)) + count_t'(rise_delta[r]);
     end
     for (int unsigned k = 0; k < Lanes; k++) begin
