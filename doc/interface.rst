@@ -42,7 +42,11 @@ Ports
 
 The tap slot struct, the APB structs and the AXI structs are type parameters
 of ``pd_top`` (``slot_t``, ``apb_req_t``, ``apb_rsp_t``, ``axi_req_t``,
-``axi_rsp_t``). Their defaults are the ``pd_pkg`` types named below.
+``axi_rsp_t``). Their defaults are the ``pd_pkg`` types named below. The
+default AXI structs carry 256 data bits. ``pd_axi_req128_t`` and
+``pd_axi_rsp128_t``, and ``pd_axi_req512_t`` and ``pd_axi_rsp512_t``, are the
+same structs at 128 and 512 bits, which the minimum and maximum builds use. The
+W data of ``axi_req_t`` must be ``AxiDataWidth`` bits wide.
 
 ================ ====== ========================================= =====================================================
 Port             Dir    Type                                      Description
@@ -499,7 +503,9 @@ Trace buffer
 The buffer holds ``BufferKiB * 16`` lines in 16 banks of single-port SRAM
 (line ``L`` in bank ``L mod 16``). Block ``b`` holds lines ``64b`` to ``64b +
 63``. The line being filled is written through on every change, so a record
-can be read over APB as soon as it is packed.
+can be read over APB as soon as it is packed. This section describes the
+on-chip mode. With ``CTRL.axi_mode`` set the SRAM stages lines for the AXI
+drain instead (section AXI drain).
 
 The trace path passes up to twelve records per clock to the packer, which
 closes up to three lines per clock. Five raw command records per clock on each
@@ -553,7 +559,8 @@ slots and loads are ignored. In the first clock after ``rst_ni`` rises, tap
 slots are sampled and an APB access is accepted. The configuration resets to
 capture disabled and every timing register to zero, and every tracker field to
 unknown. The block has one reset domain, so a reset with AXI bursts
-outstanding must be applied together with the interconnect.
+outstanding must be applied together with the interconnect (section AXI
+drain).
 
 Registers
 ---------
@@ -1486,3 +1493,257 @@ Several record-writing branches in one step                 one record (the firs
                                                             the rest
 Disarm while records are in flight                          records of steps taken before the disarm are written
 =========================================================== =====================================================
+
+AXI drain
+---------
+
+With ``CTRL.axi_mode`` set when capture starts, the trace goes to a ring in
+system memory instead of the on-chip ring. The on-chip SRAM then holds the
+lines that the packer has closed until the drain has read them, and
+``pd_axi_drain`` writes them in order to the memory ring through an AXI4 write
+manager of ``AxiDataWidth`` bits. ``CTRL.axi_mode``, ``CTRL.mode``,
+``PRETRIG_DEPTH``, ``DRAIN_CTRL``, ``RING_BASE_LO``, ``RING_BASE_HI`` and
+``RING_SIZE`` are sampled when capture starts. The other drain registers take
+effect at any time.
+
+Line ``n`` of a capture (line 0 is the first line of block 0) is written at
+``RING_BASE + 64 * (n mod (RING_SIZE / 64))``, so block ``b`` lies at
+``RING_BASE + 4096 * (b mod (RING_SIZE / 4096))``. Byte ``k`` of a line is at
+the line's address plus ``k``, and a beat carries the bytes of its address in
+the usual AXI little-endian lanes. ``RING_BASE`` is a multiple of 4 KiB and
+``RING_SIZE`` a multiple of 4 KiB from 4 KiB to 1 GiB - 4 KiB, both enforced by
+the register fields.
+
+Bursts
+^^^^^^
+
+================ =============================================================
+Signal           Value
+================ =============================================================
+AWID             0
+AWSIZE           log2(AxiDataWidth / 8), a full-width beat
+AWBURST          INCR
+AWLEN            beats - 1, at most 15
+AWLOCK           0
+AWCACHE          0011 (normal, non-cacheable, bufferable)
+AWPROT           000
+AWQOS, AWREGION  0
+WSTRB            all ones
+AR channel       unused, ARVALID and RREADY low
+BREADY           high
+================ =============================================================
+
+A line of 64 bytes is 4, 2 or 1 beats at 128, 256 and 512 bits, and every
+burst carries whole lines. The memory ring is cut into burst slots of 16 beats
+(256, 512 or 1,024 bytes), aligned to their size, and a burst never leaves its
+slot, so no burst crosses a 4 KiB boundary or the end of the ring. A burst
+fills its slot from its start address to the slot's end, which is a full burst
+of 16 beats unless an earlier short burst left the write position inside the
+slot. A burst that ends before its slot's end (a short burst) is issued only
+while the drain flushes (below). Bursts are issued in address order, at most
+one per clock, and their W beats follow in the same order. W beats may reach
+the bus before their burst's AW handshake. At most 32 bursts are outstanding,
+counted from the clock in which AWVALID rises for a burst to the handshake of
+its B response.
+
+Pointers
+^^^^^^^^
+
+``WRITE_PTR`` holds a byte offset from ``RING_BASE`` and a lap bit. It moves
+only when a B response is OKAY (or EXOKAY), by the lines of that burst, and the
+offset wraps to zero at ``RING_SIZE`` and flips the lap bit. Every byte of the
+ring between the start of the capture's oldest kept data and ``WRITE_PTR`` has
+been written and acknowledged. ``LINES_SENT`` counts the same lines without
+wrapping.
+
+``READ_PTR`` has the same form and is written by software. The unread amount is
+``WRITE_PTR - READ_PTR`` when the lap bits are equal and ``RING_SIZE -
+READ_PTR + WRITE_PTR`` when they differ. A capture start sets ``WRITE_PTR``,
+``READ_PTR`` and ``LINES_SENT`` to zero.
+
+Memory ring modes
+^^^^^^^^^^^^^^^^^
+
+============= ==================================================================
+Mode          Behaviour
+============= ==================================================================
+stop          ``DRAIN_CTRL.fifo`` 0, ``CTRL.mode`` 0. The memory ring fills once.
+              Capture ends when the last line of block ``RING_SIZE / 4096 - 1``
+              is closed.
+trigger       ``DRAIN_CTRL.fifo`` 0, ``CTRL.mode`` 1. The memory ring wraps,
+              overwriting its oldest block, until a trigger. Capture then ends
+              just before a write would overwrite the block that holds the
+              record ``PRETRIG_DEPTH`` records before the trigger record. Only
+              the last ``R = min(BufferKiB / 4, RING_SIZE / 4096)`` blocks are
+              within reach. If that record lies in an older block that the ring
+              has already dropped, the oldest block within reach when the
+              trigger arrived is kept instead and ``DRAIN_STATUS.clamped`` is
+              set.
+fifo          ``DRAIN_CTRL.fifo`` 1, ``CTRL.mode`` ignored. The memory ring
+              wraps, but a burst is issued only when its lines fit in
+              ``RING_SIZE`` minus the distance from ``READ_PTR`` to the end of
+              the last line issued, so no unread line is overwritten. Capture
+              ends only when software clears ``CTRL.capture``. A trigger is
+              recorded in ``TRIG_COUNT`` as usual and ends nothing.
+============= ==================================================================
+
+In the trigger mode a wrapped ring is read from the first block boundary at or
+after ``WRITE_PTR`` (modulo ``RING_SIZE``) up to ``WRITE_PTR``.
+``DRAIN_STATUS.wrapped`` tells whether the ring has wrapped. In every mode
+``STATUS``, ``TRIG_COUNT`` and ``RECORDS`` keep their meaning, while
+``WRITE_LINE``, ``OLDEST_LINE``, ``TRIG_LINE`` and the ``LINE_DATA`` words
+describe the on-chip staging SRAM and say nothing about the memory ring.
+
+Flushing and the end of capture
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Full bursts wait until their lines have been closed. Three events make the
+drain flush, that is, close the open line and send every line up to it, in
+short bursts where needed:
+
+* the end of capture for any reason (software stop, the stop mode's full ring,
+  the trigger mode's freeze), where the packer pads and writes the open line
+  as part of ending capture
+* the idle timeout, when ``TIMEOUT`` is not zero and ``TIMEOUT`` clocks have
+  passed during capture without a burst being issued while the drain held
+  records that were not yet in an issued burst. The packer then pads the open
+  line with zero bytes as soon as it is between two bundles, and the next
+  record starts a new line.
+
+A timeout flush covers the lines up to the line that was open when the timeout
+expired, after which the drain returns to full bursts. After the end of capture
+every record that was packed is sent, and ``DRAIN_STATUS.busy`` falls once
+every burst is answered. With the AXI channels ready, the last W beat of a
+flush is sent at most 64 clocks plus one clock per beat to be sent after the
+event that started it (the timeout's expiry or the end of capture), provided
+that the packer is between bundles and no burst limit or hold intervenes.
+
+Backpressure
+^^^^^^^^^^^^
+
+The drain reads lines from the on-chip SRAM in order, one line per clock at
+most, in clocks in which the packer does not write the line's bank. When the
+lines held on chip (closed and not yet read) reach ``BufferKiB * 16 - 64``, the
+drain holds the packer, which then takes no records, and the trace path backs
+up as far as the counted queues (trace FIFOs, violation, trigger and statistics
+queues, skid buffers). Records lost there appear as gap records, followed by
+absolute timestamps where the codec needs them, so the trace stays decodable.
+``HOLD_CLOCKS`` counts the clocks in which the packer is held. A full memory
+ring in the fifo mode, outstanding bursts, bus stalls and a drain stopped by an
+error all end in this hold.
+
+The drain moves at most one beat per clock, so the record rate that it
+sustains is set by the AXI width. The figures below are derived from the bus
+width at 550 MHz with AWREADY and WREADY high and B responses returned within
+500 clocks (32 bursts of 16 beats in flight), not measured. They are upper
+bounds, less the sync record and end-of-block padding of each 4 KiB block (at
+most 1 % with raw records and up to 4 % with the codec context of eight
+subchannels).
+
+========= =============== ========================= ===========================
+AXI width Bytes per clock Raw records per clock     Raw records per second
+========= =============== ========================= ===========================
+128       16              1.33                      733 M
+256       32              2.67                      1,467 M
+512       64              5.33                      2,933 M
+========= =============== ========================= ===========================
+
+A raw record is 12 bytes. Coded records are 3 to 16 bytes, so their rate is
+the bytes per clock divided by their mean size.
+
+Legal traffic can issue five commands per clock on every subchannel, 60 bytes
+of raw records per clock per subchannel, so no width sustains raw records at
+minimum spacing on two or more subchannels. The on-chip mode has no such
+limit.
+
+Errors and restart
+^^^^^^^^^^^^^^^^^^
+
+A SLVERR or DECERR response stops the drain. ``DRAIN_STATUS.error`` is set
+with the response in ``DRAIN_STATUS.resp``, ``ERROR_PTR`` takes the offset and
+lap of the failed burst's first line (which equals ``WRITE_PTR``), and
+``IRQ_STATUS.drain_error`` is set. No further burst is issued. The W beats of
+bursts already issued are still sent and their responses taken, but no later
+response moves ``WRITE_PTR``. Capture goes on, so the drain holds the packer
+once the staging SRAM fills. A capture start in AXI mode with ``RING_SIZE``
+zero stops the drain in the same way, with ``DRAIN_STATUS.size_error`` set and
+no burst issued.
+
+To restart, software clears ``CTRL.capture``, waits until
+``DRAIN_STATUS.busy`` is 0 (no burst outstanding), reads the ring up to
+``WRITE_PTR`` if it wants the data, removes the cause and sets
+``CTRL.capture`` again. A capture start clears the error, ``ERROR_PTR``,
+``clamped`` and ``wrapped`` and restarts the ring at ``RING_BASE``. Lines that
+were staged but not sent when the drain stopped are discarded. A capture must
+not be started while ``DRAIN_STATUS.busy`` is 1, because the responses of the
+earlier capture's bursts would then move the new capture's pointer.
+
+The block has one reset. ``rst_ni`` drops every outstanding burst and can cut
+a W burst short, so the interconnect and the memory behind it must be reset
+with the block, or the manager port isolated during the reset, and no B
+response for a burst issued before the reset may reach the block afterwards.
+
+Interrupts
+^^^^^^^^^^
+
+``IRQ_STATUS.drain_error`` (bit 5) is set by an error response and by a size
+error. ``IRQ_STATUS.ring_threshold`` (bit 6) is set in every clock in which
+``THRESHOLD`` is not zero and the unread amount is at or above it, so a clearing
+write while the ring is still that full leaves the bit set.
+
+Drain registers
+^^^^^^^^^^^^^^^
+
+The drain window starts at 0x4000. Other addresses in the window hold no
+register. Every register resets to zero. With HasAxiDrain = 0 every address of
+the window reads zero without an error, writes are ignored, ``FEATURE0`` bit 31
+and ``CTRL.axi_mode`` read zero, no AXI valid is ever raised and neither drain
+interrupt is set.
+
+======== ================ ==== ==============================================================
+Address  Name             Acc  Fields
+======== ================ ==== ==============================================================
+0x4000   DRAIN_CTRL       RW   0 fifo mode
+0x4004   RING_BASE_LO     RW   31:12 ring base address bits 31:12
+0x4008   RING_BASE_HI     RW   15:0 ring base address bits 47:32
+0x400C   RING_SIZE        RW   29:12 ring size in bytes, bits 29:12
+0x4010   WRITE_PTR        RO   29:0 byte offset (a multiple of 64), 31 lap
+0x4014   READ_PTR         RW   29:6 byte offset of the next line software reads, 31 lap
+0x4018   TIMEOUT          RW   23:0 idle timeout in DFI clocks, 0 never times out
+0x401C   THRESHOLD        RW   29:6 unread bytes that set the ring threshold interrupt,
+                                0 never sets it
+0x4020   DRAIN_STATUS     RO   0 busy, 1 error, 3:2 resp (2 SLVERR, 3 DECERR), 4 size_error,
+                                5 clamped, 6 waiting on ``READ_PTR``, 7 wrapped, 8 packer held
+0x4024   OUTSTANDING      RO   5:0 bursts outstanding
+0x4028   ERROR_PTR        RO   29:0 byte offset, 31 lap, of the first burst answered with
+                                an error
+0x402C   LINES_SENT       RO   lines acknowledged with OKAY since capture started, low 32 bits
+0x4030   HOLD_CLOCKS      RC   clocks in which the drain held the packer
+======== ================ ==== ==============================================================
+
+``DRAIN_STATUS.busy`` is 1 while capture runs in AXI mode, and after it ends
+while a staged line is not yet sent (unless the drain is stopped), a W beat is
+not yet sent or a burst is outstanding.
+
+Meeting drain events
+^^^^^^^^^^^^^^^^^^^^
+
+================================================ ================================================
+Case                                             Outcome
+================================================ ================================================
+Error response while later bursts are            their W beats are sent and their responses
+outstanding                                      taken, ``WRITE_PTR`` stays at the failed burst
+Error and OKAY responses to one capture          only the OKAY responses before the first error
+                                                 move ``WRITE_PTR``
+Timeout while the packer is inside a bundle      the open line is padded once the bundle is
+                                                 packed
+Timeout and end of capture in one clock          one flush, to the end of capture
+End of capture with bursts outstanding           the tail is sent, ``busy`` stays 1 until every
+                                                 response is in
+``READ_PTR`` written during capture              the fifo mode sees the new value from the next
+                                                 clock
+``TIMEOUT`` or ``THRESHOLD`` written during      the new value applies from the next clock
+capture
+``CTRL.axi_mode`` written during capture         no effect until the next capture start
+B response with no burst outstanding             ignored; it breaks the AXI protocol
+================================================ ================================================

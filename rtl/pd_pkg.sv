@@ -564,6 +564,76 @@ package pd_pkg;
     logic         r_valid;
   } pd_axi_rsp_t;
 
+  // AXI4 manager, 128 data bits for the minimum build
+  typedef struct packed {
+    logic [DefAxiIdWidth-1:0] id;
+    logic [127:0]             data;
+    logic [1:0]               resp;
+    logic                     last;
+  } pd_axi_r128_t;
+
+  typedef struct packed {
+    logic [127:0] data;
+    logic [15:0]  strb;
+    logic         last;
+  } pd_axi_w128_t;
+
+  typedef struct packed {
+    pd_axi_ax_t   aw;
+    logic         aw_valid;
+    pd_axi_w128_t w;
+    logic         w_valid;
+    logic         b_ready;
+    pd_axi_ax_t   ar;
+    logic         ar_valid;
+    logic         r_ready;
+  } pd_axi_req128_t;
+
+  typedef struct packed {
+    logic         aw_ready;
+    logic         w_ready;
+    pd_axi_b_t    b;
+    logic         b_valid;
+    logic         ar_ready;
+    pd_axi_r128_t r;
+    logic         r_valid;
+  } pd_axi_rsp128_t;
+
+  // AXI4 manager, 512 data bits for the maximum build
+  typedef struct packed {
+    logic [DefAxiIdWidth-1:0] id;
+    logic [511:0]             data;
+    logic [1:0]               resp;
+    logic                     last;
+  } pd_axi_r512_t;
+
+  typedef struct packed {
+    logic [511:0] data;
+    logic [63:0]  strb;
+    logic         last;
+  } pd_axi_w512_t;
+
+  typedef struct packed {
+    pd_axi_ax_t   aw;
+    logic         aw_valid;
+    pd_axi_w512_t w;
+    logic         w_valid;
+    logic         b_ready;
+    pd_axi_ax_t   ar;
+    logic         ar_valid;
+    logic         r_ready;
+  } pd_axi_req512_t;
+
+  typedef struct packed {
+    logic         aw_ready;
+    logic         w_ready;
+    pd_axi_b_t    b;
+    logic         b_valid;
+    logic         ar_ready;
+    pd_axi_r512_t r;
+    logic         r_valid;
+  } pd_axi_rsp512_t;
+
   // helpers
   function automatic logic is_two_ck(pd_cmd_e cmd);
     return cmd inside {CMD_ACT, CMD_RD, CMD_WR, CMD_MRW, CMD_MRR};
