@@ -13,6 +13,8 @@ module pd_packer #(
   input  logic                                         codec_i,
   input  logic                                         trigger_settled_i,
   input  logic                                         discard_i,
+  input  logic                                         hold_i,
+  input  logic                                         flush_i,
   output pd_pkg::pd_line_t [pd_pkg::LinesPerClock-1:0] lines_o,
   output pd_pkg::pd_line_t                             open_line_o,
   output logic             [                     31:0] records_o,
@@ -189,6 +191,10 @@ module pd_packer #(
   logic trigger_seen_q;
 
   logic hold_start;
+  logic hold;
+  logic line_pad_due_q;
+  logic line_pad;
+  logic line_pad_end;
   mask_t fits;
   mask_t ends_block;
   mask_t take;
@@ -210,6 +216,26 @@ module pd_packer #(
   // placed its freeze point, because that point decides whether the new
   // block may be written at all.
   assign hold_start = sync_due_q && trigger_seen_q && !settled_q;
+  assign hold       = hold_start || hold_i;
+
+  // A flush request pads the open line once the loop is between bundles, so
+  // that the drain can send it. The pad reaches the block end when the open
+  // line is the block's last.
+  assign line_pad = line_pad_due_q && !hold && pending_q == '0 && !sync_due_q &&
+      block_limit_q[FillWidth-1:0] != '0;
+  assign line_pad_end = line_pad && block_limit_q < limit_t'(LineBytes);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_pad_due_q <= 1'b0;
+    end else if (!capturing_i) begin
+      line_pad_due_q <= 1'b0;
+    end else if (flush_i) begin
+      line_pad_due_q <= 1'b1;
+    end else if (!hold && pending_q == '0) begin
+      line_pad_due_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     for (int unsigned rec = 0; rec < NumRecs; rec++) begin
@@ -219,17 +245,17 @@ module pd_packer #(
   end
 
   assign block_within_chunk = block_limit_q <= limit_t'(chunk_limit_q);
-  assign take = pending_q & fits & {NumRecs{!hold_start}};
+  assign take = pending_q & fits & {NumRecs{!hold}};
   assign left = pending_q & ~take;
   assign last = take & ~(take >> 1);
   assign any_take = |take;
   // the bundle is done when its last record fits, which keeps the ready path short
   assign finish = pending_q == '0 ||
-      (!hold_start && total_q <= chunk_limit_q && limit_t'(total_q) <= block_limit_q);
-  assign pad = |left && !hold_start && block_within_chunk;
+      (!hold && total_q <= chunk_limit_q && limit_t'(total_q) <= block_limit_q);
+  assign pad = |left && !hold && block_within_chunk;
   assign fill = |(last & ends_block);
-  assign block_end = pad || fill;
-  assign sync_now = sync_due_q && !hold_start && |pending_q;
+  assign block_end = pad || fill || line_pad_end;
+  assign sync_now = sync_due_q && !hold && |pending_q;
   assign sync_due_next = block_end || (sync_due_q && !sync_now);
   assign room_next = sync_due_next ? sync_chunk_room : ChunkRoom;
   assign bundle_load = capturing_i && finish && in_valid_q;
@@ -290,7 +316,13 @@ module pd_packer #(
         end
         base_q        <= '0;
         chunk_limit_q <= room_next;
-        block_limit_q <= fill ? block_room : block_limit_q - limit_t'(total_q);
+        if (fill || line_pad_end) begin
+          block_limit_q <= block_room;
+        end else if (line_pad) begin
+          block_limit_q <= block_limit_q - limit_t'(block_limit_q[FillWidth-1:0]);
+        end else begin
+          block_limit_q <= block_limit_q - limit_t'(total_q);
+        end
         if (bundle_load) begin
           pending_q       <= in_mask_q;
           first_trigger_q <= in_first_trigger;
@@ -443,7 +475,8 @@ module pd_packer #(
   end
 
   // a pad clock ends exactly at the block end
-  assign pad_bytes = BytesWidth'(block_limit_q - limit_t'(base_q));
+  assign pad_bytes = line_pad ? BytesWidth'(block_limit_q[FillWidth-1:0]) :
+      BytesWidth'(block_limit_q - limit_t'(base_q));
 
   // placement register
 
@@ -473,7 +506,7 @@ module pd_packer #(
       place_block_end_q <= 1'b0;
       place_trigger_q   <= 1'b0;
     end else begin
-      place_valid_q     <= capturing_i && (any_take || pad);
+      place_valid_q     <= capturing_i && (any_take || pad || line_pad);
       place_take_q      <= capturing_i ? take : '0;
       place_sync_q      <= capturing_i && sync_now;
       place_block_end_q <= capturing_i && block_end;
@@ -487,7 +520,7 @@ module pd_packer #(
     end
     place_offset_q         <= place_offset;
     place_sync_record_q    <= sync_record;
-    place_pad_q            <= pad;
+    place_pad_q            <= pad || line_pad;
     place_pad_bytes_q      <= pad_bytes;
     place_end_q            <= end_last;
     place_base_q           <= place_base;

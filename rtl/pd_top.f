@@ -37,6 +37,8 @@ rtl/pd_trace_path.sv
 rtl/pd_packer.sv
 rtl/pd_trace_ring.sv
 rtl/pd_trace_buffer.sv
+rtl/pd_axi_drain_regs.sv
+rtl/pd_axi_drain.sv
 rtl/pd_stats_pkg.sv
 rtl/pd_topk.sv
 rtl/pd_hotrow.sv

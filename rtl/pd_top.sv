@@ -101,6 +101,19 @@ module pd_top #(
   logic                         trigger_event;
   logic                         done_event;
 
+  // staging for the drain
+  logic                         capture_start;
+  logic                         open_dirty;
+  logic                         clamped;
+  logic                         fifo_mode;
+  logic [17:0]                  ring_blocks;
+  logic                         stage_req;
+  logic [19:0]                  stage_line;
+  logic                         stage_grant;
+  logic [511:0]                 stage_data;
+  logic                         packer_hold;
+  logic                         packer_flush;
+
   logic [NumSubch-1:0][3:0] skid_drop_inc;
 
   // unit register windows and interrupt events
@@ -284,6 +297,8 @@ module pd_top #(
     .codec_i          (ctrl.codec),
     .trigger_settled_i(trigger_settled),
     .discard_i        (discard),
+    .hold_i           (packer_hold),
+    .flush_i          (packer_flush),
     .lines_o          (packer_lines),
     .open_line_o      (packer_open_line),
     .records_o        (packer_records),
@@ -305,6 +320,8 @@ module pd_top #(
     .rst_ni         (rst_ni),
     .ctrl_i         (ctrl),
     .pretrig_depth_i(pretrig_depth),
+    .fifo_mode_i    (fifo_mode),
+    .ring_blocks_i  (ring_blocks),
     .lines_i        (packer_lines),
     .open_line_i    (packer_open_line),
     .line_pos_i     (packer_line_pos),
@@ -316,6 +333,7 @@ module pd_top #(
     .trigger_count_i(packer_trigger_count),
     .trigger_pos_i  (packer_trigger_pos),
     .records_i      (packer_records),
+    .start_o        (capture_start),
     .capturing_o    (capturing),
     .trigger_settled_o(trigger_settled),
     .discard_o      (discard),
@@ -327,13 +345,66 @@ module pd_top #(
     .done_o         (done),
     .wrapped_o      (wrapped),
     .frozen_o       (frozen),
+    .open_dirty_o   (open_dirty),
+    .clamped_o      (clamped),
     .write_line_o   (write_line),
     .oldest_line_o  (oldest_line),
     .trig_line_o    (trig_line),
     .trig_count_o   (trig_count),
     .trigger_event_o(trigger_event),
-    .done_event_o   (done_event)
+    .done_event_o   (done_event),
+    .stage_req_i    (stage_req),
+    .stage_line_i   (stage_line),
+    .stage_grant_o  (stage_grant),
+    .stage_data_o   (stage_data)
   );
+
+  // AXI drain
+  if (Cfg.HasAxiDrain) begin : g_drain
+    pd_axi_drain #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+    ) u_drain (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ureg_req_i       (unit_req[UnitDrain]),
+      .ureg_rsp_o       (unit_rsp[UnitDrain]),
+      .axi_mode_i       (ctrl.axi_mode),
+      .start_i          (capture_start),
+      .capturing_i      (capturing),
+      .write_line_i     (write_line),
+      .open_dirty_i     (open_dirty),
+      .clamped_i        (clamped),
+      .fifo_mode_o      (fifo_mode),
+      .ring_blocks_o    (ring_blocks),
+      .stage_req_o      (stage_req),
+      .stage_line_o     (stage_line),
+      .stage_grant_i    (stage_grant),
+      .stage_data_i     (stage_data),
+      .hold_o           (packer_hold),
+      .flush_o          (packer_flush),
+      .axi_req_o        (axi_req_o),
+      .axi_rsp_i        (axi_rsp_i),
+      .error_event_o    (drain_error),
+      .threshold_event_o(ring_threshold)
+    );
+  end else begin : g_no_drain
+    assign axi_req_o           = '0;
+    assign unit_rsp[UnitDrain] = '{hit: 1'b1, rdata: '0};
+    assign drain_error         = 1'b0;
+    assign ring_threshold      = 1'b0;
+    assign fifo_mode           = 1'b0;
+    assign ring_blocks         = '0;
+    assign stage_req           = 1'b0;
+    assign stage_line          = '0;
+    assign packer_hold         = 1'b0;
+    assign packer_flush        = 1'b0;
+
+    logic unused_drain;
+    assign unused_drain = ^{axi_rsp_i, unit_req[UnitDrain], capture_start, open_dirty, clamped,
+                            stage_grant, stage_data};
+  end
 
   // registers
   pd_regs #(
@@ -385,17 +456,9 @@ module pd_top #(
     .irq_o           (irq_o)
   );
 
-  // drain not built yet
-  assign axi_req_o = '0;
-
-  // windows of units not built yet hold no register
-  assign unit_rsp[UnitDrain]     = '0;
-  assign drain_error             = 1'b0;
-  assign ring_threshold          = 1'b0;
-
-  // unused until the statistics and drain are built
+  // the trace path decodes its window itself
   logic unused;
-  assign unused = ^{axi_rsp_i, unit_req[UnitTracePath], unit_req[UnitDrain]};
+  assign unused = ^{unit_req[UnitTracePath]};
 
 `ifndef SYNTHESIS
   initial begin

@@ -8,6 +8,8 @@ module pd_trace_buffer #(
   /* verilator lint_on SYNCASYNCNET */
   input  pd_pkg::pd_ctrl_t                             ctrl_i,
   input  logic             [                     23:0] pretrig_depth_i,
+  input  logic                                         fifo_mode_i,
+  input  logic             [                     17:0] ring_blocks_i,
   input  pd_pkg::pd_line_t [pd_pkg::LinesPerClock-1:0] lines_i,
   input  pd_pkg::pd_line_t                             open_line_i,
   input  logic             [                      5:0] line_pos_i,
@@ -19,6 +21,7 @@ module pd_trace_buffer #(
   input  logic             [                     31:0] trigger_count_i,
   input  logic             [                      5:0] trigger_pos_i,
   input  logic             [                     31:0] records_i,
+  output logic                                         start_o,
   output logic                                         capturing_o,
   output logic                                         trigger_settled_o,
   output logic                                         discard_o,
@@ -30,12 +33,18 @@ module pd_trace_buffer #(
   output logic                                         done_o,
   output logic                                         wrapped_o,
   output logic                                         frozen_o,
+  output logic                                         open_dirty_o,
+  output logic                                         clamped_o,
   output logic             [                     19:0] write_line_o,
   output logic             [                     19:0] oldest_line_o,
   output logic             [                     19:0] trig_line_o,
   output logic             [                     31:0] trig_count_o,
   output logic                                         trigger_event_o,
-  output logic                                         done_event_o
+  output logic                                         done_event_o,
+  input  logic                                         stage_req_i,
+  input  logic             [                     19:0] stage_line_i,
+  output logic                                         stage_grant_o,
+  output logic             [                    511:0] stage_data_o
 );
 
   import pd_pkg::*;
@@ -77,6 +86,9 @@ module pd_trace_buffer #(
     .rst_ni           (rst_ni),
     .capture_i        (ctrl_i.capture),
     .trigger_mode_i   (ctrl_i.mode),
+    .axi_mode_i       (ctrl_i.axi_mode),
+    .fifo_mode_i      (fifo_mode_i),
+    .ring_blocks_i    (ring_blocks_i),
     .pretrig_depth_i  (pretrig_depth_i),
     .closed_i         (closed),
     .open_valid_i     (open_line_i.valid),
@@ -89,6 +101,7 @@ module pd_trace_buffer #(
     .trigger_count_i  (trigger_count_i),
     .trigger_pos_i    (trigger_pos_i),
     .records_i        (records_i),
+    .start_o          (start_o),
     .capturing_o      (capturing_o),
     .write_enable_o   (write_enable),
     .discard_o        (discard_o),
@@ -97,6 +110,8 @@ module pd_trace_buffer #(
     .done_o           (done_o),
     .wrapped_o        (wrapped_o),
     .frozen_o         (frozen_o),
+    .open_dirty_o     (open_dirty_o),
+    .clamped_o        (clamped_o),
     .write_line_o     (write_line_o),
     .oldest_line_o    (oldest_line_o),
     .trig_line_o      (trig_line_o),
@@ -188,6 +203,35 @@ module pd_trace_buffer #(
     end
   end
 
+  // drain reads of staged lines, in banks that nothing else uses this clock
+  line_index_t stage_line;
+  bank_t stage_bank;
+  bank_t stage_bank_q;
+  logic stage_grant;
+  logic [BufferBanks-1:0] bank_stage;
+
+  assign stage_line = stage_line_i[LineIndexWidth-1:0];
+  assign stage_bank = stage_line[BankWidth-1:0];
+  assign stage_grant = stage_req_i && !packer_hit[stage_bank] && !pending_hit[stage_bank] &&
+      !bank_read[stage_bank];
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BufferBanks; bank++) begin
+      bank_stage[bank] = stage_grant && stage_bank == bank_t'(bank);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_bank_q <= '0;
+    end else if (stage_grant) begin
+      stage_bank_q <= stage_bank;
+    end
+  end
+
+  assign stage_grant_o = stage_grant;
+  assign stage_data_o  = bank_rdata[stage_bank_q];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q      <= ReadIdle;
@@ -240,15 +284,22 @@ module pd_trace_buffer #(
 
   // line numbers wrap at the buffer size; only capture and mode are read from CTRL
   logic unused_inputs;
-  assign unused_inputs = ^{rd_line_i[19:LineIndexWidth], ctrl_i};
+  assign unused_inputs = ^{rd_line_i[19:LineIndexWidth], stage_line_i[19:LineIndexWidth], ctrl_i};
 
   // banks
 
   for (genvar bank = 0; bank < BufferBanks; bank++) begin : g_bank
     bank_addr_t address;
 
-    assign address = bank_read[bank] ? read_line[LineIndexWidth-1:BankWidth] :
-        bank_line[bank][LineIndexWidth-1:BankWidth];
+    always_comb begin
+      if (bank_read[bank]) begin
+        address = read_line[LineIndexWidth-1:BankWidth];
+      end else if (bank_stage[bank]) begin
+        address = stage_line[LineIndexWidth-1:BankWidth];
+      end else begin
+        address = bank_line[bank][LineIndexWidth-1:BankWidth];
+      end
+    end
 
     pd_sram_1p #(
       .Depth(BankDepth),
@@ -256,7 +307,7 @@ module pd_trace_buffer #(
     ) u_sram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (bank_read[bank] || bank_write[bank]),
+      .req_i  (bank_read[bank] || bank_write[bank] || bank_stage[bank]),
       .we_i   (bank_write[bank]),
       .addr_i (address),
       .wdata_i(bank_data[bank]),
@@ -337,6 +388,11 @@ module pd_trace_buffer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     read_q == ReadIdle && rd_req_i && !read_issue |-> read_busy)
   else $error("pd_trace_buffer: line copy delayed without a bank conflict");
+
+  ap_stage_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage_grant |-> !bank_write[stage_bank] && !bank_read[stage_bank])
+  else $error("pd_trace_buffer: staged-line read meets another access of bank %0d", stage_bank);
 
   ap_read_line_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

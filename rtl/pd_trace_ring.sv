@@ -8,6 +8,9 @@ module pd_trace_ring #(
   /* verilator lint_on SYNCASYNCNET */
   input  logic        capture_i,
   input  logic        trigger_mode_i,
+  input  logic        axi_mode_i,
+  input  logic        fifo_mode_i,
+  input  logic [17:0] ring_blocks_i,
   input  logic [23:0] pretrig_depth_i,
   input  logic [ 1:0] closed_i,
   input  logic        open_valid_i,
@@ -20,6 +23,7 @@ module pd_trace_ring #(
   input  logic [31:0] trigger_count_i,
   input  logic [ 5:0] trigger_pos_i,
   input  logic [31:0] records_i,
+  output logic        start_o,
   output logic        capturing_o,
   output logic        write_enable_o,
   output logic        discard_o,
@@ -28,6 +32,8 @@ module pd_trace_ring #(
   output logic        done_o,
   output logic        wrapped_o,
   output logic        frozen_o,
+  output logic        open_dirty_o,
+  output logic        clamped_o,
   output logic [19:0] write_line_o,
   output logic [19:0] oldest_line_o,
   output logic [19:0] trig_line_o,
@@ -64,6 +70,7 @@ module pd_trace_ring #(
   logic capture_q;
   logic capturing_q;
   logic trigger_mode_q;
+  logic fifo_q;
   logic [23:0] depth_q;
   logic start;
   logic software_stop;
@@ -82,7 +89,7 @@ module pd_trace_ring #(
   // capture are compared a clock ahead and the write enable stays shallow.
   assign start          = capture_i && !capture_q && !capturing_q;
   assign software_stop  = capturing_q && !capture_i;
-  assign full_stop      = capturing_q && !trigger_mode_q && block_end_i && last_block_q;
+  assign full_stop      = capturing_q && !trigger_mode_q && !fifo_q && block_end_i && last_block_q;
   assign freeze         = capturing_q && armed_q && block_start_i && next_is_stop_q;
   assign write_enable   = capturing_q && !freeze;
   assign commit_start   = write_enable && block_start_i;
@@ -99,6 +106,7 @@ module pd_trace_ring #(
       capture_q      <= 1'b0;
       capturing_q    <= 1'b0;
       trigger_mode_q <= 1'b0;
+      fifo_q         <= 1'b0;
       depth_q        <= '0;
       done_q         <= 1'b0;
       frozen_q       <= 1'b0;
@@ -110,7 +118,8 @@ module pd_trace_ring #(
       ended_q      <= software_stop || full_stop || freeze;
       if (start) begin
         capturing_q    <= 1'b1;
-        trigger_mode_q <= trigger_mode_i;
+        trigger_mode_q <= trigger_mode_i && !(axi_mode_i && fifo_mode_i);
+        fifo_q         <= axi_mode_i && fifo_mode_i;
         depth_q        <= pretrig_depth_i;
         done_q         <= 1'b0;
         frozen_q       <= 1'b0;
@@ -119,6 +128,34 @@ module pd_trace_ring #(
         done_q      <= 1'b1;
         frozen_q    <= freeze;
       end
+    end
+  end
+
+  // Blocks of the ring that capture fills, and blocks within reach of the
+  // table. In AXI mode the ring is in memory, and the table still covers only
+  // the on-chip buffer's blocks. A zero ring size stops the drain, so the
+  // ring then keeps the on-chip length.
+  seq_t end_blocks_q;
+  seq_t end_last_q;
+  seq_t reach_last_q;
+  seq_t reach_blocks_q;
+  logic memory_ring;
+  logic memory_short;
+
+  assign memory_ring  = axi_mode_i && ring_blocks_i != '0;
+  assign memory_short = memory_ring && 32'(ring_blocks_i) < NumBlocks;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_blocks_q   <= seq_t'(NumBlocks);
+      end_last_q     <= seq_t'(NumBlocks - 1);
+      reach_blocks_q <= seq_t'(NumBlocks);
+      reach_last_q   <= seq_t'(NumBlocks - 1);
+    end else if (start) begin
+      end_blocks_q   <= memory_ring ? seq_t'(ring_blocks_i) : seq_t'(NumBlocks);
+      end_last_q     <= memory_ring ? seq_t'(ring_blocks_i) - 1'b1 : seq_t'(NumBlocks - 1);
+      reach_blocks_q <= memory_short ? seq_t'(ring_blocks_i) : seq_t'(NumBlocks);
+      reach_last_q   <= memory_short ? seq_t'(ring_blocks_i) - 1'b1 : seq_t'(NumBlocks - 1);
     end
   end
 
@@ -131,14 +168,14 @@ module pd_trace_ring #(
   count_t [NumBlocks-1:0] start_count_q;
   logic block_wraps;
 
-  assign block_wraps = block_seq_i >= seq_t'(NumBlocks);
+  assign block_wraps = block_seq_i >= reach_blocks_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_block_q   <= 1'b0;
       next_is_stop_q <= 1'b0;
     end else begin
-      last_block_q   <= started_q && newest_q == seq_t'(NumBlocks - 1);
+      last_block_q   <= started_q && newest_q == end_last_q;
       next_is_stop_q <= started_q && newest_q + 1'b1 == stop_block_q;
     end
   end
@@ -158,7 +195,7 @@ module pd_trace_ring #(
       started_q <= 1'b1;
       newest_q  <= block_seq_i;
       if (block_wraps) begin
-        oldest_q  <= block_seq_i - seq_t'(NumBlocks - 1);
+        oldest_q  <= block_seq_i - reach_last_q;
         wrapped_q <= 1'b1;
       end
     end
@@ -206,6 +243,9 @@ module pd_trace_ring #(
   logic   behind_q;
   seq_t   oldest_seen_q;
   logic   round_clean;
+  count_t protect_count_q;
+  logic   short_q;
+  logic   clamped_q;
 
   assign protect_next = protect_q + 1'b1;
   assign round_clean  = !advance_q && !behind_q;
@@ -231,6 +271,9 @@ module pd_trace_ring #(
       advance_q        <= 1'b0;
       behind_q         <= 1'b0;
       oldest_seen_q    <= '0;
+      protect_count_q  <= '0;
+      short_q          <= 1'b0;
+      clamped_q        <= 1'b0;
     end else if (start) begin
       triggered_q      <= 1'b0;
       trig_count_q     <= '0;
@@ -247,6 +290,8 @@ module pd_trace_ring #(
       final_round_q    <= 1'b0;
       advance_q        <= 1'b0;
       behind_q         <= 1'b0;
+      short_q          <= 1'b0;
+      clamped_q        <= 1'b0;
     end else begin
       trigger_event_q  <= commit_trigger;
       // A clock late, so it never counts records packed behind the trigger
@@ -263,17 +308,20 @@ module pd_trace_ring #(
 
       case (round_q)
         RoundRead: begin
-          round_q       <= RoundCompare;
-          next_count_q  <= start_count_q[protect_next[BlockIndexWidth-1:0]];
-          next_ok_q     <= started_q && $signed(newest_q - protect_next) >= 0;
-          target_q      <= triggered_q ? protect_target_q : records_target_q;
-          final_round_q <= settling_q;
+          round_q         <= RoundCompare;
+          next_count_q    <= start_count_q[protect_next[BlockIndexWidth-1:0]];
+          protect_count_q <= start_count_q[protect_q[BlockIndexWidth-1:0]];
+          next_ok_q       <= started_q && $signed(newest_q - protect_next) >= 0;
+          target_q        <= triggered_q ? protect_target_q : records_target_q;
+          final_round_q   <= settling_q;
         end
         RoundCompare: begin
           round_q       <= RoundStep;
           advance_q     <= next_ok_q && $signed(target_q - next_count_q) >= 0;
           behind_q      <= $signed(protect_q - oldest_q) < 0;
           oldest_seen_q <= oldest_q;
+          // the kept block starts after the target only when older blocks were dropped
+          short_q       <= wrapped_q && $signed(target_q - protect_count_q) < 0;
         end
         default: begin
           round_q <= RoundRead;
@@ -286,7 +334,8 @@ module pd_trace_ring #(
             settling_q   <= 1'b0;
             settled_q    <= 1'b1;
             armed_q      <= 1'b1;
-            stop_block_q <= protect_q + seq_t'(NumBlocks);
+            stop_block_q <= protect_q + end_blocks_q;
+            clamped_q    <= short_q;
           end
         end
       endcase
@@ -334,6 +383,9 @@ module pd_trace_ring #(
   assign done_o            = done_q;
   assign wrapped_o         = wrapped_q;
   assign frozen_o          = frozen_q;
+  assign start_o           = start;
+  assign open_dirty_o      = open_dirty_q;
+  assign clamped_o         = clamped_q;
   assign write_line_o      = 20'(fill_line_q + LineIndexWidth'(!capturing_q && open_dirty_q));
   assign oldest_line_o     = 20'({oldest_q[BlockIndexWidth-1:0], LinePosWidth'(0)});
   assign trig_line_o       = 20'(trig_line_q);
@@ -349,7 +401,7 @@ module pd_trace_ring #(
 
   ap_full_stop_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    capturing_q && block_end_i |-> last_block_q == (block_seq_i == seq_t'(NumBlocks - 1)))
+    capturing_q && block_end_i |-> last_block_q == (block_seq_i == end_last_q))
   else $error("pd_trace_ring: last block of the buffer misjudged at block %0d", block_seq_i);
 
   ap_freeze_exact :
@@ -399,7 +451,8 @@ module pd_trace_ring #(
   else $error("pd_trace_ring: trigger not settled within 15 clocks");
 
   ap_full_stop_first_lap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) capturing_q && !trigger_mode_q |-> !block_wraps || !block_start_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    capturing_q && !trigger_mode_q && !fifo_q |-> block_seq_i < end_blocks_q || !block_start_i)
   else $error("pd_trace_ring: stop mode wrote past the end of the buffer");
 `endif
 

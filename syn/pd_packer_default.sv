@@ -60,6 +60,8 @@ module pd_packer_default (
     .codec_i          (codec_q),
     .trigger_settled_i(trigger_settled_q),
     .discard_i        (discard_q),
+    .hold_i           (1'b0),
+    .flush_i          (1'b0),
     .lines_o          (lines_o),
     .open_line_o      (open_line_o),
     .records_o        (records_o),

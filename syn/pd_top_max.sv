@@ -10,13 +10,15 @@ module pd_top_max
   output logic                                     trig_o,
   input  pd_apb_req_t                              apb_req_i,
   output pd_apb_rsp_t                              apb_rsp_o,
-  output pd_axi_req_t                              axi_req_o,
-  input  pd_axi_rsp_t                              axi_rsp_i,
+  output pd_axi_req512_t                           axi_req_o,
+  input  pd_axi_rsp512_t                           axi_rsp_i,
   output logic                                     irq_o
 );
 
   pd_top #(
-    .Cfg(PdMaxCfg)
+    .Cfg      (PdMaxCfg),
+    .axi_req_t(pd_axi_req512_t),
+    .axi_rsp_t(pd_axi_rsp512_t)
   ) u_top (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),

@@ -1,12 +1,16 @@
 module tb_top_min;
   tb_top #(
-    .Cfg(pd_pkg::PdMinCfg)
+    .Cfg      (pd_pkg::PdMinCfg),
+    .axi_req_t(pd_pkg::pd_axi_req128_t),
+    .axi_rsp_t(pd_pkg::pd_axi_rsp128_t)
   ) tb ();
 endmodule
 
 module tb_top_max;
   tb_top #(
-    .Cfg(pd_pkg::PdMaxCfg)
+    .Cfg      (pd_pkg::PdMaxCfg),
+    .axi_req_t(pd_pkg::pd_axi_req512_t),
+    .axi_rsp_t(pd_pkg::pd_axi_rsp512_t)
   ) tb ();
 endmodule
 

@@ -85,6 +85,8 @@ module tb_buffer #(
     .codec_i          (ctrl.codec),
     .trigger_settled_i(trigger_settled),
     .discard_i        (discard),
+    .hold_i           (1'b0),
+    .flush_i          (1'b0),
     .lines_o          (lines),
     .open_line_o      (open_line),
     .records_o        (records),
@@ -105,6 +107,8 @@ module tb_buffer #(
     .rst_ni           (rst_n),
     .ctrl_i           (ctrl),
     .pretrig_depth_i  (pretrig_depth),
+    .fifo_mode_i      (1'b0),
+    .ring_blocks_i    (18'd0),
     .lines_i          (lines),
     .open_line_i      (open_line),
     .line_pos_i       (line_pos),
@@ -116,6 +120,7 @@ module tb_buffer #(
     .trigger_count_i  (trigger_count),
     .trigger_pos_i    (trigger_pos),
     .records_i        (records),
+    .start_o          (),
     .capturing_o      (capturing),
     .trigger_settled_o(trigger_settled),
     .discard_o        (discard),
@@ -127,12 +132,18 @@ module tb_buffer #(
     .done_o           (done),
     .wrapped_o        (wrapped),
     .frozen_o         (frozen),
+    .open_dirty_o     (),
+    .clamped_o        (),
     .write_line_o     (write_line),
     .oldest_line_o    (oldest_line),
     .trig_line_o      (trig_line),
     .trig_count_o     (trig_count),
     .trigger_event_o  (trigger_event),
-    .done_event_o     (done_event)
+    .done_event_o     (done_event),
+    .stage_req_i      (1'b0),
+    .stage_line_i     (20'd0),
+    .stage_grant_o    (),
+    .stage_data_o     ()
   );
 
   // error count
