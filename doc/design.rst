@@ -240,7 +240,31 @@ pd_trace_buffer
   Sixteen banks of ``pd_sram_1p``, ring pointers, block table, capture modes,
   trigger and pre-trigger handling, and the APB line readout. The three closed
   lines and the open line of a clock are consecutive lines of one block, so
-  they fall in four different banks.
+  they fall in four different banks. In AXI mode the same banks stage closed
+  lines for the drain, which reads one line per clock in any bank that no
+  write or APB copy uses in that clock. The ring control then takes the ring
+  length from the memory ring, while the block table, which covers only the
+  on-chip blocks, bounds the pre-trigger reach.
+
+pd_axi_drain
+  Writes the staged lines to the memory ring. Every clock the issue stage
+  chooses one burst from the staged lines that are not yet issued: the rest
+  of the current 16-beat slot when that many are staged, or fewer while it
+  flushes. The burst's line count enters a 32-entry table that the line reads
+  and the B channel follow with pointers of their own, and its AW enters a
+  two-entry FIFO, so issue never waits for a response and up to 32 bursts
+  overlap. Line reads follow the issued bursts in order into a four-line
+  buffer run on credits, and the W stage cuts each line into beats. The free
+  space of the fifo mode is registered, and the lines issued in the clock
+  before are taken off it, which keeps the issue decision to one compare. The
+  hold starts 64 lines short of a full SRAM, which covers the packer's
+  pipeline at three lines per clock and the register on the hold itself.
+  ``pd_axi_drain_regs`` holds the drain's window.
+
+  The timeout's pad is placed by the packer's loop, between bundles, as a pad
+  of the bytes left to the line end (the block limit modulo 64), so the
+  loop's line and block accounting stays exact, and a pad that reaches the
+  block end ends the block like any other.
 
 pd_regs
   The APB4 subordinate, registers, counters and interrupts.
@@ -443,11 +467,6 @@ pd_trigger
   condition stage of step ``n`` already fill those three clocks. Nothing that
   depends on the factor can therefore be placed earlier than the clock before
   the loop.
-
-Planned units
--------------
-
-The AXI drain is not built in this revision.
 
 Compression budget
 ------------------

@@ -1740,8 +1740,8 @@ Timeout while the packer is inside a bundle      the open line is padded once th
 Timeout and end of capture in one clock          one flush, to the end of capture
 End of capture with bursts outstanding           the tail is sent, ``busy`` stays 1 until every
                                                  response is in
-``READ_PTR`` written during capture              the fifo mode sees the new value from the next
-                                                 clock
+``READ_PTR`` written during capture              the fifo mode sees the new value from the second
+                                                 clock after the write
 ``TIMEOUT`` or ``THRESHOLD`` written during      the new value applies from the next clock
 capture
 ``CTRL.axi_mode`` written during capture         no effect until the next capture start

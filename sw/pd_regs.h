@@ -402,4 +402,41 @@
 #define PD_CODEC_CMDS(subch)               (0x2420u + 4u * (unsigned)(subch))
 #define PD_CODEC_BYTES(subch)              (0x2440u + 4u * (unsigned)(subch))
 
+/* AXI drain: ring in system memory and drain status */
+#define PD_DRAIN_BASE                      0x4000u
+#define PD_DRAIN_CTRL                      (PD_DRAIN_BASE + 0x00u)
+#define PD_DRAIN_CTRL_FIFO_MASK            0x00000001u
+#define PD_RING_BASE_LO                    (PD_DRAIN_BASE + 0x04u)
+#define PD_RING_BASE_LO_MASK               0xFFFFF000u
+#define PD_RING_BASE_HI                    (PD_DRAIN_BASE + 0x08u)
+#define PD_RING_BASE_HI_MASK               0x0000FFFFu
+#define PD_RING_SIZE                       (PD_DRAIN_BASE + 0x0Cu)
+#define PD_RING_SIZE_MASK                  0x3FFFF000u
+#define PD_WRITE_PTR                       (PD_DRAIN_BASE + 0x10u)
+#define PD_READ_PTR                        (PD_DRAIN_BASE + 0x14u)
+#define PD_RING_PTR_OFFSET_SHIFT           0u
+#define PD_RING_PTR_OFFSET_MASK            0x3FFFFFFFu
+#define PD_RING_PTR_LAP_MASK               0x80000000u
+#define PD_READ_PTR_MASK                   0xBFFFFFC0u
+#define PD_DRAIN_TIMEOUT                   (PD_DRAIN_BASE + 0x18u)
+#define PD_DRAIN_TIMEOUT_MASK              0x00FFFFFFu
+#define PD_DRAIN_THRESHOLD                 (PD_DRAIN_BASE + 0x1Cu)
+#define PD_DRAIN_THRESHOLD_MASK            0x3FFFFFC0u
+#define PD_DRAIN_STATUS                    (PD_DRAIN_BASE + 0x20u)
+#define PD_DRAIN_STATUS_BUSY_MASK          0x00000001u
+#define PD_DRAIN_STATUS_ERROR_MASK         0x00000002u
+#define PD_DRAIN_STATUS_RESP_SHIFT         2u
+#define PD_DRAIN_STATUS_RESP_MASK          0x0000000Cu
+#define PD_DRAIN_STATUS_SIZE_ERROR_MASK    0x00000010u
+#define PD_DRAIN_STATUS_CLAMPED_MASK       0x00000020u
+#define PD_DRAIN_STATUS_WAITING_MASK       0x00000040u
+#define PD_DRAIN_STATUS_WRAPPED_MASK       0x00000080u
+#define PD_DRAIN_STATUS_HELD_MASK          0x00000100u
+#define PD_DRAIN_OUTSTANDING               (PD_DRAIN_BASE + 0x24u)
+#define PD_DRAIN_OUTSTANDING_MASK          0x0000003Fu
+#define PD_DRAIN_ERROR_PTR                 (PD_DRAIN_BASE + 0x28u)
+#define PD_DRAIN_LINES_SENT                (PD_DRAIN_BASE + 0x2Cu)
+/* counter, cleared by writing any value */
+#define PD_DRAIN_HOLD_CLOCKS               (PD_DRAIN_BASE + 0x30u)
+
 #endif
