@@ -1,5 +1,7 @@
 module tb_top #(
-  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg,
+  parameter type axi_req_t = pd_pkg::pd_axi_req_t,
+  parameter type axi_rsp_t = pd_pkg::pd_axi_rsp_t
 );
   import pd_pkg::*;
   import pd_tb_pkg::*;
@@ -44,12 +46,14 @@ module tb_top #(
   logic        trig_out;
   pd_apb_req_t apb_req;
   pd_apb_rsp_t apb_rsp;
-  pd_axi_req_t axi_req;
-  pd_axi_rsp_t axi_rsp;
+  axi_req_t    axi_req;
+  axi_rsp_t    axi_rsp;
   logic        irq;
 
   pd_top #(
-    .Cfg(Cfg)
+    .Cfg      (Cfg),
+    .axi_req_t(axi_req_t),
+    .axi_rsp_t(axi_rsp_t)
   ) dut (
     .clk_i         (clk),
     .rst_ni        (rst_ni),
@@ -3717,6 +3721,141 @@ module tb_top #(
     pd_dpi_dec_free(block_dec);
   endtask
 
+  // drain smoke test: an always-ready memory that answers every burst OKAY
+  localparam int AxiBeatBytes = $bits(axi_req.w.data) / 8;
+  localparam logic [15:0] RegDrainBaseLo = 16'h4004;
+  localparam logic [15:0] RegDrainBaseHi = 16'h4008;
+  localparam logic [15:0] RegDrainSize = 16'h400C;
+  localparam logic [15:0] RegDrainWritePtr = 16'h4010;
+  localparam logic [15:0] RegDrainTimeout = 16'h4018;
+  localparam logic [15:0] RegDrainStatus = 16'h4020;
+  localparam logic [15:0] RegDrainOutstanding = 16'h4024;
+  localparam logic [15:0] RegDrainLinesSent = 16'h402C;
+
+  bit axi_mem_on;
+  line_t axi_mem[longint unsigned];
+  longint unsigned axi_aw_addr[$];
+  int axi_aw_beats[$];
+  logic [$bits(axi_req.w.data)-1:0] axi_w_data[$];
+  int axi_b_due;
+  longint unsigned axi_bursts;
+
+  always @(posedge clk) begin
+    if (!rst_ni || !axi_mem_on) begin
+      axi_aw_addr.delete();
+      axi_aw_beats.delete();
+      axi_w_data.delete();
+      axi_b_due = 0;
+      axi_rsp.aw_ready <= 1'b0;
+      axi_rsp.w_ready <= 1'b0;
+      axi_rsp.b_valid <= 1'b0;
+    end else begin
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        axi_aw_addr.push_back(longint'(axi_req.aw.addr));
+        axi_aw_beats.push_back(int'(axi_req.aw.len) + 1);
+      end
+      if (axi_req.w_valid && axi_rsp.w_ready) axi_w_data.push_back(axi_req.w.data);
+      if (axi_rsp.b_valid && axi_req.b_ready) axi_b_due--;
+      while (axi_aw_addr.size() != 0 && axi_w_data.size() >= axi_aw_beats[0]) begin
+        longint unsigned address;
+        address = axi_aw_addr.pop_front();
+        for (int beat = axi_aw_beats.pop_front(); beat > 0; beat--) begin
+          longint unsigned line_address;
+          line_address = address / 64;
+          if (!axi_mem.exists(line_address)) axi_mem[line_address] = '0;
+          axi_mem[line_address][8*(address%64)+:$bits(axi_req.w.data)] = axi_w_data.pop_front();
+          address += AxiBeatBytes;
+        end
+        axi_b_due++;
+        axi_bursts++;
+      end
+      axi_rsp.aw_ready <= 1'b1;
+      axi_rsp.w_ready <= 1'b1;
+      axi_rsp.b_valid <= axi_b_due > 0;
+      axi_rsp.b.id <= '0;
+      axi_rsp.b.resp <= 2'b00;
+    end
+  end
+
+  function automatic longint unsigned drain_lines(logic [31:0] pointer);
+    return longint'(pointer[29:0]) / 64;
+  endfunction
+
+  task automatic run_axi_smoke();
+    localparam longint unsigned RingBase = 64'h0000_0012_4000_0000;
+    localparam int RingBytes = 1 << 20;
+    logic [31:0] value;
+    longint unsigned lines;
+    longint unsigned produced;
+    int new_errors;
+    int waited;
+    check(Cfg.HasAxiDrain, "the build has no AXI drain");
+    traffic = TrafficRandom;
+    density = 30;
+    max_per_clock = 5;
+    skid_limit = SkidSafeLimit;
+    shadow_on = 1'b1;
+    axi_mem_on = 1'b1;
+    apb_write(RegDrainBaseLo, RingBase[31:0]);
+    apb_write(RegDrainBaseHi, 32'(RingBase >> 32));
+    apb_write(RegDrainSize, 32'(RingBytes));
+    apb_write(RegDrainTimeout, 32'd200);
+    begin_capture(32'(1 << CtrlAxiMode));
+    repeat (1500) @(posedge clk);
+
+    // a quiet tap: the timeout pads the open line and sends every line
+    traffic = TrafficIdle;
+    drain();
+    repeat (400) @(posedge clk);
+    produced = monitor_lines;
+    apb_read(RegDrainWritePtr, value);
+    check(drain_lines(value) == produced && !open_line_used(),
+          $sformatf("after the timeout WRITE_PTR covers %0d lines, the packer closed %0d (open line %s)",
+                    drain_lines(value), produced, open_line_used() ? "holds records" : "empty"));
+
+    traffic = TrafficRandom;
+    repeat (1500) @(posedge clk);
+    end_capture();
+    check_capture_registers();
+    waited = 0;
+    do begin
+      apb_read(RegDrainStatus, value);
+      waited++;
+    end while (value[0] && waited < 2000);
+    check(!value[0] && !value[1], $sformatf("DRAIN_STATUS 0x%08h after the tail was sent", value));
+    expect_reg(RegDrainOutstanding, 32'h0, '1, "OUTSTANDING");
+    apb_read(RegDrainWritePtr, value);
+    lines = drain_lines(value);
+    produced = monitor_lines + (open_line_used() ? 1 : 0);
+    check(lines == produced || (lines == produced + 1 && open_pending),
+          $sformatf("WRITE_PTR covers %0d lines, the packer wrote %0d", lines, produced));
+    expect_reg(RegDrainLinesSent, 32'(lines), '1, "LINES_SENT");
+    $display("axi smoke: %0d lines in memory, %0d bursts", lines, axi_bursts);
+
+    // read the ring back, compare it with the packer's lines and decode it
+    pd_dpi_dec_begin(buf_dec, 1, 1, capture_offset);
+    pd_dpi_dec_reference(buf_dec, capture_reference);
+    for (longint unsigned i = 0; i < lines; i++) begin
+      line_t data;
+      longint unsigned line_address;
+      line_address = (RingBase / 64) + i;
+      data = axi_mem.exists(line_address) ? axi_mem[line_address] : '0;
+      check(axi_mem.exists(line_address), $sformatf("ring line %0d was never written", i));
+      if (shadow.exists(i) && shadow[i] != data) begin
+        check(1'b0, $sformatf("ring line %0d differs from the packer's line", i));
+      end
+      if (i == lines - 1) new_errors = pd_dpi_dec_tail(buf_dec, data);
+      else new_errors = pd_dpi_dec_line(buf_dec, data);
+      check(new_errors == 0, $sformatf("ring decoder: %0d errors in line %0d", new_errors, i));
+    end
+    new_errors = pd_dpi_dec_finish(buf_dec, 0, 0);
+    check(new_errors == 0, $sformatf("ring scoreboard: %0d errors", new_errors));
+    pd_dpi_dec_report(buf_dec);
+    check(pd_dpi_dec_count(buf_dec, CountCommands) == pd_dpi_dec_count(mon_dec, CountCommands),
+          "the ring and the monitor decode different numbers of commands");
+    check(pd_dpi_dec_count(mon_dec, CountGaps) == 0, "light traffic into the drain produced gaps");
+  endtask
+
   initial begin
     rst_ni = 1'b1;
     apb_req = '0;
@@ -3778,6 +3917,7 @@ module tb_top #(
       "top_codec_compression": run_compression();
       "top_codec_blocks": run_codec_blocks();
       "top_codec_runs": run_codec_runs();
+      "top_axi_smoke": run_axi_smoke();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 
