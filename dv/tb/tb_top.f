@@ -2,6 +2,7 @@
 dv/tb/pd_tb_pkg.sv
 dv/tb/pd_checker_model_pkg.sv
 dv/tb/pd_host_sched.sv
+dv/tb/tb_axi_mem.sv
 dv/tb/tb_top.sv
 dv/tb/pd_tb_builds.sv
 dv/model/pd_trace_model.c

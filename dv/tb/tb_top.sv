@@ -20,6 +20,43 @@ module tb_top #(
   // wide builds simulate slowly, so their traffic phases are shorter
   localparam int Shorten = (NumSubch > 2) ? NumSubch : 1;
 
+  // AXI channels at the build's data width
+  localparam int AxiWidth = int'(Cfg.AxiDataWidth);
+
+  typedef struct packed {
+    logic [AxiWidth-1:0]   data;
+    logic [AxiWidth/8-1:0] strb;
+    logic                  last;
+  } axi_w_t;
+
+  typedef struct packed {
+    logic [DefAxiIdWidth-1:0] id;
+    logic [AxiWidth-1:0]      data;
+    logic [1:0]               resp;
+    logic                     last;
+  } axi_r_t;
+
+  typedef struct packed {
+    pd_axi_ax_t aw;
+    logic       aw_valid;
+    axi_w_t     w;
+    logic       w_valid;
+    logic       b_ready;
+    pd_axi_ax_t ar;
+    logic       ar_valid;
+    logic       r_ready;
+  } axi_req_t;
+
+  typedef struct packed {
+    logic      aw_ready;
+    logic      w_ready;
+    pd_axi_b_t b;
+    logic      b_valid;
+    logic      ar_ready;
+    axi_r_t    r;
+    logic      r_valid;
+  } axi_rsp_t;
+
   typedef pd_slot_t [7:0] phase_slots_t;
   typedef pd_slot_t [NumSubch-1:0][7:0] bundle_t;
   typedef bit [511:0] line_t;
@@ -44,12 +81,14 @@ module tb_top #(
   logic        trig_out;
   pd_apb_req_t apb_req;
   pd_apb_rsp_t apb_rsp;
-  pd_axi_req_t axi_req;
-  pd_axi_rsp_t axi_rsp;
+  axi_req_t    axi_req;
+  axi_rsp_t    axi_rsp;
   logic        irq;
 
   pd_top #(
-    .Cfg(Cfg)
+    .Cfg      (Cfg),
+    .axi_req_t(axi_req_t),
+    .axi_rsp_t(axi_rsp_t)
   ) dut (
     .clk_i         (clk),
     .rst_ni        (rst_ni),
@@ -63,6 +102,17 @@ module tb_top #(
     .axi_req_o     (axi_req),
     .axi_rsp_i     (axi_rsp),
     .irq_o         (irq)
+  );
+
+  tb_axi_mem #(
+    .req_t    (axi_req_t),
+    .rsp_t    (axi_rsp_t),
+    .DataWidth(AxiWidth)
+  ) axi_mem (
+    .clk_i (clk),
+    .rst_ni(rst_ni),
+    .req_i (axi_req),
+    .rsp_o (axi_rsp)
   );
 
   // clock and clock count
@@ -3720,7 +3770,6 @@ module tb_top #(
   initial begin
     rst_ni = 1'b1;
     apb_req = '0;
-    axi_rsp = '0;
     tap = '0;
     systime = '0;
     systime_load = 1'b0;
