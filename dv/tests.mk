@@ -11,7 +11,7 @@ TEST_TOOLS    ?= verilator sim
 # Verilator models compiles the whole top-level testbench again, which takes
 # about half an hour, so they are left out of the default run; set
 # SIM_ONLY_TOPS empty to run them in Verilator too.
-SIM_ONLY_TOPS ?= tb_top_min tb_top_max tb_top_ts64
+SIM_ONLY_TOPS ?= tb_top_min tb_top_max tb_top_ts64 tb_top_axi128
 test_tools = $(if $(filter $($(1).top),$(SIM_ONLY_TOPS)),$(filter sim,$(TEST_TOOLS)),$(TEST_TOOLS))
 
 # Verilator builds. The maximum build of the top level takes 4 GB to

@@ -23,3 +23,17 @@ module tb_top_ts64;
     .Cfg(wide_cfg())
   ) tb ();
 endmodule
+
+// minimum build with the AXI drain, the only build with a 128-bit drain
+module tb_top_axi128;
+  function automatic pd_pkg::pd_cfg_t drain_cfg();
+    pd_pkg::pd_cfg_t cfg;
+    cfg = pd_pkg::PdMinCfg;
+    cfg.HasAxiDrain = 1'b1;
+    return cfg;
+  endfunction
+
+  tb_top #(
+    .Cfg(drain_cfg())
+  ) tb ();
+endmodule

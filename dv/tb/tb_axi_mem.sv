@@ -13,17 +13,18 @@ module tb_axi_mem #(
 
   localparam int unsigned BeatBytes = DataWidth / 8;
   localparam int unsigned BeatSize = $clog2(BeatBytes);
+  localparam int unsigned SlotBytes = MaxBeats * BeatBytes;
   localparam int unsigned PageBytes = 4096;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] RespSlvErr = 2'b10;
+  localparam logic [3:0] CacheBufferable = 4'b0011;
 
   typedef struct {
     longint unsigned addr;
     int unsigned     len;
-    logic [3:0]      id;
     longint unsigned index;
     longint unsigned clock;
+    bit              early_end;
   } burst_t;
 
   typedef struct {
@@ -36,50 +37,61 @@ module tb_axi_mem #(
     logic [3:0]      id;
     logic [1:0]      resp;
     longint unsigned due;
+    longint unsigned bytes;
   } answer_t;
 
   // settings, written by the test
-  int unsigned           aw_stall_percent;
-  int unsigned           w_stall_percent;
-  int unsigned           b_stall_percent;
-  int unsigned           b_latency_min;
-  int unsigned           b_latency_max;
-  bit                    hold_aw;
-  bit                    hold_w;
-  bit                    hold_b;
-  longint unsigned       ring_base;
-  longint unsigned       ring_size;
-  longint                error_burst;
-  logic            [1:0] error_resp;
+  int unsigned aw_stall_percent;
+  int unsigned w_stall_percent;
+  int unsigned b_stall_percent;
+  int unsigned b_latency_min;
+  int unsigned b_latency_max;
+  bit hold_aw;
+  bit hold_w;
+  bit hold_b;
+  longint error_burst;
+  logic [1:0] error_resp;
+
+  // ring of the capture, and the software read position in bytes since its start
+  longint unsigned ring_base;
+  longint unsigned ring_size;
+  bit fifo_mode;
+  longint unsigned read_bytes;
 
   // results, read by the test
-  longint unsigned       bursts;
-  longint unsigned       short_bursts;
-  longint unsigned       beats;
-  longint unsigned       answers;
-  longint unsigned       error_answers;
-  longint unsigned       protocol_errors;
-  int unsigned           outstanding;
-  int unsigned           max_outstanding;
-  longint unsigned       clock;
-  burst_t                burst_log        [$];
+  longint unsigned bursts;
+  longint unsigned short_bursts;
+  longint unsigned early_bursts;
+  longint unsigned beats;
+  longint unsigned answers;
+  longint unsigned error_answers;
+  longint unsigned issued_bytes;
+  longint unsigned acked_bytes;
+  longint unsigned protocol_errors;
+  longint unsigned last_beat_clock;
+  int unsigned outstanding;
+  int unsigned max_outstanding;
+  bit stopped;
+  longint unsigned clock;
+  burst_t burst_log[$];
 
   // memory, one byte an entry
-  logic            [7:0] mem              [longint unsigned];
+  logic [7:0] mem[longint unsigned];
 
   // in flight
-  burst_t                address_queue    [$];
-  beat_t                 beat_queue       [$];
-  answer_t               answer_queue     [$];
-  int unsigned           beat_in_burst;
-  logic            [3:0] first_id;
-  bit                    id_seen;
+  burst_t address_queue[$];
+  beat_t beat_queue[$];
+  answer_t answer_queue[$];
+  int unsigned beat_in_burst;
+  longint unsigned next_addr;
+  bit late_aw_allowed;
 
-  logic                  aw_ready;
-  logic                  w_ready;
-  logic                  b_valid;
-  logic            [3:0] b_id;
-  logic            [1:0] b_resp;
+  logic aw_ready;
+  logic w_ready;
+  logic b_valid;
+  logic [3:0] b_id;
+  logic [1:0] b_resp;
+  longint unsigned b_bytes;
 
   always_comb begin
     rsp_o          = '0;
@@ -99,9 +111,19 @@ module tb_axi_mem #(
     return percent != 0 && $urandom_range(99) < percent;
   endfunction
 
-  function automatic void clear_results();
+  // a capture start: the first burst goes to the ring base
+  function automatic void start_ring(longint unsigned base, longint unsigned size, bit fifo);
+    ring_base       = base;
+    ring_size       = size;
+    fifo_mode       = fifo;
+    read_bytes      = 0;
+    next_addr       = base;
+    issued_bytes    = 0;
+    acked_bytes     = 0;
+    stopped         = 1'b0;
     bursts          = 0;
     short_bursts    = 0;
+    early_bursts    = 0;
     beats           = 0;
     answers         = 0;
     error_answers   = 0;
@@ -128,26 +150,47 @@ module tb_axi_mem #(
   endfunction
 
   // checks on an accepted address
-  function automatic void check_address(burst_t burst, logic [1:0] kind, logic [2:0] size,
-                                        logic lock);
+  function automatic void check_address(burst_t burst, pd_pkg::pd_axi_ax_t aw);
     longint unsigned bytes;
     string where;
     bytes = longint'(burst.len + 1) * BeatBytes;
     where = $sformatf("burst %0d at 0x%0h of %0d beats", burst.index, burst.addr, burst.len + 1);
-    if (kind != BurstIncr) fail($sformatf("%s is of type %0d, not INCR", where, kind));
-    if (size != 3'(BeatSize)) fail($sformatf("%s has size %0d", where, size));
-    if (lock) fail($sformatf("%s is locked", where));
+    if (aw.burst != BurstIncr) fail($sformatf("%s is of type %0d, not INCR", where, aw.burst));
+    if (aw.size != 3'(BeatSize)) fail($sformatf("%s has size %0d", where, aw.size));
+    if (aw.lock) fail($sformatf("%s is locked", where));
+    if (aw.id != '0) fail($sformatf("%s has ID %0d", where, aw.id));
+    if (aw.cache != CacheBufferable || aw.prot != '0 || aw.qos != '0 || aw.region != '0) begin
+      fail($sformatf(
+           "%s has cache %b prot %b qos %0d region %0d", where, aw.cache, aw.prot, aw.qos, aw.region
+           ));
+    end
     if (burst.len + 1 > MaxBeats) fail($sformatf("%s is too long", where));
+    if (bytes % 64 != 0) fail($sformatf("%s carries part of a line", where));
     if (burst.addr % BeatBytes != 0) fail($sformatf("%s is not aligned to the bus width", where));
     if (burst.addr / PageBytes != (burst.addr + bytes - 1) / PageBytes) begin
       fail($sformatf("%s crosses a 4 KiB boundary", where));
     end
+    if (burst.addr / SlotBytes != (burst.addr + bytes - 1) / SlotBytes) begin
+      fail($sformatf("%s leaves its burst slot", where));
+    end
     if (ring_size != 0 && (burst.addr < ring_base || burst.addr + bytes > ring_base + ring_size)) begin
       fail($sformatf("%s leaves the ring at 0x%0h of 0x%0h bytes", where, ring_base, ring_size));
     end
-    if (id_seen && burst.id != first_id) begin
-      fail($sformatf("%s has ID %0d, earlier bursts %0d", where, burst.id, first_id));
+    if (ring_size != 0 && burst.addr != next_addr) begin
+      fail($sformatf("%s does not follow the last burst, which ended at 0x%0h", where, next_addr));
     end
+    if (fifo_mode && issued_bytes + bytes > read_bytes + ring_size) begin
+      fail($sformatf(
+           "%s overwrites unread data (%0d bytes issued, %0d read)", where, issued_bytes, read_bytes
+           ));
+    end
+    if (stopped) begin
+      if (late_aw_allowed) late_aw_allowed = 1'b0;
+      else fail($sformatf("%s is issued after an error response", where));
+    end
+    next_addr = burst.addr + bytes;
+    if (ring_size != 0 && next_addr == ring_base + ring_size) next_addr = ring_base;
+    issued_bytes += bytes;
   endfunction
 
   // write data to its burst, in address order
@@ -172,9 +215,10 @@ module tb_axi_mem #(
       beat_in_burst++;
       if (final_beat || beat.last) begin
         answer_t answer;
-        answer.id   = burst.id;
-        answer.resp = longint'(burst.index) == error_burst ? error_resp : RespOkay;
-        answer.due  = clock + longint'($urandom_range(b_latency_max, b_latency_min));
+        answer.id    = 4'(0);
+        answer.resp  = longint'(burst.index) == error_burst ? error_resp : RespOkay;
+        answer.due   = clock + longint'($urandom_range(b_latency_max, b_latency_min));
+        answer.bytes = longint'(burst.len + 1) * BeatBytes;
         answer_queue.push_back(answer);
         void'(address_queue.pop_front());
         beat_in_burst = 0;
@@ -190,37 +234,41 @@ module tb_axi_mem #(
       b_valid  <= 1'b0;
       b_id     <= '0;
       b_resp   <= RespOkay;
+      b_bytes  <= 0;
       address_queue.delete();
       beat_queue.delete();
       answer_queue.delete();
       beat_in_burst = 0;
       outstanding   = 0;
-      id_seen       = 1'b0;
+      ring_size     = 0;
+      fifo_mode     = 1'b0;
+      stopped       = 1'b0;
     end else begin
+      int unsigned counted;
       bit offer;
       clock++;
 
       // address
       if (req_i.aw_valid && aw_ready) begin
         burst_t burst;
-        burst.addr  = longint'(req_i.aw.addr);
-        burst.len   = int'(req_i.aw.len);
-        burst.id    = 4'(req_i.aw.id);
-        burst.index = bursts;
-        burst.clock = clock;
-        check_address(burst, req_i.aw.burst, req_i.aw.size, req_i.aw.lock);
-        if (!id_seen) begin
-          first_id = burst.id;
-          id_seen  = 1'b1;
-        end
+        burst.addr      = longint'(req_i.aw.addr);
+        burst.len       = int'(req_i.aw.len);
+        burst.index     = bursts;
+        burst.clock     = clock;
+        burst.early_end = (burst.addr + longint'(burst.len + 1) * BeatBytes) % SlotBytes != 0;
+        check_address(burst, req_i.aw);
         address_queue.push_back(burst);
         burst_log.push_back(burst);
         bursts++;
         if (burst.len + 1 < MaxBeats) short_bursts++;
+        if (burst.early_end) early_bursts++;
         outstanding++;
-        if (outstanding > max_outstanding) max_outstanding = outstanding;
-        if (outstanding > MaxOutstanding) fail($sformatf("%0d bursts outstanding", outstanding));
       end
+
+      // a burst counts from the clock in which its AWVALID rises
+      counted = outstanding + ((req_i.aw_valid && !aw_ready) ? 1 : 0);
+      if (counted > max_outstanding) max_outstanding = counted;
+      if (counted > MaxOutstanding) fail($sformatf("%0d bursts outstanding", counted));
 
       // data
       if (req_i.w_valid && w_ready) begin
@@ -229,13 +277,20 @@ module tb_axi_mem #(
         beat.strb = req_i.w.strb;
         beat.last = req_i.w.last;
         beat_queue.push_back(beat);
+        last_beat_clock = clock;
       end
       match_beats();
 
       // response
       if (b_valid && req_i.b_ready) begin
         answers++;
-        if (b_resp != RespOkay) error_answers++;
+        if (b_resp != RespOkay) begin
+          error_answers++;
+          if (!stopped) late_aw_allowed = req_i.aw_valid && !aw_ready;
+          stopped = 1'b1;
+        end else if (!stopped) begin
+          acked_bytes += b_bytes;
+        end
         if (outstanding == 0) fail("response handshake with no burst outstanding");
         else outstanding--;
         b_valid <= 1'b0;
@@ -247,9 +302,11 @@ module tb_axi_mem #(
         b_valid <= 1'b1;
         b_id    <= answer.id;
         b_resp  <= answer.resp;
+        b_bytes <= answer.bytes;
       end
 
-      if (req_i.ar_valid) fail("read address valid from a write-only manager");
+      if (req_i.ar_valid || req_i.r_ready) fail("ARVALID or RREADY high at a write-only manager");
+      if (b_valid && !req_i.b_ready) fail("BREADY low while BVALID is high");
 
       aw_ready <= !hold_aw && !stall(aw_stall_percent);
       w_ready  <= !hold_w && !stall(w_stall_percent);
@@ -270,7 +327,7 @@ module tb_axi_mem #(
 
   a_valid_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown({req_i.aw_valid, req_i.w_valid, req_i.b_ready, req_i.ar_valid}))
+    !$isunknown({req_i.aw_valid, req_i.w_valid, req_i.b_ready, req_i.ar_valid, req_i.r_ready}))
   else fail("a valid or ready of the manager is unknown");
 
   a_aw_known :
