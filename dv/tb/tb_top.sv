@@ -3800,6 +3800,7 @@ module tb_top #(
   bit axi_fifo;
   chandle axi_dec;
   longint unsigned axi_stop_clock;
+  longint unsigned axi_stop_beats;
   bit [511:0] axi_pending;
   bit axi_pending_valid;
   longint unsigned axi_fed;
@@ -3854,9 +3855,10 @@ module tb_top #(
   task automatic axi_end();
     traffic = TrafficIdle;
     drain();
-    axi_stop_clock = axi_mem.clock;
     ctrl_value &= ~32'h1;
     apb_write(RegCtrl, ctrl_value);
+    axi_stop_clock = axi_mem.clock;
+    axi_stop_beats = axi_mem.beats;
     repeat (QuietClocks) @(posedge clk);
     finish_monitor(1'b0, 1'b0);
     axi_wait_idle(20000);
@@ -3959,6 +3961,18 @@ module tb_top #(
                               axi_mem.burst_log[i].len + 1));
       end
     end
+  endfunction
+
+  // with the channels ready, the tail's last beat within 64 clocks and one a beat of the stop
+  function automatic void axi_check_flush_time();
+    longint unsigned tail_beats;
+    longint unsigned taken;
+    tail_beats = axi_mem.beats - axi_stop_beats;
+    taken = axi_mem.last_beat_clock > axi_stop_clock ? axi_mem.last_beat_clock - axi_stop_clock : 0;
+    $display("flush: %0d beats sent after the stop, the last %0d clocks after it", tail_beats, taken);
+    // one clock of slack for the order of the testbench's and the memory's processes at the stop edge
+    check(taken <= 64 + tail_beats + 1, $sformatf("the last beat of the tail came %0d clocks after the stop, limit %0d",
+                                                  taken, 64 + tail_beats));
   endfunction
 
   function automatic void axi_report(string what);
@@ -4105,21 +4119,26 @@ module tb_top #(
     logic [31:0] value;
     longint unsigned read_lines;
     bit waited_seen;
+    bit threshold_seen;
     int rounds;
     axi_bus(10, 10, 10, 2, 40);
     axi_program(axi_ring_at(4), 8 * 1024, 1'b1, 0);
+    apb_write(RegThreshold, 32'(axi_size / 2));
     axi_light_traffic();
     density = density * 2;
     axi_begin(32'h0);
     axi_decode_begin(1'b1);
     read_lines = 0;
     waited_seen = 1'b0;
+    threshold_seen = 1'b0;
     for (int round = 0; round < 12; round++) begin
       if (round % 4 == 2) begin
         // a long pause fills the ring
         repeat (900) @(posedge clk);
         apb_read(RegDrainStatus, value);
         if (value[DrainWaiting]) waited_seen = 1'b1;
+        apb_read(RegIrqStatus, value);
+        if (value[IrqRingThreshold]) threshold_seen = 1'b1;
       end else begin
         repeat ($urandom_range(250, 50)) @(posedge clk);
       end
@@ -4127,9 +4146,9 @@ module tb_top #(
     end
     traffic = TrafficIdle;
     drain();
-    axi_stop_clock = axi_mem.clock;
     ctrl_value &= ~32'h1;
     apb_write(RegCtrl, ctrl_value);
+    axi_stop_clock = axi_mem.clock;
     repeat (QuietClocks) @(posedge clk);
     finish_monitor(1'b0, 1'b0);
     rounds = 0;
@@ -4152,6 +4171,7 @@ module tb_top #(
     check(read_lines > 2 * axi_size / 64, $sformatf("only %0d lines through a ring of %0d", read_lines,
                                                     axi_size / 64));
     check(waited_seen, "DRAIN_STATUS never showed the drain waiting on READ_PTR");
+    check(threshold_seen, "IRQ_STATUS.ring_threshold not set with the ring full and THRESHOLD at half of it");
     check(pd_dpi_dec_count(axi_dec, CountCommands) == pd_dpi_dec_count(mon_dec, CountCommands),
           "memory and monitor decode different numbers of commands");
   endtask
@@ -4191,7 +4211,9 @@ module tb_top #(
     axi_idle_flush(200, "second idle");
     axi_light_traffic();
     repeat (500 / Shorten) @(posedge clk);
+    axi_bus(0, 0, 0, 2, 10);
     axi_end();
+    axi_check_flush_time();
     axi_report("tail");
     axi_check_pointers();
     axi_check_sent(axi_mem.acked_bytes / 64);
@@ -4215,7 +4237,7 @@ module tb_top #(
     skid_limit = SkidSafeLimit;
     axi_begin(32'h0);
     // close lines until the write position is two lines before the end of block 1
-    target = 2 * LinesPerBlock - 3;
+    target = 2 * LinesPerBlock - 4;
     waited = 0;
     while (monitor_lines < target && waited < 20000) begin
       @(posedge clk);
@@ -4234,9 +4256,9 @@ module tb_top #(
     crossing = axi_base + 64 * 2 * LinesPerBlock;
     traffic = TrafficIdle;
     drain();
-    axi_stop_clock = axi_mem.clock;
     ctrl_value &= ~32'h1;
     apb_write(RegCtrl, ctrl_value);
+    axi_stop_clock = axi_mem.clock;
     repeat (QuietClocks) @(posedge clk);
     axi_mem.hold_aw = 1'b0;
     finish_monitor(1'b0, 1'b0);
