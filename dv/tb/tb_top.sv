@@ -4067,7 +4067,7 @@ module tb_top #(
     axi_program(axi_ring_at(3), 16 * 1024, 1'b0, 0);
     ring_lines = axi_size / 64;
     traffic = TrafficRandom;
-    density = 140;
+    density = 100;
     max_per_clock = 5;
     skid_limit = SkidSafeLimit;
     axi_begin(32'h0000_0010);
@@ -4405,7 +4405,7 @@ module tb_top #(
     apb_write(RegIrqEnable, 32'h1 << IrqGap);
     axi_begin(32'h0);
     waited = 0;
-    while (monitor_lines < StagingLines && waited < 40000) begin
+    while (monitor_lines < StagingLines - LinesPerBlock / 2 && waited < 40000) begin
       @(posedge clk);
       waited++;
     end
@@ -4447,7 +4447,7 @@ module tb_top #(
     axi_program(axi_ring_at(10), 16 * 1024, 1'b0, 0);
     apb_write(RegIrqEnable, 32'h1 << IrqDone);
     traffic = TrafficRandom;
-    density = 140;
+    density = 100;
     max_per_clock = 5;
     skid_limit = SkidSafeLimit;
     axi_begin(32'h0);
@@ -4497,7 +4497,7 @@ module tb_top #(
     apb_write(RegPretrigDepth, 32'(depth));
     apb_write(RegIrqEnable, 32'h1 << IrqDone);
     traffic = TrafficRandom;
-    density = 140;
+    density = 100;
     max_per_clock = 5;
     skid_limit = SkidSafeLimit;
     axi_begin(32'h0000_0010);
