@@ -1,16 +1,12 @@
 module tb_top_min;
   tb_top #(
-    .Cfg      (pd_pkg::PdMinCfg),
-    .axi_req_t(pd_pkg::pd_axi_req128_t),
-    .axi_rsp_t(pd_pkg::pd_axi_rsp128_t)
+    .Cfg(pd_pkg::PdMinCfg)
   ) tb ();
 endmodule
 
 module tb_top_max;
   tb_top #(
-    .Cfg      (pd_pkg::PdMaxCfg),
-    .axi_req_t(pd_pkg::pd_axi_req512_t),
-    .axi_rsp_t(pd_pkg::pd_axi_rsp512_t)
+    .Cfg(pd_pkg::PdMaxCfg)
   ) tb ();
 endmodule
 
@@ -25,5 +21,19 @@ module tb_top_ts64;
 
   tb_top #(
     .Cfg(wide_cfg())
+  ) tb ();
+endmodule
+
+// minimum build with the AXI drain, the only build with a 128-bit drain
+module tb_top_axi128;
+  function automatic pd_pkg::pd_cfg_t drain_cfg();
+    pd_pkg::pd_cfg_t cfg;
+    cfg = pd_pkg::PdMinCfg;
+    cfg.HasAxiDrain = 1'b1;
+    return cfg;
+  endfunction
+
+  tb_top #(
+    .Cfg(drain_cfg())
   ) tb ();
 endmodule
