@@ -41,6 +41,7 @@ module pd_axi_drain #(
   localparam int unsigned BurstBeats = 16;
   localparam int unsigned BurstLines = BurstBeats / BeatsPerLine;
   localparam int unsigned SlotWidth = $clog2(BurstLines);
+  localparam int unsigned SlotShift = SlotWidth + 6;
   localparam int unsigned SizeCode = $clog2(DataWidth / 8);
   localparam int unsigned MaxBursts = 32;
   localparam int unsigned OutWidth = $clog2(MaxBursts + 1);
@@ -113,16 +114,17 @@ module pd_axi_drain #(
 
   // capture session, from a capture start in AXI mode to the next start
 
-  logic                           active_q;
-  logic                           fifo_q;
-  ring_line_t                     ring_lines_q;
-  logic       [BusAddrWidth-1:12] base_q;
-  logic                           error_q;
-  logic                           size_error_q;
-  logic       [              1:0] resp_q;
-  logic                           wrapped_q;
-  logic                           ended;
-  logic                           size_error;
+  logic                                 active_q;
+  logic                                 fifo_q;
+  ring_line_t                           ring_lines_q;
+  logic       [RingWidth-SlotWidth-1:0] last_slot_q;
+  logic       [      BusAddrWidth-1:12] base_q;
+  logic                                 error_q;
+  logic                                 size_error_q;
+  logic       [                    1:0] resp_q;
+  logic                                 wrapped_q;
+  logic                                 ended;
+  logic                                 size_error;
 
   assign ended      = active_q && !capturing_i;
   assign size_error = start_i && axi_mode_i && ring_blocks == '0;
@@ -132,36 +134,37 @@ module pd_axi_drain #(
       active_q     <= 1'b0;
       fifo_q       <= 1'b0;
       ring_lines_q <= '0;
+      last_slot_q  <= '0;
       base_q       <= '0;
     end else if (start_i) begin
       active_q     <= axi_mode_i;
       fifo_q       <= fifo_mode;
       ring_lines_q <= {ring_blocks, 6'd0};
+      last_slot_q  <= {ring_blocks, (6 - SlotWidth)'(0)} - 1'b1;
       base_q       <= ring_base;
     end
   end
 
   // burst choice
 
-  line_index_t                    stage_line;
-  line_index_t                    issue_index_q;
-  ring_line_t                     issue_off_q;
-  logic                           issue_lap_q;
-  logic        [BusAddrWidth-1:0] issue_addr_q;
-  line_index_t                    avail;
-  lines_t                         slot_left;
-  logic                           full_ready;
-  line_count_t                    flush_left_q;
-  lines_t                         short_lines;
-  lines_t                         burst_lines;
-  ring_count_t                    free_q;
-  lines_t                         issued_q;
-  ring_count_t                    room;
-  logic                           room_ok;
-  logic                           aw_ready_in;
-  logic                           go;
-  ring_count_t                    issue_end;
-  logic                           issue_wraps;
+  line_index_t                            stage_line;
+  line_index_t                            issue_index_q;
+  ring_line_t                             issue_off_q;
+  logic                                   issue_lap_q;
+  logic        [BusAddrWidth-1:SlotShift] issue_slot_q;
+  line_index_t                            avail;
+  lines_t                                 slot_left;
+  logic                                   full_ready;
+  line_count_t                            flush_left_q;
+  lines_t                                 short_lines;
+  lines_t                                 burst_lines;
+  ring_count_t                            free_q;
+  lines_t                                 issued_q;
+  ring_count_t                            room;
+  logic                                   room_ok;
+  logic                                   aw_ready_in;
+  logic                                   go;
+  logic                                   issue_wraps;
 
   assign stage_line = write_line_i[LineIndexWidth-1:0];
   assign avail      = stage_line - issue_index_q;
@@ -189,15 +192,17 @@ module pd_axi_drain #(
   assign go = active_q && !start_i && !error_q && burst_lines != '0 && room_ok &&
       outstanding_q < out_count_t'(MaxBursts) && aw_ready_in;
 
-  assign issue_end = ring_count_t'(issue_off_q) + ring_count_t'(burst_lines);
-  assign issue_wraps = issue_end == ring_count_t'(ring_lines_q);
+  // Only a full burst ends its slot, and the ring ends at a slot boundary, so
+  // the slot address and the wrap are chosen from registers alone and only
+  // the line within the slot adds the burst's length.
+  assign issue_wraps = full_ready && issue_off_q[RingWidth-1:SlotWidth] == last_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_index_q <= '0;
       issue_off_q   <= '0;
       issue_lap_q   <= 1'b0;
-      issue_addr_q  <= '0;
+      issue_slot_q  <= '0;
       issued_q      <= '0;
       free_q        <= '0;
     end else begin
@@ -212,16 +217,18 @@ module pd_axi_drain #(
         issue_index_q <= '0;
         issue_off_q   <= '0;
         issue_lap_q   <= 1'b0;
-        issue_addr_q  <= {ring_base, 12'd0};
+        issue_slot_q  <= {ring_base, (12 - SlotShift)'(0)};
       end else if (go) begin
         issue_index_q <= issue_index_q + line_index_t'(burst_lines);
         if (issue_wraps) begin
           issue_off_q  <= '0;
           issue_lap_q  <= !issue_lap_q;
-          issue_addr_q <= {base_q, 12'd0};
+          issue_slot_q <= {base_q, (12 - SlotShift)'(0)};
+        end else if (full_ready) begin
+          issue_off_q  <= {issue_off_q[RingWidth-1:SlotWidth] + 1'b1, SlotWidth'(0)};
+          issue_slot_q <= issue_slot_q + 1'b1;
         end else begin
-          issue_off_q  <= ring_line_t'(issue_end);
-          issue_addr_q <= issue_addr_q + BusAddrWidth'({burst_lines, 6'd0});
+          issue_off_q[SlotWidth-1:0] <= issue_off_q[SlotWidth-1:0] + SlotWidth'(burst_lines);
         end
       end
     end
@@ -282,7 +289,10 @@ module pd_axi_drain #(
   logic      aw_valid;
   logic      aw_ready;
 
-  assign aw_entry = '{addr: issue_addr_q, len: 8'(32'(burst_lines) * BeatsPerLine - 1)};
+  assign aw_entry = '{
+      addr: {issue_slot_q, issue_off_q[SlotWidth-1:0], 6'd0},
+      len: 8'(32'(burst_lines) * BeatsPerLine - 1)
+    };
   assign aw_ready = axi_rsp_i.aw_ready;
 
   pd_fifo #(

@@ -49,7 +49,7 @@ module tb_axi_mem #(
   bit hold_aw;
   bit hold_w;
   bit hold_b;
-  longint error_burst;
+  longint error_burst = -1;
   logic [1:0] error_resp;
 
   // ring of the capture, and the software read position in bytes since its start
