@@ -1240,9 +1240,13 @@ static void parse_block(pd_dec_t *dec)
       dec->pos++;
       continue;
     }
+    /* the drain's idle timeout pads the open line to its end, and only there may
+       a record follow padding inside a block */
     if (dec->in_padding) {
-      dec_error(dec, "record after %zu padding bytes inside block %u", dec->pos - dec->pad_start,
-                dec->seq_expect ? dec->seq_expect - 1 : 0);
+      if (dec->pos % PD_LINE_BYTES != 0) {
+        dec_error(dec, "record after %zu padding bytes inside block %u", dec->pos - dec->pad_start,
+                  dec->seq_expect ? dec->seq_expect - 1 : 0);
+      }
       dec->in_padding = 0;
     }
     if (bytes[0] == PD_KIND_SYNC) {
