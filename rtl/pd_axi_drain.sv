@@ -407,9 +407,17 @@ module pd_axi_drain #(
     end
   end
 
+  logic [DataWidth-1:0] beat_data;
+
+  if (BeatsPerLine > 1) begin : g_beats
+    assign beat_data = line_head.data[32'(beat_q)*DataWidth+:DataWidth];
+  end else begin : g_one_beat
+    assign beat_data = line_head.data;
+  end
+
   always_ff @(posedge clk_i) begin
     if (w_load) begin
-      w_data_q <= line_head.data[32'(beat_q)*DataWidth+:DataWidth];
+      w_data_q <= beat_data;
     end
   end
 
