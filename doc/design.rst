@@ -261,6 +261,14 @@ pd_axi_drain
   pipeline at three lines per clock and the register on the hold itself.
   ``pd_axi_drain_regs`` holds the drain's window.
 
+  Synthesis of the drain alone at the default build (``make synth-unit
+  UNIT_TOP=pd_axi_drain_default``, whose wrapper registers the inputs) gives
+  10,415 cells, 3,629 of them registers, and a worst slack of 29 ps at
+  1,818 ps with ideal clocks before repair (19 ps by the layout estimate). The
+  worst path runs from the issued-line index through the burst choice back
+  to the same index. An earlier version that added the burst length to a
+  48-bit address register after the burst choice was 55 ps short.
+
   The timeout's pad is placed by the packer's loop, between bundles, as a pad
   of the bytes left to the line end (the block limit modulo 64), so the
   loop's line and block accounting stays exact, and a pad that reaches the
