@@ -1554,7 +1554,9 @@ only when a B response is OKAY (or EXOKAY), by the lines of that burst, and the
 offset wraps to zero at ``RING_SIZE`` and flips the lap bit. Every byte of the
 ring between the start of the capture's oldest kept data and ``WRITE_PTR`` has
 been written and acknowledged. ``LINES_SENT`` counts the same lines without
-wrapping.
+wrapping. A record can straddle lines, so while capture runs, or after the
+drain stopped on an error, the data below ``WRITE_PTR`` can end inside a record
+that continues in the next line.
 
 ``READ_PTR`` has the same form and is written by software. The unread amount is
 ``WRITE_PTR - READ_PTR`` when the lap bits are equal and ``RING_SIZE -
@@ -1628,6 +1630,8 @@ drain holds the packer, which then takes no records, and the trace path backs
 up as far as the counted queues (trace FIFOs, violation, trigger and statistics
 queues, skid buffers). Records lost there appear as gap records, followed by
 absolute timestamps where the codec needs them, so the trace stays decodable.
+The packer takes nothing while it is held, gap records included, so the gap
+records of a hold reach the trace only after the hold ends.
 ``HOLD_CLOCKS`` counts the clocks in which the packer is held. A full memory
 ring in the fifo mode, outstanding bursts, bus stalls and a drain stopped by an
 error all end in this hold.
