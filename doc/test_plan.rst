@@ -123,8 +123,8 @@ The test names are those of the list files.
      - checker_soak_long
      - dv/tests/long, not run in CI
    * - Sustained AXI backpressure forcing a gap and a resync
-     - none
-     - not built (AXI drain)
+     - top_axi_backpressure
+     - CI, listed as a known issue (it expects gap records during the hold)
    * - The nine-pair top-k example, best-case and worst-case streams
      - topk_min_nine, topk_min_best, topk_best, topk_min_worst, topk_worst, topk_max_worst
      - CI
