@@ -38,7 +38,7 @@ ASAP7.
 | Compressor (per-subchannel codec) and store-qualify filters, four per subchannel | built; loses records at the sustained five-command peak with the codec on (see known issues) |
 | Trigger sequencer, 32 comparators, 16 states, counters, trigger in and out | built; the sequencer loop misses the clock period and the model-based tests disagree with it on trig_o timing (see known issues) |
 | Hot-row tables and top-k units, window dumps, report records and registers | built |
-| AXI4 drain, 128 to 512 bits, memory ring in stop, trigger and FIFO modes | built; two AXI tests expect what the specification rules out, and the 512-bit build's test has not been run (see known issues) |
+| AXI4 drain, 128 to 512 bits, memory ring in stop, trigger and FIFO modes | built; two AXI tests expect what the specification rules out (see known issues) |
 
 The specification is in `doc/interface.rst`, the microarchitecture in
 `doc/design.rst` and the review findings in `doc/design_review.rst`. Software
