@@ -24,6 +24,20 @@ module tb_top_ts64;
   ) tb ();
 endmodule
 
+// minimum build with the AXI drain, the only build with a 128-bit drain
+module tb_top_axi128;
+  function automatic pd_pkg::pd_cfg_t drain_cfg();
+    pd_pkg::pd_cfg_t cfg;
+    cfg = pd_pkg::PdMinCfg;
+    cfg.HasAxiDrain = 1'b1;
+    return cfg;
+  endfunction
+
+  tb_top #(
+    .Cfg(drain_cfg())
+  ) tb ();
+endmodule
+
 // default build with one unit left out
 module tb_top_no_codec;
   function automatic pd_pkg::pd_cfg_t build_cfg();
