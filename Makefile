@@ -16,6 +16,11 @@ min.wrapper := syn/pd_top_min.sv
 max.top     := pd_top_max
 max.wrapper := syn/pd_top_max.sv
 
+# minimum build with the AXI drain, the only one with a 128-bit drain
+BUILDS          += min_axi
+min_axi.top     := pd_top_min_axi
+min_axi.wrapper := syn/pd_top_min_axi.sv
+
 # default build with one unit left out
 OMITTED_UNITS := codec checker stats axi
 BUILDS        += $(OMITTED_UNITS:%=no_%)

@@ -64,6 +64,8 @@ UNIT_TESTS = {
     "pd_hotrow.sv": "hotrow_2",
     "pd_stats.sv": "top_stats_margin",
     "pd_merge_pair.sv": "top_random_1",
+    "pd_axi_drain.sv": "top_axi_drain",
+    "pd_axi_drain_regs.sv": "top_axi_drain",
     "pd_trigger.sv": None,
     "pd_trig_seq.sv": None,
     "pd_trig_compare.sv": None,
