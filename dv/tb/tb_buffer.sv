@@ -238,7 +238,7 @@ module tb_buffer #(
     if (codec_bit && rec.cls == CLS_COMMAND && rec.subch < Cfg.NumSubch) begin
       model_context[rec.subch] = rec.data[CmdRecBytes*8+:CodecCtxBytes*8];
     end
-    if (rec.cls == CLS_TRIGGER && trigger_index < 0) begin
+    if (rec.cls == CLS_TRIGGER && rec.data[15:8] <= 8'd1 && trigger_index < 0) begin
       longint unsigned trigger_block = model_seq - 1;
       longint unsigned oldest = (trigger_block >= NumBlocks) ? trigger_block - NumBlocks + 1 : 0;
       longint unsigned kept_block;
@@ -375,7 +375,14 @@ module tb_buffer #(
       length            = 16;
       kind              = 8'h15;
       rec.cls           = CLS_TRIGGER;
+      rec.data[15:8]    = 8'($urandom_range(0, 1));
       trigger_in_bundle = 1'b1;
+    end else if (profile == ProfileMixed && $urandom_range(0, 99) == 0) begin
+      // a record-only trigger record of the sequencer (source 2) must not trigger
+      length         = 16;
+      kind           = 8'h15;
+      rec.cls        = CLS_TRIGGER;
+      rec.data[15:8] = 8'd2;
     end
     rec.valid     = 1'b1;
     rec.len       = 6'(length);
