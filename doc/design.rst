@@ -139,6 +139,16 @@ pd_trace_fifo
   ``released`` passes it. Its watermark is the oldest internal time anywhere in
   its path.
 
+  The first command after the start of each skid-buffer gap record is marked,
+  and the codec gives it an absolute time. The start's internal time waits in
+  a 16-entry queue until a later lane arrives, and every arriving lane is
+  compared with every entry. A skid drop is always later than the lanes of
+  its own clock, so the queue holds only starts that are newer than every
+  lane that has reached the FIFO. Under sustained overload a start can follow
+  every clock while the lanes trail the drops by the skid buffer's delay. The
+  depth is not proven; top_overload filled six entries, and the assertion
+  ap_skid_marks_room checks it.
+
 pd_raw_format
   Turns a bundle of lanes into raw command records. The qualifier uses it to
   see the record that each lane would become.

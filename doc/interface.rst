@@ -441,18 +441,16 @@ A decoder accepts every form wherever it is valid. The codec writes the
 shortest valid form, with these rules.
 
 * The first command of a subchannel after capture starts, the first after a
-  gap record of the trace FIFO (source 1) of the subchannel, and the first
-  after a time load, have an absolute time. The deltas are between the
-  records of the trace, so filtered and lost commands never enter them.
+  gap record of the subchannel from the skid buffer or the trace FIFO
+  (source 0 or 1), and the first after a time load, have an absolute time.
+  The deltas are between the records of the trace, so filtered and lost
+  commands never enter them.
 * A delta form is used only for a delta below 65,536 that no time load lies
   inside. Repeat is used when the delta equals ``D``.
 * NEXT is used for a RD or WR with the command, ap and bank of ``P``, the
   column ``P.column + S`` and an omitted row. Any other RD or WR is a COL.
 * ACTN is used when the row delta lies in -32 to 31.
 * A refresh run is used where its rule allows.
-
-A skid-buffer gap (source 0) does not force an absolute time, because its
-commands were dropped before the codec and never entered the deltas.
 
 Full timestamps
 ^^^^^^^^^^^^^^^

@@ -9,6 +9,7 @@ module pd_codec #(
     input  logic                                   capture_i,
     input  logic                                   block_start_i,
     input  pd_pkg::pd_rec_t   [pd_pkg::NumLanes:0] in_recs_i,
+    input  logic              [pd_pkg::NumLanes:0] in_marks_i,
     input  pd_pkg::pd_itime_t                      in_bound_i,
     output logic              [               2:0] in_take_o,
     output pd_pkg::pd_rec_t   [pd_pkg::NumLanes:0] out_recs_o,
@@ -159,6 +160,7 @@ module pd_codec #(
 
   // first stage
   pd_codec_in_t [Records-1:0] a_recs_q;
+  logic         [Records-1:0] a_marks_q;
   pd_rec_t                    a_gap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -175,8 +177,9 @@ module pd_codec #(
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      a_recs_q <= looked_up;
-      a_gap_q  <= in_recs_i[0];
+      a_recs_q  <= looked_up;
+      a_marks_q <= in_marks_i;
+      a_gap_q   <= in_recs_i[0];
     end
   end
 
@@ -196,6 +199,7 @@ module pd_codec #(
       .Subch(Subch)
   ) u_format (
       .recs_i (a_recs_q),
+      .marks_i(a_marks_q),
       .gap_i  (a_gap_q),
       .state_i(state_q),
       .itime_i(itime_q),

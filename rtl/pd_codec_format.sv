@@ -3,6 +3,7 @@ module pd_codec_format #(
     parameter int unsigned     Subch = 0
 ) (
     input  pd_pkg::pd_codec_in_t  [pd_pkg::NumLanes:0] recs_i,
+    input  logic                  [pd_pkg::NumLanes:0] marks_i,
     input  pd_pkg::pd_rec_t                            gap_i,
     input  pd_pkg::pd_codec_ctx_t                      state_i,
     input  pd_pkg::pd_itime_t                          itime_i,
@@ -63,7 +64,8 @@ module pd_codec_format #(
     end
   end
 
-  // delta to the previous command of the subchannel
+  // delta to the previous command of the subchannel, and the commands that
+  // need an absolute time (a marked one follows a skid gap)
   logic [Records-1:0]       near;
   logic [Records-1:0][15:0] delta;
   logic [Records-1:0]       forced;
@@ -73,11 +75,11 @@ module pd_codec_format #(
       if (index > 0 && is_cmd[index-1]) begin
         near[index]   = recs_i[index].pair_near;
         delta[index]  = recs_i[index].pair_delta;
-        forced[index] = 1'b0;
+        forced[index] = marks_i[index];
       end else begin
         {near[index], delta[index]} =
             codec_delta(recs_i[index].itime, itime_i, recs_i[index].ts, state_i.ts, Cfg.TsWidth);
-        forced[index] = force_i || recs_i[0].gap;
+        forced[index] = force_i || recs_i[0].gap || marks_i[index];
       end
     end
   end
@@ -97,8 +99,8 @@ module pd_codec_format #(
       logic bank_next;
       rank_next = recs_i[index].rank == recs_i[index-1].rank + 1'b1 && recs_i[index-1].rank != '1 && recs_i[index].bank == recs_i[index-1].bank;
       bank_next = recs_i[index].bank == recs_i[index-1].bank + 1'b1 && recs_i[index-1].bank != '1 && recs_i[index].rank == recs_i[index-1].rank;
-      pair = is_cmd[index] && is_cmd[index-1] && is_refresh(recs_i[index].cmd, recs_i[index].field)
-          && is_refresh(recs_i[index-1].cmd, recs_i[index-1].field) &&
+      pair = is_cmd[index] && is_cmd[index-1] && !forced[index] &&
+          is_refresh(recs_i[index].cmd, recs_i[index].field) && is_refresh(recs_i[index-1].cmd, recs_i[index-1].field) &&
           recs_i[index].cmd == recs_i[index-1].cmd && recs_i[index].ap == recs_i[index-1].ap &&
           recs_i[index].bg == recs_i[index-1].bg && near[index] && delta[index] != '0 &&
           delta[index] <= 16'(MaxRun) && (rank_next || bank_next);

@@ -9,6 +9,7 @@ module pd_trace_fifo #(
   input  pd_pkg::pd_drop_t                       drop_i,
   input  pd_pkg::pd_itime_t                      released_i,
   output pd_pkg::pd_rec_t   [pd_pkg::NumLanes:0] cmd_recs_o,
+  output logic              [pd_pkg::NumLanes:0] cmd_marks_o,
   output pd_pkg::pd_itime_t                      cmd_bound_o,
   input  logic              [               2:0] cmd_take_i,
   output pd_pkg::pd_rec_t                        skid_rec_o,
@@ -33,8 +34,12 @@ module pd_trace_fifo #(
     logic [GapBytes*8-1:0] data;
   } gap_slot_t;
 
+  typedef logic [NumLanes-1:0] marks_t;
+
+  // marks: the lanes that must carry an absolute time
   typedef struct packed {
     gap_slot_t gap;
+    marks_t    marks;
     pd_lanes_t lanes;
   } bundle_t;
 
@@ -162,6 +167,79 @@ module pd_trace_fifo #(
     .rec_o            (skid_gap_rec)
   );
 
+  // Skid gap starts. The first command after the start of every skid gap
+  // record in time order is marked, and the codec gives it an absolute time.
+  // A later command never arrives in the clock of its drop, so a start only
+  // marks lanes of later clocks. Starts wait in time order until a later
+  // lane arrives.
+  localparam int unsigned MarkSlots = 16;
+  localparam int unsigned MarkSlotWidth = $clog2(MarkSlots + 1);
+
+  logic                          skid_start;
+  logic      [    MarkSlots-1:0] mark_valid_q;
+  pd_itime_t [    MarkSlots-1:0] mark_itime_q;
+  logic      [    MarkSlots-1:0] mark_passed;
+  logic      [MarkSlotWidth-1:0] mark_passed_count;
+  logic      [    MarkSlots-1:0] mark_valid_next;
+  pd_itime_t [    MarkSlots-1:0] mark_itime_next;
+  marks_t                        arrived_marks;
+
+  assign skid_start = skid_gap_add && !(skid_take_i ? skid_gap_split : skid_gap_pending);
+
+  // a start passed by lane k lies between lane k - 1 and lane k
+  always_comb begin
+    arrived_marks = '0;
+    mark_passed   = '0;
+    for (int slot = 0; slot < MarkSlots; slot++) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (mark_valid_q[slot] && arrived[lane].valid && lanes_q[lane].itime > mark_itime_q[slot]) begin
+          mark_passed[slot] = 1'b1;
+          if (lane == 0 || lanes_q[lane-1].itime < mark_itime_q[slot]) begin
+            arrived_marks[lane] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // passed starts leave from the front, and a new start joins at the back
+  always_comb begin
+    mark_passed_count = '0;
+    for (int slot = 0; slot < MarkSlots; slot++) begin
+      mark_passed_count += MarkSlotWidth'(mark_passed[slot]);
+    end
+    mark_valid_next = '0;
+    mark_itime_next = mark_itime_q;
+    for (int slot = 0; slot < MarkSlots; slot++) begin
+      if (32'(slot) + 32'(mark_passed_count) < MarkSlots) begin
+        mark_valid_next[slot] = mark_valid_q[32'(slot)+32'(mark_passed_count)];
+        mark_itime_next[slot] = mark_itime_q[32'(slot)+32'(mark_passed_count)];
+      end
+    end
+    if (skid_start) begin
+      for (int slot = MarkSlots - 1; slot >= 0; slot--) begin
+        if (!mark_valid_next[slot]) begin
+          mark_itime_next[slot] = drop_first_itime_q;
+        end
+      end
+      mark_valid_next = {mark_valid_next[MarkSlots-2:0], 1'b1} | mark_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_valid_q <= '0;
+    end else if (!capture_q) begin
+      mark_valid_q <= '0;
+    end else begin
+      mark_valid_q <= mark_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mark_itime_q <= mark_itime_next;
+  end
+
   // The tail bundle collects lanes while the FIFO is backed up and leaves
   // with five, so that a backlog drains faster than one clock of lanes per
   // clock. Without a backlog the lanes pass it in the clock they arrive.
@@ -176,15 +254,18 @@ module pd_trace_fifo #(
   logic                                 tail_gap_valid_q;
   gap_slot_t                            tail_gap_q;
   pd_lane_t      [        NumLanes-1:0] tail_lanes_q;
+  marks_t                               tail_marks_q;
   record_index_t                        tail_count_q;
   logic                                 tail_empty;
   bundle_t                              tail;
   gap_slot_t                            taken_gap;
   pd_lane_t      [          Joined-1:0] joined;
+  logic          [          Joined-1:0] joined_marks;
   logic          [$clog2(Joined+1)-1:0] joined_count;
   logic                                 next_gap_valid;
   gap_slot_t                            next_gap;
   pd_lane_t      [        NumLanes-1:0] next_lanes;
+  marks_t                               next_marks;
   record_index_t                        next_count;
 
   assign backed_up  = count != '0;
@@ -194,6 +275,7 @@ module pd_trace_fifo #(
     tail.gap       = tail_gap_q;
     tail.gap.valid = tail_gap_valid_q;
     tail.lanes     = tail_lanes_q;
+    tail.marks     = tail_marks_q;
     for (int lane = 0; lane < NumLanes; lane++) begin
       tail.lanes[lane].valid = record_index_t'(lane) < tail_count_q;
     end
@@ -206,14 +288,17 @@ module pd_trace_fifo #(
 
   // held lanes followed by the arriving ones
   always_comb begin
-    joined = '0;
+    joined       = '0;
+    joined_marks = '0;
     for (int lane = 0; lane < Joined; lane++) begin
       if (lane < NumLanes && record_index_t'(lane) < tail_count_q) begin
-        joined[lane] = tail.lanes[lane];
+        joined[lane]       = tail.lanes[lane];
+        joined_marks[lane] = tail.marks[lane];
       end
       for (int slot = 0; slot < NumLanes; slot++) begin
         if (lane >= slot && lane - slot == int'(tail_count_q) && arrived[slot].valid) begin
-          joined[lane] = arrived[slot];
+          joined[lane]       = arrived[slot];
+          joined_marks[lane] = arrived_marks[slot];
         end
       end
     end
@@ -232,6 +317,7 @@ module pd_trace_fifo #(
     next_gap_valid = tail_gap_valid_q;
     next_gap       = tail_gap_q;
     next_lanes     = tail_lanes_q;
+    next_marks     = tail_marks_q;
     next_count     = tail_count_q;
 
     if (trace_gap_pending && capture_q) begin
@@ -242,12 +328,14 @@ module pd_trace_fifo #(
         next_gap_valid = 1'b1;
         next_gap       = taken_gap;
         next_lanes     = lanes_go ? arrived : '0;
+        next_marks     = lanes_go ? arrived_marks : '0;
         next_count     = lanes_go ? lane_count : '0;
         if (tail_empty && push_ready
             && (!backed_up || trace_gap_split || lane_count == record_index_t'(NumLanes))) begin
           push_valid        = 1'b1;
           push_bundle.gap   = taken_gap;
           push_bundle.lanes = next_lanes;
+          push_bundle.marks = next_marks;
           next_gap_valid    = 1'b0;
           next_count        = '0;
         end
@@ -258,17 +346,21 @@ module pd_trace_fifo #(
         push_valid        = 1'b1;
         push_bundle.gap   = tail.gap;
         push_bundle.lanes = joined[NumLanes-1:0];
+        push_bundle.marks = joined_marks[NumLanes-1:0];
         next_gap_valid    = 1'b0;
         next_lanes        = joined[Joined-1:NumLanes];
+        next_marks        = joined_marks[Joined-1:NumLanes];
         next_count        = record_index_t'(32'(joined_count) - NumLanes);
       end else if (push_ready && !backed_up && (tail_gap_valid_q || joined_count != '0)) begin
         push_valid        = 1'b1;
         push_bundle.gap   = tail.gap;
         push_bundle.lanes = joined[NumLanes-1:0];
+        push_bundle.marks = joined_marks[NumLanes-1:0];
         next_gap_valid    = 1'b0;
         next_count        = '0;
       end else begin
         next_lanes = joined[NumLanes-1:0];
+        next_marks = joined_marks[NumLanes-1:0];
         next_count = record_index_t'(joined_count);
       end
     end
@@ -289,6 +381,7 @@ module pd_trace_fifo #(
   always_ff @(posedge clk_i) begin
     tail_gap_q   <= next_gap;
     tail_lanes_q <= next_lanes;
+    tail_marks_q <= next_marks;
   end
 
   // bundle queue
@@ -388,12 +481,18 @@ module pd_trace_fifo #(
   record_index_t consumed_q;
   record_index_t consumed_next;
 
+  logic [Records-1:0] head_marks;
+
+  assign head_marks = head.gap.valid ? {head.marks, 1'b0} : {1'b0, head.marks};
+
   always_comb begin
-    cmd_recs_o = '0;
+    cmd_recs_o  = '0;
+    cmd_marks_o = '0;
     for (int slot = 0; slot < Records; slot++) begin
       for (int index = slot; index < Records; index++) begin
         if (head_valid_q && record_index_t'(index - slot) == consumed_q) begin
-          cmd_recs_o[slot] = head_recs[index];
+          cmd_recs_o[slot]  = head_recs[index];
+          cmd_marks_o[slot] = head_marks[index] && head_recs[index].valid;
         end
       end
     end
@@ -488,6 +587,21 @@ module pd_trace_fifo #(
   ap_skid_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     skid_gap_pending |-> skid_bound_o == skid_rec_o.itime);
+
+  ap_skid_marks_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    skid_start |-> !mark_valid_q[MarkSlots-1] || mark_passed != '0)
+  else $error("pd_trace_fifo: skid gap start with no room in the mark queue");
+
+  ap_skid_drop_after_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    skid_gap_add && has_lanes |-> lanes_q[lane_count-1].itime < drop_first_itime_q);
+
+  for (genvar slot = 1; slot < MarkSlots; slot++) begin : g_mark_checks
+    ap_skid_marks_ordered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mark_valid_q[slot] |-> mark_valid_q[slot-1] && mark_itime_q[slot] > mark_itime_q[slot-1]);
+  end
 
   ap_skid_split_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

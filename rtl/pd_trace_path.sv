@@ -57,6 +57,7 @@ module pd_trace_path #(
 
   // qualifier, trace FIFO and codec of each subchannel
   pd_rec_t   [ NumSubch-1:0][LeafMax-1:0] fifo_recs;
+  logic      [ NumSubch-1:0][LeafMax-1:0] fifo_marks;
   pd_itime_t [ NumSubch-1:0]              fifo_bound;
   logic      [ NumSubch-1:0][        2:0] fifo_take;
   logic      [ NumSubch-1:0][       31:0] qual_rdata;
@@ -90,6 +91,7 @@ module pd_trace_path #(
       .drop_i      (drop_i[subch]),
       .released_i  (released_i[subch]),
       .cmd_recs_o  (fifo_recs[subch]),
+      .cmd_marks_o (fifo_marks[subch]),
       .cmd_bound_o (fifo_bound[subch]),
       .cmd_take_i  (fifo_take[subch]),
       .skid_rec_o  (skid_recs[subch]),
@@ -117,6 +119,7 @@ module pd_trace_path #(
         .capture_i    (capture_i),
         .block_start_i(block_start_i),
         .in_recs_i    (codec_i ? fifo_recs[subch] : '0),
+        .in_marks_i   (codec_i ? fifo_marks[subch] : '0),
         .in_bound_i   (fifo_bound[subch]),
         .in_take_o    (codec_take),
         .out_recs_o   (coded),
@@ -136,7 +139,7 @@ module pd_trace_path #(
       assign codec_rdata[subch] = '0;
 
       logic unused_codec;
-      assign unused_codec = ^{codec_i, block_start_i};
+      assign unused_codec = ^{codec_i, block_start_i, fifo_marks[subch]};
     end
   end
 

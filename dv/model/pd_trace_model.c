@@ -806,7 +806,7 @@ static void handle_gap(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *rec)
     printf("[%s] gap s%d src%d count %u first 0x%llx last 0x%llx\n", dec->name, rec->subch, rec->source,
            rec->count, (unsigned long long)rec->first_ts, (unsigned long long)rec->last_ts);
   }
-  if (rec->source == 1 && rec->subch < dec->num_subch) {
+  if (rec->source <= 1 && rec->subch < dec->num_subch) {
     dec->codec_absolute[rec->subch] = 1;
   }
   if (rec->source == 3) {

@@ -462,13 +462,14 @@ static int round_trip(int num_subch, int ts_width, int ranks, int steps, int see
       lost += (size_t)count;
       gen->itime++;
     } else {
-      /* skid-buffer loss does not force an absolute time */
+      /* skid-buffer loss */
       random_tap(gen, subch, ranks, &tap);
       uint64_t ts = (gen->itime + pk->offset) & pk->mask;
       uint8_t record[PD_GAP_BYTES];
       pd_sb_add_command(sb, &tap, gen->itime, ts, 0);
       pd_enc_gap(record, subch, 0, 1, ts, ts);
       pack_other(pk, record, sizeof(record), ts);
+      pd_codec_enc_force_absolute(&pk->enc, subch);
       lost++;
       gen->itime++;
     }

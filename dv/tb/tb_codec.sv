@@ -12,6 +12,7 @@ module tb_codec;
   logic                       rst_n;
   logic                       block_start;
   pd_rec_t      [Records-1:0] in_recs;
+  logic         [Records-1:0] in_marks;
   pd_itime_t                  in_bound;
   logic         [        2:0] in_take;
   pd_rec_t      [Records-1:0] out_recs;
@@ -30,6 +31,7 @@ module tb_codec;
       .capture_i    (rst_n),
       .block_start_i(block_start),
       .in_recs_i    (in_recs),
+      .in_marks_i   (in_marks),
       .in_bound_i   (in_bound),
       .in_take_o    (in_take),
       .out_recs_o   (out_recs),
@@ -51,6 +53,7 @@ module tb_codec;
   int unsigned checked;
   int unsigned coded_bytes;
   int unsigned form_seen[8];
+  int unsigned marks_checked;
 
   function automatic void fail(string message);
     errors++;
@@ -61,6 +64,9 @@ module tb_codec;
   typedef pd_rec_t bundle_t[$];
   bundle_t     bundles        [$];
   pd_rec_t     expected       [$];
+  // commands that follow a skid gap, which must have an absolute time
+  bit          bundle_marks   [$] [$];
+  bit          expected_marks [$];
   pd_itime_t   itime_now;
   pd_ts_t      offset;
   int unsigned stream_col;
@@ -175,6 +181,7 @@ module tb_codec;
 
   task automatic make_bundle();
     bundle_t bundle;
+    bit marks[$];
     pd_lanes_t lanes;
     pd_rec_t [NumLanes:0] recs;
     int unsigned count;
@@ -192,6 +199,8 @@ module tb_codec;
       gap.data  = {$urandom, $urandom, $urandom, 8'h12};
       bundle.push_back(gap);
       expected.push_back(gap);
+      marks.push_back(1'b0);
+      expected_marks.push_back(1'b0);
     end
     count = $urandom % (NumLanes + 1);
     for (int lane = 0; lane < int'(count); lane++) begin
@@ -214,10 +223,17 @@ module tb_codec;
     end
     recs = format_lanes(lanes);
     for (int lane = 0; lane < int'(count); lane++) begin
+      bit mark;
+      mark = ($urandom % 30) == 0;
       bundle.push_back(recs[lane]);
       expected.push_back(recs[lane]);
+      marks.push_back(mark);
+      expected_marks.push_back(mark);
     end
-    if (bundle.size() != 0) bundles.push_back(bundle);
+    if (bundle.size() != 0) begin
+      bundles.push_back(bundle);
+      bundle_marks.push_back(marks);
+    end
   endtask
 
   // reference decoder from the specification
@@ -247,14 +263,21 @@ module tb_codec;
     return raw;
   endfunction
 
-  task automatic check_command(logic [95:0] raw, pd_ts_t ts);
+  task automatic check_command(logic [95:0] raw, pd_ts_t ts, bit absolute_first = 1'b0);
     pd_rec_t want;
+    bit marked;
     if (expected.size() == 0) begin
       fail("coded command with nothing expected");
       return;
     end
-    want = expected.pop_front();
+    want   = expected.pop_front();
+    marked = expected_marks.pop_front();
     checked++;
+    if (marked) begin
+      marks_checked++;
+      if (!absolute_first)
+        fail($sformatf("command %0d follows a skid gap but has no absolute time", checked));
+    end
     if (want.cls != CLS_COMMAND || want.data[95:0] !== raw || (want.ts & TsMask) !== ts) begin
       fail($sformatf(
            "command %0d: expected %h ts %h, decoded %h ts %h",
@@ -279,6 +302,7 @@ module tb_codec;
     if (rec.cls == CLS_GAP) begin
       pd_rec_t want;
       want = expected.pop_front();
+      void'(expected_marks.pop_front());
       if (want.cls != CLS_GAP || want.data[127:0] !== rec.data[127:0]) fail("gap record changed");
       return;
     end
@@ -357,7 +381,8 @@ module tb_codec;
             row_valid = 1'b0;
           end
         endcase
-        check_command(raw_fields(write ? CMD_WR : CMD_RD, ap, loc, row, col, ts, row_valid), ts);
+        check_command(raw_fields(write ? CMD_WR : CMD_RD, ap, loc, row, col, ts, row_valid), ts,
+                      form == 2'd3);
         dec_s     = col - dec_col;
         dec_col   = col;
         dec_loc   = loc;
@@ -371,7 +396,7 @@ module tb_codec;
         row = (kind == 3) ? dec_r + RowWidth'($signed(bytes[8+10+:6])) : dec_r + bytes[8+10+:18];
         held[int'(loc)] = row;
         dec_r = row;
-        check_command(raw_fields(CMD_ACT, bytes[8+9], loc, row, '0, ts, 1'b0), ts);
+        check_command(raw_fields(CMD_ACT, bytes[8+9], loc, row, '0, ts, 1'b0), ts, form == 2'd3);
       end
       5, 6: begin
         pd_row_t addr;
@@ -386,7 +411,7 @@ module tb_codec;
                       '0,
                       ts,
                       1'b0
-                      ), ts);
+                      ), ts, form == 2'd3);
       end
       default: begin
         int unsigned members;
@@ -409,7 +434,7 @@ module tb_codec;
                         '0,
                         (ts + member * run_spacing) & TsMask,
                         1'b0
-                        ), (ts + member * run_spacing) & TsMask);
+                        ), (ts + member * run_spacing) & TsMask, member == 0 && form == 2'd3);
         end
         ts = (ts + (members - 1) * run_spacing) & TsMask;
       end
@@ -430,10 +455,12 @@ module tb_codec;
 
   always_comb begin
     in_recs  = '0;
+    in_marks = '0;
     in_bound = itime_now + 1;
     if (bundles.size() != 0) begin
       for (int index = 0; index < bundles[0].size(); index++) begin
-        in_recs[index] = bundles[0][index];
+        in_recs[index]  = bundles[0][index];
+        in_marks[index] = bundle_marks[0][index];
       end
     end
   end
@@ -441,27 +468,28 @@ module tb_codec;
   initial begin
     if (!$value$plusargs("clocks=%d", clocks)) clocks = 20000;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
-    errors       = 0;
-    checked      = 0;
-    coded_bytes  = 0;
-    itime_now    = 64'd1000;
-    offset       = 64'd77;
-    spacing      = 8;
-    stream_col   = 0;
-    stream_row   = 5;
-    refresh_left = 0;
-    dec_t        = '0;
-    dec_d        = '0;
-    dec_r        = '0;
-    dec_col      = '0;
-    dec_loc      = '0;
-    dec_write    = 1'b0;
-    dec_ap       = 1'b0;
-    dec_s        = '0;
-    rst_n        = 1'b0;
-    block_start  = 1'b0;
-    out_take     = '0;
-    ureg_req     = '0;
+    errors        = 0;
+    checked       = 0;
+    marks_checked = 0;
+    coded_bytes   = 0;
+    itime_now     = 64'd1000;
+    offset        = 64'd77;
+    spacing       = 8;
+    stream_col    = 0;
+    stream_row    = 5;
+    refresh_left  = 0;
+    dec_t         = '0;
+    dec_d         = '0;
+    dec_r         = '0;
+    dec_col       = '0;
+    dec_loc       = '0;
+    dec_write     = 1'b0;
+    dec_ap        = 1'b0;
+    dec_s         = '0;
+    rst_n         = 1'b0;
+    block_start   = 1'b0;
+    out_take      = '0;
+    ureg_req      = '0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     for (int clock = 0; clock < int'(clocks); clock++) begin
@@ -481,6 +509,7 @@ module tb_codec;
       if (in_take != 0) begin
         if (int'(in_take) != bundles[0].size()) fail("bundle taken in part");
         void'(bundles.pop_front());
+        void'(bundle_marks.pop_front());
       end
     end
     $display("tb_codec: %0d commands checked, %0d left, %0d coded bytes for %0d raw bytes",
@@ -492,6 +521,8 @@ module tb_codec;
     for (int kind = 1; kind < 8; kind++)
     if (form_seen[kind] == 0) fail($sformatf("kind %0d never seen", kind));
     if (checked < clocks / 4) fail("too few commands checked");
+    $display("tb_codec: %0d commands after a skid gap checked", marks_checked);
+    if (marks_checked == 0) fail("no command after a skid gap checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
