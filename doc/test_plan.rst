@@ -173,8 +173,11 @@ The test names are those of the list files.
    * - The sequencer's per-clock loop closing at 550 MHz in the default build
      - make synth-unit UNIT_TOP=pd_trigger
      - misses by 1952 ps (known issue target:trigger-timing)
-   * - Every coded record form decoded by a decoder written from the specification, with the context that rides with each record (refresh runs, time loads, long deltas, gaps, block starts, partial takes)
+   * - Every coded record form decoded by a decoder written from the specification, with the context that rides with each record (refresh runs, time loads, long deltas, gaps, block starts, partial takes), and an absolute time on every command marked as following a skid gap
      - codec_random_1 to 3
+     - CI
+   * - The first command after every skid-buffer gap record with an absolute time, under overload with the codec on
+     - top_codec_overload
      - CI
    * - Store-qualify filters of every kind against the include and exclude rule, the FILTERED counter
      - qualifier_random_1, qualifier_random_2
