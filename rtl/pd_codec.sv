@@ -141,35 +141,20 @@ module pd_codec #(
     end
   end
 
-  // The rows the table held, or the row of the last earlier record of the
-  // bundle that writes the same entry. The last writer is picked one-hot, so
-  // that the choice does not form a chain through the records.
-  pd_codec_in_t [Records-1:0]              looked_up;
-  logic         [Records-1:0][Records-1:0] forward;
-  logic         [Records-1:0][Records-1:0] forward_last;
+  // the rows the table held, then the writes of earlier records of the bundle
+  pd_codec_in_t [Records-1:0] looked_up;
 
   always_comb begin
     for (int index = 0; index < Records; index++) begin
-      for (int prior = 0; prior < Records; prior++) begin
-        forward[index][prior] = prior < index && row_write[prior] && entry[prior] == entry[index];
+      looked_up[index]            = arriving[index];
+      looked_up[index].held_valid = entry_ok[index] && held_valid_q[entry[index]];
+      looked_up[index].held_row   = held_row_q[entry[index]];
+      for (int prior = 0; prior < index; prior++) begin
+        if (row_write[prior] && entry[prior] == entry[index]) begin
+          looked_up[index].held_valid = 1'b1;
+          looked_up[index].held_row   = arriving[prior].field;
+        end
       end
-      for (int prior = 0; prior < Records; prior++) begin
-        forward_last[index][prior] = forward[index][prior] && (forward[index] >> (prior + 1)) == '0;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int index = 0; index < Records; index++) begin
-      pd_row_t forwarded;
-      forwarded = '0;
-      for (int prior = 0; prior < Records; prior++) begin
-        forwarded |= forward_last[index][prior] ? arriving[prior].field : '0;
-      end
-      looked_up[index] = arriving[index];
-      looked_up[index].held_valid = forward[index] != '0 ||
-          (entry_ok[index] && held_valid_q[entry[index]]);
-      looked_up[index].held_row = forward[index] != '0 ? forwarded : held_row_q[entry[index]];
     end
   end
 
