@@ -119,8 +119,11 @@ module pd_packer #(
     end
   end
 
+  // The slots load whenever the register is free, so that the merger's valid
+  // does not drive the enable of every slot flip-flop. A slot loaded without
+  // a bundle is never read, because in_valid_q stays clear.
   always_ff @(posedge clk_i) begin
-    if (in_take) begin
+    if (in_ready_o) begin
       for (int unsigned rec = 0; rec < NumRecs; rec++) begin
         in_slots_q[rec].trigger <= in_recs_i[rec].cls == CLS_TRIGGER && in_recs_i[rec].data[15:8] != 8'd2;
         in_slots_q[rec].len     <= in_recs_i[rec].len;
@@ -377,7 +380,7 @@ module pd_packer #(
     ctx_t      [Cfg.NumSubch-1:0] packed_ctx_q;
 
     always_ff @(posedge clk_i) begin
-      if (in_take) begin
+      if (in_ready_o) begin
         for (int unsigned rec = 0; rec < NumRecs; rec++) begin
           in_ctx_q[rec]   <= in_recs_i[rec].data[CmdRecBytes*8+:CtxBits];
           in_coded_q[rec] <= in_recs_i[rec].cls == CLS_COMMAND;
