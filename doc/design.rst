@@ -194,15 +194,14 @@ pd_codec and pd_codec_format
   has the same bytes and the same latency as without the codec.
 
   Synthesized alone in the default build at 1818 ps (the ASAP7 slow corner,
-  ``make synth``'s settings and script with SYNTH_TOP set to pd_codec), the
-  codec has 5,326 flip-flops and 44,782 cells and infers no memory. Its worst
-  path by ideal clocks, before repair, misses by 120 ps, and the synthesis
-  estimate of the layout meets the period with 19 ps to spare. That path runs
-  from the records at the input through the row table's forwarding compare
-  into the first-stage register, and carries the constraint file's input
-  delay of 30 percent of the period. The worst internal path (71 ps short)
-  runs from the state registers through the delta test, the form choice and
-  the byte placement into the head register.
+  ``make synth-unit UNIT_TOP=pd_codec``), the codec has 5,332 flip-flops and
+  45,026 cells and infers no memory. Its worst path by ideal clocks, before
+  repair, misses by 152 ps, and the synthesis estimate of the layout meets the
+  period with 28 ps to spare. That path runs from the first-stage register
+  through the delta test, the form choice and the byte placement into the
+  head register. The path from the records at the input through the row
+  table's forwarding compare, which carries the constraint file's input delay
+  of 30 percent of the period, meets the period by 87 ps in the estimate.
 
 pd_side_queue
   Formats violation, trigger and time-load records and queues them. Losses are
