@@ -49,8 +49,8 @@ module tb_axi_mem #(
   bit hold_aw;
   bit hold_w;
   bit hold_b;
-  longint error_burst;
-  logic [1:0] error_resp;
+  longint error_burst = -1;
+  logic [1:0] error_resp = 2'b10;
 
   // ring of the capture, and the software read position in bytes since its start
   longint unsigned ring_base;
