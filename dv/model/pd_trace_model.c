@@ -239,6 +239,7 @@ struct pd_dec {
   uint64_t ts_mask;
   int codec;
   int keep_commands;
+  int line_pad;
   int verbose;
 
   /* stream position */
@@ -360,6 +361,7 @@ static void dec_reset_state(pd_dec_t *dec)
   int ts_width = dec->ts_width;
   int codec = dec->codec;
   int keep = dec->keep_commands;
+  int line_pad = dec->line_pad;
   int verbose = dec->verbose;
   memcpy(name, dec->name, sizeof(name));
   for (int s = 0; s < PD_MAX_SUBCH; s++) {
@@ -377,6 +379,7 @@ static void dec_reset_state(pd_dec_t *dec)
   dec->ts_width = ts_width;
   dec->ts_mask = width_mask(ts_width);
   dec->codec = codec;
+  dec->line_pad = line_pad;
   dec->keep_commands = keep;
   dec->verbose = verbose;
 }
@@ -448,6 +451,11 @@ void pd_dec_set_codec(pd_dec_t *dec, int codec)
 void pd_dec_keep_commands(pd_dec_t *dec, int keep)
 {
   dec->keep_commands = keep;
+}
+
+void pd_dec_allow_line_pad(pd_dec_t *dec, int allow)
+{
+  dec->line_pad = allow;
 }
 
 void pd_dec_set_verbose(pd_dec_t *dec, int verbose)
@@ -1241,8 +1249,11 @@ static void parse_block(pd_dec_t *dec)
       continue;
     }
     if (dec->in_padding) {
-      dec_error(dec, "record after %zu padding bytes inside block %u", dec->pos - dec->pad_start,
-                dec->seq_expect ? dec->seq_expect - 1 : 0);
+      // an idle-timeout pad runs to the end of its line, and the next record starts the next line
+      if (!dec->line_pad || dec->pos % PD_LINE_BYTES != 0) {
+        dec_error(dec, "record after %zu padding bytes inside block %u", dec->pos - dec->pad_start,
+                  dec->seq_expect ? dec->seq_expect - 1 : 0);
+      }
       dec->in_padding = 0;
     }
     if (bytes[0] == PD_KIND_SYNC) {
@@ -1802,6 +1813,11 @@ void pd_dpi_dec_codec(void *dec, int codec)
 void pd_dpi_dec_keep(void *dec, int keep)
 {
   pd_dec_keep_commands(dec, keep);
+}
+
+void pd_dpi_dec_line_pad(void *dec, int allow)
+{
+  pd_dec_allow_line_pad(dec, allow);
 }
 
 void pd_dpi_dec_free(void *dec)

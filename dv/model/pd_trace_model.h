@@ -176,6 +176,7 @@ void pd_dec_begin(pd_dec_t *dec, int at_capture_start, int offset_known, uint64_
 void pd_dec_set_reference(pd_dec_t *dec, uint64_t ts);
 void pd_dec_set_codec(pd_dec_t *dec, int codec);
 void pd_dec_keep_commands(pd_dec_t *dec, int keep);
+void pd_dec_allow_line_pad(pd_dec_t *dec, int allow);
 void pd_dec_set_verbose(pd_dec_t *dec, int verbose);
 int pd_dec_feed_line(pd_dec_t *dec, const uint8_t line[PD_LINE_BYTES]);
 int pd_dec_feed_tail(pd_dec_t *dec, const uint8_t line[PD_LINE_BYTES]);
@@ -209,6 +210,7 @@ void pd_dpi_dec_reference(void *dec, uint64_t ts);
 void pd_dpi_dec_verbose(void *dec, int verbose);
 void pd_dpi_dec_codec(void *dec, int codec);
 void pd_dpi_dec_keep(void *dec, int keep);
+void pd_dpi_dec_line_pad(void *dec, int allow);
 void pd_dpi_dec_free(void *dec);
 int pd_dpi_dec_line(void *dec, const uint32_t *line);
 int pd_dpi_dec_tail(void *dec, const uint32_t *line);

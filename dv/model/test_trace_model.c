@@ -646,7 +646,43 @@ static void test_sync_and_padding(void)
   }
   CHECK(pd_dec_errors(dec) >= 1, "padding inside a block is caught");
   pd_dec_destroy(dec);
+
+  /* the same padding is caught with line-end pads allowed, because it ends inside a line */
+  dec = pd_dec_create(NULL, 1, 48, "padding in a line");
+  pd_dec_set_verbose(dec, -1);
+  pd_dec_allow_line_pad(dec, 1);
+  for (int line = 0; line < 20; line++) {
+    pd_dec_feed_line(dec, stream.bytes + line * PD_LINE_BYTES);
+  }
+  CHECK(pd_dec_errors(dec) >= 1, "padding that ends inside a line is caught with line-end pads allowed");
+  pd_dec_destroy(dec);
   stream_free(&stream);
+
+  /* a pad to the end of a line inside a block, as an idle timeout writes it */
+  for (int allow = 0; allow < 2; allow++) {
+    stream_init(&stream, 1, 0);
+    for (int i = 0; i < 31; i++) {
+      stream_raw(&stream, &tap, (uint64_t)i);
+    }
+    stream_grow(&stream, PD_LINE_BYTES);
+    stream.length = (stream.length + PD_LINE_BYTES - 1) / PD_LINE_BYTES * PD_LINE_BYTES;
+    for (int i = 31; i < 60; i++) {
+      stream_raw(&stream, &tap, (uint64_t)i);
+    }
+    dec = pd_dec_create(NULL, 1, 48, "line pad");
+    pd_dec_set_verbose(dec, -1);
+    pd_dec_allow_line_pad(dec, allow);
+    feed(dec, &stream, 0, 1);
+    if (allow) {
+      CHECK(pd_dec_errors(dec) == 0 && pd_dec_count(dec, PD_COUNT_RECORDS) == 60,
+            "line-end pad allowed: %d errors, %llu records", pd_dec_errors(dec),
+            (unsigned long long)pd_dec_count(dec, PD_COUNT_RECORDS));
+    } else {
+      CHECK(pd_dec_errors(dec) >= 1, "line-end pad inside a block is caught unless allowed");
+    }
+    pd_dec_destroy(dec);
+    stream_free(&stream);
+  }
 
   /* a record that straddles the block end */
   stream_init(&stream, 1, 0);

@@ -3814,8 +3814,13 @@ module tb_top #(
     axi_mem.b_latency_max = latency_max;
   endfunction
 
+  import "DPI-C" function void pd_dpi_dec_line_pad(input chandle dec, input int allow);
+
   task automatic axi_program(input longint unsigned base, input longint unsigned size, input bit fifo,
                              input int timeout);
+    if (axi_dec == null) axi_dec = pd_dpi_dec_new(sb, NumSubch, TsWidth, "memory");
+    pd_dpi_dec_line_pad(mon_dec, int'(timeout != 0));
+    pd_dpi_dec_line_pad(axi_dec, int'(timeout != 0));
     axi_base = base;
     axi_size = size;
     axi_fifo = fifo;
@@ -3828,7 +3833,6 @@ module tb_top #(
 
   // a capture in AXI mode, with the memory model expecting the first burst at the ring base
   task automatic axi_begin(input logic [31:0] ctrl);
-    if (axi_dec == null) axi_dec = pd_dpi_dec_new(sb, NumSubch, TsWidth, "memory");
     pd_dpi_dec_codec(axi_dec, int'(codec_on));
     axi_mem.start_ring(axi_base, axi_size, axi_fifo);
     apb_write(RegHoldClocks, 32'h0);
