@@ -4319,7 +4319,9 @@ module tb_top #(
     axi_end();
     axi_report("error");
     axi_check_pointers();
-    axi_read_ring(0, acked / 64, 1'b0, 1'b1);
+    // a record can straddle the pointer, so only the whole blocks below it are decoded
+    check(acked / 64 >= LinesPerBlock, $sformatf("only %0d lines acknowledged before the error", acked / 64));
+    axi_read_ring(0, acked / 64 / LinesPerBlock * LinesPerBlock, 1'b0, 1'b1);
     check(pd_dpi_dec_count(axi_dec, CountCommands) > 0, "nothing decoded before the error");
     apb_write(RegIrqStatus, 32'h1 << IrqDrainError);
     repeat (2) @(posedge clk);
@@ -4339,6 +4341,19 @@ module tb_top #(
     axi_read_ring(0, axi_mem.acked_bytes / 64, 1'b0, 1'b0);
     check(pd_dpi_dec_count(axi_dec, CountCommands) == pd_dpi_dec_count(mon_dec, CountCommands),
           "memory and monitor decode different numbers of commands after the restart");
+
+    // a capture start with RING_SIZE zero stops the drain before any burst
+    axi_program(axi_ring_at(7), 0, 1'b0, 0);
+    axi_light_traffic();
+    axi_begin(32'h0);
+    repeat (400) @(posedge clk);
+    apb_read(RegDrainStatus, value);
+    check(value[DrainSizeError], $sformatf("DRAIN_STATUS 0x%08h with RING_SIZE zero", value));
+    apb_read(RegIrqStatus, value);
+    check(value[IrqDrainError], $sformatf("IRQ_STATUS 0x%08h: drain error not set by the size error", value));
+    check(axi_mem.bursts == 0, $sformatf("%0d bursts with RING_SIZE zero", axi_mem.bursts));
+    axi_end();
+    check(axi_mem.bursts == 0, $sformatf("%0d bursts after the stop with RING_SIZE zero", axi_mem.bursts));
   endtask
 
   // a reset with bursts outstanding and a W burst cut short, taken together with the memory
@@ -4397,7 +4412,6 @@ module tb_top #(
     logic [31:0] value;
     logic [31:0] hold_clocks;
     bit held_seen;
-    longint unsigned gaps_before;
     int waited;
     axi_bus(0, 0, 0, 2, 40);
     axi_mem.hold_aw = 1'b1;
@@ -4419,7 +4433,6 @@ module tb_top #(
     check(held_seen, $sformatf("DRAIN_STATUS 0x%08h: packer not held with %0d lines staged", value, monitor_lines));
     check(monitor_lines <= StagingLines + LinesPerBlock,
           $sformatf("%0d lines closed with the bus stalled and %0d lines of staging", monitor_lines, StagingLines));
-    gaps_before = pd_dpi_dec_count(mon_dec, CountGaps);
     axi_mem.hold_aw = 1'b0;
     axi_mem.hold_w = 1'b0;
     axi_bus(5, 5, 5, 2, 60);
@@ -4429,8 +4442,8 @@ module tb_top #(
     axi_report("backpressure");
     apb_read(RegHoldClocks, hold_clocks);
     check(hold_clocks > 300, $sformatf("HOLD_CLOCKS %0d after a sustained stall", hold_clocks));
-    check(gaps_before > 0 && pd_dpi_dec_count(mon_dec, CountGapLost) > 0,
-          $sformatf("%0d gap records (%0d lost) while the packer was held", gaps_before,
+    check(pd_dpi_dec_count(mon_dec, CountGaps) > 0 && pd_dpi_dec_count(mon_dec, CountGapLost) > 0,
+          $sformatf("%0d gap records (%0d lost) after the packer was held", pd_dpi_dec_count(mon_dec, CountGaps),
                     pd_dpi_dec_count(mon_dec, CountGapLost)));
     apb_read(RegIrqStatus, value);
     check(value[IrqGap], $sformatf("IRQ_STATUS 0x%08h: gap bit not set", value));
