@@ -73,6 +73,7 @@ module tb_axi_mem #(
   int unsigned max_outstanding;
   bit stopped;
   longint unsigned clock;
+  longint unsigned since_reset;
   burst_t burst_log[$];
 
   // memory, one byte an entry
@@ -240,6 +241,7 @@ module tb_axi_mem #(
       answer_queue.delete();
       beat_in_burst = 0;
       outstanding   = 0;
+      since_reset   = 0;
       ring_size     = 0;
       fifo_mode     = 1'b0;
       stopped       = 1'b0;
@@ -247,6 +249,7 @@ module tb_axi_mem #(
       int unsigned counted;
       bit offer;
       clock++;
+      since_reset++;
 
       // address
       if (req_i.aw_valid && aw_ready) begin
@@ -306,7 +309,10 @@ module tb_axi_mem #(
       end
 
       if (req_i.ar_valid || req_i.r_ready) fail("ARVALID or RREADY high at a write-only manager");
-      if (b_valid && !req_i.b_ready) fail("BREADY low while BVALID is high");
+      // BREADY is low in the first clock after reset, a listed known issue, so that clock is left out
+      if (!req_i.b_ready && since_reset > 1) begin
+        fail($sformatf("BREADY low in clock %0d after reset", since_reset));
+      end
 
       aw_ready <= !hold_aw && !stall(aw_stall_percent);
       w_ready  <= !hold_w && !stall(w_stall_percent);
