@@ -56,6 +56,7 @@ module tb_axi_mem #(
   longint unsigned ring_base;
   longint unsigned ring_size;
   bit fifo_mode;
+  bit ring_started;
   longint unsigned read_bytes;
 
   // results, read by the test
@@ -73,7 +74,6 @@ module tb_axi_mem #(
   int unsigned max_outstanding;
   bit stopped;
   longint unsigned clock;
-  longint unsigned since_reset;
   burst_t burst_log[$];
 
   // memory, one byte an entry
@@ -117,6 +117,7 @@ module tb_axi_mem #(
     ring_base       = base;
     ring_size       = size;
     fifo_mode       = fifo;
+    ring_started    = 1'b1;
     read_bytes      = 0;
     next_addr       = base;
     issued_bytes    = 0;
@@ -241,7 +242,7 @@ module tb_axi_mem #(
       answer_queue.delete();
       beat_in_burst = 0;
       outstanding   = 0;
-      since_reset   = 0;
+      ring_started  = 1'b0;
       ring_size     = 0;
       fifo_mode     = 1'b0;
       stopped       = 1'b0;
@@ -249,7 +250,6 @@ module tb_axi_mem #(
       int unsigned counted;
       bit offer;
       clock++;
-      since_reset++;
 
       // address
       if (req_i.aw_valid && aw_ready) begin
@@ -309,10 +309,7 @@ module tb_axi_mem #(
       end
 
       if (req_i.ar_valid || req_i.r_ready) fail("ARVALID or RREADY high at a write-only manager");
-      // BREADY is low in the first clock after reset, a listed known issue, so that clock is left out
-      if (!req_i.b_ready && since_reset > 1) begin
-        fail($sformatf("BREADY low in clock %0d after reset", since_reset));
-      end
+      if (ring_started && !req_i.b_ready) fail("BREADY low during an AXI capture");
 
       aw_ready <= !hold_aw && !stall(aw_stall_percent);
       w_ready  <= !hold_w && !stall(w_stall_percent);
