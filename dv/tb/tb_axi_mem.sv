@@ -50,12 +50,13 @@ module tb_axi_mem #(
   bit hold_w;
   bit hold_b;
   longint error_burst = -1;
-  logic [1:0] error_resp;
+  logic [1:0] error_resp = 2'b10;
 
   // ring of the capture, and the software read position in bytes since its start
   longint unsigned ring_base;
   longint unsigned ring_size;
   bit fifo_mode;
+  bit ring_started;
   longint unsigned read_bytes;
 
   // results, read by the test
@@ -116,6 +117,7 @@ module tb_axi_mem #(
     ring_base       = base;
     ring_size       = size;
     fifo_mode       = fifo;
+    ring_started    = 1'b1;
     read_bytes      = 0;
     next_addr       = base;
     issued_bytes    = 0;
@@ -240,6 +242,7 @@ module tb_axi_mem #(
       answer_queue.delete();
       beat_in_burst = 0;
       outstanding   = 0;
+      ring_started  = 1'b0;
       ring_size     = 0;
       fifo_mode     = 1'b0;
       stopped       = 1'b0;
@@ -306,7 +309,7 @@ module tb_axi_mem #(
       end
 
       if (req_i.ar_valid || req_i.r_ready) fail("ARVALID or RREADY high at a write-only manager");
-      if (b_valid && !req_i.b_ready) fail("BREADY low while BVALID is high");
+      if (ring_started && !req_i.b_ready) fail("BREADY low during an AXI capture");
 
       aw_ready <= !hold_aw && !stall(aw_stall_percent);
       w_ready  <= !hold_w && !stall(w_stall_percent);
