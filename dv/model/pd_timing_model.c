@@ -563,6 +563,20 @@ static void advance(model_t *m, int s, uint64_t rise_limit, uint64_t drop_limit)
   }
 }
 
+/* A reference 2^24 - 1 CK or more before the command is replaced by the time exactly that
+   far back. Its command and location stay, and a count rule keeps its count. */
+static void beyond_horizon(result_t *r, int rule, uint64_t now)
+{
+  if (!r->ref.known || rule == PDTM_R_REF_POSTPONE || rule == PDTM_R_REF_PULLIN ||
+      now - r->ref.t < (uint64_t)PDTM_HORIZON) {
+    return;
+  }
+  r->ref.t = now - (uint64_t)PDTM_HORIZON;
+  if (rule != PDTM_R_RAA_MMT) {
+    r->measured = PDTM_HORIZON;
+  }
+}
+
 /* one command */
 
 static void check_command(model_t *m, int s, int cmd, int rank, int group, int bank, uint64_t now,
@@ -1219,6 +1233,9 @@ int pdtm_command(int handle, int subch, int lane, int cmd, int ap, int rank, int
 
   for (i = 0; i < PDTM_NUM_RULES; i++) {
     result_t *r = &res[i];
+    if (r->state == ST_PASS || r->state == ST_FAIL) {
+      beyond_horizon(r, i, now);
+    }
     if (r->state == ST_SKIP) {
       m->skipped_inc++;
       m->skipped_total++;

@@ -14,6 +14,8 @@ typedef struct {
   int second_cmd;
   long long first_itime;
   long long second_itime;
+  long long first_ts;
+  int straddle;
   int measured;
   int programmed;
 } seen_t;
@@ -39,6 +41,8 @@ static void collect(int h)
       e->second_cmd = second_cmd;
       e->first_itime = first_itime;
       e->second_itime = second_itime;
+      e->first_ts = first_ts;
+      e->straddle = straddle;
       e->measured = measured;
       e->programmed = programmed;
     }
@@ -364,6 +368,69 @@ static void test_short_interval(void)
   pdtm_free(h);
 }
 
+/* references 2^24 - 1 CK or more back are replaced by the time that far back */
+static void test_horizon(void)
+{
+  const long long horizon = PDTM_HORIZON;
+  long long act = 1000;
+  long long t;
+  int margin;
+  int h = setup(0, 0);
+  pdtm_set_timing(h, PDTM_T_REFI, 0);
+  pdtm_set_timing(h, PDTM_T_RCD, 20);
+  command(h, PDTM_CMD_PREAB, 0, 0, 0, 50);
+  command(h, PDTM_CMD_ACT, 0, 0, 0, act);
+
+  /* one CK inside the horizon the spacing is the true one */
+  command(h, PDTM_CMD_RD, 0, 0, 0, act + horizon - 1);
+  CHECK(pdtm_last_check(h, PDTM_R_RCD, &margin) == 2 && margin == horizon - 1 - 20,
+        "RCD margin %d inside the horizon", margin);
+
+  /* a timing rule beyond it reads 2^24 - 1 and its margin follows */
+  command(h, PDTM_CMD_RD, 0, 0, 0, act + horizon + 500);
+  CHECK(pdtm_last_check(h, PDTM_R_RCD, &margin) == 2 && margin == horizon - 20,
+        "RCD margin %d beyond the horizon", margin);
+  CHECK(seen_count == 0, "%d reports", seen_count);
+
+  /* a legality report beyond it: time, timestamp and straddle from the replaced time */
+  t = act + 2 * horizon + 1000;
+  pdtm_load(h, act + 10);
+  pdtm_load(h, t - horizon + 1);
+  command(h, PDTM_CMD_ACT, 0, 0, 0, t);
+  CHECK(seen_count == 1 && seen[0].rule == PDTM_R_ILL_ACT_OPEN &&
+            seen[0].first_cmd == PDTM_CMD_ACT && seen[0].first_itime == t - horizon &&
+            seen[0].first_ts == t - horizon && seen[0].measured == horizon &&
+            seen[0].straddle == 1,
+        "open ACT beyond the horizon: %d reports, first %lld ts %lld measured %d straddle %d",
+        seen_count, seen[0].first_itime, seen[0].first_ts, seen[0].measured, seen[0].straddle);
+  pdtm_free(h);
+
+  /* a load between the true reference and the time that replaces it is no straddle */
+  h = setup(0, 0);
+  pdtm_set_timing(h, PDTM_T_REFI, 0);
+  command(h, PDTM_CMD_PREAB, 0, 0, 0, 50);
+  command(h, PDTM_CMD_ACT, 0, 0, 0, act);
+  pdtm_load(h, act + 10);
+  command(h, PDTM_CMD_ACT, 0, 0, 0, act + horizon + 20);
+  CHECK(seen_count == 1 && seen[0].first_itime == act + 20 && seen[0].measured == horizon &&
+            seen[0].straddle == 0,
+        "open ACT beyond the horizon: first %lld measured %d straddle %d", seen[0].first_itime,
+        seen[0].measured, seen[0].straddle);
+  pdtm_free(h);
+
+  /* the refresh rules keep the true earlier refresh */
+  h = setup(0, 0);
+  pdtm_set_timing(h, PDTM_T_REFI, 0);
+  command(h, PDTM_CMD_PREAB, 0, 0, 0, 50);
+  command(h, PDTM_CMD_REFAB, 0, 0, 0, 100);
+  command(h, PDTM_CMD_REFAB, 0, 0, 0, 100 + horizon + 50);
+  CHECK(seen_count == 1 && seen[0].rule == PDTM_R_REF_PULLIN && seen[0].first_itime == 100 &&
+            seen[0].first_ts == 100 && seen[0].measured == 1,
+        "pull-in beyond the horizon: %d reports, first %lld measured %d", seen_count,
+        seen[0].first_itime, seen[0].measured);
+  pdtm_free(h);
+}
+
 int main(void)
 {
   test_start();
@@ -375,6 +442,7 @@ int main(void)
   test_refsb_set();
   test_zero_limits();
   test_short_interval();
+  test_horizon();
   printf("%d checks, %d failures\n", checks, failures);
   return failures != 0;
 }
