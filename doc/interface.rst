@@ -893,7 +893,10 @@ last         the rank's last refresh since the point, if any
 At the point (reset, enable, or a drop of one of the rank's commands) the rank
 is not started, low is minus ``REF_PULLIN`` without skip, high is
 ``REF_POSTPONE`` and held, and there is no last refresh. A drop is placed at
-the dropped command's CK, ahead of a rise at the same CK.
+the dropped command's CK, ahead of a rise at the same CK. Low and high are
+counts of refreshes and keep their values when ``REF_POSTPONE`` or
+``REF_PULLIN`` is written. Every step below reads the registers as they are at
+the time of the step.
 
 A refresh at CK ``t`` is applied in this order.
 
