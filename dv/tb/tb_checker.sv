@@ -1303,6 +1303,34 @@ module tb_checker #(
     compare_totals("postpone margin");
   endtask
 
+  // Both limits are zero at the first refreshes, so the bounds meet, and are then written
+  // to 4. The bounds are counts and keep their values across the write. Rank 0 pulls in five
+  // REFab and is reported at the fifth. Rank 1 withholds its refreshes and is reported at
+  // its fifth rise.
+  task automatic test_limit_write();
+    pd_timing_t zero_limits = timing;
+    pd_timing_t values = timing;
+    zero_limits[T_REF_POSTPONE] = '0;
+    zero_limits[T_REF_PULLIN] = '0;
+    values[T_REF_POSTPONE] = 4;
+    values[T_REF_PULLIN] = 4;
+    set_timing_all(zero_limits);
+    apply_reset(4);
+    put(8, CMD_PREAB);
+    put(16, CMD_REFAB);
+    put(24, CMD_PREAB, 1);
+    put(32, CMD_REFAB, 1);
+    run_script("first refreshes with both limits at zero");
+    set_timing_all(values);
+    run(4);
+    for (int i = 1; i <= 5; i++) put(16 + 1298 * i, CMD_REFAB);
+    want(16 + 1298 * 5, R_REF_PULLIN, 0, 0, 5, 4);
+    want(32 + 5 * 17160, R_REF_POSTPONE, 0, 0, 5, 4);
+    put(32 + 5 * 17160 + 100, CMD_PREAB, 1);
+    run_script("limits written after the bounds met");
+    compare_totals("limits written after the bounds met");
+  endtask
+
   // Review case 17: legality and count rules against references left 70,000 CK
   // and more earlier, past any 16-bit timing register
   task automatic test_stale_refs();
@@ -1730,6 +1758,7 @@ module tb_checker #(
       "multibank": test_multibank();
       "refresh_limit": test_refresh(0);
       "postpone_margin": test_postpone_margin();
+      "limit_write": test_limit_write();
       "reset_refresh": test_reset_refresh();
       "post_order": test_post_order();
       "stale_open": test_stale_open();
