@@ -100,9 +100,17 @@ The test names are those of the list files.
        refreshes reported at the ninth rise, pulled-in ones at the ninth REFab
      - checker_reset_refresh, checker_refresh_bounds
      - CI
-   * - Refresh debt bounds in the timing model, rule by rule
+   * - Both refresh limits written after the debt bounds have met, pulled-in and withheld
+       refreshes reported at the fifth
+     - checker_limit_write
+     - CI
+   * - Refresh debt bounds and the 2^24 - 1 CK reference horizon in the timing model
      - test_timing_model (``make cmodel-test``)
      - not run in CI
+   * - References 2^24 - 1 CK and more old: ILL_ACT_OPEN against the time that replaces the
+       reference, with a load before it, and REF_PULLIN against the true earlier REFab
+     - checker_horizon
+     - dv/tests/long, not run in CI
    * - Banks left open for 65,636 and 75,000 CK, then ILL_ACT_OPEN and ILL_REF_OPEN against
        their opening ACTs
      - checker_stale_open, checker_top_stale_open

@@ -1331,6 +1331,45 @@ module tb_checker #(
     compare_totals("limits written after the bounds met");
   endtask
 
+  // References 2^24 - 1 CK and more before the later command. The open ACT is reported
+  // against the time 2^24 - 1 CK back, which follows the load, so it does not straddle. The
+  // second REFab keeps the first as its reference. tREFI is zero, so the debt never rises.
+  task automatic test_horizon();
+    localparam longint Horizon = 64'hFF_FFFF;
+    longint reopen = 2000 + Horizon + 100;
+    longint refresh = reopen + 6000;
+    pd_timing_t values = team_timing();
+    values[T_REFI] = 0;
+    values[T_REF_POSTPONE] = 0;
+    values[T_REF_PULLIN] = 0;
+    set_timing_all(values);
+    apply_reset(4);
+    put(8, CMD_PREAB);
+    put(16, CMD_REFAB);
+    put(2000, CMD_ACT, 0, 1, 2, 0, 'h155);
+    put(2040, CMD_ACT, 0, 3, 1, 0, 'h77);
+    put(2090 + Horizon, CMD_RD, 0, 3, 1);
+    put(reopen, CMD_ACT, 0, 1, 2, 0, 'h156);
+    want(reopen, R_ILL_ACT_OPEN, 1, 2, Horizon, 0);
+    put(reopen + 4000, CMD_PREAB);
+    put(refresh, CMD_REFAB);
+    want(refresh, R_REF_PULLIN, 0, 0, 1, 0);
+    sort_script();
+    while (tap_clock < 2048 / 8) step();
+    load_value = 64'h0000_0100_0000_0000;
+    load_request = 1;
+    run_script("references past the horizon");
+    foreach (model_events[k]) begin
+      pd_viol_t e = model_events[k];
+      longint first = e.rule == R_REF_PULLIN ? 16 : reopen - Horizon;
+      if (longint'(e.first_itime) != first || e.straddle != (e.rule == R_REF_PULLIN) ||
+          ((e.second_ts - e.first_ts) & TsMask) != longint'(e.second_itime - e.first_itime)) begin
+        fail($sformatf("reference time or straddle past the horizon: %s", viol_text(e)));
+      end
+    end
+    compare_totals("references past the horizon");
+  endtask
+
   // Review case 17: legality and count rules against references left 70,000 CK
   // and more earlier, past any 16-bit timing register
   task automatic test_stale_refs();
@@ -1759,6 +1798,7 @@ module tb_checker #(
       "refresh_limit": test_refresh(0);
       "postpone_margin": test_postpone_margin();
       "limit_write": test_limit_write();
+      "horizon": test_horizon();
       "reset_refresh": test_reset_refresh();
       "post_order": test_post_order();
       "stale_open": test_stale_open();
