@@ -110,7 +110,7 @@ The test names are those of the list files.
    * - References 2^24 - 1 CK and more old: ILL_ACT_OPEN against the time that replaces the
        reference, with a load before it, and REF_PULLIN against the true earlier REFab
      - checker_horizon
-     - CI
+     - dv/tests/long, not run in CI
    * - Banks left open for 65,636 and 75,000 CK, then ILL_ACT_OPEN and ILL_REF_OPEN against
        their opening ACTs
      - checker_stale_open, checker_top_stale_open
