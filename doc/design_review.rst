@@ -27,12 +27,12 @@ Plan review
      - AXI stalled, the codec queue of subchannel 0 was full and its trace FIFO held older records. The merger emitted a newer violation of subchannel 1 first.
      - High
      - Every source exports a watermark over its whole path and the merger releases a time only when every watermark passed it.
-     - merger_lagging_wm, merger_backpressure, merger_overflow (packer backpressure; the AXI drain is not built)
+     - merger_lagging_wm, merger_backpressure, merger_overflow (packer backpressure), top_axi_backpressure (AXI backpressure holds the packer, the loss appears as gap records and the trace decodes across it)
    * - 3
      - A RD encoded against block 37 was packed into block 38, so a decoder starting at block 38 had no delta base.
      - High
      - The sync context is taken by the packer in packed order. Every coded record carries its subchannel's context after it, and the packer keeps the last one per subchannel.
-     - codec_random_1 to 3 (context after every record against the decoder's state); top_codec_ring_wrap (ring wrap with the codec on, decoding from the oldest block and from every block) is to be written from the specification
+     - codec_random_1 to 3 (context after every record against the decoder's state); top_codec_ring_wrap (ring wrap with the codec on, decoded from the oldest block), top_codec_blocks (a decoder started at every block)
    * - 4
      - Reset or checker enable in mid-traffic started with every bank closed. A legal RD was reported as RD to a closed bank.
      - High
@@ -52,7 +52,7 @@ Plan review
      - An AXI capture ended with three lines staged at 256 bits, so no full burst formed and the tail stayed on chip.
      - High
      - Idle timeout, freeze and stop pad the open line and send the tail in shorter bursts.
-     - not built yet (AXI drain)
+     - top_axi_tail, top_axi_page, top_axi_freeze, top_axi_stop_full (every closed line sent, the memory ring decoded to its last record)
    * - 8
      - A one-transition-per-clock sequencer missed a two-step sequence within one clock.
      - High
