@@ -173,7 +173,6 @@ static void arm(pd_trig_t *trig)
   trig->steps_in_state = 0;
   trig->running = 0;
   memset(trig->counter, 0, sizeof(trig->counter));
-  memset(trig->history, 0, sizeof(trig->history));
 }
 
 int pd_trig_write(pd_trig_t *trig, uint32_t offset, uint32_t value)

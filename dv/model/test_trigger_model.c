@@ -226,6 +226,36 @@ static void test_counter(void)
   CHECK(pd_trig_counter(trig, 1) == 2, "record counter %u, expected 2", pd_trig_counter(trig, 1));
 }
 
+/* the counter factor of the first three armed steps sees the counts from before the arming */
+static void test_counter_lag_at_arming(void)
+{
+  pd_trig_t *trig = fresh();
+  uint32_t value;
+  int fired[6];
+
+  pd_trig_write(trig, PD_TRIG_COUNTER_CFG0, 0x100);
+  pd_trig_write(trig, PD_TRIG_COUNTER_THRESHOLD, 5);
+  branch(trig, 0, 0, 0, COND_EXTERNAL, 0, 0x100);
+  arm(trig);
+  run_step(trig, NULL, 0, 1);
+  idle_steps(trig, 9);
+  CHECK(pd_trig_counter(trig, 0) == 10, "clock counter %u after ten steps, expected 10", pd_trig_counter(trig, 0));
+  pd_trig_write(trig, PD_TRIG_SEQ_CTRL, 0);
+  idle_steps(trig, 4);
+  CHECK(pd_trig_counter(trig, 0) == 10, "clock counter %u changed while disarmed", pd_trig_counter(trig, 0));
+
+  branch(trig, 0, 0, 0, COND_COUNTER | (0u << 8), 0, ACT_FIRE | 0);
+  arm(trig);
+  pd_trig_read(trig, PD_TRIG_COUNTER0, &value);
+  CHECK(value == 0, "COUNTER0 %u after arming, expected 0", value);
+  for (int i = 0; i < 6; i++) {
+    fired[i] = run_step(trig, NULL, 0, 0);
+  }
+  CHECK(fired[0] && fired[1] && fired[2] && !fired[3] && !fired[4] && !fired[5],
+        "counter factor fired in armed steps %d%d%d%d%d%d, expected 111000", fired[0], fired[1], fired[2], fired[3],
+        fired[4], fired[5]);
+}
+
 static void test_records_lost(void)
 {
   pd_trig_t *trig = fresh();
@@ -306,6 +336,7 @@ int main(void)
   test_timeout();
   test_both_branches();
   test_counter();
+  test_counter_lag_at_arming();
   test_records_lost();
   test_violation_external_cross();
   test_target_range();
