@@ -1289,9 +1289,12 @@ module tb_top #(
   localparam int CondExternal = 'h400;
   localparam int ActionFire = 'h10;
   localparam int ActionRecord = 'h20;
-  // with the skid buffers empty a step holds the commands of the tap clock two before it
+  // With the skid buffers empty a step holds the commands of the tap clock two before it. A fire in step n
+  // raises trig_o at the edge that ends clock n + 5, so the testbench, which reads trig_o at each edge before
+  // the design updates it, sees it high at the edge that ends clock n + 6.
   localparam int StepLag = 2;
-  localparam int TrigOutLag = 5;
+  localparam int TrigOutLag = 6;
+  localparam int TrigOutSpec = StepLag + TrigOutLag - 1;
 
   typedef struct {
     int source;
@@ -1352,9 +1355,10 @@ module tb_top #(
           trig_out_errors++;
           check(1'b0, $sformatf("trig_o %b in clock %0d, model %b", trig_out, cycle, expect_out));
         end
+        // latency from the edge that sampled the slot to the edge at which trig_o rose
         if (trig_out && trig_tap_clock.exists(cycle)) begin
           int latency;
-          latency = int'(cycle - trig_tap_clock[cycle]);
+          latency = int'(cycle - 1 - trig_tap_clock[cycle]);
           if (latency > trig_latency_max) trig_latency_max = latency;
           if (latency < trig_latency_min) trig_latency_min = latency;
         end
@@ -1394,6 +1398,71 @@ module tb_top #(
     if (pd_dpi_trig_record(trig_model, source, state, branch, target, where, ts) != 0) begin
       trig_expected.push_back('{source: source, state: state, branch: branch, target: target, where: where,
                                 ts: ts, tap_clock: tap_clock});
+    end
+  endfunction
+
+  // The timing model gives the sequencer's model the checker's violation events of random traffic. Each
+  // event is filed under its later command.
+  int trig_tm = -1;
+  longint unsigned trig_multi_viol_clocks;
+
+  always @(posedge clk) begin
+    if (rst_ni && trig_tm >= 0) trig_tm_clock();
+  end
+
+  function automatic void trig_tm_clock();
+    longint unsigned base;
+    int per_subch [NumSubch];
+    base = 8 * cycle;
+    pd_checker_model_pkg::pdtm_clock_begin(trig_tm);
+    for (int s = 0; s < NumSubch; s++) begin
+      int lane;
+      per_subch[s] = 0;
+      lane = 0;
+      for (int p = 0; p < 8; p++) begin
+        int row_known;
+        int row;
+        longint unsigned itime;
+        if (!tap[s][p].valid) continue;
+        itime = base + longint'(p);
+        void'(pd_checker_model_pkg::pdtm_command(trig_tm, s, lane, int'(tap[s][p].cmd), int'(tap[s][p].ap),
+                                                 int'(tap[s][p].rank), int'(tap[s][p].bg), int'(tap[s][p].bank),
+                                                 int'(tap[s][p].addr), longint'(itime),
+                                                 longint'((itime + offset) & TsMask), row_known, row));
+        lane++;
+      end
+    end
+    for (int s = 0; s < NumSubch; s++) pd_checker_model_pkg::pdtm_released(trig_tm, s, longint'(base + 8));
+    pd_checker_model_pkg::pdtm_clock_end(trig_tm);
+    for (int i = 0; i < pd_checker_model_pkg::pdtm_event_count(trig_tm); i++) begin
+      int subch;
+      int lane;
+      int rule;
+      longint others;
+      int rank;
+      int group;
+      int bank;
+      int first_cmd;
+      int second_cmd;
+      longint first_itime;
+      longint second_itime;
+      longint first_ts;
+      longint second_ts;
+      int straddle;
+      int measured;
+      int programmed;
+      longint unsigned key;
+      pd_checker_model_pkg::pdtm_event(trig_tm, i, subch, lane, rule, others, rank, group, bank, first_cmd,
+                                       second_cmd, first_itime, second_itime, first_ts, second_ts, straddle,
+                                       measured, programmed);
+      if (second_cmd == 0) continue;
+      key = 8 * longint'(second_itime) + longint'(subch);
+      trig_violations[key] = (trig_violations.exists(key) ? trig_violations[key] : 64'h0) | (64'h1 << rule) |
+                             64'(others);
+      per_subch[subch]++;
+    end
+    for (int s = 0; s < NumSubch; s++) begin
+      if (per_subch[s] > 1) trig_multi_viol_clocks++;
     end
   endfunction
 
@@ -1543,12 +1612,55 @@ module tb_top #(
     while (bundle_queue.size() > 0) @(posedge clk);
   endtask
 
+  // Four ACTs to bank 0 of bank groups 0 to 3 in one clock and a RD with auto-precharge to each in the next, so
+  // that with only tRCD checked one subchannel has four violations in one clock. With lead set the reads move
+  // to the odd phases behind a PREpb of rank 1, which breaks no rule, so the violating records take lanes 1 to 4
+  // while their events are the first four of the clock. The checker must be on with tRCD above 16 CK and only
+  // RCD enabled.
+  task automatic trig_rcd_burst(input int subch, input bit lead, input int gap);
+    bundle_t acts;
+    bundle_t reads;
+    longint unsigned tap_clock;
+    int phase;
+    acts = '0;
+    reads = '0;
+    for (int g = 0; g < 4; g++) begin
+      phase = 2 * g + int'(lead);
+      acts[subch][2*g] = make_slot(CmdAct);
+      acts[subch][2*g].rank = '0;
+      acts[subch][2*g].bg = pd_bg_t'(g);
+      acts[subch][2*g].bank = '0;
+      reads[subch][phase] = make_slot(CmdRd);
+      reads[subch][phase].rank = '0;
+      reads[subch][phase].bg = pd_bg_t'(g);
+      reads[subch][phase].bank = '0;
+      reads[subch][phase].ap = 1'b1;
+    end
+    if (lead && Cfg.NumRanks > 1) begin
+      reads[subch][0] = make_slot(CmdPrePb);
+      reads[subch][0].rank = pd_rank_t'(1);
+    end
+    @(negedge clk);
+    // the reads, the second bundle, are sampled at the edge that ends clock cycle + 2
+    tap_clock = cycle + 2;
+    for (int g = 0; g < 4; g++) begin
+      trig_violations[8 * (8 * tap_clock + 2 * g + int'(lead)) + subch] = 64'h1 << RuleRcd;
+    end
+    bundle_queue.push_back(acts);
+    bundle_queue.push_back(reads);
+    repeat (gap) bundle_queue.push_back('0);
+    while (bundle_queue.size() > 0) @(posedge clk);
+  endtask
+
   // directed cases, each armed from state 0 on an idle tap
   task automatic run_trig_directed();
     bundle_t bundle;
     traffic = TrafficIdle;
     trig_begin();
-    begin_capture(32'h0);
+    apb_write(RegTiming0 + 16'(4 * TimingRcd), 32'd40);
+    apb_write(RegRuleEnableLo, 32'h1 << RuleRcd);
+    apb_write(RegRuleEnableHi, 32'h0);
+    begin_capture(32'h1 << CtrlChecker);
 
     // two steps in one clock on one subchannel: PREpb at phase 0 then ACT at phase 4
     trig_program_clear();
@@ -1611,6 +1723,33 @@ module tb_top #(
     repeat (20) @(posedge clk);
     trig_disarm();
 
+    // arming edge: an ACT in every clock, and the first armed step fires on the ACT of its tap clock
+    trig_program_clear();
+    trig_comparator(0, CmdAct, -1, -1);
+    trig_branch(0, 0, 1, CondComparator, 0, ActionFire | 1);
+    @(negedge clk);
+    for (int i = 0; i < 24; i++) bundle_queue.push_back(trig_bundle(CmdAct, 3, 0, 0));
+    trig_arm();
+    while (bundle_queue.size() > 0) @(posedge clk);
+    repeat (12) @(posedge clk);
+    trig_disarm();
+
+    // the counter factor of the first three armed steps sees the count from before the arming
+    trig_program_clear();
+    trig_write(CounterCfg0, 'h100);
+    trig_write(CounterThreshold0, 5);
+    trig_branch(0, 0, 0, CondExternal, 0, 'h100);
+    trig_arm();
+    trig_in <= 1'b1;
+    @(posedge clk);
+    trig_in <= 1'b0;
+    repeat (20) @(posedge clk);
+    trig_disarm();
+    trig_branch(0, 0, 0, CondCounter | (0 << 8), 0, ActionFire | 0);
+    trig_arm();
+    repeat (12) @(posedge clk);
+    trig_disarm();
+
     // trig_i as a clock condition
     trig_program_clear();
     trig_branch(0, 0, 0, CondExternal, 2, ActionFire | 0);
@@ -1622,8 +1761,29 @@ module tb_top #(
     end
     trig_in <= 1'b0;
     repeat (20) @(posedge clk);
+    trig_disarm();
+
+    // Four tRCD violations in one clock on one subchannel. The third fires and the fourth takes a recording
+    // branch in the same step, whose record is lost. On the last subchannel the first violation records and
+    // the fourth fires, so the fire's record is written and the other lost.
+    trig_program_clear();
+    trig_comparator(0, CmdRd, -1, -1);
+    trig_write(ViolSel0 + 8, 1 << RuleRcd);
+    trig_branch(0, 0, 1, CondComparator | CondViolation | (1 << 2), 3, ActionFire | 1);
+    trig_branch(1, 0, 0, CondViolation | (1 << 2), 0, ActionRecord | 2);
+    trig_branch(2, 0, 0, CondViolation | (1 << 2), 0, ActionRecord | 0);
+    trig_arm();
+    trig_rcd_burst(0, 1'b0, 12);
+    check(pd_dpi_trig_state(trig_model) == 2, $sformatf("model in state %0d after the first burst, expected 2",
+                                                         pd_dpi_trig_state(trig_model)));
+    trig_rcd_burst(NumSubch - 1, 1'b1, 12);
+    check(pd_dpi_trig_state(trig_model) == 1, $sformatf("model in state %0d after the second burst, expected 1",
+                                                         pd_dpi_trig_state(trig_model)));
+    check(pd_dpi_trig_read(trig_model, SeqRecordsLost) >= 2, "the violation bursts lost no trigger record");
 
     trig_finish();
+    apb_write(RegRuleEnableLo, 32'hFFFF_FFFF);
+    apb_write(RegRuleEnableHi, 32'h0000_07FF);
     end_capture();
     trig_compare_records();
     check(trig_fired_steps >= 8, $sformatf("directed cases fired in only %0d steps", trig_fired_steps));
@@ -1640,10 +1800,12 @@ module tb_top #(
     trig_arm();
     for (int p = 0; p < 8; p++) trig_send(trig_bundle(CmdMrw, p, 0, 0), 14);
     trig_disarm();
-    $display("trigger-out latency, comparator condition: %0d to %0d clocks from the clock that sampled the slot (target 10)",
+    $display("trigger-out latency, comparator condition: %0d to %0d clocks from the edge that sampled the slot to the rise of trig_o (target 10)",
              trig_latency_min, trig_latency_max);
-    check(trig_latency_max <= 10 && trig_latency_max > 0,
-          $sformatf("trigger-out latency %0d clocks, target 10", trig_latency_max));
+    check(trig_latency_min == TrigOutSpec && trig_latency_max == TrigOutSpec,
+          $sformatf("trigger-out latency %0d to %0d clocks, specified %0d", trig_latency_min, trig_latency_max,
+                    TrigOutSpec));
+    check(trig_latency_max <= 10, $sformatf("trigger-out latency %0d clocks, target 10", trig_latency_max));
 
     // a tRCD violation as the condition: ACT then RD to the same bank 4 CK later, only RCD checked
     trig_latency_max = 0;
@@ -1670,11 +1832,17 @@ module tb_top #(
       trig_violations[8 * (8 * tap_clock + 5) + 0] = 64'h1 << 19;
       trig_send(bundle, 20);
     end
+    // four violations in one clock on one subchannel fire four times in one step
+    trig_rcd_burst(0, 1'b0, 20);
+    trig_rcd_burst(NumSubch - 1, 1'b1, 20);
     trig_finish();
-    $display("trigger-out latency, violation condition: %0d to %0d clocks from the clock that sampled the slot (target 10)",
+    $display("trigger-out latency, violation condition: %0d to %0d clocks from the edge that sampled the slot to the rise of trig_o (target 10)",
              trig_latency_min, trig_latency_max);
-    check(trig_latency_max <= 10 && trig_latency_max > 0,
-          $sformatf("violation-condition trigger latency %0d clocks, target 10", trig_latency_max));
+    check(trig_latency_min == TrigOutSpec && trig_latency_max == TrigOutSpec,
+          $sformatf("violation-condition trigger latency %0d to %0d clocks, specified %0d", trig_latency_min,
+                    trig_latency_max, TrigOutSpec));
+    check(trig_latency_max <= 10, $sformatf("violation-condition trigger latency %0d clocks, target 10",
+                                            trig_latency_max));
     apb_write(RegRuleEnableLo, 32'hFFFF_FFFF);
     apb_write(RegRuleEnableHi, 32'h0000_07FF);
     end_capture();
@@ -1684,12 +1852,28 @@ module tb_top #(
   // random sequencer programs on random traffic
   task automatic run_trig_random();
     int programs;
+    longint unsigned rules;
+    pd_timing_t timing;
     traffic = TrafficRandom;
     density = 180;
     max_per_clock = 5;
     skid_limit = SkidSafeLimit;
     trig_begin();
-    begin_capture(32'h0);
+
+    // the checker on with five timing rules, mirrored by the timing model
+    rules = (64'h1 << R_RCD) | (64'h1 << R_RP) | (64'h1 << R_RRD_S) | (64'h1 << R_CCD_L) | (64'h1 << R_FAW);
+    timing = team_timing();
+    program_timing(timing);
+    apb_write(RegRuleEnableLo, rules[31:0]);
+    apb_write(RegRuleEnableHi, rules[63:32]);
+    trig_tm = pd_checker_model_pkg::pdtm_new(NumSubch, int'(Cfg.NumRanks), int'(Cfg.NumBankGroups),
+                                             int'(Cfg.NumBanksPerGroup), TsWidth);
+    for (int n = 0; n < NumTimingRegs; n++) pd_checker_model_pkg::pdtm_set_timing(trig_tm, n, int'(timing[n]));
+    pd_checker_model_pkg::pdtm_set_rule_enable(trig_tm, longint'(rules));
+    pd_checker_model_pkg::pdtm_set_enable(trig_tm, 0);
+    trig_multi_viol_clocks = 0;
+    begin_capture(32'h1 << CtrlChecker);
+    pd_checker_model_pkg::pdtm_set_enable(trig_tm, 1);
     programs = 6;
     for (int round = 0; round < programs; round++) begin
       int states;
@@ -1705,15 +1889,19 @@ module tb_top #(
         trig_write(CounterCfg0 + 4 * k, $urandom_range(5) | ($urandom_range(1) << 8));
         trig_write(CounterThreshold0 + 4 * k, $urandom_range(20, 1));
         trig_write(Cross0 + 4 * k, $urandom_range(5) | ($urandom_range(5) << 8));
+        trig_write(ViolSel0 + 8 * k, int'(rules[31:0] & 32'($urandom)));
+        trig_write(ViolSel0 + 8 * k + 4, int'(rules[63:32] & 32'($urandom)));
       end
       for (int s = 0; s < states; s++) begin
         for (int b = 0; b < 2; b++) begin
           int cond;
-          case ($urandom_range(5))
+          case ($urandom_range(7))
             0, 1: cond = CondComparator;
             2: cond = CondCross | ($urandom_range(3) << 5);
             3: cond = CondCounter | ($urandom_range(3) << 8);
             4: cond = CondComparator | CondCounter | ($urandom_range(3) << 8);
+            5: cond = CondViolation | ($urandom_range(3) << 2);
+            6: cond = CondComparator | CondViolation | ($urandom_range(3) << 2);
             default: cond = CondExternal;
           endcase
           trig_branch(s, b, $urandom_range(63, 1), cond, $urandom_range(4),
@@ -1740,6 +1928,115 @@ module tb_top #(
     end_capture();
     trig_compare_records();
     check(trig_fired_steps > 10, $sformatf("random programs fired in only %0d steps", trig_fired_steps));
+    $display("sequencer: %0d subchannel clocks with two or more violations", trig_multi_viol_clocks);
+    check(trig_multi_viol_clocks > 0, "no clock had two violations on one subchannel");
+  endtask
+
+  // Trigger mode with the ring wrapping, triggered by a sequencer fire on a command at phase 7. The comparator
+  // matches the low three bits of the timestamp, which are phase 7 in the current time base.
+  task automatic run_trig_ring_wrap();
+    longint unsigned lines;
+    longint unsigned first_seq;
+    longint unsigned first_count;
+    longint unsigned trig_index;
+    longint unsigned trig_line;
+    longint unsigned depth;
+    longint unsigned oldest_at_trigger;
+    longint unsigned target_block;
+    logic [31:0] value;
+    int kind;
+    int subch;
+    longint unsigned index;
+    longint unsigned line;
+    longint unsigned ts;
+    longint unsigned field_a;
+    longint unsigned field_b;
+    longint unsigned field_c;
+    int found;
+    int waited;
+    trig_rec_t expect_rec;
+    depth = 1500;
+    traffic = TrafficRandom;
+    density = 500;
+    max_per_clock = 5;
+    skid_limit = SkidSafeLimit;
+    trig_begin();
+    trig_program_clear();
+    trig_write(Comparator0 + 'h4, 7 << 15);
+    trig_write(Comparator0 + 'h10, int'((7 + offset) % 8) << 15);
+    trig_write(Comparator0 + 'h18, 'h8);
+    trig_branch(0, 0, 1, CondComparator, 0, ActionFire | 1);
+    apb_write(RegPretrigDepth, 32'(depth));
+    apb_write(RegIrqEnable, 32'h0000_0002);
+    begin_capture(32'h1 << CtrlMode);
+    while (monitor_lines < longint'(BufferLines) + 900) @(posedge clk);
+    apb_read(RegStatus, value);
+    check(value[StatusWrapped] && !value[StatusTriggered], $sformatf("STATUS 0x%08h before arming", value));
+    trig_arm();
+    waited = 0;
+    while (!irq && waited < 8 * BufferLines) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (200) @(posedge clk);
+    traffic = TrafficIdle;
+    drain();
+    trig_finish();
+    finish_monitor(1'b0, 1'b1);
+    check(trig_expected.size() == 1, $sformatf("the model wrote %0d trigger records, expected one",
+                                               trig_expected.size()));
+    expect_rec = trig_expected.pop_front();
+    check(expect_rec.where != 'h80 && ((expect_rec.ts - offset) & 7) == 7,
+          $sformatf("model fired at where 0x%0h ts 0x%0h, not on a command at phase 7", expect_rec.where,
+                    expect_rec.ts));
+
+    // the sequencer's record as the packer wrote it
+    found = 0;
+    while (pd_dpi_dec_pop(mon_dec, kind, subch, index, line, ts, field_a, field_b, field_c) != 0) begin
+      if (kind == KindTrigger) begin
+        found++;
+        if (found == 1) begin
+          trig_index = index;
+          trig_line = line;
+          check(field_a[7:0] == 8'(expect_rec.source) && field_a[15:8] == 8'(expect_rec.state) &&
+                  field_a[23:16] == 8'(expect_rec.branch) && field_a[31:24] == 8'(expect_rec.target) &&
+                  field_a[39:32] == 8'(expect_rec.where) && ts == expect_rec.ts,
+                $sformatf("trigger record: source %0d state %0d branch %0d target %0d where 0x%0h ts 0x%0h, model %0d %0d %0d %0d 0x%0h 0x%0h",
+                          field_a[7:0], field_a[15:8], field_a[23:16], field_a[31:24], field_a[39:32], ts,
+                          expect_rec.source, expect_rec.state, expect_rec.branch, expect_rec.target,
+                          expect_rec.where, expect_rec.ts));
+        end
+      end
+    end
+    check(found == 1, $sformatf("%0d trigger records in the monitored trace, expected one", found));
+    check(irq, "irq_o not raised by capture done after the trigger");
+    apb_read(RegStatus, value);
+    check(value[StatusTriggered] && value[StatusFrozen] && value[StatusDone] && !value[StatusCapturing],
+          $sformatf("STATUS 0x%08h after the freeze", value));
+    expect_reg(RegTrigCount, 32'(trig_index), '1, "TRIG_COUNT");
+    expect_reg(RegTrigLine, 32'(trig_line % BufferLines), '1, "TRIG_LINE");
+
+    // the freeze keeps the pre-trigger records and stops just before their block
+    oldest_at_trigger = (trig_line / LinesPerBlock >= BufferBlocks) ? trig_line / LinesPerBlock - BufferBlocks + 1 : 0;
+    if (trig_index >= depth && trig_index - depth >= longint'(pd_dpi_dec_block_count(mon_dec, oldest_at_trigger))) begin
+      target_block = longint'(pd_dpi_dec_block_of(mon_dec, trig_index - depth));
+    end else begin
+      target_block = oldest_at_trigger;
+    end
+    expect_reg(RegOldestLine, 32'((target_block * LinesPerBlock) % BufferLines), '1,
+               "OLDEST_LINE after the freeze (block of the first pre-trigger record)");
+    expect_reg(RegWriteLine, 32'((target_block * LinesPerBlock) % BufferLines), '1,
+               "WRITE_LINE after the freeze (just before that block)");
+    read_buffer(1'b1, 1'b1, 1'b0, lines, first_seq, first_count);
+    check(trig_index - first_count >= depth,
+          $sformatf("frozen buffer holds %0d records before the trigger, PRETRIG_DEPTH is %0d",
+                    trig_index - first_count, depth));
+    check(first_seq == target_block, $sformatf("frozen buffer starts at block %0d, expected %0d", first_seq,
+                                               target_block));
+    check(pd_dpi_dec_count(buf_dec, CountTriggers) == 1, "the frozen buffer lacks the trigger record");
+    $display("sequencer trigger in a wrapped ring: record %0d at line %0d, %0d records kept before it (PRETRIG_DEPTH %0d)",
+             trig_index, trig_line, trig_index - first_count, depth);
+    apb_write(RegIrqStatus, 32'h0000_0003);
   endtask
 
   // reset in mid-sequence leaves the sequencer disarmed in state 0 with trig_o low
@@ -3765,6 +4062,7 @@ module tb_top #(
       "top_trig_latency": run_trig_latency();
       "top_trig_random": run_trig_random();
       "top_trig_reset": run_trig_reset();
+      "top_trig_ring_wrap": run_trig_ring_wrap();
       "top_viol_latency": run_viol_latency();
       "top_stats_windows": run_stats_windows();
       "top_stats_hammer": run_stats_hammer();

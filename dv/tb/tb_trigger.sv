@@ -223,6 +223,7 @@ module tb_trigger;
     int              cmd_latency;
     int              viol_latency;
     int              ext_latency;
+    int              burst_latency;
 
     errors     = 0;
     fires_seen = 0;
@@ -345,6 +346,24 @@ module tb_trigger;
     expect_fire(sample_edge, "tRCD violation", viol_latency);
     disarm();
 
+    // Four tRCD violations in one clock on subchannel 0, behind a PREpb that breaks no rule, so the violating
+    // RDs take lanes 1 to 4. The third of them fires.
+    clear_states();
+    set_branch(0, 0, 32'h0, CondViol, 3, ActFire | ActRecord);
+    arm();
+    repeat (4) @(posedge clk);
+    bundle = '0;
+    for (int group = 0; group < 4; group++) bundle[0][2*group] = slot(Act, 0, group, 1, 9);
+    send(bundle, sample_edge);
+    bundle       = '0;
+    bundle[0][0] = slot(PrePb, 1, 0, 0, 0);
+    for (int group = 0; group < 4; group++) bundle[0][2*group+1] = slot(Rd, 0, group, 1, 3);
+    send(bundle, sample_edge);
+    expect_fire(sample_edge, "third of four tRCD violations in one clock", burst_latency);
+    check(last_rec.valid && last_rec.cls == CLS_TRIGGER && last_rec.itime[2:0] == 3'd5,
+          $sformatf("violation burst: trigger record at phase %0d, expected the RD at phase 5", last_rec.itime[2:0]));
+    disarm();
+
     // timeout of five clocks after arming
     clear_states();
     apb_write(state_reg(0, 8), 32'd5);
@@ -356,8 +375,8 @@ module tb_trigger;
     check(value[3:0] == 4'd2, $sformatf("timeout: state %0d, expected 2", value[3:0]));
     disarm();
 
-    $display("trigger latency: command %0d clocks, violation %0d clocks, trig_i %0d clocks",
-             cmd_latency, viol_latency, ext_latency);
+    $display("trigger latency: command %0d clocks, violation %0d clocks, trig_i %0d clocks, third of four violations in one clock %0d clocks (target %0d)",
+             cmd_latency, viol_latency, ext_latency, burst_latency, LatencyLimit);
     if (errors == 0) begin
       $display("PASS tb_trigger");
     end else begin
