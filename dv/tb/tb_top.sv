@@ -1734,6 +1734,30 @@ module tb_top #(
     repeat (12) @(posedge clk);
     trig_disarm();
 
+    // the same with a second ACT on the last phase slot of the last subchannel
+    @(negedge clk);
+    for (int i = 0; i < 24; i++) bundle_queue.push_back(trig_bundle(CmdAct, 0, CmdAct, 7));
+    trig_arm();
+    while (bundle_queue.size() > 0) @(posedge clk);
+    repeat (12) @(posedge clk);
+    trig_disarm();
+
+    // and with full steps, PREpb at phases 0 to 4 on subchannel 0 and on the last subchannel
+    trig_program_clear();
+    trig_comparator(0, CmdPrePb, -1, -1);
+    trig_branch(0, 0, 1, CondComparator, 0, ActionFire | 1);
+    bundle = '0;
+    for (int p = 0; p < 5; p++) begin
+      bundle[0][p] = make_slot(CmdPrePb);
+      bundle[NumSubch-1][p] = make_slot(CmdPrePb);
+    end
+    @(negedge clk);
+    for (int i = 0; i < 24; i++) bundle_queue.push_back(bundle);
+    trig_arm();
+    while (bundle_queue.size() > 0) @(posedge clk);
+    repeat (12) @(posedge clk);
+    trig_disarm();
+
     // the counter factor of the first three armed steps sees the count from before the arming
     trig_program_clear();
     trig_write(CounterCfg0, 'h100);
@@ -1935,7 +1959,6 @@ module tb_top #(
   // Trigger mode with the ring wrapping, triggered by a sequencer fire on a command at phase 7. The comparator
   // matches the low three bits of the timestamp, which are phase 7 in the current time base.
   task automatic run_trig_ring_wrap();
-    longint unsigned lines;
     longint unsigned first_seq;
     longint unsigned first_count;
     longint unsigned trig_index;
@@ -1955,7 +1978,8 @@ module tb_top #(
     int found;
     int waited;
     trig_rec_t expect_rec;
-    depth = 1500;
+    logic [31:0] sync_words [6];
+    depth = 12000;
     traffic = TrafficRandom;
     density = 500;
     max_per_clock = 5;
@@ -1969,7 +1993,7 @@ module tb_top #(
     apb_write(RegPretrigDepth, 32'(depth));
     apb_write(RegIrqEnable, 32'h0000_0002);
     begin_capture(32'h1 << CtrlMode);
-    while (monitor_lines < longint'(BufferLines) + 900) @(posedge clk);
+    while (monitor_lines < longint'(BufferLines) + 200) @(posedge clk);
     apb_read(RegStatus, value);
     check(value[StatusWrapped] && !value[StatusTriggered], $sformatf("STATUS 0x%08h before arming", value));
     trig_arm();
@@ -2027,13 +2051,27 @@ module tb_top #(
                "OLDEST_LINE after the freeze (block of the first pre-trigger record)");
     expect_reg(RegWriteLine, 32'((target_block * LinesPerBlock) % BufferLines), '1,
                "WRITE_LINE after the freeze (just before that block)");
-    read_buffer(1'b1, 1'b1, 1'b0, lines, first_seq, first_count);
-    check(trig_index - first_count >= depth,
-          $sformatf("frozen buffer holds %0d records before the trigger, PRETRIG_DEPTH is %0d",
-                    trig_index - first_count, depth));
+    // The sync record of the oldest block gives its sequence number and the records before it. The whole
+    // readout is left to top_trigger, because 4,096 lines over APB would take most of this test's run.
+    apb_read(RegOldestLine, value);
+    apb_write(RegReadLine, value);
+    for (int w = 0; w < 6; w++) begin
+      apb_read(RegLineData0 + 16'(4 * w), sync_words[w]);
+    end
+    check(sync_words[0][7:0] == 8'h11, $sformatf("oldest block starts with byte 0x%02h, not a sync record",
+                                                 sync_words[0][7:0]));
+    first_seq = longint'(sync_words[1]);
+    first_count = {sync_words[5], sync_words[4]};
     check(first_seq == target_block, $sformatf("frozen buffer starts at block %0d, expected %0d", first_seq,
                                                target_block));
-    check(pd_dpi_dec_count(buf_dec, CountTriggers) == 1, "the frozen buffer lacks the trigger record");
+    check(first_count == pd_dpi_dec_block_count(mon_dec, target_block),
+          $sformatf("sync record of block %0d counts %0d records before it, the monitored trace %0d", target_block,
+                    first_count, pd_dpi_dec_block_count(mon_dec, target_block)));
+    check(first_count <= trig_index && (trig_index - first_count >= depth || target_block == oldest_at_trigger),
+          $sformatf("frozen buffer holds %0d records before the trigger, PRETRIG_DEPTH is %0d",
+                    trig_index - first_count, depth));
+    check(trig_line / LinesPerBlock >= target_block && trig_line / LinesPerBlock < target_block + BufferBlocks,
+          $sformatf("trigger line %0d is outside the frozen buffer from block %0d", trig_line, target_block));
     $display("sequencer trigger in a wrapped ring: record %0d at line %0d, %0d records kept before it (PRETRIG_DEPTH %0d)",
              trig_index, trig_line, trig_index - first_count, depth);
     apb_write(RegIrqStatus, 32'h0000_0003);
