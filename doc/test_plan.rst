@@ -139,19 +139,28 @@ The test names are those of the list files.
      - CI
    * - Two-step trigger sequences inside one clock, on one subchannel and across subchannels
      - top_trig_directed
-     - known issue (trig_o timing against the model)
+     - known issue (clock slot of the arming step)
    * - Occurrence counts on several lanes of one clock, both branches true, exact timeouts, counter thresholds, trig_i
      - top_trig_directed
-     - known issue (trig_o timing against the model)
-   * - Trigger-out latency of a comparator and of a violation condition, target 10 clocks
-     - top_trig_latency
-     - known issue (trig_o timing against the model)
-   * - Random sequencer programs on random traffic against the model
+     - known issue (clock slot of the arming step)
+   * - First armed step with commands in every clock, and the counter factor of the first three armed steps
+     - top_trig_directed
+     - known issue (clock slot of the arming step)
+   * - Four violations of one subchannel in one clock, with and without a command ahead of them, on a violation condition and lost trigger records
+     - top_trig_directed, top_trig_latency, trig_bringup
+     - known issue (violation events tied to the wrong record)
+   * - Trigger-out latency of a comparator, a violation condition and trig_i, target 10 clocks
+     - top_trig_latency, make trig-latency (trig_bringup)
+     - known issue (violation events tied to the wrong record)
+   * - Random sequencer programs on random traffic against the model, with violation conditions on the timing model's events
      - top_trig_random_1, top_trig_random_2
-     - known issue (trig_o timing against the model)
+     - known issue (clock slot of the arming step)
+   * - Sequencer fire on the last phase slot of a clock while the ring wraps in trigger mode, with the pre-trigger depth
+     - top_trig_ring_wrap
+     - CI
    * - Reset in mid-sequence
      - top_trig_reset
-     - known issue (trig_o timing against the model)
+     - CI
    * - Hot-row windows closing during traffic, each dump against the space-saving model, the hot-row report against the exact top-k, HOTROW_TOPK, WINDOW_COUNT and the window-closed interrupt
      - top_stats_windows
      - known issue (HOTROW_TOPK registers against the last traced report)

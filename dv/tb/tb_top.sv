@@ -1758,6 +1758,29 @@ module tb_top #(
     repeat (12) @(posedge clk);
     trig_disarm();
 
+    // and with the arming step of a top_trig_ring_wrap run, whose last record, a WR, is its only one at phase 7
+    trig_program_clear();
+    trig_write(Comparator0 + 'h4, 7 << 15);
+    trig_write(Comparator0 + 'h10, int'((7 + offset) % 8) << 15);
+    trig_write(Comparator0 + 'h18, 'h8);
+    trig_branch(0, 0, 1, CondComparator, 0, ActionFire | 1);
+    bundle = '0;
+    bundle[0][0] = make_slot(CmdRefAb);
+    bundle[0][1] = make_slot(CmdPde);
+    bundle[0][2] = make_slot(CmdAct);
+    bundle[0][5] = make_slot(CmdWr);
+    bundle[NumSubch-1][1] = make_slot(CmdPde);
+    bundle[NumSubch-1][2] = make_slot(CmdPrePb);
+    bundle[NumSubch-1][3] = make_slot(CmdMrr);
+    bundle[NumSubch-1][5] = make_slot(CmdMrr);
+    bundle[NumSubch-1][7] = make_slot(CmdWr);
+    @(negedge clk);
+    for (int i = 0; i < 24; i++) bundle_queue.push_back(bundle);
+    trig_arm();
+    while (bundle_queue.size() > 0) @(posedge clk);
+    repeat (12) @(posedge clk);
+    trig_disarm();
+
     // the counter factor of the first three armed steps sees the count from before the arming
     trig_program_clear();
     trig_write(CounterCfg0, 'h100);

@@ -36,7 +36,7 @@ ASAP7.
 | Raw 96-bit trace records, sync record every 4 KiB, time-ordered merge | built |
 | On-chip ring, stop and trigger modes, pre-trigger depth, APB line readout | built |
 | Compressor (per-subchannel codec) and store-qualify filters, four per subchannel | built; loses records at the sustained five-command peak with the codec on (see known issues) |
-| Trigger sequencer, 32 comparators, 16 states, counters, trigger in and out | built; the sequencer loop misses the clock period and the model-based tests disagree with it on trig_o timing (see known issues) |
+| Trigger sequencer, 32 comparators, 16 states, counters, trigger in and out | built; the sequencer loop misses the clock period, the clock slot of the arming step is taken and violation-event conditions can be tied to the wrong record (see known issues) |
 | Hot-row tables and top-k units, window dumps, report records and registers | built |
 | AXI4 drain | not built |
 
@@ -62,7 +62,7 @@ in `tools/README.rst`.
 | Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | 0 of 1,000,292 in the simulator and 0 of 1,000,171 in Verilator (legal traffic, checker off, measured on a revision before the last checker changes) | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200` |
 | Lost records with the codec on, default build, on-chip | none | legal traffic 0 of 100,474 (ratio 2.20:1), five commands every clock on both subchannels 1,270 of 110,000 (trace FIFO gaps), both in Verilator with `+commands=100000`; the 1,000,000-command runs were not completed | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200` |
 | Compression against the 96-bit raw record over every byte written, sequential reads with page hits and uniform random addresses, default build | 3:1 and 1.8:1 | 6.86:1 and 2.38:1 in the simulator (tests top_codec_compression_seq and top_codec_compression_random) | `make compression` |
-| Trigger out after the matching command, and after the command of a violation-event condition (skid buffers empty) | 10 clocks | 7 and 7 clocks (trig_i: 7) in the simulator | `make trig-latency` |
+| Trigger out after the matching command, and after the command of a violation-event condition (skid buffers empty) | 10 clocks | 7 and 7 clocks (trig_i: 7, the third of four violations in one clock: 7) in the simulator | `make trig-latency` |
 | Timing of pd_trigger alone, default build, 550 MHz (1818 ps), ASAP7 slow corner | no negative slack | worst slack -1952 ps on the sequencer loop (ideal clocks, before repair), 22,466 flip-flops, 198,692 cells; the two earlier loops gave -6727 and -5623 ps | `make synth-unit UNIT_TOP=pd_trigger` |
 | Violation record in the trace after the slot | 16 clocks | 18 clocks in the simulator (top_viol_latency) | `make latency` |
 | Inexact events, worst-case stream, k = 32, victim banks of 8, one pair per clock | 0 | 0 of 100,000 pairs in the simulator and in Verilator (topk_worst, checked in every clock against the C model of the ordered buffer) | `make topk-inexact` |
