@@ -1474,6 +1474,7 @@ module tb_top #(
   task automatic trig_arm();
     apb_write(TrigBase + 16'(SeqCtrl), 32'h1);
     trig_arm_step = apb_done_cycle + 1;
+    $display("sequencer armed by the write that ends clock %0d", apb_done_cycle);
   endtask
 
   // steps from the clock after the write are not taken
