@@ -1427,7 +1427,7 @@ Offset     Name               Acc  Fields
 0x004      SEQ_STATUS         RO   3:0 state after the most recent step, 4 armed, 5 ignored
                                    (a write was ignored since the last arming)
 0x008      SEQ_FIRES          RC   fire actions taken, several per step if several fire
-0x00C      SEQ_RECORDS_LOST   RC   trigger records not written (one per step)
+0x00C      SEQ_RECORDS_LOST   RC   record-writing branches of a step but the one written
 0x010      VIOL_SEL0..3       RW   two words per mask (0x010 + 8v): word 0 rules 31:0, word 1
                                    rules 42:32
 0x030      CROSS0..3          RW   4:0 comparator A (on the record), 12:8 comparator B (on a
