@@ -1653,6 +1653,39 @@ module tb_top #(
     while (bundle_queue.size() > 0) @(posedge clk);
   endtask
 
+  // Five tRAS violations in one clock on one subchannel: ACTs to five banks over two clocks and a PREpb to each
+  // at phases 0 to 4 of the next. The checker must be on with tRAS above 24 CK and only RAS among the rules that
+  // these commands can break.
+  task automatic trig_ras_burst(input int subch, input int gap);
+    bundle_t first;
+    bundle_t second;
+    bundle_t pres;
+    longint unsigned tap_clock;
+    first = '0;
+    second = '0;
+    pres = '0;
+    for (int b = 0; b < 5; b++) begin
+      pd_slot_t act;
+      act = make_slot(CmdAct);
+      act.rank = '0;
+      act.bg = pd_bg_t'(b % 4);
+      act.bank = pd_bank_t'((b < 4) ? 2 : 3);
+      if (b < 4) first[subch][2*b] = act;
+      else second[subch][0] = act;
+      pres[subch][b] = act;
+      pres[subch][b].cmd = pd_cmd_e'(CmdPrePb);
+      pres[subch][b].addr = '0;
+    end
+    @(negedge clk);
+    tap_clock = cycle + 3;
+    for (int b = 0; b < 5; b++) trig_violations[8 * (8 * tap_clock + b) + subch] = 64'h1 << R_RAS;
+    bundle_queue.push_back(first);
+    bundle_queue.push_back(second);
+    bundle_queue.push_back(pres);
+    repeat (gap) bundle_queue.push_back('0);
+    while (bundle_queue.size() > 0) @(posedge clk);
+  endtask
+
   // directed cases, each armed from state 0 on an idle tap
   task automatic run_trig_directed();
     bundle_t bundle;
@@ -1883,6 +1916,15 @@ module tb_top #(
     // four violations in one clock on one subchannel fire four times in one step
     trig_rcd_burst(0, 1'b0, 20);
     trig_rcd_burst(NumSubch - 1, 1'b1, 20);
+    trig_disarm();
+
+    // five tRAS violations in one clock, on each subchannel in turn
+    apb_write(RegTiming0 + 16'(4 * T_RAS), 32'd40);
+    apb_write(RegRuleEnableLo, (32'h1 << RuleRcd) | (32'h1 << R_RAS));
+    trig_write(ViolSel0 + 8 * 2, (1 << 19) | (1 << R_RAS));
+    trig_arm();
+    trig_ras_burst(0, 20);
+    trig_ras_burst(NumSubch - 1, 20);
     trig_finish();
     $display("trigger-out latency, violation condition: %0d to %0d clocks from the edge that sampled the slot to the rise of trig_o (target 10)",
              trig_latency_min, trig_latency_max);
