@@ -146,7 +146,7 @@ The test names are those of the list files.
    * - First armed step with commands in every clock, and the counter factor of the first three armed steps
      - top_trig_directed
      - known issue (clock slot of the arming step)
-   * - Four violations of one subchannel in one clock, with and without a command ahead of them, on a violation condition and lost trigger records
+   * - Four and five violations of one subchannel in one clock, with and without a command ahead of them, on a violation condition and lost trigger records
      - top_trig_directed, top_trig_latency, trig_bringup
      - known issue (violation events tied to the wrong record)
    * - Trigger-out latency of a comparator, a violation condition and trig_i, target 10 clocks
