@@ -316,6 +316,29 @@ static void test_violation_external_cross(void)
   CHECK(pd_trig_state(trig) == 3, "state %d after the cross term", pd_trig_state(trig));
 }
 
+/* four violations of one subchannel in one step: the third fires, the fourth records and is lost */
+static void test_violation_burst(void)
+{
+  pd_trig_t *trig = fresh();
+  pd_trig_record_t record;
+  uint64_t rcd = 1ull << 19;
+  cmd_t burst[] = {{0, 0, CMD_PREPB, 1, 0}, {0, 1, CMD_RD, 0, rcd}, {0, 3, CMD_RD, 0, rcd},
+                   {0, 5, CMD_RD, 0, rcd},    {0, 7, CMD_RD, 0, rcd}};
+
+  pd_trig_write(trig, PD_TRIG_VIOL_SEL0, 1u << 19);
+  branch(trig, 0, 0, 0, COND_VIOLATION, 3, ACT_FIRE | 1);
+  branch(trig, 1, 0, 0, COND_VIOLATION, 0, ACT_RECORD | 2);
+  arm(trig);
+  CHECK(run_step(trig, burst, 5, 0), "third violation of the step did not fire");
+  pd_trig_record_out(trig, &record);
+  CHECK(record.source == 1 && record.state == 0 && record.ts == 1000 + 5,
+        "record source %d state %d ts %llu, expected the fire at the RD of phase 5", record.source, record.state,
+        (unsigned long long)record.ts);
+  CHECK(pd_trig_state(trig) == 2, "state %d, expected 2 after the fourth violation", pd_trig_state(trig));
+  CHECK(pd_trig_records_lost(trig) == 1, "records lost %llu, expected 1",
+        (unsigned long long)pd_trig_records_lost(trig));
+}
+
 static void test_programming_while_armed(void)
 {
   pd_trig_t *trig = fresh();
@@ -339,6 +362,7 @@ int main(void)
   test_counter_lag_at_arming();
   test_records_lost();
   test_violation_external_cross();
+  test_violation_burst();
   test_target_range();
   test_programming_while_armed();
   printf("%d checks, %d failures\n", checks, failures);
