@@ -226,6 +226,36 @@ static void test_counter(void)
   CHECK(pd_trig_counter(trig, 1) == 2, "record counter %u, expected 2", pd_trig_counter(trig, 1));
 }
 
+/* the counter factor of the first three armed steps sees the counts from before the arming */
+static void test_counter_lag_at_arming(void)
+{
+  pd_trig_t *trig = fresh();
+  uint32_t value;
+  int fired[6];
+
+  pd_trig_write(trig, PD_TRIG_COUNTER_CFG0, 0x100);
+  pd_trig_write(trig, PD_TRIG_COUNTER_THRESHOLD, 5);
+  branch(trig, 0, 0, 0, COND_EXTERNAL, 0, 0x100);
+  arm(trig);
+  run_step(trig, NULL, 0, 1);
+  idle_steps(trig, 9);
+  CHECK(pd_trig_counter(trig, 0) == 10, "clock counter %u after ten steps, expected 10", pd_trig_counter(trig, 0));
+  pd_trig_write(trig, PD_TRIG_SEQ_CTRL, 0);
+  idle_steps(trig, 4);
+  CHECK(pd_trig_counter(trig, 0) == 10, "clock counter %u changed while disarmed", pd_trig_counter(trig, 0));
+
+  branch(trig, 0, 0, 0, COND_COUNTER | (0u << 8), 0, ACT_FIRE | 0);
+  arm(trig);
+  pd_trig_read(trig, PD_TRIG_COUNTER0, &value);
+  CHECK(value == 0, "COUNTER0 %u after arming, expected 0", value);
+  for (int i = 0; i < 6; i++) {
+    fired[i] = run_step(trig, NULL, 0, 0);
+  }
+  CHECK(fired[0] && fired[1] && fired[2] && !fired[3] && !fired[4] && !fired[5],
+        "counter factor fired in armed steps %d%d%d%d%d%d, expected 111000", fired[0], fired[1], fired[2], fired[3],
+        fired[4], fired[5]);
+}
+
 static void test_records_lost(void)
 {
   pd_trig_t *trig = fresh();
@@ -286,6 +316,29 @@ static void test_violation_external_cross(void)
   CHECK(pd_trig_state(trig) == 3, "state %d after the cross term", pd_trig_state(trig));
 }
 
+/* four violations of one subchannel in one step: the third fires, the fourth records and is lost */
+static void test_violation_burst(void)
+{
+  pd_trig_t *trig = fresh();
+  pd_trig_record_t record;
+  uint64_t rcd = 1ull << 19;
+  cmd_t burst[] = {{0, 0, CMD_PREPB, 1, 0}, {0, 1, CMD_RD, 0, rcd}, {0, 3, CMD_RD, 0, rcd},
+                   {0, 5, CMD_RD, 0, rcd},    {0, 7, CMD_RD, 0, rcd}};
+
+  pd_trig_write(trig, PD_TRIG_VIOL_SEL0, 1u << 19);
+  branch(trig, 0, 0, 0, COND_VIOLATION, 3, ACT_FIRE | 1);
+  branch(trig, 1, 0, 0, COND_VIOLATION, 0, ACT_RECORD | 2);
+  arm(trig);
+  CHECK(run_step(trig, burst, 5, 0), "third violation of the step did not fire");
+  pd_trig_record_out(trig, &record);
+  CHECK(record.source == 1 && record.state == 0 && record.ts == 1000 + 5,
+        "record source %d state %d ts %llu, expected the fire at the RD of phase 5", record.source, record.state,
+        (unsigned long long)record.ts);
+  CHECK(pd_trig_state(trig) == 2, "state %d, expected 2 after the fourth violation", pd_trig_state(trig));
+  CHECK(pd_trig_records_lost(trig) == 1, "records lost %llu, expected 1",
+        (unsigned long long)pd_trig_records_lost(trig));
+}
+
 static void test_programming_while_armed(void)
 {
   pd_trig_t *trig = fresh();
@@ -306,8 +359,10 @@ int main(void)
   test_timeout();
   test_both_branches();
   test_counter();
+  test_counter_lag_at_arming();
   test_records_lost();
   test_violation_external_cross();
+  test_violation_burst();
   test_target_range();
   test_programming_while_armed();
   printf("%d checks, %d failures\n", checks, failures);
