@@ -1294,9 +1294,15 @@ external     ``trig_i`` paired with the step is high
 ============ ===================================================================
 
 The violation event of a record is the one the checker reports with that
-command as the later command. A time-driven report (REF_POSTPONE) has no later
-command and is not seen by the sequencer. With the checker left out or
-disabled there are no violation events.
+command as the later command, matched to the record by subchannel and internal
+time. A time-driven report (REF_POSTPONE) has no later command and is not seen
+by the sequencer. An event is seen when it leaves the checker three clocks
+after its command leaves the skid buffer (five clocks after the edge that
+sampled the command when the skid buffer is empty). Every event does so unless
+the checker passes it to a later clock because more than six events of its
+subchannel fall in one clock (section Timing checker, Latency). Such a delayed
+event is not seen, and the violation factor does not hold on its record. With
+the checker left out or disabled there are no violation events.
 
 A condition that enables the comparator, violation or cross factor is a
 record condition. It is evaluated on every record of a step and never on the

@@ -12,7 +12,9 @@ module pd_trig_compare #(
     output pd_pkg::pd_subch_t [Cfg.NumSubch*pd_pkg::NumLanes-1:0] pos_subch_o,
     output logic [Cfg.NumSubch*pd_pkg::NumLanes-1:0][Cfg.TrigComparators-1:0] pos_hits_o,
     output logic [Cfg.NumSubch*pd_pkg::NumLanes-1:0][pd_trig_pkg::NumCross-1:0] pos_cross_o,
-    output logic [Cfg.NumSubch*pd_pkg::NumLanes-1:0][Cfg.NumSubch*pd_pkg::NumLanes-1:0] pos_src_o
+    output logic [Cfg.NumSubch*pd_pkg::NumLanes-1:0][Cfg.NumSubch*pd_pkg::NumLanes-1:0] pos_src_o,
+    output logic [Cfg.NumSubch*pd_pkg::NumLanes-1:0] lane_valid_o,
+    output pd_pkg::pd_itime_t [Cfg.NumSubch*pd_pkg::NumLanes-1:0] lane_itime_o
 );
 
   import pd_pkg::*;
@@ -183,14 +185,18 @@ module pd_trig_compare #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pos_valid_o <= '0;
+      pos_valid_o  <= '0;
+      lane_valid_o <= '0;
     end else begin
-      pos_valid_o <= c_valid;
+      pos_valid_o  <= c_valid;
+      lane_valid_o <= b_valid_q;
     end
   end
 
+  // lanes in their own order as well, to meet the checker's events
   always_ff @(posedge clk_i) begin
-    pos_itime_o <= c_itime;
+    lane_itime_o <= b_itime_q;
+    pos_itime_o  <= c_itime;
     pos_ts_o    <= c_ts;
     pos_subch_o <= c_subch;
     pos_hits_o  <= c_hits;

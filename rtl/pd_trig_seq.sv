@@ -11,6 +11,9 @@ module pd_trig_seq #(
     input logic [Cfg.NumSubch*pd_pkg::NumLanes-1:0][Cfg.TrigComparators-1:0] pos_hits_i,
     input logic [Cfg.NumSubch*pd_pkg::NumLanes-1:0][pd_trig_pkg::NumCross-1:0] pos_cross_i,
     input logic [Cfg.NumSubch*pd_pkg::NumLanes-1:0][Cfg.NumSubch*pd_pkg::NumLanes-1:0] pos_src_i,
+    // the same records in lane order
+    input logic [Cfg.NumSubch*pd_pkg::NumLanes-1:0] lane_valid_i,
+    input pd_pkg::pd_itime_t [Cfg.NumSubch*pd_pkg::NumLanes-1:0] lane_itime_i,
     input pd_pkg::pd_viol_t [Cfg.NumSubch-1:0][pd_pkg::NumLanes:0] viol_i,
     // the step itself
     input logic step_arm_i,
@@ -43,6 +46,10 @@ module pd_trig_seq #(
   localparam int unsigned PosWidth = $clog2(NumPos + 1);
   localparam int unsigned ThrWidth = OccWidth + 1;
   localparam int unsigned TrigBytes = 16;
+  localparam int unsigned NumEvents = NumLanes + 1;
+  // An event and a lane of its subchannel that meet here lie far less than
+  // 2^16 CK apart, so the low bits of internal time tell them apart.
+  localparam int unsigned MatchWidth = 16;
 
   typedef logic [PosWidth-1:0] pos_count_t;
   typedef logic [ThrWidth-1:0] thr_t;
@@ -51,6 +58,13 @@ module pd_trig_seq #(
   function automatic pd_trig_state_t entered(pd_trig_state_t target);
     return (int'(target) < NumStates) ? target : '0;
   endfunction
+
+  // a time-driven report has no later command
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic is_command_event(pd_viol_t event_in);
+    return event_in.valid && event_in.rule != R_REF_POSTPONE;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic thr_t occurrences(logic [OccWidth-1:0] count);
     return (count == '0) ? thr_t'(1) : thr_t'(count);
@@ -64,20 +78,37 @@ module pd_trig_seq #(
   logic       [     NumRec-1:0][ NumCounters-1:0]                  counter_hit;
   logic       [NumCounters-1:0][CounterWidth-1:0]                  counter_q;
 
+  // violation events met with the lanes of their subchannel
+  logic       [     NumRec-1:0][   NumEvents-1:0]                  viol_match;
+  logic       [     NumRec-1:0][  NumViolSel-1:0]                  lane_viol;
+
+  always_comb begin
+    for (int rec = 0; rec < NumRec; rec++) begin
+      lane_viol[rec] = '0;
+      for (int index = 0; index < NumEvents; index++) begin
+        // verilator lint_off UNUSEDSIGNAL
+        pd_viol_t event_in;
+        // verilator lint_on UNUSEDSIGNAL
+        event_in = viol_i[rec/NumLanes][index];
+        viol_match[rec][index] = lane_valid_i[rec] && is_command_event(event_in) &&
+            event_in.second_itime[MatchWidth-1:0] == lane_itime_i[rec][MatchWidth-1:0];
+        for (int sel = 0; sel < NumViolSel; sel++) begin
+          if (viol_match[rec][index] &&
+              |((event_in.others | (pd_rule_mask_t'(1) << event_in.rule)) &
+                common_i.viol_sel[sel])) begin
+            lane_viol[rec][sel] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int pos = 0; pos < NumRec; pos++) begin
       for (int sel = 0; sel < NumViolSel; sel++) begin
         viol_hit[pos][sel] = 1'b0;
         for (int rec = 0; rec < NumRec; rec++) begin
-          // verilator lint_off UNUSEDSIGNAL
-          pd_viol_t event_in;
-          // verilator lint_on UNUSEDSIGNAL
-          event_in = viol_i[rec/NumLanes][rec%NumLanes];
-          if (pos_src_i[pos][rec] && event_in.valid &&
-              |((event_in.others | (pd_rule_mask_t'(1) << event_in.rule)) &
-                common_i.viol_sel[sel])) begin
-            viol_hit[pos][sel] = 1'b1;
-          end
+          viol_hit[pos][sel] |= pos_src_i[pos][rec] && lane_viol[rec][sel];
         end
       end
       for (int counter = 0; counter < NumCounters; counter++) begin
@@ -214,6 +245,8 @@ module pd_trig_seq #(
   pd_trig_state_t                         state_d;
   thr_t           [ NumBranches-1:0]      remain_d;
   logic           [TimeoutWidth-1:0]      timer_d;
+  logic                                   reload_q;
+  logic                                   reload_d;
   logic           [      NumPos-1:0][1:0] take_code;
   pd_trig_state_t [      NumPos-1:0]      take_from;
   logic                                   fire_any;
@@ -235,11 +268,17 @@ module pd_trig_seq #(
     first        = e_arm_q && !armed_q;
     start        = first ? '0 : state_q;
     start_remain = first ? occ_q[0] : remain_q;
-    timer        = first ? timeout_q[0] : timer_q;
-    start_live   = 1'b1;
-    live         = '0;
-    take_code    = '0;
-    take_from    = '0;
+    if (first) begin
+      timer = timeout_q[0];
+    end else if (reload_q) begin
+      timer = timeout_q[state_q];
+    end else begin
+      timer = timer_q;
+    end
+    start_live = 1'b1;
+    live       = '0;
+    take_code  = '0;
+    take_from  = '0;
     for (int pos = 0; pos < NumPos; pos++) begin
       logic           [NumBranches-1:0]                            hit;
       logic           [NumBranches-1:0]                            start_leave;
@@ -339,12 +378,13 @@ module pd_trig_seq #(
       state_d         = next_q[start][NumBranches];
       remain_d        = occ_q[next_q[start][NumBranches]];
     end
-    if (timed_out || !start_live) begin
-      timer_d = timeout_q[state_d];
-    end else if (timer != '0) begin
-      timer_d = timer - 1'b1;
-    end else begin
+    // A state entered in this step takes its timeout length at the start of
+    // the next one, which keeps the length table off the end of the chain.
+    reload_d = timed_out || !start_live;
+    if (reload_d || timer == '0) begin
       timer_d = '0;
+    end else begin
+      timer_d = timer - 1'b1;
     end
   end
 
@@ -383,6 +423,7 @@ module pd_trig_seq #(
       state_q   <= '0;
       remain_q  <= '0;
       timer_q   <= '0;
+      reload_q  <= 1'b0;
       armed_q   <= 1'b0;
       trig_q    <= 1'b0;
       f_first_q <= 1'b0;
@@ -400,6 +441,7 @@ module pd_trig_seq #(
         state_q  <= state_d;
         remain_q <= remain_d;
         timer_q  <= timer_d;
+        reload_q <= reload_d;
       end
     end
   end
@@ -546,11 +588,53 @@ module pd_trig_seq #(
   assign counter_o    = counter_q;
 
 `ifndef SYNTHESIS
-  for (genvar rec = 0; rec < NumRec; rec++) begin : g_viol_checks
-    ap_viol_matches_record :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      viol_i[rec/NumLanes][rec%NumLanes].valid |->
-        |(pos_src_i & {NumRec{NumRec'(1) << rec}}));
+  // highest internal time of each subchannel's records in earlier steps
+  logic      [NumSubch-1:0] seen_q;
+  pd_itime_t [NumSubch-1:0] last_itime_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q       <= '0;
+      last_itime_q <= '0;
+    end else begin
+      for (int rec = 0; rec < NumRec; rec++) begin
+        if (lane_valid_i[rec]) begin
+          seen_q[rec/NumLanes]       <= 1'b1;
+          last_itime_q[rec/NumLanes] <= lane_itime_i[rec];
+        end
+      end
+    end
+  end
+
+  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_viol_checks
+    for (genvar index = 0; index < NumEvents; index++) begin : g_event
+      logic                     command;
+      logic                     late;
+      pd_itime_t                itime;
+      logic      [NumLanes-1:0] found;
+      logic      [NumLanes-1:0] exact;
+      assign command = is_command_event(viol_i[subch][index]);
+      assign itime   = viol_i[subch][index].second_itime;
+      assign late    = seen_q[subch] && itime <= last_itime_q[subch];
+      for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+        assign found[lane] = viol_match[subch*NumLanes+lane][index];
+        assign exact[lane]   = lane_valid_i[subch*NumLanes+lane] &&
+            lane_itime_i[subch*NumLanes+lane] == itime;
+      end
+
+      // an event that the checker did not hold back meets exactly one record
+      ap_viol_matches_record :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) command && !late |-> $onehot(found));
+
+      ap_viol_match_exact :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) command |-> found == exact);
+
+      ap_viol_late_unmatched :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) late |-> found == '0);
+
+      cp_viol_late :
+      cover property (@(posedge clk_i) disable iff (!rst_ni) command && late);
+    end
   end
 
   ap_one_record :

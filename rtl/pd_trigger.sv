@@ -59,6 +59,7 @@ module pd_trigger #(
   );
 
   // step of the lanes: arming, trigger input, clock slot and lower bound
+  logic      arm_q;
   logic      trig_in_q;
   logic      trig_wait_q;
   logic      trig_lane_q;
@@ -80,6 +81,7 @@ module pd_trigger #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      arm_q              <= 1'b0;
       trig_in_q          <= 1'b0;
       trig_wait_q        <= 1'b0;
       trig_lane_q        <= 1'b0;
@@ -89,6 +91,7 @@ module pd_trigger #(
       stamp_ts_lane_q    <= '0;
       released_min_q     <= '0;
     end else begin
+      arm_q              <= arm;
       trig_in_q          <= trig_i;
       trig_wait_q        <= trig_in_q;
       trig_lane_q        <= trig_wait_q;
@@ -110,7 +113,8 @@ module pd_trigger #(
 
   step_t [CompareStages:0] step;
 
-  assign step[0].arm        = arm;
+  // the lanes seen just after an arming write belong to the step of its clock
+  assign step[0].arm        = arm_q;
   assign step[0].ext        = trig_lane_q;
   assign step[0].slot_itime = stamp_itime_lane_q + pd_itime_t'(LastPhase);
   assign step[0].slot_ts    = (stamp_ts_lane_q + pd_ts_t'(LastPhase)) & TsMask;
@@ -134,22 +138,26 @@ module pd_trigger #(
   logic      [NumRec-1:0][  NumCmp-1:0] pos_hits;
   logic      [NumRec-1:0][NumCross-1:0] pos_cross;
   logic      [NumRec-1:0][  NumRec-1:0] pos_src;
+  logic      [NumRec-1:0]               lane_valid;
+  pd_itime_t [NumRec-1:0]               lane_itime;
 
   pd_trig_compare #(
       .Cfg(Cfg)
   ) u_compare (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .lanes_i    (lanes_i),
-      .cmp_i      (cmp_cfg),
-      .cross_i    (common_cfg.cross_terms),
-      .pos_valid_o(pos_valid),
-      .pos_itime_o(pos_itime),
-      .pos_ts_o   (pos_ts),
-      .pos_subch_o(pos_subch),
-      .pos_hits_o (pos_hits),
-      .pos_cross_o(pos_cross),
-      .pos_src_o  (pos_src)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .lanes_i     (lanes_i),
+      .cmp_i       (cmp_cfg),
+      .cross_i     (common_cfg.cross_terms),
+      .pos_valid_o (pos_valid),
+      .pos_itime_o (pos_itime),
+      .pos_ts_o    (pos_ts),
+      .pos_subch_o (pos_subch),
+      .pos_hits_o  (pos_hits),
+      .pos_cross_o (pos_cross),
+      .pos_src_o   (pos_src),
+      .lane_valid_o(lane_valid),
+      .lane_itime_o(lane_itime)
   );
 
   // sequencer
@@ -165,6 +173,8 @@ module pd_trigger #(
       .pos_hits_i  (pos_hits),
       .pos_cross_i (pos_cross),
       .pos_src_i   (pos_src),
+      .lane_valid_i(lane_valid),
+      .lane_itime_i(lane_itime),
       .viol_i      (viol_i),
       .step_arm_i  (step[CompareStages].arm),
       .step_ext_i  (step[CompareStages].ext),
