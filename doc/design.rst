@@ -407,42 +407,61 @@ clock after its insertion.
 
 pd_trigger
   The trigger sequencer, in four files. ``pd_trig_regs`` holds the register
-  window. ``pd_trig_compare`` takes the ingress lanes of all subchannels and
-  works in three stages: comparator hits (clock 2), the order of the step's
-  records by internal time and subchannel together with the cross terms
-  (clock 3), and the records placed in that order (clock 4). ``pd_trig_seq``
-  then meets the checker's violation events at clock 5 and forms, for every
-  position of the step (the records and the clock slot), every state and both
-  branches, the condition and the running count of positions on which it has
-  held. At clock 6 the loop walks the positions in order. A one-hot token
-  marks the live node, which is either the state carried in from the previous
-  step or a state entered after a given position. A state entered within the
-  step has its threshold fixed by the position where it was entered, so the
-  hits of every such node at every later position are formed in parallel,
-  before the token reaches them. The carried state's hits, which need the
-  state and remaining counts of the previous step, are also formed for all
-  positions at once. Each position then costs one OR over the live nodes'
-  exits, which places the token on the target state. The state after the
-  step and its remaining occurrence counts are read from the final node in
-  the same way. ``trig_o`` is the registered OR of the fire actions
-  and is high in clock 7. At clock 7 the step's trigger record is chosen and
-  the counters are updated, and the record reaches the trace path at clock 8
-  with a bound equal to the lower of the next step's clock slot and the
-  ingress release time.
+  window. Its arm bit is registered once more before it joins the lanes,
+  because the lanes seen in the clock after an arming write belong to the
+  step of the write's own clock. ``pd_trig_compare`` takes the ingress lanes
+  of all subchannels and works in three stages: comparator hits (clock 2),
+  the order of the step's records by internal time and subchannel together
+  with the cross terms (clock 3), and the records placed in that order
+  (clock 4). The lanes' internal times are also passed on in lane order.
+
+  ``pd_trig_seq`` meets the checker's violation events at clock 5. An event
+  belongs to the lane of its own subchannel whose internal time equals the
+  event's later-command time. Only the low 16 bits are compared, which is
+  exact because an event and the lanes it meets lie far less than 2^16 CK
+  apart, and an assertion compares the full times. An event that the checker
+  passed to a later clock meets no lane of its command's step and is not
+  used. The stage then forms, for every position of the step (the records
+  and the clock slot), every state and both branches, the condition and the
+  running count of positions on which it has held.
+
+  At clock 6 the loop walks the positions in order. A one-hot token marks
+  the live node, which is either the state carried in from the previous step
+  or a state entered after a given position. A state entered within the step
+  has its threshold fixed by the position where it was entered, so the hits
+  of every such node at every later position are formed in parallel, before
+  the token reaches them. The carried state's hits, which need the state and
+  remaining counts of the previous step, are also formed for all positions at
+  once. Each position then costs one OR over the live nodes' exits, which
+  places the token on the target state. The state after the step and its
+  remaining occurrence counts are read from the final node in the same way.
+  A state entered during the step loads its timeout length at the start of
+  the next step, which keeps that table off the end of the chain. ``trig_o``
+  is the registered OR of the fire actions and is high in clock 7. At clock 7
+  the step's trigger record is chosen and the counters are updated, and the
+  record reaches the trace path at clock 8 with a bound equal to the lower of
+  the next step's clock slot and the ingress release time.
 
   The token still passes the positions one after another, and the loop misses
   the clock period. ``make synth-unit UNIT_TOP=pd_trigger`` gives a worst
-  slack of -1952 ps (ideal clocks, before repair) with 22,466 flip-flops and
-  198,692 cells. The worst path runs from the carried state's thresholds
-  through the token chain to the timer. A walk with one state selection per
-  position gave -6727 ps with the same flip-flops. The
-  end-of-step result of entering each state at each position is not computed
-  in stages ahead of the loop, because it depends on the counter factor at
-  every position. The factor of step ``n`` uses the counters after step
+  slack of -1521 ps (ideal clocks, before repair) with 22,640 flip-flops and
+  197,839 cells. The worst path runs from the arming flag through the choice
+  of the carried state and the token chain to the remaining counts. With the
+  timeout length loaded at the end of the chain the slack was -1952 ps, and
+  a walk with one state selection per position gave -6727 ps. A walk that
+  finds the first exit of every node before the chain, so that no node is
+  cleared as it leaves, and looks up the actions at clock 7 gave -1575 ps
+  with 206,350 cells and was not kept.
+
+  The end-of-step result of entering each state at each position is not
+  computed in stages ahead of the loop, because it depends on the violation
+  and counter factors at every position. Violation events leave the checker
+  at clock 5. The factor of step ``n`` uses the counters after step
   ``n - 3``, and the loop of step ``n - 3``, the counter update and the
   condition stage of step ``n`` already fill those three clocks. Nothing that
-  depends on the factor can therefore be placed earlier than the clock before
-  the loop.
+  depends on these factors can therefore be placed earlier than the clock
+  before the loop, and a table built there would need a clock of its own,
+  which the trigger-out latency of seven clocks leaves no room for.
 
 Planned units
 -------------
