@@ -110,7 +110,7 @@ Second review
      - Eight dependent sequencer steps in one 1818 ps clock leave 227 ps per step.
      - High
      - Earlier stages compute the end-of-clock result for entering each state at each lane. The loop resolves only the current state's first exit.
-     - Not closed. As built the loop passes a token over the step's positions one after another, and ``make synth-unit UNIT_TOP=pd_trigger`` gives a worst slack of -1521 ps (known issue target:trigger-timing)
+     - Not closed. As built the loop passes a token over the step's positions one after another, and ``make synth-unit UNIT_TOP=pd_trigger`` gives a worst slack of -1653 ps (known issue target:trigger-timing)
    * - 17
      - An ACT to a bank opened 75,000 CK earlier, after the sweep marked the opening ACT stale, had no first timestamp.
      - High
