@@ -29,6 +29,7 @@ done
 unit_of() {
   local list
   for list in dv/tests/*.list; do
+    [ "$list" = dv/tests/known_issues.list ] && continue
     if awk -v name="$1" '{ sub(/#.*/, "") } $1 == name { found = 1 } END { exit !found }' "$list"; then
       basename "$list" .list
       return

@@ -4402,6 +4402,8 @@ module tb_top #(
 
   task automatic run_axi_drain();
     logic [31:0] value;
+    expect_reg(RegIrqStatus, 32'h0, '1, "IRQ_STATUS after reset");
+    expect_reg(RegDrainStatus, 32'h0, '1, "DRAIN_STATUS after reset");
     axi_bus(20, 20, 20, 2, 60);
     axi_program(axi_ring_at(1), 64 * 1024, 1'b0, 0);
     axi_light_traffic();
