@@ -71,8 +71,9 @@ simulator alone (`SIM_ONLY_TOPS` in `dv/tests.mk`).
 | --- | --- | --- |
 | default (`pd_top`) | 2 subchannels, 2 ranks, 8 bank groups of 4, 48-bit time, 16 states, 32 comparators, k = 32, 256 KiB, AXI 256 bits, every unit | every `tb_top` and `tb_top_checker` test, in both simulators |
 | minimum (`pd_top_min`) | 1 subchannel, 1 rank, 2 bank groups of 2, 48-bit time, 4 states, 4 comparators, k = 4, 64 KiB, AXI 128 bits, no codec, checker, statistics or AXI drain | `top_min_*`, `top_codec_min_random` |
-| maximum (`pd_top_max`) | 8 subchannels, 16 ranks, 8 bank groups of 4, 64-bit time, 16 states, 32 comparators, k = 64, 1 MiB, AXI 512 bits, every unit | `top_max_*` |
+| maximum (`pd_top_max`) | 8 subchannels, 16 ranks, 8 bank groups of 4, 64-bit time, 16 states, 32 comparators, k = 64, 1 MiB, AXI 512 bits, every unit | `top_max_*`, `top_max_axi_drain` |
 | default with 64-bit time (testbench only) | as the default, 64-bit time | `top_ts64_*`, `top_codec_ts64_*` |
+| minimum with the AXI drain (`pd_top_min_axi`) | as the minimum, with a 128-bit AXI drain | `top_axi128_*` |
 | default without one unit (`pd_top_no_codec`, `_no_checker`, `_no_stats`, `_no_axi`) | as the default, with the codec, the checker, the statistics or the AXI drain left out | `top_no_*`: the register map with the unit's registers reading zero, and a random test decoded |
 
 The unit testbenches add their own extremes: `tb_checker_min`/`_max`,
@@ -84,17 +85,18 @@ The unit testbenches add their own extremes: `tb_checker_min`/`_max`,
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | 0 of 1,000,292 in the simulator and 0 of 1,000,171 in Verilator (legal traffic, checker off, measured on a revision before the last checker changes) | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200` |
-| Lost records with the codec on, default build, on-chip | none | legal traffic 0 of 100,474 (ratio 2.20:1), five commands every clock on both subchannels 1,270 of 110,000 (trace FIFO gaps), both in Verilator with `+commands=100000`; the 1,000,000-command runs were not completed | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200` |
+| Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | five commands in every clock on both subchannels (top_stress_peak): 0 of 1,010,000 in the simulator; legal traffic: 0 of 1,000,292 in the simulator and 0 of 1,000,171 in Verilator on an earlier revision | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200` |
+| Lost records with the codec on, default build, on-chip | none | five commands in every clock on both subchannels (top_codec_stress_peak): 0 of 1,010,000 in the simulator; an earlier revision lost 1,270 of 110,000 in Verilator, which was not run again (known issue target:codec-peak-load) | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200` |
 | Compression against the 96-bit raw record over every byte written, sequential reads with page hits and uniform random addresses, default build | 3:1 and 1.8:1 | 6.86:1 and 2.38:1 in the simulator (tests top_codec_compression_seq and top_codec_compression_random) | `make compression` |
 | Trigger out after the matching command, and after the command of a violation-event condition (skid buffers empty) | 10 clocks | 7 and 7 clocks (trig_i: 7, the third of four violations in one clock: 7) in the simulator | `make trig-latency` |
-| Timing of pd_trigger alone, default build, 550 MHz (1818 ps), ASAP7 slow corner | no negative slack | worst slack -1952 ps on the sequencer loop (ideal clocks, before repair), 22,466 flip-flops, 198,692 cells; the two earlier loops gave -6727 and -5623 ps | `make synth-unit UNIT_TOP=pd_trigger` |
+| Timing of pd_trigger alone, default build, 550 MHz (1818 ps), ASAP7 slow corner | no negative slack | worst slack -1653 ps on the sequencer loop (ideal clocks, before repair), 22,638 flip-flops, 198,931 cells; earlier loops gave -1952, -5623 and -6727 ps | `make synth-unit UNIT_TOP=pd_trigger` |
 | Violation record in the trace after the slot | 16 clocks | 18 clocks in the simulator (top_viol_latency) | `make latency` |
 | Inexact events, worst-case stream, k = 32, victim banks of 8, one pair per clock | 0 | 0 of 100,000 pairs in the simulator and in Verilator (topk_worst, checked in every clock against the C model of the ordered buffer) | `make topk-inexact` |
 | Timing of pd_topk alone, k = 64, hot-row pair, 550 MHz, ASAP7 slow corner | no negative slack | +26 ps worst slack after synthesis, 4,513 flip-flops, no layout | `make synth-unit UNIT_TOP=pd_topk_k64` |
-| Timing of pd_codec alone, default build, 550 MHz, ASAP7 slow corner | no negative slack | worst slack -120 ps (ideal clocks, before repair), 5,326 flip-flops, 44,782 cells | `make synth-unit UNIT_TOP=pd_codec` (the synth settings and script on pd_codec) |
-| Timing of pd_packer alone, default build, 550 MHz, ASAP7 slow corner | no negative slack | +66 ps worst slack (bundle end offsets) | `make synth-unit UNIT_TOP=pd_packer_default` |
-| Flip-flops and timing of pd_checker alone (both subchannels), default build, ASAP7 slow corner | no negative slack | 105,739 flip-flops and 1,004,316 cells, against 141,911 and 1,139,622 before the tracker kept reduced-width stamps (bank tables 48,384 to 19,456 flip-flops, rank tables 14,286 to 6,286); worst slack -988 ps from drop_i through the tracker (ports under a 30% input delay) | `make synth-unit UNIT_TOP=pd_checker` runs the same script |
+| Timing of pd_codec alone, default build, 550 MHz, ASAP7 slow corner | no negative slack | worst slack -152 ps (ideal clocks, before repair; +28 ps by the synthesis estimate of the layout), from -120 ps before the skid-gap marks | `make synth-unit UNIT_TOP=pd_codec` |
+| Timing of pd_packer alone, default build, 550 MHz, ASAP7 slow corner | no negative slack | +19 ps worst slack (inputs registered by the wrapper) | `make synth-unit UNIT_TOP=pd_packer_default` |
+| Timing of pd_axi_drain alone, default build, 550 MHz, ASAP7 slow corner | no negative slack | +29 ps worst slack (ideal clocks, before repair), 10,415 cells | `make synth-unit UNIT_TOP=pd_axi_drain_default` |
+| Flip-flops and timing of pd_checker alone (both subchannels), default build, ASAP7 slow corner | no negative slack | 105,739 flip-flops and 1,004,316 cells, against 141,911 and 1,139,622 before the tracker kept reduced-width stamps (bank tables 48,384 to 19,456 flip-flops, rank tables 14,286 to 6,286); worst slack -988 ps from drop_i through the tracker (ports under a 30% input delay). After the tracker passed stamps to the rule evaluation and the drop queue became a shift register: 102,283 flip-flops, 871,283 cells, worst slack -949 ps in the refresh tracker's walk over the lanes | `make synth-unit UNIT_TOP=pd_checker` |
 | Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,355,360 cells and 414,830 flip-flops; the clock is missed by 1,143 ps by the synthesis estimate of the layout. Worst path into each unit: tracker -1,398 ps (from the drop queue), codec -1,130 ps, hot-row table -1,061 ps, packer -609 ps (sync record placement), registers -562 ps (unit window read mux), ingress -315 ps, trace buffer -209 ps, time base +163 ps. Synthesis aims at what is in reach once the clock is missed, so the smaller misses are not final | `make synth` |
 
 The unit and top-level tests, their state and the review findings they cover
