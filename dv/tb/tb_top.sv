@@ -2502,6 +2502,35 @@ module tb_top #(
     @(negedge clk);
   endtask
 
+  task automatic stats_traffic_until(input longint unsigned last_clock);
+    while (cycle < last_clock) begin
+      @(negedge clk);
+      bundle_queue.push_back(stats_bundle());
+    end
+  endtask
+
+  // the ACTs of stats_bundle topped up with one-CK commands to five a clock, which the record lanes take at once
+  function automatic bundle_t stats_fill_bundle();
+    bundle_t bundle;
+    bundle = stats_bundle();
+    for (int s = 0; s < NumSubch; s++) begin
+      int p;
+      int count;
+      p = 0;
+      count = 0;
+      while (p < 8 && bundle[s][p].valid) begin
+        p += 2;
+        count++;
+      end
+      while (count < 5 && p < 8) begin
+        bundle[s][p] = make_slot(random_one_ck());
+        p++;
+        count++;
+      end
+    end
+    return bundle;
+  endfunction
+
   // every ACT at the tap, and the timing model's margin sample of each clock
   always @(posedge clk) begin
     if (rst_ni && stats_log_on) begin
@@ -3159,41 +3188,6 @@ module tb_top #(
                         dumps[d].entries[e].inexact));
       end
     end
-  endtask
-
-  // a window closes while the dump of the one before is held back by a loaded trace path
-  task automatic run_stats_dump_skip();
-    hot_dump_t dumps [$];
-    margin_report_t margins [$];
-    hot_dump_t last_dump;
-    bit skipped [];
-    int windows;
-    logic [31:0] value;
-    longint unsigned skips;
-    stats_setup_traffic(2, 0, 400);
-    stats_begin(32'h0, 1024);
-    stats_traffic(900);
-    stats_wait_close(0, -2);
-    // one-CK commands only, so no ACT enters the queue while the trace path is loaded
-    skid_limit = 0;
-    traffic = TrafficOverload;
-    stats_log_on = 1'b0;
-    stats_wait_close(1, 30);
-    traffic = TrafficIdle;
-    stats_wait_close(3, 600);
-    windows = int'(stats_closes(cycle));
-    stats_read(StatsDumpSkips, value);
-    skips = value;
-    stats_expect(StatsWindowCount, 32'(windows), "WINDOW_COUNT");
-    end_capture();
-    stats_collect(dumps, margins);
-    $display("statistics: %0d dump skips over %0d windows", skips, windows);
-    check(skips >= 1, "the loaded trace path did not hold a dump past the next close, so no skip was seen");
-    // the dump of window 0 is the only one with entries; a skipped window 1 leaves no dump of its own
-    skipped = new[windows];
-    foreach (skipped[w]) skipped[w] = (w == 1 && skips >= 1);
-    stats_check_dumps(dumps, windows, skipped, last_dump);
-    stats_check_hotrow_model(windows, skipped);
   endtask
 
   // margin reports on legal traffic with injected violations, with every rule and then with one rule sampled
@@ -4989,6 +4983,122 @@ module tb_top #(
     check(axi_mem.bursts == 0 && axi_mem.beats == 0, $sformatf("%0d bursts without the drain", axi_mem.bursts));
     apb_read(RegIrqStatus, value);
     check(!value[IrqDrainError] && !value[IrqRingThreshold], $sformatf("IRQ_STATUS 0x%08h: drain bits set", value));
+  endtask
+
+  // The AXI bus is stalled from the capture start, so the staging buffer fills in window 0 and holds the packer.
+  // The dump of window 0 then waits past close 1, which is skipped, and the bus is released after it.
+  task automatic run_stats_dump_skip();
+    hot_dump_t dumps [$];
+    margin_report_t margins [$];
+    hot_dump_t last_dump;
+    bit skipped [];
+    int windows;
+    int window;
+    int fill_records;
+    logic [31:0] value;
+    logic [31:0] hold_clocks;
+    longint unsigned dump_end;
+    // long enough for the staging buffer to fill at five commands a clock on each subchannel
+    fill_records = (5 * NumSubch < 12) ? 5 * NumSubch : 12;
+    window = 1024 * (StagingLines * 64 / (12 * fill_records) / 1024 + 2);
+    axi_bus(0, 0, 0, 2, 40);
+    axi_mem.hold_aw = 1'b1;
+    axi_mem.hold_w = 1'b1;
+    axi_program(axi_ring_at(12), 1024 * 1024, 1'b0, 0);
+    pd_dpi_dec_codec(axi_dec, int'(codec_on));
+    axi_mem.start_ring(axi_base, axi_size, axi_fifo);
+    apb_write(RegHoldClocks, 32'h0);
+    stats_setup_traffic(2, 20, 400);
+    stats_begin(CtrlAxi, window);
+
+    // fill the staging buffer in window 0
+    while (monitor_lines < StagingLines - LinesPerBlock / 2 && cycle < stats_start + window - 1024) begin
+      @(negedge clk);
+      bundle_queue.push_back(stats_fill_bundle());
+    end
+    repeat (300) begin
+      @(negedge clk);
+      bundle_queue.push_back(stats_fill_bundle());
+    end
+    apb_read(RegDrainStatus, value);
+    check(value[DrainHeld], $sformatf("DRAIN_STATUS 0x%08h: packer not held with %0d lines closed", value,
+                                      monitor_lines));
+    check(cycle + 64 < stats_start + window, $sformatf("the staging buffer filled in clock %0d, window 0 closes in %0d",
+                                                       cycle, stats_start + window - 1));
+
+    // light ACT traffic from here on, held back at close 1 and released after it
+    stats_max_acts = 1;
+    fork
+      stats_traffic_until(stats_start + 3 * window + 600);
+      begin
+        stats_wait_close(0, 40);
+        stats_read(StatsStatus, value);
+        check(value[5], $sformatf("STATS_STATUS 0x%08h: no dump in progress 40 clocks after close 0", value));
+        stats_wait_close(1, -40);
+        stats_read(StatsStatus, value);
+        check(value[5], $sformatf("STATS_STATUS 0x%08h: the dump of window 0 ended before close 1 with the bus stalled",
+                                  value));
+        stats_expect(StatsDumpSkips, 32'h0, "DUMP_SKIPS before close 1");
+        apb_read(RegDrainStatus, value);
+        check(value[DrainHeld], $sformatf("DRAIN_STATUS 0x%08h: packer not held before close 1", value));
+        stats_wait_close(1, 30);
+        stats_expect(StatsDumpSkips, 32'h1, "DUMP_SKIPS after close 1");
+        stats_expect(StatsWindowCount, 32'h2, "WINDOW_COUNT after close 1");
+        axi_mem.hold_aw = 1'b0;
+        axi_mem.hold_w = 1'b0;
+        // the dump of window 0 must end before close 2, or that close is skipped too
+        do begin
+          repeat (16) @(posedge clk);
+          stats_read(StatsStatus, value);
+        end while (value[5] && cycle < stats_start + 3 * window - 64);
+        dump_end = cycle;
+        check(!value[5], $sformatf("STATS_STATUS 0x%08h: the dump of window 0 still in progress just before close 2",
+                                   value));
+        $display("statistics: bus released in clock %0d, dump of window 0 over by clock %0d, close 2 in clock %0d",
+                 stats_start + 2 * window + 30, dump_end, stats_start + 3 * window - 1);
+      end
+    join
+    windows = int'(stats_closes(cycle));
+    check(windows == 3, $sformatf("%0d windows closed, the test expects 3", windows));
+    // stop the windows, so that the report registers keep the last traced dump
+    ctrl_value &= ~(32'h1 << CtrlStats);
+    apb_write(RegCtrl, ctrl_value);
+    stats_log_on = 1'b0;
+    stats_expect(StatsWindowCount, 32'(windows), "WINDOW_COUNT");
+    stats_expect(StatsDumpSkips, 32'h1, "DUMP_SKIPS");
+    stats_expect(StatsHotrowBusy, 32'h0, "HOTROW_BUSY");
+    axi_end();
+    axi_report("statistics");
+    apb_read(RegHoldClocks, hold_clocks);
+    check(hold_clocks > 32'(window), $sformatf("HOLD_CLOCKS %0d, the bus was stalled through window 1 of %0d clocks",
+                                               hold_clocks, window));
+    axi_check_pointers();
+    axi_check_sent(axi_mem.acked_bytes / 64);
+    // every ACT at the tap reached the record lanes
+    for (int s = 0; s < NumSubch; s++) begin
+      check(pd_dpi_dec_count(mon_dec, CountSkidLost0 + s) == 0,
+            $sformatf("subchannel %0d: %0d commands lost in the skid buffer at five commands a clock", s,
+                      pd_dpi_dec_count(mon_dec, CountSkidLost0 + s)));
+    end
+    stats_collect(dumps, margins);
+    check(margins.size() == 0, "margin top-k records without a freeze");
+    // close 0 finds no dump, close 1 finds the held dump of window 0, close 2 finds it over
+    skipped = new[windows];
+    foreach (skipped[w]) skipped[w] = (w == 1);
+    stats_check_dumps(dumps, windows, skipped, last_dump);
+    stats_check_hotrow_model(windows, skipped);
+    check(dumps.size() == 2, $sformatf("%0d dumps in the trace, expected windows 0 and 2", dumps.size()));
+    begin
+      hot_entry_t expected [][$];
+      bit inexact [][NumSubch];
+      longint unsigned refused [NumSubch];
+      stats_model_windows(stats_best_arrival, windows, expected, refused, inexact);
+      for (int s = 0; s < NumSubch; s++) begin
+        check(refused[s] == 0, $sformatf("subchannel %0d: the queue model refused %0d ACTs at two a clock", s,
+                                         refused[s]));
+      end
+    end
+    if (dumps.size() > 0) stats_check_hotrow_registers(last_dump);
   endtask
 
   initial begin
