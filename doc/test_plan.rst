@@ -188,7 +188,7 @@ The test names are those of the list files.
      - CI
    * - A window close during an unfinished dump: the AXI bus stalled from the capture start fills the staging buffer in window 0 and is released after close 1. Close 1 alone is counted in DUMP_SKIPS and WINDOW_COUNT, window 1 has no dump, windows 0 and 2 match the hot-row model, HOTROW_TOPK matches window 2, and no ACT is refused or lost in a skid buffer
      - top_stats_dump_skip
-     - known issue (passes in the simulator, not yet run in Verilator)
+     - CI
    * - Margin report after legal traffic with injected violations, with every rule and with MARGIN_MASK at one rule, against the exact top-k of the timing model's per-clock samples, MARGIN_MISSED while frozen, clear
      - top_stats_margin
      - CI
