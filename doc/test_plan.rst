@@ -179,10 +179,10 @@ The test names are those of the list files.
      - CI
    * - Hot-row windows closing during traffic, each dump against the space-saving model, the hot-row report against the exact top-k, HOTROW_TOPK, WINDOW_COUNT and the window-closed interrupt
      - top_stats_windows
-     - known issue (HOTROW_TOPK registers against the last traced report)
+     - CI
    * - A row hammered on each subchannel leads the hot-row report
      - top_stats_hammer
-     - known issue (as top_stats_windows)
+     - CI
    * - An ACT burst of four a clock that overflows the ACT queue: ACT_DROPS against the queue model and the window's inexact flag
      - top_stats_overflow
      - CI
