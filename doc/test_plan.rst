@@ -129,6 +129,18 @@ The test names are those of the list files.
    * - A skid-buffer drop with no false report
      - checker_skid_drop
      - CI
+   * - A skid drop of rank 0 and a younger ACT of rank 0 leaving in one clock: the ACT is not
+       checked against the bank that an ACT before the drop opened
+     - checker_drop_lane
+     - CI
+   * - Nine clocks of skid drops held in the skid buffer, more than the tracker queues: the
+       dropped rank is unknown afterwards, with only ILL_ACT_OPEN and RC enabled
+     - checker_drop_overflow_late
+     - CI
+   * - The same with the first ACT two clocks after the last drop, and with every rule
+       enabled
+     - checker_drop_overflow, checker_drop_overflow_all
+     - CI, listed as known issues (the tracker clears every rank after an overflow)
    * - Violation records read back from the trace
      - checker_top_rules, checker_top_legal, top_checker_parse
      - CI

@@ -909,10 +909,15 @@ module tb_checker #(
     script.sort() with (item.ck * MaxSubch + item.subch);
   endfunction
 
-  task automatic run_script(string where);
+  // tap clocks from hold_from up to hold_to release nothing from the skid buffer
+  task automatic run_script(string where, longint hold_from = -1, longint hold_to = -1);
     sort_script();
     model_events.delete();
-    while (script.size() > 0) step();
+    while (script.size() > 0) begin
+      release_cap = tap_clock >= hold_from && tap_clock < hold_to ? 0 : NumLanes;
+      step();
+    end
+    release_cap = NumLanes;
     drain();
     // the model must agree with the hand-worked expectation
     foreach (script_expected[i]) begin
@@ -1672,6 +1677,38 @@ module tb_checker #(
     if (model_violations() != 0) fail("the model reported legal traffic around drops");
   endtask
 
+  // Rank 1 fills the skid buffer with PREpb on every CK of four clocks while it
+  // releases nothing, and rank 0 then loses one PREpb in each of `drops` clocks.
+  // The drops make rank 0 unknown, so the first ACT behind them, `gap` clocks
+  // after the last drop, is not checked against the bank that an ACT before
+  // the burst left open. A second ACT is checked against the first. With
+  // `only_act` every rule but ILL_ACT_OPEN and RC is disabled, so that nothing
+  // else is checked while the burst drains.
+  task automatic test_held_drops(int drops, bit only_act, int gap = 2);
+    pd_timing_t values = team_timing();
+    longint fill = 20;
+    longint after = (fill + 3 + drops + gap) * PhasesPerClock;
+    values[T_PPD] = 1;
+    set_timing_all(values);
+    if (only_act) set_rule_enable((64'd1 << R_ILL_ACT_OPEN) | (64'd1 << R_RC));
+    apply_reset(4);
+    drop_count = 0;
+    put(8, CMD_PREAB);
+    put(100, CMD_ACT, 0, 1, 2, 0, 'h1234);
+    for (longint ck = fill * PhasesPerClock; ck < (fill + 4) * PhasesPerClock; ck++) begin
+      put(ck, CMD_PREPB, 1, int'(ck % 8), int'((ck / 8) % 4));
+    end
+    for (int i = 0; i < drops; i++) put((fill + 4 + i) * PhasesPerClock, CMD_PREPB, 0, 3, 0);
+    put(after, CMD_ACT, 0, 1, 2, 0, 'h2345);
+    put(after + 240, CMD_ACT, 0, 1, 2, 0, 'h3456);
+    want(after + 240, R_ILL_ACT_OPEN, 1, 2, 240, 0);
+    run_script($sformatf("%0d held drops", drops), fill, fill + 4 + drops);
+    if (drop_count != drops) begin
+      fail($sformatf("%0d commands dropped, %0d expected", drop_count, drops));
+    end
+    compare_totals($sformatf("%0d held drops", drops));
+  endtask
+
   task automatic test_margins();
     apply_reset(4);
     use_sched = 1;
@@ -1808,6 +1845,10 @@ module tb_checker #(
       "enable_mid": test_enable_mid();
       "straddle": test_straddle();
       "skid_drop": test_skid_drop();
+      "drop_lane": test_held_drops(1, 0);
+      "drop_overflow": test_held_drops(9, 1);
+      "drop_overflow_all": test_held_drops(9, 0);
+      "drop_overflow_late": test_held_drops(9, 1, 12);
       "margins": test_margins();
       "random_init": test_random_init();
       "stale_refs": test_stale_refs();
