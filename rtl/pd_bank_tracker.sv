@@ -17,7 +17,6 @@ module pd_bank_tracker #(
   input  pd_pkg::pd_drop_t                                        drop_i,
   input  pd_pkg::pd_itime_t                                       released_i,
   output pd_chk_pkg::pd_chk_lane_t [pd_pkg::NumLanes-1:0]         lanes_o,
-  output pd_chk_pkg::pd_post_t                                    post_o,
   output pd_chk_pkg::pd_rise_t [Cfg.NumRanks-1:0]                 rise_o,
   output pd_pkg::pd_ts_t                                          offset_o,
   output pd_pkg::pd_itime_t                                       wm_o,
@@ -112,7 +111,6 @@ module pd_bank_tracker #(
   pd_ref_t [Lanes-1:0]                cross_wr_ref;
   pd_chk_st_e [Lanes-1:0]             pullin;
   logic [Lanes-1:0][CountWidth-1:0]   ahead;
-  pd_post_t                           post;
   pd_rise_t [Cfg.NumRanks-1:0]        rise;
   logic                               hold;
 
@@ -189,7 +187,6 @@ module pd_bank_tracker #(
     .prev_itime_o   (prev_itime),
     .pullin_o       (pullin),
     .ahead_o        (ahead),
-    .post_o         (post),
     .rise_o         (rise),
     .hold_o         (hold)
   );
@@ -209,9 +206,6 @@ module pd_bank_tracker #(
     .over_o    (raa_over_o),
     .count_o   (raa_count_o)
   );
-
-  // the report slot is registered inside the refresh tracker
-  logic post_check_q;
 
   // lanes with their references
   pd_chk_lane_t [Lanes-1:0] lanes_d;
@@ -262,7 +256,6 @@ module pd_bank_tracker #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lanes_o    <= '0;
-      post_check_q <= 1'b0;
       rise_o     <= '0;
       offset_o   <= '0;
       wm_o       <= '0;
@@ -270,7 +263,6 @@ module pd_bank_tracker #(
       released_o <= '0;
     end else begin
       lanes_o    <= lanes_d;
-      post_check_q <= check;
       for (int unsigned r = 0; r < Cfg.NumRanks; r++) begin
         rise_o[r]       <= rise[r];
         rise_o[r].valid <= rise[r].valid && check;
@@ -284,11 +276,6 @@ module pd_bank_tracker #(
         wm_o <= released;
       end
     end
-  end
-
-  always_comb begin
-    post_o       = post;
-    post_o.check = post.check && post_check_q;
   end
 
 endmodule

@@ -106,7 +106,6 @@ module pd_checker #(
     pd_chk_lane_t [Lanes-1:0]        tracked;
     // the tracker's report slot stays empty, postponement events are built per rank
     // verilator lint_off UNUSEDSIGNAL
-    pd_post_t                        post;
     // verilator lint_on UNUSEDSIGNAL
     pd_rise_t [Cfg.NumRanks-1:0]     rise;
     pd_pkg::pd_ts_t                  offset;
@@ -135,7 +134,6 @@ module pd_checker #(
       .drop_i         (drop_i[s]),
       .released_i     (released_i[s]),
       .lanes_o        (tracked),
-      .post_o         (post),
       .rise_o         (rise),
       .offset_o       (offset),
       .wm_o           (wm),

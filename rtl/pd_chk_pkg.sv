@@ -128,17 +128,6 @@ package pd_chk_pkg;
     logic signed [CountWidth-1:0]   ahead;
   } pd_chk_lane_t;
 
-  // time-driven postponement check of one rank
-  typedef struct packed {
-    logic              valid;
-    logic              check;
-    pd_pkg::pd_rank_t  rank;
-    pd_pkg::pd_itime_t itime;
-    pd_pkg::pd_itime_t ref_itime;
-    pd_pkg::pd_cmd_e   ref_cmd;
-    logic signed [CountWidth-1:0] debt;
-  } pd_post_t;
-
   // a rise of one rank's refresh debt, and the same after evaluation
   typedef struct packed {
     logic                         valid;

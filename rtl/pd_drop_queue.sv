@@ -49,20 +49,17 @@ module pd_drop_queue #(
     logic earlier;
     earlier = 1'b1;
     for (int unsigned d = 0; d < NumDrops; d++) begin
-      logic found;
       logic [OrderWidth-1:0] passed;
-      found  = 1'b0;
       pos[d] = LaneSrcWidth'(Lanes);
       for (int j = Lanes - 1; j >= 0; j--) begin
         logic [OrderWidth-1:0] diff;
         diff = lanes_i[j].itime[OrderWidth-1:0] - entry_q[d].first[OrderWidth-1:0];
         if (lanes_i[j].valid && !diff[OrderWidth-1]) begin
-          found  = 1'b1;
           pos[d] = LaneSrcWidth'(j);
         end
       end
       passed   = released_i[OrderWidth-1:0] - entry_q[d].first[OrderWidth-1:0];
-      apply[d] = earlier && count_q > FillWidth'(d) && (found || !passed[OrderWidth-1]);
+      apply[d] = earlier && count_q > FillWidth'(d) && !passed[OrderWidth-1];
       earlier  = apply[d];
     end
 

@@ -22,7 +22,6 @@ module pd_refresh_track #(
   output pd_pkg::pd_itime_t [pd_pkg::NumLanes-1:0]             prev_itime_o,
   output pd_chk_pkg::pd_chk_st_e [pd_pkg::NumLanes-1:0]        pullin_o,
   output logic [pd_pkg::NumLanes-1:0][pd_chk_pkg::CountWidth-1:0] ahead_o,
-  output pd_chk_pkg::pd_post_t                                 post_o,
   output pd_chk_pkg::pd_rise_t [Cfg.NumRanks-1:0]              rise_o,
   output logic                                                 hold_o
 );
@@ -318,7 +317,6 @@ module pd_refresh_track #(
     end
   end
 
-  assign post_o = '0;
   assign hold_o = 1'b0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,6 +1,6 @@
 # units whose mutants run, named by their test lists in dv/tests (all for the
 # whole table)
-MUTANT_UNITS   ?= regs buffer trace_path codec stats top
+MUTANT_UNITS   ?= regs buffer trace_path codec stats top checker
 MUTANT_DIR     ?= $(BUILD)/mutants
 MUTANT_JOBS    ?= $(JOBS)
 MUTANT_TIMEOUT ?= $(TEST_TIMEOUT)
