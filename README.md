@@ -35,10 +35,10 @@ ASAP7.
 | Per-rule violation counters and minimum margins | built |
 | Raw 96-bit trace records, sync record every 4 KiB, time-ordered merge | built |
 | On-chip ring, stop and trigger modes, pre-trigger depth, APB line readout | built |
-| Compressor (per-subchannel codec) and store-qualify filters, four per subchannel | built; loses records at the sustained five-command peak with the codec on (see known issues) |
-| Trigger sequencer, 32 comparators, 16 states, counters, trigger in and out | built; the sequencer loop misses the clock period, the clock slot of the arming step is taken and violation-event conditions can be tied to the wrong record (see known issues) |
+| Compressor (per-subchannel codec) and store-qualify filters, four per subchannel | built |
+| Trigger sequencer, 32 comparators, 16 states, counters, trigger in and out | built; the sequencer loop misses the clock period, and one random program and one violation-burst case disagree with the model (see known issues) |
 | Hot-row tables and top-k units, window dumps, report records and registers | built |
-| AXI4 drain, 128 to 512 bits, memory ring in stop, trigger and FIFO modes | built; two AXI tests expect what the specification rules out (see known issues) |
+| AXI4 drain, 128 to 512 bits, memory ring in stop, trigger and FIFO modes | built |
 
 The specification is in `doc/interface.rst`, the microarchitecture in
 `doc/design.rst` and the review findings in `doc/design_review.rst`. Software
