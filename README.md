@@ -5,7 +5,8 @@ controller beside one channel's DFI interface. It captures every command that
 the scheduler issues on one to eight subchannels with a CK-phase timestamp,
 checks each against per-bank DDR5 timing rules, ranks timing margins and hot
 rows, triggers on programmable sequences, compresses the trace and writes it
-into a 256 KiB on-chip ring that software reads over APB4. It never stalls the
+into a 256 KiB on-chip ring that software reads over APB4, or through that
+buffer into a ring in system memory over AXI4. It never stalls the
 scheduler. The RTL is SystemVerilog for a single 550 MHz clock domain on
 ASAP7.
 
@@ -23,6 +24,8 @@ ASAP7.
                               pd_packer (512-bit lines, 4 KiB blocks with sync)
                                                           |
                          APB4 <--> pd_regs <--> pd_trace_buffer (16 SRAM banks)
+                                                          |
+                                                    pd_axi_drain --> AXI4 memory ring
 ```
 
 ## Features
@@ -31,7 +34,7 @@ ASAP7.
 | --- | --- |
 | Capture of every issued command, 1 to 8 subchannels, CK-phase timestamps, system-time loads | built |
 | Five record lanes per subchannel behind a 32-entry skid buffer, counted gap records | built |
-| Bank state tracker and timing checker, 43 rules, one record per violating pair | built |
+| Bank state tracker and timing checker, 43 rules, one record per violating pair | built; an overflow of the skid-drop queue makes more state unknown than the specification allows (see known issues) |
 | Per-rule violation counters and minimum margins | built |
 | Raw 96-bit trace records, sync record every 4 KiB, time-ordered merge | built |
 | On-chip ring, stop and trigger modes, pre-trigger depth, APB line readout | built |
