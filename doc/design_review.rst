@@ -133,7 +133,7 @@ Code review
      - Five REFab in 5,200 CK before a reset left the debt at minus four. After the reset the first REFab restarted the debt at zero, and six tREFI later the legal traffic was reported as a postponement.
      - High
      - The debt after a reset, enable or drop is a low and a high bound, and postponement is judged on the low bound and pull-in on the high bound, so a report needs every debt between the bounds to break the limit. The specification's Refresh debt section gives the rule.
-     - checker_reset_refresh (passes once the reference model follows the new rule)
+     - checker_reset_refresh, checker_refresh_bounds
    * - 19
      - With tREFI of 10 CK, debt rises of one rank come faster than one a clock and two ranks share the one report slot, so a postponement event leaves after later lane events and below the watermark. The side queue's order assertion fires.
      - High
@@ -143,14 +143,44 @@ Code review
      - The bank table kept four 64-bit times per bank and three bank-by-bank age matrices per rank in flip-flops, about 48,000 flip-flops for the default build's bank tables and over a million in the maximum build, and synthesis of the whole default top ran out of memory.
      - High
      - Reference times are 26-bit stamps with a known bit and a stale bit, kept by a sweep of 2^24-CK epochs, and each bank holds its place in the order of last ACT, RD and WR instead of age bits. The bank tables fell to 19,456 flip-flops. Each rank's last refresh stays full width.
-     - checker.list (every rule against the reference model), checker_stale_refs, checker_stale_open; synthesis of pd_checker alone (README results). The whole default top has not been synthesized since (known issue target:synth).
+     - checker.list (every rule against the reference model), checker_stale_refs, checker_stale_open; synthesis of pd_checker alone and make synth of the whole default top (README results)
    * - 21
      - Five commands in every clock on both subchannels lost 4.1% of the records, because the packer took at most ten records per clock and a sync record took one of them.
      - High
      - The merger passes twelve records per clock and the packer closes up to three lines per clock, so a bundle of twelve raw records and a sync record fit in one clock.
-     - merger_sustain; a 60,000-command run of the peak shape lost none. top_stress_peak (dv/tests/long) has not been run to its end on the widened path (known issue target:peak-load).
+     - merger_sustain; top_stress_peak and top_codec_stress_peak (dv/tests/long), 1,010,000 commands each with the codec off and on, lost none in the simulator
    * - 22
      - A violation record reached the trace buffer 21 clocks after its later command's slot, against a target of 16.
      - Medium
      - Violation events enter their queues without a register, leaves write taken records into the node buffers in the clock of the take, the root's selection is the merger output, and the packer lost a register stage. The figure is now 18 clocks, still above the target.
      - top_viol_latency (make latency), listed as a known issue
+   * - 23
+     - A skid drop of a rank and a debt rise of that rank that fell between the same two lanes were taken drop first, also when the drop was later, so the postponement report at the rise was lost.
+     - Medium
+     - The drop barrier carries the low 16 bits of the drop's time, and a rise whose deadline is earlier than the drop is taken first.
+     - checker_refresh_skid, checker_post_order
+   * - 24
+     - With both refresh limits written from 0 to 4 after the debt bounds had met, every REF_PULLIN and REF_POSTPONE margin came out 4 high and the reports at measured 5 never came. The checker kept the bounds relative to the limits, so a write moved them.
+     - High
+     - The specification states that the bounds are counts that keep their values when a limit is written. The tracker moves its stored offsets by the change of the limit.
+     - checker_limit_write, checker_rules_exact, checker_rules_miss, checker_same_bank, checker_refresh_limit, checker_postpone_margin
+   * - 25
+     - The sequencer took the checker's violation events as one per record lane after the checker began to pack a subchannel's events in time order, so a violation condition fired at the wrong record (an ACT at phase 1 where the RD at phase 5 broke tRCD).
+     - High
+     - Each event is matched to the record of its later command by subchannel and internal time. An event that the checker passes to a later clock is not seen, as the specification states.
+     - top_checker_parse, top_trig_latency, top_trig_random_1; trig_bringup still fails (known issue)
+   * - 26
+     - The sequencer evaluated the clock slot of the arming write's own step as armed, so timeouts and counter conditions counted from arming came one step early.
+     - Medium
+     - The arm bit has one more register, so the step after the write's clock is the first armed one.
+     - top_trig_directed, top_trig_random_1
+   * - 27
+     - A skid-buffer gap did not force an absolute timestamp on the next coded command, although the decoder cannot know how much time the dropped commands covered.
+     - Medium
+     - The trace FIFO queues the start of each skid gap and marks the first later command, which the codec writes with an absolute time.
+     - codec_random_1 to 3, top_codec_overload
+   * - 28
+     - Nine skid drops of one rank while the skid buffer releases nothing overflow the drop queue, and the checker then treats every rank as unknown until the watermark passes the last drop, where the specification makes only the dropped command's rank unknown from the drop on.
+     - Medium
+     - Not fixed.
+     - checker_drop_overflow, checker_drop_overflow_all (known issues); checker_drop_overflow_late passes
