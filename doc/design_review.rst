@@ -158,7 +158,7 @@ Code review
      - A skid drop of a rank and a debt rise of that rank that fell between the same two lanes were taken drop first, also when the drop was later, so the postponement report at the rise was lost.
      - Medium
      - The drop barrier carries the low 16 bits of the drop's time, and a rise whose deadline is earlier than the drop is taken first.
-     - checker_refresh_skid, checker_post_order
+     - No listed test yet (known issue check:drop-rise-order). The case passed in the simulator on a copy of tb_checker with a scripted drop one CK after a rise.
    * - 24
      - With both refresh limits written from 0 to 4 after the debt bounds had met, every REF_PULLIN and REF_POSTPONE margin came out 4 high and the reports at measured 5 never came. The checker kept the bounds relative to the limits, so a write moved them.
      - High
