@@ -152,7 +152,7 @@ The test names are those of the list files.
      - dv/tests/long, not run in CI
    * - Sustained AXI backpressure forcing a gap and a resync
      - top_axi_backpressure
-     - CI, listed as a known issue (it expects gap records during the hold)
+     - CI
    * - The nine-pair top-k example, best-case and worst-case streams
      - topk_min_nine, topk_min_best, topk_best, topk_min_worst, topk_worst, topk_max_worst
      - CI
@@ -167,22 +167,22 @@ The test names are those of the list files.
      - CI
    * - Two-step trigger sequences inside one clock, on one subchannel and across subchannels
      - top_trig_directed
-     - known issue (clock slot of the arming step)
+     - CI
    * - Occurrence counts on several lanes of one clock, both branches true, exact timeouts, counter thresholds, trig_i
      - top_trig_directed
-     - known issue (clock slot of the arming step)
+     - CI
    * - First armed step with commands in every clock, and the counter factor of the first three armed steps
      - top_trig_directed
-     - known issue (clock slot of the arming step)
+     - CI
    * - Four and five violations of one subchannel in one clock, with and without a command ahead of them, on a violation condition and lost trigger records
      - top_trig_directed, top_trig_latency, trig_bringup
-     - known issue (violation events tied to the wrong record)
+     - CI for the top-level tests; trig_bringup's burst behind a PREpb is a known issue
    * - Trigger-out latency of a comparator, a violation condition and trig_i, target 10 clocks
      - top_trig_latency, make trig-latency (trig_bringup)
-     - known issue (violation events tied to the wrong record)
+     - CI for top_trig_latency; make trig-latency measures 7 clocks for each
    * - Random sequencer programs on random traffic against the model, with violation conditions on the timing model's events
      - top_trig_random_1, top_trig_random_2
-     - known issue (clock slot of the arming step)
+     - CI; top_trig_random_2 is a known issue (one fire fewer than the model in the simulator)
    * - Sequencer fire on the last phase slot of a clock while the ring wraps in trigger mode, with the pre-trigger depth
      - top_trig_ring_wrap
      - CI
@@ -209,7 +209,7 @@ The test names are those of the list files.
      - passes
    * - The sequencer's per-clock loop closing at 550 MHz in the default build
      - make synth-unit UNIT_TOP=pd_trigger
-     - misses by 1952 ps (known issue target:trigger-timing)
+     - misses by 1653 ps (known issue target:trigger-timing)
    * - Every coded record form decoded by a decoder written from the specification, with the context that rides with each record (refresh runs, time loads, long deltas, gaps, block starts, partial takes), and an absolute time on every command marked as following a skid gap
      - codec_random_1 to 3
      - CI
