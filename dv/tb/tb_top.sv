@@ -1047,9 +1047,25 @@ module tb_top #(
           $sformatf("STATUS 0x%08h after the freeze", value));
     apb_read(RegIrqStatus, value);
     check(value[IrqTrigger] && value[IrqDone], $sformatf("IRQ_STATUS 0x%08h after the freeze", value));
+    check_freeze(trig_index, trig_line, depth, oldest_at_trigger, target_block);
+    read_buffer(1'b1, 1'b1, 1'b0, lines, first_seq, first_count);
+    check(trig_index - first_count >= depth,
+          $sformatf("frozen buffer holds %0d records before the trigger, PRETRIG_DEPTH is %0d",
+                    trig_index - first_count, depth));
+    check(first_seq == target_block, $sformatf("frozen buffer starts at block %0d, expected %0d", first_seq,
+                                               target_block));
+    check(pd_dpi_dec_count(buf_dec, CountTriggers) == 1, "the frozen buffer lacks the trigger record");
+    apb_write(RegIrqStatus, 32'h0000_0003);
+    repeat (2) @(posedge clk);
+    check(!irq, "irq_o stays high after the trigger and done bits were cleared");
+  endtask
+
+  // trigger registers of a frozen buffer, and the block at which the freeze keeps the pre-trigger records
+  task automatic check_freeze(input longint unsigned trig_index, input longint unsigned trig_line,
+                              input longint unsigned depth, output longint unsigned oldest_at_trigger,
+                              output longint unsigned target_block);
     expect_reg(RegTrigCount, 32'(trig_index), '1, "TRIG_COUNT");
     expect_reg(RegTrigLine, 32'(trig_line % BufferLines), '1, "TRIG_LINE");
-
     // the freeze keeps the pre-trigger records and stops just before their block
     oldest_at_trigger = (trig_line / LinesPerBlock >= BufferBlocks) ? trig_line / LinesPerBlock - BufferBlocks + 1 : 0;
     if (trig_index >= depth && trig_index - depth >= longint'(pd_dpi_dec_block_count(mon_dec, oldest_at_trigger))) begin
@@ -1061,16 +1077,6 @@ module tb_top #(
                "OLDEST_LINE after the freeze (block of the first pre-trigger record)");
     expect_reg(RegWriteLine, 32'((target_block * LinesPerBlock) % BufferLines), '1,
                "WRITE_LINE after the freeze (just before that block)");
-    read_buffer(1'b1, 1'b1, 1'b0, lines, first_seq, first_count);
-    check(trig_index - first_count >= depth,
-          $sformatf("frozen buffer holds %0d records before the trigger, PRETRIG_DEPTH is %0d",
-                    trig_index - first_count, depth));
-    check(first_seq == target_block, $sformatf("frozen buffer starts at block %0d, expected %0d", first_seq,
-                                               target_block));
-    check(pd_dpi_dec_count(buf_dec, CountTriggers) == 1, "the frozen buffer lacks the trigger record");
-    apb_write(RegIrqStatus, 32'h0000_0003);
-    repeat (2) @(posedge clk);
-    check(!irq, "irq_o stays high after the trigger and done bits were cleared");
   endtask
 
   task automatic run_reset_mid();
@@ -1460,14 +1466,11 @@ module tb_top #(
     if (rst_ni && trig_tm >= 0) trig_tm_clock();
   end
 
-  function automatic void trig_tm_clock();
-    longint unsigned base;
-    int per_subch [NumSubch];
-    base = 8 * cycle;
-    pd_checker_model_pkg::pdtm_clock_begin(trig_tm);
+  // one tap clock into a timing model, every subchannel released to its end
+  function automatic void tm_feed_clock(input int tm, input longint unsigned base);
+    pd_checker_model_pkg::pdtm_clock_begin(tm);
     for (int s = 0; s < NumSubch; s++) begin
       int lane;
-      per_subch[s] = 0;
       lane = 0;
       for (int p = 0; p < 8; p++) begin
         int row_known;
@@ -1475,15 +1478,23 @@ module tb_top #(
         longint unsigned itime;
         if (!tap[s][p].valid) continue;
         itime = base + longint'(p);
-        void'(pd_checker_model_pkg::pdtm_command(trig_tm, s, lane, int'(tap[s][p].cmd), int'(tap[s][p].ap),
+        void'(pd_checker_model_pkg::pdtm_command(tm, s, lane, int'(tap[s][p].cmd), int'(tap[s][p].ap),
                                                  int'(tap[s][p].rank), int'(tap[s][p].bg), int'(tap[s][p].bank),
                                                  int'(tap[s][p].addr), longint'(itime),
                                                  longint'((itime + offset) & TsMask), row_known, row));
         lane++;
       end
     end
-    for (int s = 0; s < NumSubch; s++) pd_checker_model_pkg::pdtm_released(trig_tm, s, longint'(base + 8));
-    pd_checker_model_pkg::pdtm_clock_end(trig_tm);
+    for (int s = 0; s < NumSubch; s++) pd_checker_model_pkg::pdtm_released(tm, s, longint'(base + 8));
+    pd_checker_model_pkg::pdtm_clock_end(tm);
+  endfunction
+
+  function automatic void trig_tm_clock();
+    longint unsigned base;
+    int per_subch [NumSubch];
+    base = 8 * cycle;
+    for (int s = 0; s < NumSubch; s++) per_subch[s] = 0;
+    tm_feed_clock(trig_tm, base);
     for (int i = 0; i < pd_checker_model_pkg::pdtm_event_count(trig_tm); i++) begin
       int subch;
       int lane;
@@ -2153,20 +2164,7 @@ module tb_top #(
     apb_read(RegStatus, value);
     check(value[StatusTriggered] && value[StatusFrozen] && value[StatusDone] && !value[StatusCapturing],
           $sformatf("STATUS 0x%08h after the freeze", value));
-    expect_reg(RegTrigCount, 32'(trig_index), '1, "TRIG_COUNT");
-    expect_reg(RegTrigLine, 32'(trig_line % BufferLines), '1, "TRIG_LINE");
-
-    // the freeze keeps the pre-trigger records and stops just before their block
-    oldest_at_trigger = (trig_line / LinesPerBlock >= BufferBlocks) ? trig_line / LinesPerBlock - BufferBlocks + 1 : 0;
-    if (trig_index >= depth && trig_index - depth >= longint'(pd_dpi_dec_block_count(mon_dec, oldest_at_trigger))) begin
-      target_block = longint'(pd_dpi_dec_block_of(mon_dec, trig_index - depth));
-    end else begin
-      target_block = oldest_at_trigger;
-    end
-    expect_reg(RegOldestLine, 32'((target_block * LinesPerBlock) % BufferLines), '1,
-               "OLDEST_LINE after the freeze (block of the first pre-trigger record)");
-    expect_reg(RegWriteLine, 32'((target_block * LinesPerBlock) % BufferLines), '1,
-               "WRITE_LINE after the freeze (just before that block)");
+    check_freeze(trig_index, trig_line, depth, oldest_at_trigger, target_block);
     // The sync record of the oldest block gives its sequence number and the records before it. The whole
     // readout is left to top_trigger, because 4,096 lines over APB would take most of this test's run.
     apb_read(RegOldestLine, value);
@@ -2558,25 +2556,7 @@ module tb_top #(
     int ties;
     longint ts;
     base = 8 * cycle;
-    pd_checker_model_pkg::pdtm_clock_begin(stats_tm);
-    for (int s = 0; s < NumSubch; s++) begin
-      int lane;
-      lane = 0;
-      for (int p = 0; p < 8; p++) begin
-        int row_known;
-        int row;
-        longint unsigned itime;
-        if (!tap[s][p].valid) continue;
-        itime = base + longint'(p);
-        void'(pd_checker_model_pkg::pdtm_command(stats_tm, s, lane, int'(tap[s][p].cmd), int'(tap[s][p].ap),
-                                                 int'(tap[s][p].rank), int'(tap[s][p].bg), int'(tap[s][p].bank),
-                                                 int'(tap[s][p].addr), longint'(itime),
-                                                 longint'((itime + offset) & TsMask), row_known, row));
-        lane++;
-      end
-    end
-    for (int s = 0; s < NumSubch; s++) pd_checker_model_pkg::pdtm_released(stats_tm, s, longint'(base + 8));
-    pd_checker_model_pkg::pdtm_clock_end(stats_tm);
+    tm_feed_clock(stats_tm, base);
     if (pd_checker_model_pkg::pdtm_margin_sample(stats_tm, margin, rule, subch, rank, group, bank, ts, ties) != 0 &&
         stats_margin_on) begin
       stats_samples.push_back('{value: longint'(margin),
