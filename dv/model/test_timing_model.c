@@ -304,6 +304,30 @@ static void test_points(void)
 }
 
 /* a completed REFsb set is one refresh */
+/* a drop of two ranks in one clock: each rank's drop sits at its own CK */
+static void test_drop_ranks(void)
+{
+  int h = setup(0, 0);
+  command(h, PDTM_CMD_PREAB, 1, 0, 0, 50);
+  command(h, PDTM_CMD_REFAB, 1, 0, 0, 100);
+  rises_to(h, 1090);
+  CHECK(seen_count == 0, "a report before the rise");
+
+  pdtm_clock_begin(h);
+  pdtm_drop(h, 0, 1, 1095, 1095);
+  pdtm_drop(h, 0, 2, 1105, 1105);
+  pdtm_released(h, 0, 1106);
+  pdtm_clock_end(h);
+  collect(h);
+  now_released = 1106;
+  CHECK(seen_count == 1 && seen[0].rule == PDTM_R_REF_POSTPONE && seen[0].first_itime == 100 &&
+            seen[0].second_itime == 1100 && seen[0].measured == 1 && seen[0].programmed == 0,
+        "rank 1's rise between the drops of ranks 0 and 1 was not reported (%d events)",
+        seen_count);
+  bounds(h, 1, 0, 0, 0, 0, 1, "rank 1 after its drop");
+  pdtm_free(h);
+}
+
 static void test_refsb_set(void)
 {
   int h = setup(4, 4);
@@ -439,6 +463,7 @@ int main(void)
   test_deadline();
   test_pullin();
   test_points();
+  test_drop_ranks();
   test_refsb_set();
   test_zero_limits();
   test_short_interval();
