@@ -119,6 +119,8 @@ module tb_checker #(
   input_t         input_history[HistoryDepth];
   skid_entry_t    skid[NumSubch][$];
   script_entry_t  script[$];
+  longint         drop_first[NumSubch][MaxRanks];
+  longint         drop_last[NumSubch][MaxRanks];
   script_expect_t script_expected[$];
   pd_viol_t       model_events[$];
 
@@ -173,6 +175,11 @@ module tb_checker #(
   int        watch_rule;
   int        watch_state;
   int        watch_margin;
+
+  // skipped checks of one scripted command
+  longint    skip_watch_itime;
+  longint    skip_watch_mask;
+  longint    skip_watch_before;
 
   function automatic void fail(string text);
     errors++;
@@ -258,6 +265,8 @@ module tb_checker #(
             drop_next[s].first_ts = pd_ts_t'(entry.ts);
           end
           drop_next[s].count++;
+          if (!drop_next[s].ranks[entry.slot.rank]) drop_first[s][entry.slot.rank] = entry.itime;
+          drop_last[s][entry.slot.rank] = entry.itime;
           drop_next[s].ranks[entry.slot.rank] = 1'b1;
           drop_next[s].last_itime = pd_itime_t'(entry.itime);
           drop_next[s].last_ts = pd_ts_t'(entry.ts);
@@ -320,9 +329,11 @@ module tb_checker #(
     skipped_detail[cycle % HistoryDepth] = "";
     if (load_request) pdtm_load(model, load_at);
     for (int s = 0; s < NumSubch; s++) begin
-      if (drop_next[s].valid) begin
-        pdtm_drop(model, s, int'(drop_next[s].ranks), longint'(drop_next[s].first_itime),
-                  longint'(drop_next[s].last_itime));
+      // each rank's drop sits at its own first dropped command, which drop_i does not carry
+      for (int r = 0; r < Cfg.NumRanks; r++) begin
+        if (drop_next[s].valid && drop_next[s].ranks[r]) begin
+          pdtm_drop(model, s, 1 << r, drop_first[s][r], drop_last[s][r]);
+        end
       end
     end
     for (int s = 0; s < NumSubch; s++) begin
@@ -349,6 +360,10 @@ module tb_checker #(
         record.annotate[s][i] = enable_now && lane.cmd inside {CMD_RD, CMD_WR};
         record.row_known[s][i] = row_known[0];
         record.row[s][i] = pd_row_t'(row);
+        if (s == 0 && longint'(lane.itime) == skip_watch_itime) begin
+          skip_watch_mask = pdtm_last_skips(model);
+          skip_watch_before = i > 0 ? longint'(lanes_next[s][i-1].itime) : -1;
+        end
         if (watching && sched.final_time >= 0 && s == sched.directed_subch &&
             longint'(lane.itime) == sched.final_time - sched_itime_base) begin
           watch_state = pdtm_last_check(model, watch_rule, watch_margin);
@@ -1267,6 +1282,20 @@ module tb_checker #(
     put(t + 396, CMD_REFSB, 0, 0, 3);
     put(t + 528, CMD_REFSB, 0, 0, 0);
     put(t + 700, CMD_PREAB, 1);
+
+    // RFMsb with its bank open in one group
+    t = 35000;
+    put(t, CMD_ACT, 0, 2, 1);
+    put(t + 300, CMD_RFMSB, 0, 0, 1);
+    want(t + 300, R_ILL_REF_OPEN, 2, 1, 300, 0);
+    put(t + 301, CMD_PRESB, 0, 0, 1);
+
+    // PREsb against the later of two ACTs, bank index 3
+    put(t + 1000, CMD_ACT, 0, 4, 3);
+    put(t + 1010, CMD_ACT, 0, 6, 3);
+    put(t + 1150, CMD_PRESB, 0, 0, 3);
+    want(t + 1150, R_RAS, 6, 3, 140, 141);
+    put(t + 1400, CMD_PREAB);
     run_script("multi-bank commands");
     compare_totals("multi-bank commands");
   endtask
@@ -1709,6 +1738,78 @@ module tb_checker #(
     compare_totals($sformatf("%0d held drops", drops));
   endtask
 
+  // A debt rise of one rank and a skid drop of a command of that rank one CK later fall
+  // between the same two lanes of one clock. The other rank fills the skid buffer while it
+  // releases nothing, so the drop reaches the checker long before `released` passes the
+  // rise. With `two_ranks` the same clock first drops a command of the filling rank, ahead
+  // of the rise. The report is due at the rise in both forms, and the younger ACT of the
+  // refreshing rank, to a bank left open before the drop, is skipped.
+  task automatic test_drop_rise(bit two_ranks);
+    localparam int Fill = 58;
+    localparam longint Rise = 532;
+    localparam longint Younger = 544;
+    pd_timing_t values = team_timing();
+    int ref_rank = two_ranks ? 1 : 0;
+    int fill_rank = 1 - ref_rank;
+    int reports = 0;
+    values[T_REFI] = 256;
+    values[T_REF_POSTPONE] = 1;
+    values[T_REF_PULLIN] = 0;
+    values[T_PPD] = 1;
+    values[T_RFC] = 40;
+    set_timing_all(values);
+    apply_reset(4);
+    drop_count = 0;
+
+    // the refreshing rank rises at 276 and 532, and passes the limit at 532
+    put(8, CMD_PREAB, ref_rank);
+    put(20, CMD_REFAB, ref_rank);
+    put(100, CMD_ACT, ref_rank, 1, 2, 0, 'h1234);
+    put(16, CMD_PREAB, fill_rank);
+
+    // 32 precharges to closed banks fill the skid buffer, which holds them to clock 66
+    for (longint ck = Fill * PhasesPerClock; ck < (Fill + 4) * PhasesPerClock; ck++) begin
+      put(ck, CMD_PREPB, fill_rank, int'(ck % 8), int'((ck / 8) % 4));
+    end
+    if (two_ranks) put(Rise - 3, CMD_PREPB, fill_rank, 3, 0);
+    put(Rise + 1, CMD_PREPB, ref_rank, 3, 0);
+
+    // leaves in the clock that releases the last two precharges, behind the rise and the drop
+    put(Younger, CMD_ACT, ref_rank, 1, 2, 0, 'h2345);
+    want(Rise, R_REF_POSTPONE, 0, 0, 2, 1);
+    skip_watch_itime = Younger;
+    skip_watch_mask = 0;
+    skip_watch_before = -1;
+    run_script(two_ranks ? "drops of two ranks around a rise" : "drop one CK after a rise", Fill,
+               Fill + 9);
+
+    foreach (model_events[k]) begin
+      pd_viol_t e = model_events[k];
+      if (e.rule != R_REF_POSTPONE) continue;
+      reports++;
+      if (e.rank != ref_rank || e.first_itime != 20 || e.first_cmd != CMD_REFAB ||
+          e.second_cmd != CMD_NONE) begin
+        fail($sformatf("postponement report not paired with the REFab at 20: %s", viol_text(e)));
+      end
+    end
+    if (reports != 1) begin
+      fail($sformatf("%0d postponement reports from the model, one expected", reports));
+    end
+    if (drop_count != (two_ranks ? 2 : 1)) begin
+      fail($sformatf("%0d commands dropped, %0d expected", drop_count, two_ranks ? 2 : 1));
+    end
+    if (skip_watch_before < 0 || skip_watch_before >= Rise) begin
+      fail($sformatf("the ACT at %0d left behind CK %0d, not behind a lane older than the rise",
+                     Younger, skip_watch_before));
+    end
+    if (!skip_watch_mask[R_ILL_ACT_OPEN] || !skip_watch_mask[R_RC] || !skip_watch_mask[R_RFC]) begin
+      fail($sformatf("the ACT at %0d after the drop was checked (skips %h)", Younger,
+                     skip_watch_mask));
+    end
+    skip_watch_itime = -1;
+    compare_totals(two_ranks ? "drops of two ranks around a rise" : "drop one CK after a rise");
+  endtask
+
   task automatic test_margins();
     apply_reset(4);
     use_sched = 1;
@@ -1795,6 +1896,8 @@ module tb_checker #(
     sample_latency = -1;
     output_delay = -1;
     watching = 0;
+    skip_watch_itime = -1;
+    skip_watch_mask = 0;
     use_sched = 0;
     in_reset = 1;
     release_reset = 0;
@@ -1849,6 +1952,8 @@ module tb_checker #(
       "drop_overflow": test_held_drops(9, 1);
       "drop_overflow_all": test_held_drops(9, 0);
       "drop_overflow_late": test_held_drops(9, 1, 12);
+      "drop_rise": test_drop_rise(0);
+      "drop_rise_ranks": test_drop_rise(1);
       "margins": test_margins();
       "random_init": test_random_init();
       "stale_refs": test_stale_refs();
