@@ -86,8 +86,12 @@ The test names are those of the list files.
    * - Every rule met at its limit and missed by one
      - checker_rules_exact, checker_rules_miss
      - CI
-   * - Lanes of one clock on the same bank, multi-bank commands
-     - checker_same_bank, checker_multibank
+   * - Lanes of one clock on the same bank
+     - checker_same_bank
+     - CI
+   * - Every multi-bank command (PREab, PREsb, REFab, REFsb, RFMab, RFMsb) against the latest
+       reference over its covered banks
+     - checker_multibank
      - CI
    * - Refresh postponed exactly to the limit and one beyond, tREFI = 17,160
      - checker_refresh_limit
@@ -112,7 +116,8 @@ The test names are those of the list files.
        refreshes reported at the fifth
      - checker_limit_write
      - CI
-   * - Refresh debt bounds and the 2^24 - 1 CK reference horizon in the timing model
+   * - Refresh debt bounds, a drop of two ranks around a rise and the 2^24 - 1 CK reference
+       horizon in the timing model
      - test_timing_model (``make cmodel-test``)
      - not run in CI
    * - References 2^24 - 1 CK and more old: ILL_ACT_OPEN against the time that replaces the
@@ -129,6 +134,13 @@ The test names are those of the list files.
    * - A skid-buffer drop with no false report
      - checker_skid_drop
      - CI
+   * - A skid drop of a rank one CK after that rank's debt rise past REF_POSTPONE, with a
+       younger lane leaving behind both: reported at the rise, later checks of the rank skipped
+     - checker_drop_rise
+     - CI
+   * - The same with a drop of the other rank earlier in the clock, ahead of the rise
+     - checker_drop_rise_ranks
+     - CI, listed as a known issue (a drop of several ranks is placed at its first command)
    * - A skid drop of rank 0 and a younger ACT of rank 0 leaving in one clock: the ACT is not
        checked against the bank that an ACT before the drop opened
      - checker_drop_lane
@@ -149,7 +161,10 @@ The test names are those of the list files.
      - dv/tests/long, not run in CI
    * - 1,000,000 commands at minimum spacing through the checker, no report
      - checker_soak_long
-     - dv/tests/long, not run in CI
+     - dv/tests/long, not run in CI. ``make test TEST_LISTS=dv/tests/long/checker_soak.list
+       TEST_TOOLS=sim`` passed with 1,001,067 commands in 896,029 clocks and no report from
+       the checker or the model. It has not been run in Verilator since the model gained the
+       debt bounds.
    * - Sustained AXI backpressure forcing a gap and a resync
      - top_axi_backpressure
      - CI
