@@ -141,6 +141,9 @@ The test names are those of the list files.
    * - The same with a drop of the other rank earlier in the clock, ahead of the rise
      - checker_drop_rise_ranks
      - CI, listed as a known issue (a drop of several ranks is placed at its first command)
+   * - The same drop at the rise's own CK, placed ahead of the rise: no report
+     - checker_drop_at_rise
+     - CI
    * - A skid drop of rank 0 and a younger ACT of rank 0 leaving in one clock: the ACT is not
        checked against the bank that an ACT before the drop opened
      - checker_drop_lane

@@ -1742,9 +1742,10 @@ module tb_checker #(
   // between the same two lanes of one clock. The other rank fills the skid buffer while it
   // releases nothing, so the drop reaches the checker long before `released` passes the
   // rise. With `two_ranks` the same clock first drops a command of the filling rank, ahead
-  // of the rise. The report is due at the rise in both forms, and the younger ACT of the
-  // refreshing rank, to a bank left open before the drop, is skipped.
-  task automatic test_drop_rise(bit two_ranks);
+  // of the rise. The report is due at the rise in both forms. With `at_rise` the drop falls at
+  // the rise's own CK instead, where it goes first and no report is due. The younger ACT of
+  // the refreshing rank, to a bank left open before the drop, is skipped in every form.
+  task automatic test_drop_rise(bit two_ranks, bit at_rise = 0);
     localparam int Fill = 58;
     localparam longint Rise = 532;
     localparam longint Younger = 544;
@@ -1772,16 +1773,15 @@ module tb_checker #(
       put(ck, CMD_PREPB, fill_rank, int'(ck % 8), int'((ck / 8) % 4));
     end
     if (two_ranks) put(Rise - 3, CMD_PREPB, fill_rank, 3, 0);
-    put(Rise + 1, CMD_PREPB, ref_rank, 3, 0);
+    put(at_rise ? Rise : Rise + 1, CMD_PREPB, ref_rank, 3, 0);
 
     // leaves in the clock that releases the last two precharges, behind the rise and the drop
     put(Younger, CMD_ACT, ref_rank, 1, 2, 0, 'h2345);
-    want(Rise, R_REF_POSTPONE, 0, 0, 2, 1);
+    if (!at_rise) want(Rise, R_REF_POSTPONE, 0, 0, 2, 1);
     skip_watch_itime = Younger;
     skip_watch_mask = 0;
     skip_watch_before = -1;
-    run_script(two_ranks ? "drops of two ranks around a rise" : "drop one CK after a rise", Fill,
-               Fill + 9);
+    run_script("drop around a rise", Fill, Fill + 9);
 
     foreach (model_events[k]) begin
       pd_viol_t e = model_events[k];
@@ -1792,8 +1792,9 @@ module tb_checker #(
         fail($sformatf("postponement report not paired with the REFab at 20: %s", viol_text(e)));
       end
     end
-    if (reports != 1) begin
-      fail($sformatf("%0d postponement reports from the model, one expected", reports));
+    if (reports != (at_rise ? 0 : 1)) begin
+      fail($sformatf("%0d postponement reports from the model, %0d expected", reports,
+                     at_rise ? 0 : 1));
     end
     if (drop_count != (two_ranks ? 2 : 1)) begin
       fail($sformatf("%0d commands dropped, %0d expected", drop_count, two_ranks ? 2 : 1));
@@ -1807,7 +1808,7 @@ module tb_checker #(
                      skip_watch_mask));
     end
     skip_watch_itime = -1;
-    compare_totals(two_ranks ? "drops of two ranks around a rise" : "drop one CK after a rise");
+    compare_totals("drop around a rise");
   endtask
 
   task automatic test_margins();
@@ -1954,6 +1955,7 @@ module tb_checker #(
       "drop_overflow_late": test_held_drops(9, 1, 12);
       "drop_rise": test_drop_rise(0);
       "drop_rise_ranks": test_drop_rise(1);
+      "drop_at_rise": test_drop_rise(0, 1);
       "margins": test_margins();
       "random_init": test_random_init();
       "stale_refs": test_stale_refs();
