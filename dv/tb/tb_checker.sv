@@ -1803,7 +1803,8 @@ module tb_checker #(
       fail($sformatf("the ACT at %0d left behind CK %0d, not behind a lane older than the rise",
                      Younger, skip_watch_before));
     end
-    if (!skip_watch_mask[R_ILL_ACT_OPEN] || !skip_watch_mask[R_RC] || !skip_watch_mask[R_RFC]) begin
+    if (!skip_watch_mask[R_ILL_ACT_OPEN] || !skip_watch_mask[R_RC] ||
+        !skip_watch_mask[R_RFC]) begin
       fail($sformatf("the ACT at %0d after the drop was checked (skips %h)", Younger,
                      skip_watch_mask));
     end
@@ -1899,6 +1900,7 @@ module tb_checker #(
     watching = 0;
     skip_watch_itime = -1;
     skip_watch_mask = 0;
+    skip_watch_before = -1;
     use_sched = 0;
     in_reset = 1;
     release_reset = 0;
