@@ -1,11 +1,11 @@
 #!/usr/bin/env python3
 """Draws lines of the RTL units and appends one mutant for each to the table.
 
-usage: draw.py SEED COUNT [--units UNIT...]
-       draw.py --list [--units UNIT...]
+usage: draw.py SEED COUNT [--units UNIT...] [--files FILE...]
+       draw.py --list [--units UNIT...] [--files FILE...]
 
 A unit is named by the test list in dv/tests that holds the test of its
-files. Half of the lines are drawn from control logic and half from the
+files. --files narrows a draw to the named files of rtl/ within those units. Half of the lines are drawn from control logic and half from the
 datapath, each with shuf on a random source of `yes SEED`. That source
 repeats one short pattern, so two seeds often draw many of the same lines.
 Lines already in the table are never drawn again.
@@ -66,10 +66,10 @@ UNIT_TESTS = {
     "pd_merge_pair.sv": "top_random_1",
     "pd_axi_drain.sv": "top_axi_drain",
     "pd_axi_drain_regs.sv": "top_axi_drain",
-    "pd_trigger.sv": None,
-    "pd_trig_seq.sv": None,
-    "pd_trig_compare.sv": None,
-    "pd_trig_regs.sv": None,
+    "pd_trigger.sv": "top_trig_directed",
+    "pd_trig_seq.sv": "top_trig_directed",
+    "pd_trig_compare.sv": "top_trig_random_1",
+    "pd_trig_regs.sv": "top_trig_random_1",
 }
 
 # wrappers with no logic of their own; packages are found by their keyword
@@ -635,11 +635,11 @@ def listed_tests():
     return tests
 
 
-def unit_files(units, tests):
+def unit_files(units, tests, names=None):
     files = []
     problems = []
     for path in sorted(pathlib.Path("rtl").glob("pd_*.sv")):
-        if path.name in WRAPPERS:
+        if path.name in WRAPPERS or (names is not None and path.name not in names):
             continue
         if re.search(r"^\s*package\b", path.read_text(), re.MULTILINE):
             continue
@@ -693,13 +693,15 @@ def main():
     parser.add_argument("seed", nargs="?")
     parser.add_argument("count", nargs="?", type=int)
     parser.add_argument("--units", nargs="+", help="only the units of these test lists")
+    parser.add_argument("--files", nargs="+", help="only these files of rtl/")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
     args = parser.parse_args()
     if not args.list and (args.seed is None or args.count is None or args.count <= 0):
         parser.error("a seed and a positive count are needed")
 
     tests = listed_tests()
-    files, problems = unit_files(set(args.units) if args.units else None, tests)
+    names = set(args.files) if args.files else None
+    files, problems = unit_files(set(args.units) if args.units else None, tests, names)
     if problems:
         for problem in problems:
             print(problem, file=sys.stderr)
@@ -741,6 +743,8 @@ def main():
 
     with TABLE.open("a") as table:
         units = " ".join(sorted(args.units)) if args.units else "all units"
+        if args.files:
+            units += " (" + " ".join(sorted(args.files)) + ")"
         table.write(f"# draw with seed {args.seed}, {args.count} lines, {units}\n")
         for row in drawn:
             table.write("\t".join(row) + "\n")
