@@ -1336,6 +1336,7 @@ module tb_top #(
   localparam int Cross0 = 'h030;
   localparam int CounterCfg0 = 'h040;
   localparam int CounterThreshold0 = 'h050;
+  localparam int Counter0 = 'h060;
   localparam int Comparator0 = 'h100;
   localparam int State0 = 'h800;
   localparam int CondComparator = 'h1;
@@ -1638,9 +1639,13 @@ module tb_top #(
              trig_out_clocks, matched);
   endtask
 
+  // A timeout can fire in any armed step, so the sequencer is disarmed and the steps in flight are let out
+  // before its state and counts are compared with the model's.
   task automatic trig_finish();
     logic [31:0] value;
     quiet(20);
+    trig_disarm();
+    repeat (10) @(posedge clk);
     trig_check_on = 1'b0;
     apb_read(TrigBase + 16'(SeqStatus), value);
     check(value[3:0] == 4'(pd_dpi_trig_state(trig_model)),
@@ -1648,7 +1653,10 @@ module tb_top #(
     expect_reg(TrigBase + 16'(SeqFires), 32'(pd_dpi_trig_read(trig_model, SeqFires)), '1, "SEQ_FIRES");
     expect_reg(TrigBase + 16'(SeqRecordsLost), 32'(pd_dpi_trig_read(trig_model, SeqRecordsLost)), '1,
                "SEQ_RECORDS_LOST");
-    trig_disarm();
+    for (int k = 0; k < 4; k++) begin
+      expect_reg(TrigBase + 16'(Counter0 + 4 * k), 32'(pd_dpi_trig_read(trig_model, Counter0 + 4 * k)), '1,
+                 $sformatf("COUNTER%0d", k));
+    end
   endtask
 
   // one bundle of subchannel commands at given phases
@@ -2001,8 +2009,13 @@ module tb_top #(
   endtask
 
   // random sequencer programs on random traffic
+  // +trig_states=N programs N states (4 unless given) and +trig_wide_targets draws targets from 0 to 15, so
+  // that a build of fewer than 16 states meets targets beyond its last state
   task automatic run_trig_random();
     int programs;
+    int states;
+    int comparators;
+    int targets;
     longint unsigned rules;
     pd_timing_t timing;
     traffic = TrafficRandom;
@@ -2010,36 +2023,44 @@ module tb_top #(
     max_per_clock = 5;
     skid_limit = SkidSafeLimit;
     trig_begin();
+    if (!$value$plusargs("trig_states=%d", states)) states = 4;
+    if (states > int'(Cfg.TrigStates)) states = int'(Cfg.TrigStates);
+    comparators = (int'(Cfg.TrigComparators) < 6) ? int'(Cfg.TrigComparators) : 6;
+    targets = $test$plusargs("trig_wide_targets") ? 15 : states - 1;
+    $display("sequencer: random programs of %0d states and %0d comparators, targets 0 to %0d", states, comparators,
+             targets);
 
     // the checker on with five timing rules, mirrored by the timing model
     rules = (64'h1 << R_RCD) | (64'h1 << R_RP) | (64'h1 << R_RRD_S) | (64'h1 << R_CCD_L) | (64'h1 << R_FAW);
-    timing = team_timing();
-    program_timing(timing);
-    apb_write(RegRuleEnableLo, rules[31:0]);
-    apb_write(RegRuleEnableHi, rules[63:32]);
-    trig_tm = pd_checker_model_pkg::pdtm_new(NumSubch, int'(Cfg.NumRanks), int'(Cfg.NumBankGroups),
-                                             int'(Cfg.NumBanksPerGroup), TsWidth);
-    for (int n = 0; n < NumTimingRegs; n++) pd_checker_model_pkg::pdtm_set_timing(trig_tm, n, int'(timing[n]));
-    pd_checker_model_pkg::pdtm_set_rule_enable(trig_tm, longint'(rules));
-    pd_checker_model_pkg::pdtm_set_enable(trig_tm, 0);
     trig_multi_viol_clocks = 0;
-    begin_capture(32'h1 << CtrlChecker);
-    pd_checker_model_pkg::pdtm_set_enable(trig_tm, 1);
+    if (Cfg.HasChecker) begin
+      timing = team_timing();
+      program_timing(timing);
+      apb_write(RegRuleEnableLo, rules[31:0]);
+      apb_write(RegRuleEnableHi, rules[63:32]);
+      trig_tm = pd_checker_model_pkg::pdtm_new(NumSubch, int'(Cfg.NumRanks), int'(Cfg.NumBankGroups),
+                                               int'(Cfg.NumBanksPerGroup), TsWidth);
+      for (int n = 0; n < NumTimingRegs; n++) pd_checker_model_pkg::pdtm_set_timing(trig_tm, n, int'(timing[n]));
+      pd_checker_model_pkg::pdtm_set_rule_enable(trig_tm, longint'(rules));
+      pd_checker_model_pkg::pdtm_set_enable(trig_tm, 0);
+      begin_capture(32'h1 << CtrlChecker);
+      pd_checker_model_pkg::pdtm_set_enable(trig_tm, 1);
+    end else begin
+      begin_capture(32'h0);
+    end
     programs = 6;
     for (int round = 0; round < programs; round++) begin
-      int states;
-      states = 4;
       traffic = TrafficIdle;
       repeat (QuietClocks) @(posedge clk);
       trig_program_clear();
-      for (int c = 0; c < 6; c++) begin
+      for (int c = 0; c < comparators; c++) begin
         trig_comparator(c, $urandom_range(CmdPdx, CmdAct), ($urandom_range(2) == 0) ? -1 : 0,
                         ($urandom_range(3) == 0) ? $urandom_range(NumSubch - 1) : -1);
       end
       for (int k = 0; k < 4; k++) begin
-        trig_write(CounterCfg0 + 4 * k, $urandom_range(5) | ($urandom_range(1) << 8));
+        trig_write(CounterCfg0 + 4 * k, $urandom_range(comparators - 1) | ($urandom_range(1) << 8));
         trig_write(CounterThreshold0 + 4 * k, $urandom_range(20, 1));
-        trig_write(Cross0 + 4 * k, $urandom_range(5) | ($urandom_range(5) << 8));
+        trig_write(Cross0 + 4 * k, $urandom_range(comparators - 1) | ($urandom_range(comparators - 1) << 8));
         trig_write(ViolSel0 + 8 * k, int'(rules[31:0] & 32'($urandom)));
         trig_write(ViolSel0 + 8 * k + 4, int'(rules[63:32] & 32'($urandom)));
       end
@@ -2056,12 +2077,11 @@ module tb_top #(
             default: cond = CondExternal;
           endcase
           trig_branch(s, b, $urandom_range(63, 1), cond, $urandom_range(4),
-                      $urandom_range(states - 1) | (($urandom_range(2) == 0) ? ActionFire : 0) |
+                      $urandom_range(targets) | (($urandom_range(2) == 0) ? ActionFire : 0) |
                         (($urandom_range(2) == 0) ? ActionRecord : 0) | ($urandom_range(15) << 8) |
                         ($urandom_range(15) << 12) | ($urandom_range(3) == 0 ? ($urandom_range(15) << 16) : 0));
         end
-        trig_timeout(s, ($urandom_range(1) == 0) ? 0 : $urandom_range(60, 3),
-                     $urandom_range(states - 1) | ActionFire);
+        trig_timeout(s, ($urandom_range(1) == 0) ? 0 : $urandom_range(60, 3), $urandom_range(targets) | ActionFire);
       end
       trig_arm();
       traffic = TrafficRandom;
@@ -2079,8 +2099,10 @@ module tb_top #(
     end_capture();
     trig_compare_records();
     check(trig_fired_steps > 10, $sformatf("random programs fired in only %0d steps", trig_fired_steps));
-    $display("sequencer: %0d subchannel clocks with two or more violations", trig_multi_viol_clocks);
-    check(trig_multi_viol_clocks > 0, "no clock had two violations on one subchannel");
+    if (Cfg.HasChecker) begin
+      $display("sequencer: %0d subchannel clocks with two or more violations", trig_multi_viol_clocks);
+      check(trig_multi_viol_clocks > 0, "no clock had two violations on one subchannel");
+    end
   endtask
 
   // Trigger mode with the ring wrapping, triggered by a sequencer fire on a command at phase 7. The comparator
@@ -2189,6 +2211,7 @@ module tb_top #(
     $display("sequencer trigger in a wrapped ring: record %0d at line %0d, %0d records kept before it (PRETRIG_DEPTH %0d)",
              trig_index, trig_line, trig_index - first_count, depth);
     apb_write(RegIrqStatus, 32'h0000_0003);
+    trig_fire_discarded("while the ring is frozen");
   endtask
 
   // reset in mid-sequence leaves the sequencer disarmed in state 0 with trig_o low
@@ -2221,6 +2244,254 @@ module tb_top #(
     expect_reg(TrigBase + 16'(State0 + 'hC), 32'h0, '1, "B0_ACTION of state 0 after reset");
     check(trig_out_clocks == 0, "trig_o high after reset with the sequencer disarmed");
     trig_check_on = 1'b0;
+  endtask
+
+  // a model record of the branch taken in the step
+  function automatic bit trig_expected_at(int branch, longint unsigned step);
+    foreach (trig_expected[i]) begin
+      if (trig_expected[i].branch == branch && trig_expected[i].tap_clock + StepLag == step) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Trigger records of the monitored trace. Sequencer records are checked against the model in order, and the
+  // first trigger of the capture (source 0 or 1) against TRIG_COUNT and TRIG_LINE read before the stop. With
+  // sw_ts given, the software record of that timestamp must be followed at once by the sequencer's record of
+  // the same timestamp.
+  task automatic trig_scan_records(input logic [31:0] trig_count, input logic [31:0] trig_line, input bit sw_check,
+                                   input longint unsigned sw_ts);
+    int kind;
+    int subch;
+    longint unsigned index;
+    longint unsigned line;
+    longint unsigned ts;
+    longint unsigned field_a;
+    longint unsigned field_b;
+    longint unsigned field_c;
+    bit first_seen;
+    bit after_sw;
+    bit sw_seen;
+    bit pair_seen;
+    int matched;
+    first_seen = 1'b0;
+    after_sw = 1'b0;
+    sw_seen = 1'b0;
+    pair_seen = 1'b0;
+    matched = 0;
+    while (pd_dpi_dec_pop(mon_dec, kind, subch, index, line, ts, field_a, field_b, field_c) != 0) begin
+      if (after_sw) begin
+        pair_seen = kind == KindTrigger && field_a[7:0] == 1 && ts == sw_ts;
+        after_sw = 1'b0;
+      end
+      if (kind != KindTrigger) continue;
+      if (!first_seen && field_a[7:0] != 2) begin
+        first_seen = 1'b1;
+        check(trig_count == 32'(index) && trig_line == 32'(line % BufferLines),
+              $sformatf("TRIG_COUNT %0d and TRIG_LINE %0d, first trigger record (source %0d) is record %0d in line %0d",
+                        trig_count, trig_line, field_a[7:0], index, line % BufferLines));
+      end
+      if (field_a[7:0] == 0) begin
+        if (sw_check && ts == sw_ts) begin
+          sw_seen = 1'b1;
+          after_sw = 1'b1;
+        end
+      end else if (trig_expected.size() == 0) begin
+        check(1'b0, $sformatf("trigger record source %0d state %0d branch %0d ts 0x%0h not in the model",
+                              field_a[7:0], field_a[15:8], field_a[23:16], ts));
+      end else begin
+        trig_rec_t expect_rec;
+        expect_rec = trig_expected.pop_front();
+        check(field_a[7:0] == 8'(expect_rec.source) && field_a[15:8] == 8'(expect_rec.state) &&
+                field_a[23:16] == 8'(expect_rec.branch) && field_a[31:24] == 8'(expect_rec.target) &&
+                field_a[39:32] == 8'(expect_rec.where) && ts == expect_rec.ts,
+              $sformatf("trigger record: source %0d state %0d branch %0d target %0d where 0x%0h ts 0x%0h, model %0d %0d %0d %0d 0x%0h 0x%0h (tap clock %0d)",
+                        field_a[7:0], field_a[15:8], field_a[23:16], field_a[31:24], field_a[39:32], ts,
+                        expect_rec.source, expect_rec.state, expect_rec.branch, expect_rec.target, expect_rec.where,
+                        expect_rec.ts, expect_rec.tap_clock));
+        matched++;
+      end
+    end
+    check(first_seen, "no trigger record of source 0 or 1 in the monitored trace");
+    check(trig_expected.size() == 0, $sformatf("%0d trigger records of the model missing from the trace",
+                                               trig_expected.size()));
+    if (sw_check) begin
+      check(sw_seen, $sformatf("no software trigger record with ts 0x%0h", sw_ts));
+      check(pair_seen, "the software trigger record is not followed by the sequencer record of the same time");
+    end
+    $display("sequencer: %0d steps fired, %0d trig_o clocks, %0d trigger records matched", trig_fired_steps,
+             trig_out_clocks, matched);
+  endtask
+
+  // Sequencer fires on ACTs while the buffer takes no record. trig_o and SEQ_FIRES follow the model, and the
+  // buffer's counts and trigger registers and the packer's lines do not move.
+  task automatic trig_fire_discarded(input string why);
+    logic [31:0] earlier [4];
+    logic [31:0] later [4];
+    logic [15:0] address [4];
+    longint unsigned stray_before;
+    longint unsigned fires;
+    address = '{RegRecords, RegTrigCount, RegTrigLine, RegStatus};
+    for (int i = 0; i < 4; i++) apb_read(address[i], earlier[i]);
+    stray_before = stray_lines;
+    fires = trig_fired_steps;
+    trig_check_on = 1'b1;
+    trig_program_clear();
+    trig_comparator(0, CmdAct, -1, -1);
+    trig_branch(0, 0, 1, CondComparator, 0, ActionFire | 0);
+    trig_arm();
+    for (int i = 0; i < 3; i++) trig_send(trig_bundle(CmdAct, 2 * i, 0, 0), 2);
+    trig_finish();
+    check(trig_fired_steps == fires + 3, $sformatf("the model fired in %0d steps %s, expected 3",
+                                                  trig_fired_steps - fires, why));
+    for (int i = 0; i < 4; i++) begin
+      apb_read(address[i], later[i]);
+      check(later[i] == earlier[i], $sformatf("register 0x%04h reads 0x%08h after sequencer fires %s, 0x%08h before",
+                                             address[i], later[i], why, earlier[i]));
+    end
+    check(stray_lines == stray_before, $sformatf("%0d lines left the packer after sequencer fires %s",
+                                                 stray_lines - stray_before, why));
+    // their records are discarded by the trace path
+    trig_expected.delete();
+  endtask
+
+  // cases where two events meet, each armed from state 0 on an idle tap
+  task automatic run_trig_meeting();
+    localparam int SwCount = 4;
+    localparam int Timeout = 6;
+    logic [31:0] value;
+    logic [31:0] trig_count;
+    logic [31:0] trig_line;
+    longint unsigned sw_cycle;
+    longint unsigned sw_ts;
+    longint unsigned fire_step;
+    traffic = TrafficIdle;
+    trig_begin();
+    begin_capture(32'h0);
+
+    // A software trigger in the access phase of clock c and a sequencer fire on the ACT at phase 0 of tap
+    // clock c have the same internal time. The fourth ACT after arming falls in that tap clock when the
+    // software write follows the arming write at once. State 1 fires again on every third ACT.
+    trig_program_clear();
+    trig_comparator(0, CmdAct, -1, -1);
+    trig_branch(0, 0, 1, CondComparator, SwCount, ActionFire | 1);
+    trig_branch(1, 0, 1, CondComparator, 3, ActionFire | 1);
+    @(negedge clk);
+    for (int i = 0; i < 30; i++) bundle_queue.push_back(trig_bundle(CmdAct, 0, 0, 0));
+    repeat (4) @(posedge clk);
+    trig_arm();
+    apb_write(RegSwTrigger, 32'h1);
+    sw_cycle = apb_done_cycle;
+    sw_ts = (8 * sw_cycle + offset) & TsMask;
+    pd_dpi_sb_trigger(sb, 8 * sw_cycle, sw_ts, 0);
+    while (bundle_queue.size() > 0) @(posedge clk);
+    repeat (12) @(posedge clk);
+    trig_disarm();
+    check(trig_expected.size() >= 2 && trig_expected[0].source == 1 && trig_expected[0].ts == sw_ts,
+          $sformatf("the model's first fire is not at the software trigger's time 0x%0h", sw_ts));
+
+    // programming while armed: the writes are ignored, a second arming write changes nothing, and SEQ_FIRES
+    // clears
+    trig_program_clear();
+    trig_comparator(0, CmdAct, -1, -1);
+    trig_branch(0, 0, 1, CondComparator, 3, ActionFire | 0);
+    trig_arm();
+    trig_write(State0 + 'h8, 1);
+    trig_write(Comparator0 + 'hC, CmdPrePb);
+    trig_write(CounterThreshold0, 7);
+    repeat (4) @(posedge clk);
+    expect_reg(TrigBase + 16'(SeqStatus), 32'(pd_dpi_trig_read(trig_model, SeqStatus)), 32'h3F,
+               "SEQ_STATUS after writes while armed");
+    expect_reg(TrigBase + 16'(SeqStatus), 32'h30, 32'h30, "SEQ_STATUS armed and ignored");
+    expect_reg(TrigBase + 16'(State0 + 'h8), 32'h3, '1, "B0_COUNT written while armed");
+    expect_reg(TrigBase + 16'(Comparator0 + 'hC), 32'(CmdAct), '1, "MATCH0 written while armed");
+    expect_reg(TrigBase + 16'(CounterThreshold0), 32'h0, '1, "COUNTER_THRESHOLD0 written while armed");
+    trig_send(trig_bundle(CmdAct, 1, 0, 0), 2);
+    trig_send(trig_bundle(CmdAct, 6, 0, 0), 2);
+    trig_write(SeqCtrl, 1);
+    trig_send(trig_bundle(CmdAct, 3, 0, 0), 12);
+    check(pd_dpi_trig_read(trig_model, SeqFires) > 0, "the model did not fire on the third ACT");
+    trig_write(SeqFires, 0);
+    expect_reg(TrigBase + 16'(SeqFires), 32'h0, '1, "SEQ_FIRES cleared while armed");
+    trig_disarm();
+    expect_reg(TrigBase + 16'(SeqStatus), 32'h20, 32'h30, "SEQ_STATUS after the disarm");
+    trig_arm();
+    repeat (4) @(posedge clk);
+    expect_reg(TrigBase + 16'(SeqStatus), 32'h10, 32'h30, "SEQ_STATUS after arming again");
+    trig_disarm();
+
+    trig_finish();
+    drain();
+    apb_read(RegTrigCount, trig_count);
+    apb_read(RegTrigLine, trig_line);
+    end_capture();
+    trig_scan_records(trig_count, trig_line, 1'b1, sw_ts);
+
+    // A branch and the timeout in one step. The branch counts ACTs of every clock, or clock slots with trig_i
+    // high, from before arming, so that count n is reached in armed step n. At count Timeout the branch is
+    // taken in the step that brings the timeout to its length.
+    trig_begin();
+    begin_capture(32'h0);
+    for (int variant = 0; variant < 2; variant++) begin
+      for (int count = Timeout - 1; count <= Timeout + 1; count++) begin
+        trig_program_clear();
+        trig_comparator(0, CmdAct, -1, -1);
+        if (variant == 0) trig_branch(0, 0, 1, CondComparator, count, ActionRecord | 1);
+        else trig_branch(0, 0, 0, CondExternal, count, ActionRecord | 1);
+        trig_timeout(0, Timeout, ActionFire | 2);
+        @(negedge clk);
+        if (variant == 0) begin
+          for (int i = 0; i < Timeout + 24; i++) bundle_queue.push_back(trig_bundle(CmdAct, 5, 0, 0));
+        end else begin
+          trig_in <= 1'b1;
+        end
+        repeat (4) @(posedge clk);
+        trig_arm();
+        fire_step = trig_arm_step + longint'(Timeout) - 1;
+        repeat (Timeout + 8) @(posedge clk);
+        trig_in <= 1'b0;
+        while (bundle_queue.size() > 0) @(posedge clk);
+        trig_disarm();
+        if (count < Timeout) begin
+          check(trig_expected_at(0, fire_step - 1), $sformatf("model took no branch in step %0d", fire_step - 1));
+        end else if (count == Timeout) begin
+          check(trig_expected_at(0, fire_step) && !trig_expected_at(2, fire_step),
+                $sformatf("model did not take the branch in place of the timeout in step %0d", fire_step));
+        end else begin
+          check(trig_expected_at(2, fire_step), $sformatf("model took no timeout in step %0d", fire_step));
+        end
+      end
+    end
+
+    // a target beyond the build's states enters state 0 with the actions as written
+    if (Cfg.TrigStates < 16) begin
+      trig_program_clear();
+      trig_comparator(0, CmdAct, -1, -1);
+      trig_comparator(1, CmdPrePb, -1, -1);
+      trig_branch(0, 0, 1, CondComparator, 0, ActionFire | 1);
+      trig_branch(1, 0, 2, CondComparator, 0, ActionFire | 15);
+      trig_timeout(1, 9, ActionRecord | (int'(Cfg.TrigStates) + 1));
+      trig_arm();
+      trig_send(trig_bundle(CmdAct, 2, 0, 0), 6);
+      trig_send(trig_bundle(CmdPrePb, 4, 0, 0), 8);
+      check(pd_dpi_trig_state(trig_model) == 0, "model not back in state 0 after a target of 15");
+      trig_send(trig_bundle(CmdAct, 0, 0, 0), 20);
+      trig_disarm();
+      apb_read(TrigBase + 16'(SeqStatus), value);
+      check(value[3:0] == 4'(pd_dpi_trig_state(trig_model)),
+            $sformatf("SEQ_STATUS state %0d after targets beyond the states, model %0d", value[3:0],
+                      pd_dpi_trig_state(trig_model)));
+    end
+
+    trig_finish();
+    drain();
+    apb_read(RegTrigCount, trig_count);
+    apb_read(RegTrigLine, trig_line);
+    end_capture();
+    trig_scan_records(trig_count, trig_line, 1'b0, 0);
+
+    // fires with capture off
+    trig_begin();
+    trig_fire_discarded("with capture off");
   endtask
 
   // Violation latency: from the edge that samples the later command to the
@@ -5129,6 +5400,7 @@ module tb_top #(
       "top_trig_random": run_trig_random();
       "top_trig_reset": run_trig_reset();
       "top_trig_ring_wrap": run_trig_ring_wrap();
+      "top_trig_meeting": run_trig_meeting();
       "top_viol_latency": run_viol_latency();
       "top_stats_windows": run_stats_windows();
       "top_stats_hammer": run_stats_hammer();
