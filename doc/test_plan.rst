@@ -168,27 +168,66 @@ The test names are those of the list files.
    * - Two-step trigger sequences inside one clock, on one subchannel and across subchannels
      - top_trig_directed
      - CI
-   * - Occurrence counts on several lanes of one clock, both branches true, exact timeouts, counter thresholds, trig_i
+   * - Occurrence counts reached on several lanes of one clock, both branches reaching their counts on one record
      - top_trig_directed
      - CI
-   * - First armed step with commands in every clock, and the counter factor of the first three armed steps
+   * - Timeouts at their exact count, from arming and from a state entered by a record
+     - top_trig_directed, top_trig_meeting
+     - CI
+   * - Counter thresholds, and the counter factor of the first three armed steps
      - top_trig_directed
      - CI
-   * - Four and five violations of one subchannel in one clock, with and without a command ahead of them, on a violation condition and lost trigger records
-     - top_trig_directed, top_trig_latency, trig_bringup
-     - CI for the top-level tests; trig_bringup's burst behind a PREpb is a known issue
+   * - COUNTER0..3, SEQ_FIRES, SEQ_RECORDS_LOST and the state against the model, read after every disarm
+     - every top_trig test
+     - CI
+   * - First armed step with commands in every clock
+     - top_trig_directed
+     - CI
+   * - Violation events as conditions, four and five violations of one subchannel in one clock with and without a command ahead of them, and lost trigger records
+     - top_trig_directed, top_trig_latency, top_trig_random_1, top_trig_random_2, trig_bringup
+     - CI, trig_bringup by make trig-latency
+   * - trig_i as a condition and trig_o against the model in every clock
+     - every top_trig test
+     - CI
    * - Trigger-out latency of a comparator, a violation condition and trig_i, target 10 clocks
      - top_trig_latency, make trig-latency (trig_bringup)
-     - CI for top_trig_latency; make trig-latency measures 7 clocks for each
+     - CI for top_trig_latency, make trig-latency measures 7 clocks for each
    * - Random sequencer programs on random traffic against the model, with violation conditions on the timing model's events
      - top_trig_random_1, top_trig_random_2
-     - CI; top_trig_random_2 is a known issue (one fire fewer than the model in the simulator)
+     - CI
+   * - Random programs on the minimum build (4 states, 4 comparators, no checker, targets 0 to 15) and the maximum build (16 states)
+     - top_min_trig_random, top_max_trig_random
+     - CI, in the simulator alone
    * - Sequencer fire on the last phase slot of a clock while the ring wraps in trigger mode, with the pre-trigger depth
      - top_trig_ring_wrap
      - CI
-   * - Reset in mid-sequence
+   * - Reset in mid-sequence, with trig_i high during reset and in the clocks after it
      - top_trig_reset
      - CI
+   * - A fire after an earlier fire: trig_o again, a second record, TRIG_COUNT and TRIG_LINE kept at the first trigger
+     - top_trig_meeting
+     - CI
+   * - A branch and the timeout in one step, for a record condition and a clock condition, with counts one below, at and one above the timeout
+     - top_trig_meeting
+     - CI
+   * - Software trigger and sequencer fire at the same internal time: software record first, TRIG_COUNT at it
+     - top_trig_meeting
+     - CI
+   * - Target of TrigStates or more, from a branch and a timeout
+     - top_min_trig_meeting, top_min_trig_random
+     - CI, in the simulator alone (the other builds have 16 states)
+   * - Programming while armed: writes ignored, SEQ_STATUS.ignored until the next arming, a second arming write, SEQ_FIRES cleared while armed
+     - top_trig_meeting, top_min_trig_meeting
+     - CI
+   * - Fires with capture off and on a frozen ring: trig_o and SEQ_FIRES count, no record reaches the buffer
+     - top_trig_meeting, top_trig_ring_wrap
+     - CI
+   * - Disarm with records in flight, a configuration write within five clocks of a disarm
+     - none
+     - not tested (trigger:reprogram-in-flight)
+   * - Violation events passed to a later clock by the checker
+     - none
+     - not tested (trigger:late-viol-events)
    * - Hot-row windows closing during traffic, each dump against the space-saving model, the hot-row report against the exact top-k, HOTROW_TOPK, WINDOW_COUNT and the window-closed interrupt
      - top_stats_windows
      - CI

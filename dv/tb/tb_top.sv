@@ -2228,11 +2228,11 @@ module tb_top #(
     check(pd_dpi_trig_state(trig_model) == 1, "model not in state 1 before the reset");
     #3;
     rst_ni = 1'b0;
+    trig_in = 1'b1;
     trig_check_on = 1'b0;
     repeat (4) @(posedge clk);
     pd_dpi_trig_reset(trig_model);
     trig_expect_out.delete();
-    trig_in <= 1'b1;
     rst_ni <= 1'b1;
     @(posedge clk);
     trig_check_on = 1'b1;
@@ -2243,7 +2243,14 @@ module tb_top #(
     check(value[4:0] == 5'h0, $sformatf("SEQ_STATUS 0x%08h after reset, expected disarmed in state 0", value));
     expect_reg(TrigBase + 16'(State0 + 'hC), 32'h0, '1, "B0_ACTION of state 0 after reset");
     check(trig_out_clocks == 0, "trig_o high after reset with the sequencer disarmed");
-    trig_check_on = 1'b0;
+
+    // trig_i of the reset and of the first clocks after it does not reach the first armed steps
+    trig_program_clear();
+    trig_branch(0, 0, 0, CondExternal, 0, ActionFire | 1);
+    trig_arm();
+    repeat (20) @(posedge clk);
+    trig_finish();
+    check(trig_out_clocks == 0, "trig_o high after arming with trig_i low since the reset");
   endtask
 
   // a model record of the branch taken in the step
