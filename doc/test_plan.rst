@@ -177,8 +177,8 @@ The test names are those of the list files.
    * - Counter thresholds, and the counter factor of the first three armed steps
      - top_trig_directed
      - CI
-   * - COUNTER0..3, SEQ_FIRES, SEQ_RECORDS_LOST and the state against the model, read after every disarm
-     - every top_trig test
+   * - COUNTER0..3, SEQ_FIRES, SEQ_RECORDS_LOST and the state against the model, read after the disarm that ends each program
+     - top_trig_directed, top_trig_latency, top_trig_random_*, top_trig_ring_wrap, top_trig_meeting, top_trig_reset
      - CI
    * - First armed step with commands in every clock
      - top_trig_directed
@@ -195,7 +195,7 @@ The test names are those of the list files.
    * - Random sequencer programs on random traffic against the model, with violation conditions on the timing model's events
      - top_trig_random_1, top_trig_random_2
      - CI
-   * - Random programs on the minimum build (4 states, 4 comparators, no checker, targets 0 to 15) and the maximum build (16 states)
+   * - Random programs on the minimum build (4 states, 4 comparators, no checker, targets 0 to 15) and the maximum build (16 states, three programs)
      - top_min_trig_random, top_max_trig_random
      - CI, in the simulator alone
    * - Sequencer fire on the last phase slot of a clock while the ring wraps in trigger mode, with the pre-trigger depth
@@ -222,12 +222,15 @@ The test names are those of the list files.
    * - Fires with capture off and on a frozen ring: trig_o and SEQ_FIRES count, no record reaches the buffer
      - top_trig_meeting, top_trig_ring_wrap
      - CI
-   * - Disarm with records in flight, a configuration write within five clocks of a disarm
+   * - Disarm with records in flight, and a configuration write within five clocks of a disarm
      - none
-     - not tested (trigger:reprogram-in-flight)
+     - not tested (trigger:disarm-in-flight, trigger:reprogram-in-flight)
    * - Violation events passed to a later clock by the checker
      - none
      - not tested (trigger:late-viol-events)
+   * - Comparator masks on fields other than the command code, the rank and the timestamp's phase
+     - none
+     - not tested (trigger:compare-fields)
    * - Hot-row windows closing during traffic, each dump against the space-saving model, the hot-row report against the exact top-k, HOTROW_TOPK, WINDOW_COUNT and the window-closed interrupt
      - top_stats_windows
      - CI

@@ -176,6 +176,32 @@ static void test_timeout(void)
   CHECK(run_step(trig, NULL, 0, 0), "timeout of 6 not taken at the sixth full step");
 }
 
+/* a branch that reaches its count in the step whose clock slot brings the timeout to its length */
+static void test_branch_meets_timeout(void)
+{
+  cmd_t act[] = {{0, 5, CMD_ACT, 0, 0}};
+  for (int clock_condition = 0; clock_condition < 2; clock_condition++) {
+    pd_trig_t *trig = fresh();
+    pd_trig_record_t record;
+    comparator(trig, 1, CMD_ACT, 0);
+    if (clock_condition) {
+      branch(trig, 0, 0, 0, COND_EXTERNAL, 0, ACT_RECORD | 1);
+    } else {
+      branch(trig, 0, 0, 1u << 1, COND_COMPARATOR, 0, ACT_RECORD | 1);
+    }
+    pd_trig_write(trig, state_reg(0, 0x20), 4);
+    pd_trig_write(trig, state_reg(0, 0x24), ACT_FIRE | 2);
+    arm(trig);
+    CHECK(idle_steps(trig, 3) == 0, "timeout before its count");
+    CHECK(!run_step(trig, clock_condition ? NULL : act, clock_condition ? 0 : 1, clock_condition),
+          "timeout taken with a branch in the same step");
+    CHECK(pd_trig_record_out(trig, &record) && record.branch == 0 && record.source == 2 && record.target == 1 &&
+            pd_trig_state(trig) == 1,
+          "branch %d source %d target %d state %d, expected branch 0 to state 1", record.branch, record.source,
+          record.target, pd_trig_state(trig));
+  }
+}
+
 static void test_both_branches(void)
 {
   pd_trig_t *trig = fresh();
@@ -357,6 +383,7 @@ int main(void)
   test_two_step_one_clock();
   test_occurrences();
   test_timeout();
+  test_branch_meets_timeout();
   test_both_branches();
   test_counter();
   test_counter_lag_at_arming();
