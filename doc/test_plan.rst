@@ -197,7 +197,7 @@ The test names are those of the list files.
      - CI
    * - Random programs on the minimum build (4 states, 4 comparators, no checker, targets 0 to 15) and the maximum build (16 states, three programs)
      - top_min_trig_random, top_max_trig_random
-     - CI, in the simulator alone
+     - CI, in the simulator alone. The maximum build's run has no clock of two violations of one subchannel (trigger:max-violations)
    * - Sequencer fire on the last phase slot of a clock while the ring wraps in trigger mode, with the pre-trigger depth
      - top_trig_ring_wrap
      - CI
