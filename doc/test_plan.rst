@@ -228,9 +228,9 @@ The test names are those of the list files.
    * - Violation events passed to a later clock by the checker
      - none
      - not tested (trigger:late-viol-events)
-   * - Comparator masks on fields other than the command code, the rank and the timestamp's phase
-     - none
-     - not tested (trigger:compare-fields)
+   * - Random comparators on one to three bits of one field of the raw record
+     - top_min_trig_fields_2, top_min_trig_fields_3, top_max_trig_random
+     - CI, in the simulator alone (trigger:compare-fields). top_min_trig_fields_2 fails its stimulus check (one firing step)
    * - Hot-row windows closing during traffic, each dump against the space-saving model, the hot-row report against the exact top-k, HOTROW_TOPK, WINDOW_COUNT and the window-closed interrupt
      - top_stats_windows
      - CI

@@ -2011,13 +2011,71 @@ module tb_top #(
   endtask
 
   // random sequencer programs on random traffic
-  // +trig_states=N programs N states (4 unless given) and +trig_wide_targets draws targets from 0 to 15, so
-  // that a build of fewer than 16 states meets targets beyond its last state
+  // comparator on up to three random bits of one field of the raw record, with the command code or without
+  task automatic trig_comparator_field(input int index);
+    logic [95:0] mask;
+    logic [95:0] match;
+    int low;
+    int width;
+    int base;
+    case ($urandom_range(7))
+      0: begin
+        low = 5;
+        width = 1;
+      end
+      1: begin
+        low = 6;
+        width = 3;
+      end
+      2: begin
+        low = 9;
+        width = 4;
+      end
+      3: begin
+        low = 13;
+        width = 3;
+      end
+      4: begin
+        low = 16;
+        width = 2;
+      end
+      5: begin
+        low = 18;
+        width = 6;
+      end
+      6: begin
+        low = 36;
+        width = 6;
+      end
+      default: begin
+        low = 47;
+        width = 6;
+      end
+    endcase
+    mask = '0;
+    for (int i = 0; i < 3; i++) mask[low+$urandom_range(width-1)] = 1'b1;
+    match = {$urandom, $urandom, $urandom} & mask;
+    if ($urandom_range(1) == 0) begin
+      mask[4:0] = '1;
+      match[4:0] = 5'($urandom_range(CmdPdx, CmdAct));
+    end
+    base = Comparator0 + 32 * index;
+    for (int w = 0; w < 3; w++) begin
+      trig_write(base + 4 * w, int'(mask[32*w+:32]));
+      trig_write(base + 'hC + 4 * w, int'(match[32*w+:32]));
+    end
+    trig_write(base + 'h18, ($urandom_range(3) == 0) ? $urandom_range(NumSubch - 1) : 'h8);
+  endtask
+
+  // +trig_states=N programs N states (4 unless given), +trig_wide_targets draws targets from 0 to 15, so that
+  // a build of fewer than 16 states meets targets beyond its last state, and +trig_fields puts the comparators
+  // on random fields
   task automatic run_trig_random();
     int programs;
     int states;
     int comparators;
     int targets;
+    bit fields;
     longint unsigned rules;
     pd_timing_t timing;
     traffic = TrafficRandom;
@@ -2029,6 +2087,7 @@ module tb_top #(
     if (states > int'(Cfg.TrigStates)) states = int'(Cfg.TrigStates);
     comparators = (int'(Cfg.TrigComparators) < 6) ? int'(Cfg.TrigComparators) : 6;
     targets = $test$plusargs("trig_wide_targets") ? 15 : states - 1;
+    fields = $test$plusargs("trig_fields");
     $display("sequencer: random programs of %0d states and %0d comparators, targets 0 to %0d", states, comparators,
              targets);
 
@@ -2057,8 +2116,12 @@ module tb_top #(
       repeat (QuietClocks) @(posedge clk);
       trig_program_clear();
       for (int c = 0; c < comparators; c++) begin
-        trig_comparator(c, $urandom_range(CmdPdx, CmdAct), ($urandom_range(2) == 0) ? -1 : 0,
-                        ($urandom_range(3) == 0) ? $urandom_range(NumSubch - 1) : -1);
+        if (fields) begin
+          trig_comparator_field(c);
+        end else begin
+          trig_comparator(c, $urandom_range(CmdPdx, CmdAct), ($urandom_range(2) == 0) ? -1 : 0,
+                          ($urandom_range(3) == 0) ? $urandom_range(NumSubch - 1) : -1);
+        end
       end
       for (int k = 0; k < 4; k++) begin
         trig_write(CounterCfg0 + 4 * k, $urandom_range(comparators - 1) | ($urandom_range(1) << 8));
