@@ -57,6 +57,7 @@ SYNTH_DIR := $(BUILD)/synth
 include tools/tools.mk
 include dv/tests.mk
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 
 help:
 	@echo "make lint         Verilator and slang on every shipped build"
@@ -192,7 +193,7 @@ compression:
 	@grep -h '^compression ' $(BUILD)/test/top_codec_compression_*/*.log
 
 # not yet available
-model pnr coverage formal:
+model pnr coverage:
 	@echo "make $@: not yet available" >&2
 	@exit 1
 
