@@ -8,17 +8,21 @@ FORMAL_TIMEOUT ?= 600
 SBY            ?= sby
 
 # proof: its sby file and task
-FORMAL_PROOFS := fifo_depth3 fifo_depth4
+FORMAL_PROOFS := fifo_depth3 fifo_depth4 merge_pair
 fifo_depth3.sby  := dv/formal/fv_fifo.sby
 fifo_depth3.task := depth3
 fifo_depth4.sby  := dv/formal/fv_fifo.sby
 fifo_depth4.task := depth4
+merge_pair.sby   := dv/formal/fv_merge_pair.sby
 
 # simulation: its file list, top and seed
-FORMAL_SIMS := fifo
+FORMAL_SIMS := fifo merge_pair
 fifo.sim_flist := dv/formal/fv_fifo.f
 fifo.sim_top   := tb_fv_fifo
 fifo.sim_seed  := 1
+merge_pair.sim_flist := dv/formal/fv_merge_pair.f
+merge_pair.sim_top   := tb_fv_merge_pair
+merge_pair.sim_seed  := 1
 
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_DIR)/%.proof) $(FORMAL_SIMS:%=$(FORMAL_DIR)/%.sim)
 
