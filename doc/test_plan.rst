@@ -260,3 +260,87 @@ the fewest differences over all its dumps and prints it. Which ACTs the queue
 refuses does not depend on that delay. The margin samples come from the timing
 model run on the tap, one per clock, which holds while the skid buffers stay
 empty, as they do in these tests.
+
+Formal proofs
+-------------
+
+``make formal`` runs the proofs of ``dv/formal/*.sby`` with SymbiYosys and a
+random run of each proof's harness in the simulator. A harness instantiates
+its unit at a small configuration, constrains the inputs to legal behaviour
+with assumptions and asserts the properties on the unit's ports. The proofs
+read the harness with ``FORMAL`` defined, where each property is an immediate
+assertion, because the proof tool's SystemVerilog reader takes no sequence
+operators. Without that define the same properties are concurrent assertions
+and the assumptions concurrent assumptions, which the simulation checks
+against its own stimulus. The units' own assertions are left out of the
+proofs (the reader defines ``SYNTHESIS``) and run in the simulation. The
+target prints a line for each check and fails on every result but a pass,
+which includes a failed or undecided proof, a time-out (``FORMAL_TIMEOUT``,
+600 s), a missing status, and a simulation that logs an error or does not
+print its closing line.
+
+Where induction alone does not close, the harness adds lemmas on the unit's
+internal queue (its count, pointers and entries, read by hierarchical names).
+They are asserted like the properties, in the proof and in the simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 44 20
+
+   * - Check
+     - Unit and size
+     - Properties
+     - Engine, depth
+   * - fifo_depth3, fifo_depth4
+     - ``pd_fifo``, 4-bit entries, depths 3 and 4
+     - Each pop returns the oldest push (pushes carry sequence numbers, so a
+       lost, repeated or reordered entry fails). The count equals pushes less
+       pops and stays within the depth. Ready and valid follow the count, and
+       an unread head holds.
+     - abc pdr, complete
+   * - merge_pair
+     - ``pd_merge_pair``, depth 2, record times held to 4 bits
+     - Records leave in key order (time, class, subchannel). Each source's
+       records leave in their own order, none lost or repeated, and no more
+       are held than the depth. No record leaves below an earlier output
+       bound, the output holds until taken, and after a clock in which the
+       reader took what was shown the lower side is taken at once.
+     - smtbmc yices, k-induction, complete
+   * - axi_limits
+     - ``pd_axi_drain``, minimum build with the drain (128-bit bus)
+     - No burst crosses 4 KiB and AWLEN is at most 15. At most 32 bursts are
+       counted from AWVALID to their B handshake. ``WRITE_PTR`` changes only
+       after an OKAY response or a capture start.
+     - smtbmc yices, k-induction, complete
+   * - axi_beats
+     - as axi_limits
+     - A burst chosen freely among the first 64 gets exactly AWLEN + 1 W
+       beats with WLAST on the last, whether its beats lead or follow its
+       address.
+     - smtbmc bitwuzla, bounded to 20 clocks
+   * - ingress
+     - ``pd_ingress``, one subchannel, skid buffer of 16
+     - A command chosen freely among the first 256 clocks leaves on one lane
+       at most once with its own fields, or is covered by one drop, never
+       both. No lane of a later tap clock leaves while it is held. Lanes
+       leave in time order and not past the released bound.
+     - smtbmc yices, bounded to 5 clocks
+
+The environment of each proof is what the specification allows. A merge pair
+source holds a shown record until it is taken and never shows a key below one
+it has shown or promised by its bound, and the reader takes only a shown
+record. The AXI subordinate answers only a burst whose address and last W
+beat it has taken, and capture starts only while ``DRAIN_STATUS.busy`` is 0
+(AXI drain, Errors and restart). Register writes, capture, the buffer's line
+count, staging grants and AWREADY and WREADY are free. The ingress time base
+advances one tap clock a clock, and the proof gives every command but the
+chosen one an empty payload, since the skid buffer moves commands without
+reading them.
+
+The simulation runs are ``tb_fv_fifo`` (20,000 clocks), ``tb_fv_merge_pair``
+(20,000 clocks, with stretches of a reader that takes every record),
+``tb_fv_axi_drain`` (12 captures with errors, fifo mode and held responses
+that reach 32 bursts) and ``tb_fv_ingress`` (4,000 clocks of two subchannels
+with overload, 32 chosen commands), each with a reset in mid-run. The
+simulation checks every burst's W beats, not only the chosen one. The seconds
+of each check are what ``make formal`` prints.

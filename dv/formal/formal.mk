@@ -8,7 +8,7 @@ FORMAL_TIMEOUT ?= 600
 SBY            ?= sby
 
 # proof: its sby file and task
-FORMAL_PROOFS := fifo_depth3 fifo_depth4 merge_pair axi_limits axi_beats
+FORMAL_PROOFS := fifo_depth3 fifo_depth4 merge_pair axi_limits axi_beats ingress
 fifo_depth3.sby  := dv/formal/fv_fifo.sby
 fifo_depth3.task := depth3
 fifo_depth4.sby  := dv/formal/fv_fifo.sby
@@ -18,9 +18,10 @@ axi_limits.sby   := dv/formal/fv_axi_drain.sby
 axi_limits.task  := limits
 axi_beats.sby    := dv/formal/fv_axi_drain.sby
 axi_beats.task   := beats
+ingress.sby      := dv/formal/fv_ingress.sby
 
 # simulation: its file list, top and seed
-FORMAL_SIMS := fifo merge_pair axi_drain
+FORMAL_SIMS := fifo merge_pair axi_drain ingress
 fifo.sim_flist := dv/formal/fv_fifo.f
 fifo.sim_top   := tb_fv_fifo
 fifo.sim_seed  := 1
@@ -30,6 +31,9 @@ merge_pair.sim_seed  := 1
 axi_drain.sim_flist  := dv/formal/fv_axi_drain.f
 axi_drain.sim_top    := tb_fv_axi_drain
 axi_drain.sim_seed   := 1
+ingress.sim_flist    := dv/formal/fv_ingress.f
+ingress.sim_top      := tb_fv_ingress
+ingress.sim_seed     := 1
 
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_DIR)/%.proof) $(FORMAL_SIMS:%=$(FORMAL_DIR)/%.sim)
 
