@@ -282,6 +282,8 @@ print its closing line.
 Where induction alone does not close, the harness adds lemmas on the unit's
 internal queue (its count, pointers and entries, read by hierarchical names).
 They are asserted like the properties, in the proof and in the simulation.
+Each bounded proof has a cover check beside it, which passes only when the
+events that the proof is meant to see are reached within its bound.
 
 .. list-table::
    :header-rows: 1
@@ -318,6 +320,11 @@ They are asserted like the properties, in the proof and in the simulation.
        beats with WLAST on the last, whether its beats lead or follow its
        address.
      - smtbmc bitwuzla, bounded to 20 clocks
+   * - axi_reach
+     - as axi_limits
+     - The last beats of a 4-beat and of an 8-beat burst, and of beats sent
+       ahead of their address, are reached within 16 clocks.
+     - smtbmc bitwuzla, cover to 16 clocks
    * - ingress
      - ``pd_ingress``, one subchannel, skid buffer of 16
      - A command chosen freely among the first 256 clocks leaves on one lane
@@ -325,6 +332,10 @@ They are asserted like the properties, in the proof and in the simulation.
        both. No lane of a later tap clock leaves while it is held. Lanes
        leave in time order and not past the released bound.
      - smtbmc yices, bounded to 5 clocks
+   * - ingress_reach
+     - as ingress
+     - The chosen command reaches its lane, intact, within 5 clocks.
+     - smtbmc yices, cover to 5 clocks
 
 The environment of each proof is what the specification allows. A merge pair
 source holds a shown record until it is taken and never shows a key below one

@@ -8,7 +8,7 @@ FORMAL_TIMEOUT ?= 600
 SBY            ?= sby
 
 # proof: its sby file and task
-FORMAL_PROOFS := fifo_depth3 fifo_depth4 merge_pair axi_limits axi_beats ingress
+FORMAL_PROOFS := fifo_depth3 fifo_depth4 merge_pair axi_limits axi_beats axi_reach ingress ingress_reach
 fifo_depth3.sby  := dv/formal/fv_fifo.sby
 fifo_depth3.task := depth3
 fifo_depth4.sby  := dv/formal/fv_fifo.sby
@@ -18,7 +18,12 @@ axi_limits.sby   := dv/formal/fv_axi_drain.sby
 axi_limits.task  := limits
 axi_beats.sby    := dv/formal/fv_axi_drain.sby
 axi_beats.task   := beats
+axi_reach.sby    := dv/formal/fv_axi_drain.sby
+axi_reach.task   := reach
 ingress.sby      := dv/formal/fv_ingress.sby
+ingress.task     := check
+ingress_reach.sby  := dv/formal/fv_ingress.sby
+ingress_reach.task := reach
 
 # simulation: its file list, top and seed
 FORMAL_SIMS := fifo merge_pair axi_drain ingress
@@ -55,11 +60,12 @@ formal-summary: $(FORMAL_RESULTS)
 	if [ $$failed -ne 0 ]; then echo "formal: $$failed of $(words $(FORMAL_RESULTS)) checks did not pass" >&2; exit 1; fi
 
 # The engine and depth are read from the task's own configuration as sby
-# wrote it. A prove-mode task is complete, a bmc task is bounded by its depth.
+# wrote it. A prove-mode task is complete, a bmc task is bounded by its depth,
+# and a cover task passes when every cover is reached within its depth.
 $(FORMAL_DIR)/%.proof:
 	@rm -rf $(FORMAL_DIR)/$*
 	@start=$$(date +%s); status=0; \
-	timeout $(FORMAL_TIMEOUT) $(SBY) -f $($*.sby) $($*.task) -d $(FORMAL_DIR)/$* \
+	TMPDIR=$${TMPDIR:-/tmp} timeout $(FORMAL_TIMEOUT) $(SBY) -f $($*.sby) $($*.task) -d $(FORMAL_DIR)/$* \
 	  > $(FORMAL_DIR)/$*.log 2>&1 || status=$$?; \
 	seconds=$$(($$(date +%s) - start)); \
 	config=$(FORMAL_DIR)/$*/config.sby; \
@@ -70,7 +76,8 @@ $(FORMAL_DIR)/%.proof:
 	depth=$$(awk '/^\[/ { section = $$0; next } \
 	  section == "[options]" && $$1 == "mode" { mode = $$2 } \
 	  section == "[options]" && $$1 == "depth" { depth = $$2 } \
-	  END { if (mode == "prove") print "full"; else if (mode == "bmc") print "bounded_" (depth ? depth : 20) }' $$config 2> /dev/null || true); \
+	  END { if (mode == "prove") print "full"; else if (mode == "bmc") print "bounded_" (depth ? depth : 20); \
+	    else if (mode == "cover") print "cover_" (depth ? depth : 20) }' $$config 2> /dev/null || true); \
 	echo "$* $${engine:--} $${depth:--} $$result $$seconds" > $@
 
 $(FORMAL_DIR)/%.sim:

@@ -211,6 +211,13 @@ module fv_axi_drain (
       assert (32'(on_bus) <= MaxBursts);
       assert (!moved || okay_q || start_q);
       assert (&aw_queue_ok && outstanding_ok);
+`ifdef FV_COVER
+      // W bursts of four and eight beats end within the bound of the beat
+      // check, and so do beats sent ahead of their address
+      cover (watch_w && axi_req.w.last && watch_len_known_q && watch_len_q == 8'd3);
+      cover (watch_w && axi_req.w.last && watch_len_known_q && watch_len_q == 8'd7);
+      cover (watch_w && axi_req.w.last && !watch_len_known_q);
+`endif
 `ifndef FV_NO_BEATS
       assert (!(watch_w && axi_req.w.last && watch_len_known_q) || watch_beats_q == watch_len_q);
       assert (!(watch_w && !axi_req.w.last && watch_len_known_q) || watch_beats_q < watch_len_q);

@@ -1,12 +1,18 @@
+[tasks]
+check
+reach
+
 [options]
-mode bmc
+check: mode bmc
+reach: mode cover
 depth 5
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -G NumSubch=1 pd_pkg.sv pd_ingress_skid.sv pd_ingress.sv fv_ingress.sv --top fv_ingress
+check: read_slang -D FORMAL -G NumSubch=1 pd_pkg.sv pd_ingress_skid.sv pd_ingress.sv fv_ingress.sv --top fv_ingress
+reach: read_slang -D FORMAL -D FV_COVER -G NumSubch=1 pd_pkg.sv pd_ingress_skid.sv pd_ingress.sv fv_ingress.sv --top fv_ingress
 prep -top fv_ingress
 
 [files]

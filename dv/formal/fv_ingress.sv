@@ -270,6 +270,10 @@ module fv_ingress #(
       assert (intact);
       assert (!overtaken);
       assert (&in_order);
+`ifdef FV_COVER
+      // the chosen command reaches its lane within the bound
+      cover (leaves && intact);
+`endif
     end
   end
 `else

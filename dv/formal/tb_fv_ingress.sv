@@ -1,7 +1,7 @@
 module tb_fv_ingress;
 
   localparam int unsigned Cycles = 4000;
-  localparam int unsigned Watches = 32;
+  parameter int unsigned Watches = 32;
 
   logic                                 clk;
   logic                                 rst_n;
