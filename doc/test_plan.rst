@@ -344,9 +344,10 @@ record. The AXI subordinate answers only a burst whose address and last W
 beat it has taken, and capture starts only while ``DRAIN_STATUS.busy`` is 0
 (AXI drain, Errors and restart). Register writes, capture, the buffer's line
 count, staging grants and AWREADY and WREADY are free. The ingress time base
-advances one tap clock a clock, and the proof gives every command but the
-chosen one an empty payload, since the skid buffer moves commands without
-reading them.
+advances one tap clock a clock, the chosen command has a command code that
+the specification defines, and the proof gives every command but the chosen
+one an empty payload, since the skid buffer moves commands without reading
+them.
 
 The simulation runs are ``tb_fv_fifo`` (20,000 clocks), ``tb_fv_merge_pair``
 (20,000 clocks, with stretches of a reader that takes every record),

@@ -13,6 +13,7 @@ module tb_fv_ingress;
   int                                   density     [2];
   int                                   drops;
   logic             [Watches-1:0]       done;
+  logic             [Watches-1:0]       ever_done;
 
   for (genvar watch = 0; watch < Watches; watch++) begin : g_watch
     fv_ingress #(
@@ -42,23 +43,31 @@ module tb_fv_ingress;
   end
 
   // watched commands that left or were dropped, counted at the end
+  // the reset in mid-run clears the harnesses, so what they followed is kept here
+  always @(posedge clk) begin
+    ever_done <= ever_done | done;
+  end
+
   function automatic int followed();
-    return $countones(done);
+    return $countones(ever_done | done);
   endfunction
 
   initial begin
-    rst_n    = 1'b0;
-    tap      = '0;
-    stamp_ts = '0;
-    drops    = 0;
+    rst_n     = 1'b0;
+    tap       = '0;
+    stamp_ts  = '0;
+    drops     = 0;
+    ever_done = '0;
     for (int watch = 0; watch < Watches; watch++) begin
       watch_subch[watch] = 1'($urandom);
-      watch_clock[watch] = 16'($urandom_range(Cycles - 100));
+      watch_clock[watch] = 16'($urandom_range(Cycles / 2 - 100));
       watch_phase[watch] = 3'($urandom);
     end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     for (int cycle = 0; cycle < Cycles; cycle++) begin
+      // one reset in mid-run, with the skid buffers full or nearly
+      rst_n = (cycle != Cycles / 2);
       // quiet, busy and overloaded stretches on each subchannel
       if (cycle % 100 == 0) begin
         for (int subch = 0; subch < 2; subch++) begin
