@@ -42,8 +42,8 @@ module tb_fv_ingress;
     end
   end
 
-  // watched commands that left or were dropped, counted at the end
-  // the reset in mid-run clears the harnesses, so what they followed is kept here
+  // Watched commands that left or were dropped. The reset in mid-run clears
+  // the harnesses, so what they followed is kept here.
   always @(posedge clk) begin
     ever_done <= ever_done | done;
   end
