@@ -39,7 +39,13 @@ set_design_rules -same_polarity -no_loops
 set_thread_count $::env(SYNTH_THREADS)
 
 read_sdc $::env(SYNTH_SDC)
-synthesize
+
+# inner stages for the equivalence checker, when asked for
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 write_netlist $out/$top.v
 report_results > $out/results.txt

@@ -1,0 +1,67 @@
+# Figures of one routed unit at one corner, from the flow's final database
+# and parasitics. With PNR_LAYOUT_CHECKS set the routing is checked too.
+set results $::env(PNR_RESULTS)
+set corner $::env(PNR_CORNER)
+
+foreach lib $::env(PNR_LIBS) {
+  read_liberty $lib
+}
+read_db $results/6_final.odb
+read_sdc $::env(PNR_SDC)
+set_propagated_clock [all_clocks]
+read_spef $results/6_final.spef
+
+proc figure {name value} {
+  puts "figure $name $value"
+}
+
+if {[info exists ::env(PNR_LAYOUT_CHECKS)]} {
+  set block [ord::get_db_block]
+
+  # cells with logic, without fill, taps and decaps
+  set cells 0
+  foreach inst [$block getInsts] {
+    if {[[$inst getMaster] getType] in {CORE BLOCK}} {
+      if {![string match DECAP* [[$inst getMaster] getName]]} {
+        incr cells
+      }
+    }
+  }
+  figure cells $cells
+
+  # signal nets with two pins or more, and those without wires
+  set nets 0
+  set unrouted 0
+  foreach net [$block getNets] {
+    if {[$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+    if {$pins < 2} {
+      continue
+    }
+    incr nets
+    if {[$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  figure nets $nets
+  figure unrouted $unrouted
+  figure wiring_faults [check_wiring]
+
+  # violations are counted from the markers that the check leaves
+  drt::check_drc -output_file $::env(PNR_DRC_REPORT)
+  set markers [$block findMarkerCategory DRC]
+  if {$markers eq "NULL"} {
+    error "check_drc left no markers"
+  }
+  figure drc [$markers getMarkerCount]
+}
+
+# slack in ps
+figure "setup_wns $corner" [sta::format_time [sta::worst_slack_cmd max] 1]
+figure "setup_tns $corner" [sta::format_time [sta::total_negative_slack_cmd max] 1]
+figure "hold_wns $corner" [sta::format_time [sta::worst_slack_cmd min] 1]
+figure "hold_tns $corner" [sta::format_time [sta::total_negative_slack_cmd min] 1]
+report_checks -path_delay max -format end
+report_checks -path_delay min -format end
