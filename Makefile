@@ -55,6 +55,7 @@ FLOW_DIR  := $(BUILD)/flow
 SYNTH_DIR := $(BUILD)/synth
 
 include tools/tools.mk
+include tools/pnr.mk
 include dv/tests.mk
 include dv/mutants/mutants.mk
 
@@ -70,6 +71,8 @@ help:
 	@echo "make compression  codec compression on sequential page hits and uniform random addresses"
 	@echo "make mutants      mutants of the units in MUTANT_UNITS against their own tests"
 	@echo "make latency      violation-record latency at the top level against its 16-clock target"
+	@echo "make pnr          layout and equivalence of the units in UNITS, one after another, into $(BUILD)/pnr"
+	@echo "make pnr-xcheck   tb_fifo on synthesized FIFO netlists, every register starting unknown"
 
 # inputs
 check-rtl-list:
@@ -192,7 +195,7 @@ compression:
 	@grep -h '^compression ' $(BUILD)/test/top_codec_compression_*/*.log
 
 # not yet available
-model pnr coverage formal:
+model coverage formal:
 	@echo "make $@: not yet available" >&2
 	@exit 1
 
