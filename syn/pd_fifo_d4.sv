@@ -2,7 +2,10 @@
 // the synthesized netlist
 module pd_fifo_d4 (
   input  logic        clk_i,
+  // the reset also disables the assertions
+  /* verilator lint_off SYNCASYNCNET */
   input  logic        rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
   input  logic        push_valid_i,
   output logic        push_ready_o,
   input  logic [31:0] push_data_i,
