@@ -18,13 +18,12 @@ proc figure {name value} {
 if {[info exists ::env(PNR_LAYOUT_CHECKS)]} {
   set block [ord::get_db_block]
 
-  # cells with logic, without fill, taps and decaps
+  # cells of the netlist, without fill, decap, tap and antenna cells
   set cells 0
   foreach inst [$block getInsts] {
-    if {[[$inst getMaster] getType] in {CORE BLOCK}} {
-      if {![string match DECAP* [[$inst getMaster] getName]]} {
-        incr cells
-      }
+    set type [[$inst getMaster] getType]
+    if {$type ni {CORE_SPACER CORE_WELLTAP CORE_ANTENNACELL} && ![string match ENDCAP* $type]} {
+      incr cells
     }
   }
   figure cells $cells
