@@ -109,9 +109,10 @@ pnr-equiv:
 	@cp -r $(UNIT_DIR)/synth/stages $(UNIT_DIR)/equiv/in/stages
 	@sed -e 's|@TOP@|$(PNR_UNIT)|' -e "s|@LIBS@|$(call pnr_quoted,$(abspath $(WC_NLDM_LIB_FILES)))|" \
 	  -e 's|@BUDGET@|$(PNR_EQUIV_BUDGET)|' tools/pnr_equiv.yaml > $(UNIT_DIR)/equiv/job.yaml
-	@cd $$(realpath $(UNIT_DIR)/equiv) && status=0; \
+	@cd $$(realpath $(UNIT_DIR)/equiv) || exit 1; \
+	  status=0; \
 	  $(EQUIV_TOOL) --config job.yaml > run.log 2>&1 || status=$$?; \
-	  verdict=$$(grep -o 'Verdict: .*' run.log | tail -n 1); \
+	  verdict=$$(grep -o 'Verdict: .*' run.log | tail -n 1 || true); \
 	  if [ $$status -eq 0 ]; then result=PASS; else result="FAIL (exit $$status)"; fi; \
 	  echo "$(PNR_UNIT) equivalence $$result $${verdict:-no verdict line}" | cut -c 1-240 >> ../result.txt; \
 	  tail -n 1 ../result.txt; \
@@ -151,7 +152,7 @@ pnr-xcheck: check-flow-home
 	  --seed $(PNR_XCHECK_SEED) > $(PNR_XCHECK_DIR)/sim.log 2>&1 || status=$$?; \
 	if [ $$status -ne 0 ] || grep -qE '$(SIM_ERROR_LINES)' $(PNR_XCHECK_DIR)/sim.log || \
 	  ! grep -q '^tb_fifo: PASS' $(PNR_XCHECK_DIR)/sim.log; then \
-	  grep -E '$(SIM_ERROR_LINES)' $(PNR_XCHECK_DIR)/sim.log | head -n 10 >&2; \
+	  grep -E '$(SIM_ERROR_LINES)' $(PNR_XCHECK_DIR)/sim.log | head -n 10 >&2 || true; \
 	  echo "pnr-xcheck: FAIL tb_fifo on the netlists (see $(PNR_XCHECK_DIR)/sim.log)"; exit 1; \
 	fi; \
 	grep '^tb_fifo:' $(PNR_XCHECK_DIR)/sim.log; \
