@@ -3,7 +3,7 @@
 # openroad, and eqcheck proves its routed netlist against its RTL. Units run
 # one after another.
 
-UNITS      ?= pd_timebase pd_axi_drain_default pd_codec pd_topk_k64 pd_packer_default
+UNITS      ?= pd_timebase pd_axi_drain_default pd_codec pd_topk_k64 pd_packer_default pd_ingress
 PNR_DIR    := $(BUILD)/pnr
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC    := $(SDC_FILE)
