@@ -64,9 +64,10 @@ placed and routed by the stock OpenROAD-flow-scripts from `syn/pnr/config.mk`
 and `syn/pd_top.sdc` (the same for every unit, slow corner WC and fast corner
 BC), and its routed netlist is proved equal to its RTL by the equivalence
 checker. The default `UNITS` are `pd_timebase`, `pd_axi_drain_default`,
-`pd_codec` (one subchannel's codec), `pd_topk_k64` (one top-k unit at k = 64)
-and `pd_packer_default`, each taken whole at the default build. The codec and
-the packer are over 40,000 cells and pass at that size. The packer's size
+`pd_codec` (one subchannel's codec), `pd_topk_k64` (one top-k unit at k = 64),
+`pd_packer_default` and `pd_ingress`, each taken whole at the default build.
+The codec, the packer and the ingress are over 40,000 cells and pass at that
+size. The packer's size
 follows the twelve-record merger output of `pd_pkg`, which no configuration
 reduces. A unit fails on an unrouted net, a DRC violation of the router,
 negative setup or hold slack at either corner, a missing figure, or any
@@ -121,7 +122,8 @@ The unit testbenches add their own extremes: `tb_checker_min`/`_max`,
 | Layout of pd_packer alone, default build (inputs registered by the wrapper), 550 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 178,046 cells, 182,206 nets all routed, 0 DRC; worst setup slack +311.3 ps (WC) and +772.0 ps (BC), worst hold slack +60.1 ps and +22.4 ps | `make pnr UNITS=pd_packer_default` |
 | Layout of pd_codec alone, default build, 550 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 57,123 cells (45,026 after synthesis, worst slack -152 ps by ideal clocks before repair), 58,970 nets all routed, 0 DRC; worst setup slack +73.8 ps (WC) and +477.1 ps (BC), worst hold slack +37.5 ps and +29.6 ps | `make pnr UNITS=pd_codec` |
 | Layout of pd_topk alone, k = 64, 550 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 35,450 cells (29,493 after synthesis), 35,510 nets all routed, 0 DRC; worst setup slack +231.8 ps (WC) and +1,004.6 ps (BC), worst hold slack +70.5 ps and +30.0 ps | `make pnr UNITS=pd_topk_k64` |
-| Routed netlist against its RTL, each unit laid out | proved equal | pd_timebase, pd_axi_drain_default, pd_codec, pd_topk_k64 and pd_packer_default proved equal (from one clock of reset, registers not paired one to one) | `make pnr` |
+| Layout of pd_ingress alone (both subchannels), default build, 550 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 75,171 cells (62,839 after synthesis, worst slack -141 ps by ideal clocks before repair), 75,853 nets all routed, 0 DRC; worst setup slack +339.6 ps (WC) and +819.5 ps (BC), worst hold slack +56.1 ps and +37.4 ps | `make pnr UNITS=pd_ingress` |
+| Routed netlist against its RTL, each unit laid out | proved equal | pd_timebase, pd_axi_drain_default, pd_codec, pd_topk_k64, pd_packer_default and pd_ingress proved equal (from one clock of reset, registers not paired one to one) | `make pnr` |
 | Synthesized netlist from unknown values | every control output known after reset, one test passing | tb_fifo passes on the netlists of its FIFOs of depth 1, 3 and 4 (103, 354 and 516 cells), with the reset checks of push_ready_o, pop_valid_o and count_o from the first clock edge | `make pnr-xcheck` |
 | Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,330,194 cells and 417,774 flip-flops (the AXI drain and the faster tracker included); the clock is missed by 1,165 ps by the synthesis estimate of the layout, on the sequencer loop. Worst path into each unit by ideal clocks before repair: sequencer -2,196 ps, tracker -1,187 ps (refresh bounds), codec -1,086 ps, hot-row table -1,071 ps, trace buffer -823 ps and AXI drain -802 ps (both from the packer's line position), packer -611 ps, ingress -282 ps, registers -263 ps, time base +52 ps. The first run, without the drain, missed by 1,143 ps (tracker -1,398 ps) | `make synth` |
 
