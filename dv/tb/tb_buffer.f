@@ -6,3 +6,5 @@ rtl/pd_trace_buffer.sv
 dv/tb/tb_buffer.sv
 dv/tb/tb_buffer_256.sv
 dv/tb/tb_buffer_1024.sv
+dv/tb/pd_cover_packer.sv
+dv/tb/pd_cover_trace_ring.sv

@@ -3,3 +3,4 @@ rtl/pd_sat_counter.sv
 rtl/pd_codec_format.sv
 rtl/pd_codec.sv
 dv/tb/tb_codec.sv
+dv/tb/pd_cover_codec.sv

@@ -4,3 +4,4 @@ rtl/pd_timebase.sv
 dv/tb/tb_ingress.sv
 dv/tb/tb_ingress_min.sv
 dv/tb/tb_ingress_max.sv
+dv/tb/pd_cover_ingress_skid.sv
