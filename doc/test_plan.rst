@@ -260,3 +260,133 @@ the fewest differences over all its dumps and prints it. Which ACTs the queue
 refuses does not depend on that delay. The margin samples come from the timing
 model run on the tap, one per clock, which holds while the skid buffers stay
 empty, as they do in these tests.
+
+Cover points
+------------
+
+Each cover point is an SVA ``cover property`` labelled ``cp_<name>``. The
+points sit in bind files of the testbench, ``dv/tb/pd_cover_<unit>.sv`` for
+the RTL module that they are bound into, and every testbench that
+instantiates that module compiles the file, so a point counts in the unit's
+own testbench as well as in the top-level ones. ``cp_viol_late`` is the one
+point written in the RTL itself. A point's count is the sum over every
+instance and every test of Verilator's user coverage (``--coverage-user``).
+A point that no test reaches is listed in ``dv/tests/known_issues.list`` as
+``coverage:<name>`` with the reason.
+
+The violation groups are ranges of rule numbers (section Timing checker,
+Rules, of the specification): legality 0 to 6, refresh 7 to 14, bank 15 to
+21, spacing 22 to 36, and mode and power 37 to 42.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 40 24
+
+   * - Label
+     - Module
+     - Reached when
+     - Test
+   * - cp_load_with_command
+     - pd_top
+     - a system-time load in a clock that also samples a command
+     - top_time_load
+   * - cp_tap_five
+     - pd_ingress_skid
+     - five or more commands of one subchannel in one clock
+     - top_overload, top_trig_ring_wrap
+   * - cp_skid_drop
+     - pd_ingress_skid
+     - a command dropped at a full skid buffer
+     - top_overload
+   * - cp_same_bank_lanes
+     - pd_checker
+     - two lanes of one clock carry ACT, RD, WR or PREpb to the same bank, checker enabled
+     - checker_same_bank, top_trig_latency
+   * - cp_preab, cp_presb, cp_refab, cp_refsb, cp_rfmab, cp_rfmsb
+     - pd_checker
+     - the multi-bank command on a lane, checker enabled
+     - checker_multibank
+   * - cp_viol_legality, cp_viol_refresh, cp_viol_bank, cp_viol_spacing, cp_viol_mode_power
+     - pd_checker
+     - a violation event whose rule lies in the group
+     - checker_rules_miss
+   * - cp_viol_straddle
+     - pd_checker
+     - a violation event with the straddle flag
+     - checker_straddle
+   * - cp_viol_five
+     - pd_checker
+     - five or more violation events of one subchannel leave in one clock
+     - top_trig_latency
+   * - cp_drop_queue_full
+     - pd_drop_queue
+     - the tracker's queue of skid drops holds its eight entries
+     - checker_drop_overflow
+   * - cp_trace_fifo_full
+     - pd_trace_fifo
+     - the trace FIFO refuses a bundle during capture
+     - merger_overflow, top_axi_backpressure
+   * - cp_gap_skid
+     - pd_trace_fifo
+     - a gap record of source 0 (skid buffer) taken by the merger
+     - merger_random, top_overload
+   * - cp_codec_next, cp_codec_col, cp_codec_actn, cp_codec_actf, cp_codec_cmds, cp_codec_cmdf, cp_codec_run
+     - pd_codec
+     - a coded command record of the kind leaves the codec
+     - codec_random_1, top_codec_runs
+   * - cp_sync_context
+     - pd_packer
+     - the sync record of a block after the first, with the codec on
+     - buffer_settle_1, top_codec_runs
+   * - cp_ring_wrap
+     - pd_trace_ring
+     - the on-chip ring wraps for the first time in a capture
+     - buffer_trigger_1, top_trig_ring_wrap
+   * - cp_freeze_clamped
+     - pd_trace_ring
+     - trigger mode freezes with the pre-trigger depth clamped to the oldest block
+     - buffer_trigger_1
+   * - cp_trig_last_slot
+     - pd_trigger
+     - a sequencer trigger record at phase 7 (a command of the last CK or the clock slot)
+     - top_trig_directed, top_trig_ring_wrap
+   * - cp_trig_both_branches
+     - pd_trig_seq
+     - branch 0 taken on a record on which the condition of branch 1 also holds
+     - top_trig_directed
+   * - cp_trig_timeout_branch
+     - pd_trig_seq
+     - a branch taken in the step in which the timeout would expire
+     - top_trig_directed
+   * - cp_viol_late
+     - pd_trig_seq
+     - a violation event that the checker passed to a later clock
+     - none (coverage:viol_late)
+   * - cp_soft_seq_trigger
+     - pd_side_queue
+     - a software trigger and a sequencer trigger record reach the side queue in one clock
+     - merger_sources
+   * - cp_topk_replace_min
+     - pd_topk
+     - a full store takes a new smallest pair at its front
+     - topk_random_1, top_stats_windows
+   * - cp_hotrow_evict
+     - pd_hotrow
+     - a new key takes over an entry while no entry is free
+     - top_stats_windows
+   * - cp_axi_outstanding
+     - pd_axi_drain
+     - 32 bursts outstanding, counted from the clock in which AWVALID rises
+     - top_axi_outstanding
+   * - cp_axi_awready_stall
+     - pd_axi_drain
+     - AWVALID held high with AWREADY low for 16 clocks
+     - top_axi_backpressure
+   * - cp_axi_slverr
+     - pd_axi_drain
+     - a B response of SLVERR
+     - top_axi_error
+   * - cp_axi_flush
+     - pd_axi_drain
+     - the drain starts a flush
+     - top_axi_tail
