@@ -293,11 +293,11 @@ Rules, of the specification): legality 0 to 6, refresh 7 to 14, bank 15 to
    * - cp_tap_five
      - pd_ingress_skid
      - five or more commands of one subchannel in one clock
-     - top_overload, top_trig_ring_wrap
+     - top_bursts, ingress_default_1
    * - cp_skid_drop
      - pd_ingress_skid
      - a command dropped at a full skid buffer
-     - top_overload
+     - top_overload, ingress_default_1
    * - cp_same_bank_lanes
      - pd_checker
      - two lanes of one clock carry ACT, RD, WR or PREpb to the same bank, checker enabled
@@ -309,7 +309,7 @@ Rules, of the specification): legality 0 to 6, refresh 7 to 14, bank 15 to
    * - cp_viol_legality, cp_viol_refresh, cp_viol_bank, cp_viol_spacing, cp_viol_mode_power
      - pd_checker
      - a violation event whose rule lies in the group
-     - checker_rules_miss
+     - checker_rules_miss, checker_same_bank
    * - cp_viol_straddle
      - pd_checker
      - a violation event with the straddle flag
@@ -321,7 +321,7 @@ Rules, of the specification): legality 0 to 6, refresh 7 to 14, bank 15 to
    * - cp_drop_queue_full
      - pd_drop_queue
      - the tracker's queue of skid drops holds its eight entries
-     - checker_drop_overflow
+     - checker_drop_overflow_late
    * - cp_trace_fifo_full
      - pd_trace_fifo
      - the trace FIFO refuses a bundle during capture
@@ -357,7 +357,7 @@ Rules, of the specification): legality 0 to 6, refresh 7 to 14, bank 15 to
    * - cp_trig_timeout_branch
      - pd_trig_seq
      - a branch taken in the step in which the timeout would expire
-     - top_trig_directed
+     - top_trig_random_1
    * - cp_viol_late
      - pd_trig_seq
      - a violation event that the checker passed to a later clock
@@ -373,7 +373,7 @@ Rules, of the specification): legality 0 to 6, refresh 7 to 14, bank 15 to
    * - cp_hotrow_evict
      - pd_hotrow
      - a new key takes over an entry while no entry is free
-     - top_stats_windows
+     - hotrow_1, top_stats_windows
    * - cp_axi_outstanding
      - pd_axi_drain
      - 32 bursts outstanding, counted from the clock in which AWVALID rises
