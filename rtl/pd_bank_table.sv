@@ -185,7 +185,7 @@ module pd_bank_table #(
     for (int unsigned k = 0; k < Lanes; k++) begin
       int unsigned rank;
       int unsigned index;
-      logic [NumDrops-1:0] hit;
+      pd_hit_t hit;
       logic tbl_ok;
       logic [Lanes-1:0] act_mask;
       logic [Lanes-1:0] rd_mask;
@@ -280,7 +280,7 @@ module pd_bank_table #(
       for (int unsigned j = 0; j < Lanes; j++) begin
         logic usable;
         logic in_rank;
-        usable      = lane_usable(barrier_i, hit, j, k);
+        usable      = lane_usable(hit, j, k);
         in_rank     = lanes_i[j].rank == lanes_i[k].rank;
         act_mask[j] = usable && dec_i[j].act && in_rank;
         rd_mask[j]  = usable && dec_i[j].rd && in_rank;
@@ -418,7 +418,7 @@ module pd_bank_table #(
       end
     end else begin
       for (int unsigned i = 0; i < Banks; i++) begin
-        logic [NumDrops-1:0] hit;
+        pd_hit_t hit;
         logic [Lanes-1:0] act_lanes;
         logic [Lanes-1:0] rd_lanes;
         logic [Lanes-1:0] wr_lanes;
@@ -456,7 +456,7 @@ module pd_bank_table #(
           row_q[i] <= addr_at(lanes_i, pick[LaneSrcWidth-1:0]);
         end
         act.known = (pick[LaneSrcWidth] &&
-                     lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]))) ||
+                     lane_survives(hit, int'(pick[LaneSrcWidth-1:0]))) ||
                     (act_q[i].known && !marked(barrier_i, hit));
         act_q[i] <= swept(act, sweep_i, epoch_i);
 

@@ -95,25 +95,20 @@ package pd_chk_pkg;
     logic index_banks;
   } pd_cmd_dec_t;
 
-  // lane positions at which tracker fields become unknown: every field before
-  // lane 0 (clear), and the ranks of up to two skid drops each before its lane
-  localparam int unsigned NumDrops = 2;
-
   // low bits of internal times that lie within a few clocks of each other
   localparam int unsigned OrderWidth = 16;
 
-  // A drop also carries the low bits of its first dropped command's time, so
-  // that a debt rise between the same two lanes can be put ahead of it.
-  typedef struct packed {
-    logic                             valid;
-    logic [LaneSrcWidth-1:0]          pos;
-    logic [pd_pkg::MaxRanks-1:0]      ranks;
-    logic [OrderWidth-1:0]            itime;
-  } pd_drop_mark_t;
+  // lane positions, one bit per position 0 to NumLanes
+  typedef logic [NumLanes:0] pd_hit_t;
 
+  // Tracker fields become unknown before lane 0 (clear), and a rank's fields
+  // before every position at which a skid drop of the rank falls. A drop is
+  // late when it is later than the rank's refresh deadline, so a debt rise
+  // between the same two lanes goes ahead of it.
   typedef struct packed {
-    logic                             clear;
-    pd_drop_mark_t [NumDrops-1:0]     drop;
+    logic                                 clear;
+    pd_hit_t [pd_pkg::MaxRanks-1:0]       early;
+    pd_hit_t [pd_pkg::MaxRanks-1:0]       late;
   } pd_barrier_t;
 
   // one lane after the tracker
@@ -251,54 +246,28 @@ package pd_chk_pkg;
     return dec;
   endfunction
 
-  // drops that hit one rank, or any rank (scopes across ranks)
-  function automatic logic [NumDrops-1:0] drop_hit(pd_barrier_t barrier, int unsigned rank);
-    logic [NumDrops-1:0] hit;
-    for (int unsigned d = 0; d < NumDrops; d++) begin
-      hit[d] = barrier.drop[d].valid && barrier.drop[d].ranks[rank];
-    end
-    return hit;
-  endfunction
-
-  function automatic logic [NumDrops-1:0] drop_any(pd_barrier_t barrier);
-    logic [NumDrops-1:0] hit;
-    for (int unsigned d = 0; d < NumDrops; d++) begin
-      hit[d] = barrier.drop[d].valid && |barrier.drop[d].ranks;
-    end
-    return hit;
+  // drop positions of one rank
+  function automatic pd_hit_t drop_hit(pd_barrier_t barrier, int unsigned rank);
+    return barrier.early[rank] | barrier.late[rank];
   endfunction
 
   // a drop of the rank falls just before lane position pos
   function automatic logic drop_at(pd_barrier_t barrier, int unsigned rank, int unsigned pos);
-    logic result;
-    result = 1'b0;
-    for (int unsigned d = 0; d < NumDrops; d++) begin
-      result = result || (barrier.drop[d].valid && barrier.drop[d].ranks[rank] &&
-                          int'(barrier.drop[d].pos) == pos);
-    end
-    return result;
+    return barrier.early[rank][pos] || barrier.late[rank][pos];
   endfunction
 
-  // as drop_at, for the drops that are (late) or are not later than a time
+  // as drop_at, for the drops that are (late) or are not later than the deadline
   function automatic logic drop_at_order(pd_barrier_t barrier, int unsigned rank,
-                                         int unsigned pos, logic [NumDrops-1:0] later,
-                                         logic late);
-    logic result;
-    result = 1'b0;
-    for (int unsigned d = 0; d < NumDrops; d++) begin
-      result = result || (barrier.drop[d].valid && barrier.drop[d].ranks[rank] &&
-                          int'(barrier.drop[d].pos) == pos && later[d] == late);
-    end
-    return result;
+                                         int unsigned pos, logic late);
+    return late ? barrier.late[rank][pos] : barrier.early[rank][pos];
   endfunction
 
   // lane j can serve lane k as a reference in a scope that the drops hit
-  function automatic logic lane_usable(pd_barrier_t barrier, logic [NumDrops-1:0] hit,
-                                       int unsigned j, int unsigned k);
+  function automatic logic lane_usable(pd_hit_t hit, int unsigned j, int unsigned k);
     logic result;
     result = j < k;
-    for (int unsigned d = 0; d < NumDrops; d++) begin
-      if (hit[d] && j < int'(barrier.drop[d].pos) && int'(barrier.drop[d].pos) <= k) begin
+    for (int unsigned p = 0; p <= NumLanes; p++) begin
+      if (hit[p] && j < p && p <= k) begin
         result = 1'b0;
       end
     end
@@ -306,12 +275,11 @@ package pd_chk_pkg;
   endfunction
 
   // the table can serve lane k
-  function automatic logic table_usable(pd_barrier_t barrier, logic [NumDrops-1:0] hit,
-                                        int unsigned k);
+  function automatic logic table_usable(pd_barrier_t barrier, pd_hit_t hit, int unsigned k);
     logic result;
     result = !barrier.clear;
-    for (int unsigned d = 0; d < NumDrops; d++) begin
-      if (hit[d] && int'(barrier.drop[d].pos) <= k) begin
+    for (int unsigned p = 0; p <= k; p++) begin
+      if (hit[p]) begin
         result = 1'b0;
       end
     end
@@ -319,19 +287,18 @@ package pd_chk_pkg;
   endfunction
 
   // a write by lane j survives the end of the clock
-  function automatic logic lane_survives(pd_barrier_t barrier, logic [NumDrops-1:0] hit,
-                                         int unsigned j);
+  function automatic logic lane_survives(pd_hit_t hit, int unsigned j);
     logic result;
     result = 1'b1;
-    for (int unsigned d = 0; d < NumDrops; d++) begin
-      if (hit[d] && j < int'(barrier.drop[d].pos)) begin
+    for (int unsigned p = j + 1; p <= NumLanes; p++) begin
+      if (hit[p]) begin
         result = 1'b0;
       end
     end
     return result;
   endfunction
 
-  function automatic logic marked(pd_barrier_t barrier, logic [NumDrops-1:0] hit);
+  function automatic logic marked(pd_barrier_t barrier, pd_hit_t hit);
     return barrier.clear || |hit;
   endfunction
 

@@ -47,13 +47,16 @@ module pd_lane_prep #(
   // unknown-state barriers
   logic enable_q;
 
-  pd_drop_queue u_drop_queue (
+  pd_drop_queue #(
+    .Cfg(Cfg)
+  ) u_drop_queue (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .enable_rise_i(enable_i && !enable_q),
     .drop_i       (drop_i),
     .lanes_i      (lanes_i),
     .released_i   (released_i),
+    .deadline_i   (deadline_i),
     .barrier_o    (barrier_o)
   );
 

@@ -263,7 +263,7 @@ module pd_rank_table #(
       int unsigned rank;
       int unsigned group;
       int unsigned index;
-      logic [NumDrops-1:0] hit;
+      pd_hit_t hit;
       logic table_ok;
       logic [Lanes-1:0] usable;
       logic [Lanes-1:0] same_rank;
@@ -286,7 +286,7 @@ module pd_rank_table #(
       hit      = drop_hit(barrier_i, rank);
       table_ok = table_usable(barrier_i, hit, k);
       for (int unsigned j = 0; j < Lanes; j++) begin
-        usable[j]       = lane_usable(barrier_i, hit, j, k);
+        usable[j]       = lane_usable(hit, j, k);
         same_rank[j]    = lanes_i[j].rank == lanes_i[k].rank;
         same_group[j]   = same_rank[j] && lanes_i[j].bg == lanes_i[k].bg;
         same_index[j]   = same_rank[j] && lanes_i[j].bank == lanes_i[k].bank;
@@ -440,7 +440,7 @@ module pd_rank_table #(
     for (int unsigned t = 0; t < Kinds; t++) begin
       for (int unsigned r = 0; r < Ranks; r++) begin
         logic [LaneSrcWidth:0] pick;
-        logic [NumDrops-1:0] hit;
+        pd_hit_t hit;
         logic [Lanes-1:0] mask;
         logic [Lanes-1:0] usable;
         int unsigned last;
@@ -451,7 +451,7 @@ module pd_rank_table #(
         pick = newest(mask);
         last = int'(pick[LaneSrcWidth-1:0]);
         for (int unsigned j = 0; j < Lanes; j++) begin
-          usable[j] = lane_usable(barrier_i, hit, j, last) && kind_hit[t][j] && rank_of(j) == r &&
+          usable[j] = lane_usable(hit, j, last) && kind_hit[t][j] && rank_of(j) == r &&
                       lanes_i[j].bg != place_at(lanes_i, LaneSrcWidth'(last))[4:2];
         end
         pair_second[t][r] = read_pair(usable, pair_q[t][r], table_usable(barrier_i, hit, last),
@@ -463,7 +463,7 @@ module pd_rank_table #(
     end
     for (int unsigned r = 0; r < Ranks; r++) begin
       logic [LaneSrcWidth:0] pick;
-      logic [NumDrops-1:0] hit;
+      pd_hit_t hit;
       logic [Lanes-1:0] mask;
       logic [Lanes-1:0] usable;
       int unsigned last;
@@ -474,7 +474,7 @@ module pd_rank_table #(
       pick = newest(mask);
       last = int'(pick[LaneSrcWidth-1:0]);
       for (int unsigned j = 0; j < Lanes; j++) begin
-        usable[j] = lane_usable(barrier_i, hit, j, last) && mask[j] &&
+        usable[j] = lane_usable(hit, j, last) && mask[j] &&
                     lanes_i[j].bank != place_at(lanes_i, LaneSrcWidth'(last))[1:0];
       end
       refsb_second[r] = read_pair(usable, refsb_pair_q[r], table_usable(barrier_i, hit, last),
@@ -501,7 +501,7 @@ module pd_rank_table #(
       set_q       <= set_v[Lanes];
 
       for (int unsigned r = 0; r < Ranks; r++) begin
-        logic [NumDrops-1:0] hit;
+        pd_hit_t hit;
         logic gone;
         logic [Lanes-1:0] in_rank;
         logic [Lanes-1:0] acts;
@@ -511,7 +511,7 @@ module pd_rank_table #(
         gone = marked(barrier_i, hit);
         for (int unsigned j = 0; j < Lanes; j++) begin
           in_rank[j] = rank_of(j) == r;
-          acts[j]    = in_rank[j] && kind_hit[K_ACT][j] && lane_survives(barrier_i, hit, j);
+          acts[j]    = in_rank[j] && kind_hit[K_ACT][j] && lane_survives(hit, j);
         end
 
         for (int unsigned f = 0; f < RankFields; f++) begin
@@ -562,7 +562,7 @@ module pd_rank_table #(
         end
 
         pick = newest(in_rank & any_hit);
-        if (pick[LaneSrcWidth] && lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]))) begin
+        if (pick[LaneSrcWidth] && lane_survives(hit, int'(pick[LaneSrcWidth-1:0]))) begin
           power_q[r] <= power_after(dec_at(pick[LaneSrcWidth-1:0]));
         end else if (gone) begin
           power_q[r] <= POWER_UNKNOWN;
@@ -572,13 +572,13 @@ module pd_rank_table #(
   end
 
   function automatic entry_t write_entry(entry_t entry, logic [Lanes-1:0] mask,
-                                         logic [NumDrops-1:0] hit);
+                                         pd_hit_t hit);
     entry_t result;
     logic [LaneSrcWidth:0] pick;
     pick   = newest(mask);
     result = entry;
     if (pick[LaneSrcWidth]) begin
-      result.last = held_at(lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0])),
+      result.last = held_at(lane_survives(hit, int'(pick[LaneSrcWidth-1:0])),
                          itime_at(lanes_i, pick[LaneSrcWidth-1:0]));
       result.cmd  = cmd_at(lanes_i, pick[LaneSrcWidth-1:0]);
     end else if (marked(barrier_i, hit)) begin
@@ -592,11 +592,11 @@ module pd_rank_table #(
   // past the horizon keeps reading as the horizon.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic pair_t write_pair(pair_t pair, logic [LaneSrcWidth:0] pick, pd_ref_t second,
-                                       logic [3:0] key, logic [NumDrops-1:0] hit, logic gone);
+                                       logic [3:0] key, pd_hit_t hit, logic gone);
     pair_t result;
     logic survives;
     result   = pair;
-    survives = lane_survives(barrier_i, hit, int'(pick[LaneSrcWidth-1:0]));
+    survives = lane_survives(hit, int'(pick[LaneSrcWidth-1:0]));
     if (pick[LaneSrcWidth]) begin
       result.last   = held_at(survives, itime_at(lanes_i, pick[LaneSrcWidth-1:0]));
       result.key    = key;

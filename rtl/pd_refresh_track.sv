@@ -107,20 +107,6 @@ module pd_refresh_track #(
     end
   end
 
-  // drops of the clock later than each rank's deadline, which a rise between
-  // the same two lanes goes ahead of
-  logic [Ranks-1:0][NumDrops-1:0] drop_late;
-
-  always_comb begin
-    for (int unsigned r = 0; r < Ranks; r++) begin
-      for (int unsigned d = 0; d < NumDrops; d++) begin
-        logic [OrderWidth-1:0] diff;
-        diff            = barrier_i.drop[d].itime - deadline_q[r][OrderWidth-1:0];
-        drop_late[r][d] = !diff[OrderWidth-1] && diff != '0;
-      end
-    end
-  end
-
   always_comb begin
     lane_started    = '0;
     lane_high_table = '0;
@@ -165,7 +151,7 @@ module pd_refresh_track #(
       restart[r]      = 1'b0;
       restart_lane[r] = '0;
       for (int unsigned j = 0; j <= Lanes; j++) begin
-        if (drop_at_order(barrier_i, r, j, drop_late[r], 1'b0)) begin
+        if (drop_at_order(barrier_i, r, j, 1'b0)) begin
           started = 1'b0;
         end
 
@@ -193,7 +179,7 @@ module pd_refresh_track #(
           end
         end
 
-        if (drop_at_order(barrier_i, r, j, drop_late[r], 1'b1)) begin
+        if (drop_at_order(barrier_i, r, j, 1'b1)) begin
           started = 1'b0;
         end
 
