@@ -211,10 +211,11 @@ module pd_drop_queue #(
   ap_count_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
     count_q <= FillWidth'(Depth));
 
-  // applied drops are the oldest ones
-  for (genvar d = 1; d < Depth; d++) begin : g_apply_order
-    ap_apply_prefix: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      apply[d] |-> apply[d-1]);
+  // queued drops stay in time order
+  for (genvar d = 1; d < Depth; d++) begin : g_entry_order
+    ap_entry_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_q > FillWidth'(d) |-> entry_q[d].first != entry_q[d-1].first &&
+                                   not_before(entry_q[d].first, entry_q[d-1].first));
   end
 
   for (genvar r = 0; r < Ranks; r++) begin : g_span
