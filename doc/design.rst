@@ -110,6 +110,17 @@ pd_bank_tracker and pd_timing_checker
   checker computes spacings and margins, applies priority and emits violation
   events, per-rule counts and margin samples.
 
+  Skid drops reach the tables as a barrier that gives, per rank, the lane
+  positions (0 to 5, where 5 is the end of the clock) before which a drop of
+  the rank falls. A drop that is later than the rank's refresh deadline is
+  marked apart, so a debt rise between the same two lanes is taken first.
+  ``pd_drop_queue`` holds the drops of eight clocks in a shift register and
+  applies in one clock every drop that ``released`` has reached, so a backlog
+  that the skid buffer releases at once is placed exactly. A drop that finds
+  the queue full goes to a span per rank, its first and last drop time, and
+  the span marks every lane position from the first to the last. Queued
+  drops and spans keep the low 16 bits of their times.
+
   The refresh tracker keeps each rank's two debt bounds in offset form: the
   low bound as its height above minus ``REF_PULLIN`` and the high bound as its
   depth below ``REF_POSTPONE``. Both clamps are then compares with zero, and

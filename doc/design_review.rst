@@ -157,7 +157,7 @@ Code review
    * - 23
      - A skid drop of a rank and a debt rise of that rank that fell between the same two lanes were taken drop first, also when the drop was later, so the postponement report at the rise was lost.
      - Medium
-     - The drop barrier carries the low 16 bits of the drop's time, and a rise whose deadline is earlier than the drop is taken first.
+     - The drop queue compares each drop's time with the rank's refresh deadline and marks a later drop apart in the barrier, so a rise whose deadline is earlier than the drop is taken first.
      - No listed test yet (known issue check:drop-rise-order). The case passed in the simulator on a copy of tb_checker with a scripted drop one CK after a rise.
    * - 24
      - With both refresh limits written from 0 to 4 after the debt bounds had met, every REF_PULLIN and REF_POSTPONE margin came out 4 high and the reports at measured 5 never came. The checker kept the bounds relative to the limits, so a write moved them.
@@ -182,5 +182,5 @@ Code review
    * - 28
      - Nine skid drops of one rank while the skid buffer releases nothing overflow the drop queue, and the checker then treats every rank as unknown until the watermark passes the last drop, where the specification makes only the dropped command's rank unknown from the drop on.
      - Medium
-     - Not fixed.
-     - checker_drop_overflow, checker_drop_overflow_all (known issues); checker_drop_overflow_late passes
+     - Every queued drop that the released time has reached is applied in the same clock, where two were before, and a drop that finds the queue full is merged per rank into a span from the rank's first to its last such drop. The specification states the span (Timing checker, Bank state).
+     - checker_drop_overflow, checker_drop_overflow_all, checker_drop_overflow_late

@@ -864,6 +864,15 @@ A field becomes known as follows.
 * Refresh set: REFab empties it.
 * RAA: starts at zero, so it can only underestimate.
 
+The checker holds the drops of up to eight clocks of a subchannel that its
+skid buffer has not yet released past. A drop that arrives while eight are
+held is merged for each rank that it hits with the rank's earlier merged
+drops since the skid buffer last released past them. The rank is then
+unknown from the first merged drop through the last one, so a command of the
+rank that leaves the skid buffer between them finds the rank's fields unknown
+and leaves them unknown. When no command of the rank leaves between them, the
+result is that of separate drops.
+
 Refresh debt
 ^^^^^^^^^^^^
 
