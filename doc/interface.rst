@@ -1473,6 +1473,14 @@ ACTION     3:0 target state, 4 fire, 5 record, 11:8 start counters, 15:12 stop
            counters, 19:16 clear counters (bit ``k`` names counter ``k``)
 ========== ============================================================================
 
+The results of a step reach the registers with the sequencer's latency. For
+step ``n``, ``SEQ_STATUS`` holds the state after the step from clock
+``n + 6``, ``COUNTER0..3`` hold its counts from clock ``n + 7``, and
+``SEQ_FIRES`` and ``SEQ_RECORDS_LOST`` include it from clock ``n + 8``. A read
+while armed can therefore miss the last steps. A read whose first access clock
+is eight or more clocks after the clock of a disarming write shows every step
+that was taken.
+
 Meeting cases
 ^^^^^^^^^^^^^
 
