@@ -501,7 +501,13 @@ pd_trigger
   runs spread by about 130 ps. A walk that finds the first exit of every
   node before the chain, so that no node is cleared as it leaves, and looks
   up the actions at clock 7 gave -1575 ps with 206,350 cells. That is within
-  the spread, so it was not kept.
+  the spread, so it was not kept. Two later walks were not kept for the same
+  reason. Loading state 0 and the first occurrence counts in the clock before
+  the first armed step, so that the arming flag leaves the loop, with the
+  carried counts also held saturated to a few bits, gave -1578 ps with
+  205,429 cells. Holding the carried state and its counts one-hot, so that
+  the carried state's hits need no compare or select, gave -1659 ps with
+  216,791 cells. Both worst paths still end in the remaining counts.
 
   The end-of-step result of entering each state at each position is not
   computed in stages ahead of the loop, because it depends on the violation
