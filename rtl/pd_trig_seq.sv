@@ -236,31 +236,84 @@ module pd_trig_seq #(
     end
   end
 
-  pd_trig_state_t                         state_q;
-  thr_t           [ NumBranches-1:0]      remain_q;
-  logic           [TimeoutWidth-1:0]      timer_q;
-  logic                                   armed_q;
+  pd_trig_state_t                                                                 state_q;
+  thr_t           [ NumBranches-1:0]                                              remain_q;
+  logic           [TimeoutWidth-1:0]                                              timer_q;
+  logic                                                                           armed_q;
 
-  logic                                   first;
-  pd_trig_state_t                         state_d;
-  thr_t           [ NumBranches-1:0]      remain_d;
-  logic           [TimeoutWidth-1:0]      timer_d;
-  logic                                   reload_q;
-  logic                                   reload_d;
-  logic           [      NumPos-1:0][1:0] take_code;
-  pd_trig_state_t [      NumPos-1:0]      take_from;
-  logic                                   fire_any;
+  logic                                                                           first;
+  pd_trig_state_t                                                                 state_d;
+  thr_t           [ NumBranches-1:0]                                              remain_d;
+  logic           [TimeoutWidth-1:0]                                              timer_d;
+  logic                                                                           reload_q;
+  logic                                                                           reload_d;
+  logic           [      NumPos-1:0][          1:0]                               take_code;
+  pd_trig_state_t [      NumPos-1:0]                                              take_from;
+  logic                                                                           fire_any;
 
-  // The walk passes a one-hot token between nodes: the state carried in from
-  // the last step, and every state entered after each position. A state
-  // entered within the step has its threshold fixed by where it was entered,
-  // so its hits do not wait for the token. Each position then costs one OR
-  // over the live nodes, written as reductions so that it is built as a tree.
+  // Every state entered within the step has its threshold fixed by where it
+  // was entered, so the first exit of each such node is found before the
+  // walk. A node's exits are also composed with the exit of the node it
+  // enters at the next position, so the walk from the carried state reaches
+  // the end of the step in half as many levels as there are positions.
+  logic           [      NumPos-1:0][   NumPos-1:0][MaxStates-1:0]                node_exit;
+  logic           [      NumPos-1:0][   NumPos-1:0][MaxStates-1:0]                node_branch1;
+  pd_trig_state_t [      NumPos-1:0][   NumPos-1:0][MaxStates-1:0]                node_target;
+  logic           [      NumPos-1:0][   NumPos-1:0][MaxStates-1:0][MaxStates-1:0] node_go;
+  logic           [      NumPos-1:0][MaxStates-1:0]                               node_stays;
+
+  always_comb begin
+    node_exit    = '0;
+    node_branch1 = '0;
+    node_target  = '0;
+    node_stays   = '0;
+    for (int entry = 0; entry < NumPos; entry++) begin
+      for (int state = 0; state < NumStates; state++) begin
+        logic gone;
+        gone = 1'b0;
+        for (int pos = entry + 1; pos < NumPos; pos++) begin
+          logic [NumBranches-1:0] hit;
+          for (int branch = 0; branch < NumBranches; branch++) begin
+            hit[branch] = e_arm_q && e_cond_q[pos][state][branch] &&
+                thr_after[entry][state][branch] == narrow_t'(e_prefix_q[pos][state][branch]);
+          end
+          node_exit[pos][entry][state]    = !gone && |hit;
+          node_branch1[pos][entry][state] = !hit[0];
+          node_target[pos][entry][state]  = hit[0] ? next_q[state][0] : next_q[state][1];
+          gone                            = gone || |hit;
+        end
+        node_stays[entry][state] = !gone;
+      end
+    end
+  end
+
+  always_comb begin
+    node_go = '0;
+    for (int pos = 1; pos < NumPos; pos++) begin
+      for (int entry = 0; entry < pos; entry++) begin
+        for (int state = 0; state < NumStates; state++) begin
+          pd_trig_state_t middle;
+          middle = node_target[pos-1][entry][state];
+          if (node_exit[pos][entry][state]) begin
+            node_go[pos][entry][state][node_target[pos][entry][state]] = 1'b1;
+          end
+          if (entry < pos - 1 && node_exit[pos-1][entry][state] && node_exit[pos][pos-1][middle])
+          begin
+            node_go[pos][entry][state][node_target[pos][pos-1][middle]] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     pd_trig_state_t                                                                 start;
     thr_t           [ NumBranches-1:0]                                              start_remain;
     logic           [TimeoutWidth-1:0]                                              timer;
-    logic                                                                           start_live;
+    logic           [      NumPos-1:0]                                              start_exit;
+    logic           [      NumPos-1:0]                                              start_branch1;
+    pd_trig_state_t [      NumPos-1:0]                                              start_target;
+    logic                                                                           start_gone;
     logic           [      NumPos-1:0][MaxStates-1:0]                               live;
     logic           [  StateWidth-1:0][   NumPos-1:0][MaxStates-1:0]                state_bits;
     logic           [ NumBranches-1:0][ ThrWidth-1:0][   NumPos-1:0][MaxStates-1:0] remain_bits;
@@ -275,112 +328,119 @@ module pd_trig_seq #(
     end else begin
       timer = timer_q;
     end
-    start_live = 1'b1;
-    live       = '0;
-    take_code  = '0;
-    take_from  = '0;
-    for (int pos = 0; pos < NumPos; pos++) begin
-      logic           [NumBranches-1:0]                            hit;
-      logic           [NumBranches-1:0]                            start_leave;
-      logic           [NumBranches-1:0][NumPos-1:0][MaxStates-1:0] leave;
-      logic           [  MaxStates-1:0]                            start_go;
-      logic           [  MaxStates-1:0][NumPos-1:0][MaxStates-1:0] go;
-      logic           [ StateWidth-1:0][NumPos-1:0][MaxStates-1:0] from_bits;
-      pd_trig_state_t                                              code;
 
-      // state carried in from the last step
+    // first exit of the state carried in from the last step
+    start_gone = 1'b0;
+    for (int pos = 0; pos < NumPos; pos++) begin
+      logic [NumBranches-1:0] hit;
       for (int branch = 0; branch < NumBranches; branch++) begin
         hit[branch] = e_arm_q && e_cond_q[pos][start][branch] &&
             narrow(start_remain[branch]) == narrow_t'(e_prefix_q[pos][start][branch]);
       end
-      start_leave[0] = start_live && hit[0];
-      start_leave[1] = start_live && hit[1] && !hit[0];
-      for (int target = 0; target < NumStates; target++) begin
-        start_go[target] = start_leave[0] && next_q[start][0] == pd_trig_state_t'(target) ||
-            start_leave[1] && next_q[start][1] == pd_trig_state_t'(target);
-      end
+      start_exit[pos]    = !start_gone && |hit;
+      start_branch1[pos] = !hit[0];
+      start_target[pos]  = hit[0] ? next_q[start][0] : next_q[start][1];
+      start_gone         = start_gone || |hit;
+    end
 
-      // states entered after an earlier position
-      leave     = '0;
-      go        = '0;
-      from_bits = '0;
-      for (int entry = 0; entry < pos; entry++) begin
+    // nodes entered after each position, from the nodes two or more positions back
+    live = '0;
+    for (int pos = 0; pos < NumPos; pos++) begin
+      logic           [MaxStates-1:0][NumPos-1:0][MaxStates-1:0] go;
+      pd_trig_state_t                                            middle;
+      go = '0;
+      for (int entry = 0; entry + 1 < pos; entry++) begin
         for (int state = 0; state < NumStates; state++) begin
-          code = pd_trig_state_t'(state);
-          for (int branch = 0; branch < NumBranches; branch++) begin
-            hit[branch] = e_arm_q && e_cond_q[pos][state][branch] &&
-                thr_after[entry][state][branch] == narrow_t'(e_prefix_q[pos][state][branch]);
-          end
-          leave[0][entry][state] = live[entry][state] && hit[0];
-          leave[1][entry][state] = live[entry][state] && hit[1] && !hit[0];
           for (int target = 0; target < NumStates; target++) begin
-            go[target][entry][state] =
-                leave[0][entry][state] && next_q[state][0] == pd_trig_state_t'(target) ||
-                leave[1][entry][state] && next_q[state][1] == pd_trig_state_t'(target);
-          end
-          for (int bit_index = 0; bit_index < StateWidth; bit_index++) begin
-            from_bits[bit_index][entry][state] = live[entry][state] && code[bit_index];
+            go[target][entry][state] = live[entry][state] && node_go[pos][entry][state][target];
           end
         end
       end
-
-      // one node is live, so at most one of these holds
-      if (start_leave[0] || |leave[0]) begin
-        take_code[pos] = TakeBranch0;
-      end else if (start_leave[1] || |leave[1]) begin
-        take_code[pos] = TakeBranch1;
-      end
-      for (int bit_index = 0; bit_index < StateWidth; bit_index++) begin
-        take_from[pos][bit_index] = start_live && start[bit_index] || |from_bits[bit_index];
-      end
-
-      start_live = start_live && !start_leave[0] && !start_leave[1];
-      live       = live & ~leave[0] & ~leave[1];
       for (int target = 0; target < NumStates; target++) begin
-        live[pos][target] = start_go[target] || |go[target];
+        live[pos][target] = start_exit[pos] && start_target[pos] == pd_trig_state_t'(target) ||
+            |go[target];
+      end
+      if (pos > 0) begin
+        middle = start_target[pos-1];
+        if (start_exit[pos-1] && node_exit[pos][pos-1][middle]) begin
+          live[pos][node_target[pos][pos-1][middle]] = 1'b1;
+        end
       end
     end
 
-    // the live node after the clock slot
+    // the node that takes each position, and the node left after the clock slot
+    take_code = '0;
+    take_from = '0;
+    for (int pos = 0; pos < NumPos; pos++) begin
+      logic [NumBranches-1:0][NumPos-1:0][MaxStates-1:0] leave;
+      logic [ StateWidth-1:0][NumPos-1:0][MaxStates-1:0] from_bits;
+      leave     = '0;
+      from_bits = '0;
+      for (int entry = 0; entry < pos; entry++) begin
+        for (int state = 0; state < NumStates; state++) begin
+          pd_trig_state_t code;
+          logic           leaves;
+          code                   = pd_trig_state_t'(state);
+          leaves                 = live[entry][state] && node_exit[pos][entry][state];
+          leave[0][entry][state] = leaves && !node_branch1[pos][entry][state];
+          leave[1][entry][state] = leaves && node_branch1[pos][entry][state];
+          for (int bit_index = 0; bit_index < StateWidth; bit_index++) begin
+            from_bits[bit_index][entry][state] = leaves && code[bit_index];
+          end
+        end
+      end
+      if (start_exit[pos] && !start_branch1[pos] || |leave[0]) begin
+        take_code[pos] = TakeBranch0;
+      end else if (start_exit[pos] && start_branch1[pos] || |leave[1]) begin
+        take_code[pos] = TakeBranch1;
+      end
+      for (int bit_index = 0; bit_index < StateWidth; bit_index++) begin
+        take_from[pos][bit_index] = start_exit[pos] && start[bit_index] || |from_bits[bit_index];
+      end
+    end
+
     state_bits  = '0;
     remain_bits = '0;
     for (int entry = 0; entry < NumPos; entry++) begin
       for (int state = 0; state < NumStates; state++) begin
         pd_trig_state_t code;
-        code = pd_trig_state_t'(state);
+        logic           stays;
+        code  = pd_trig_state_t'(state);
+        stays = live[entry][state] && node_stays[entry][state];
         for (int bit_index = 0; bit_index < StateWidth; bit_index++) begin
-          state_bits[bit_index][entry][state] = live[entry][state] && code[bit_index];
+          state_bits[bit_index][entry][state] = stays && code[bit_index];
         end
         for (int branch = 0; branch < NumBranches; branch++) begin
           for (int bit_index = 0; bit_index < ThrWidth; bit_index++) begin
             remain_bits[branch][bit_index][entry][state] =
-                live[entry][state] && remain_after[entry][state][branch][bit_index];
+                stays && remain_after[entry][state][branch][bit_index];
           end
         end
       end
     end
     for (int bit_index = 0; bit_index < StateWidth; bit_index++) begin
-      state_d[bit_index] = start_live && start[bit_index] || |state_bits[bit_index];
+      state_d[bit_index] = !start_gone && start[bit_index] || |state_bits[bit_index];
     end
     for (int branch = 0; branch < NumBranches; branch++) begin
       thr_t rest;
       rest = start_remain[branch] - thr_t'(e_prefix_q[Slot][start][branch]);
       for (int bit_index = 0; bit_index < ThrWidth; bit_index++) begin
-        remain_d[branch][bit_index] = start_live && rest[bit_index] ||
+        remain_d[branch][bit_index] = !start_gone && rest[bit_index] ||
             |remain_bits[branch][bit_index];
       end
     end
 
     // timeout after the clock slot's branches
-    timed_out = e_arm_q && start_live && timer == TimeoutWidth'(1);
+    timed_out = e_arm_q && !start_gone && timer == TimeoutWidth'(1);
     if (timed_out) begin
       take_code[Slot] = TakeTimeout;
+      take_from[Slot] = start;
       state_d         = next_q[start][NumBranches];
       remain_d        = occ_q[next_q[start][NumBranches]];
     end
     // A state entered in this step takes its timeout length at the start of
     // the next one, which keeps the length table off the end of the chain.
-    reload_d = timed_out || !start_live;
+    reload_d = timed_out || start_gone;
     if (reload_d || timer == '0) begin
       timer_d = '0;
     end else begin
