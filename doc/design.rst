@@ -473,41 +473,42 @@ pd_trigger
   and the clock slot), every state and both branches, the condition and the
   running count of positions on which it has held.
 
-  At clock 6 the loop walks the positions in order. A one-hot token marks
-  the live node, which is either the state carried in from the previous step
-  or a state entered after a given position. A state entered within the step
-  has its threshold fixed by the position where it was entered, so the hits
-  of every such node at every later position are formed in parallel, before
-  the token reaches them. The carried state's hits, which need the state and
-  remaining counts of the previous step, are also formed for all positions at
-  once. Each position then costs one OR over the live nodes' exits, which
-  places the token on the target state. The state after the step and its
-  remaining occurrence counts are read from the final node in the same way.
-  A state entered during the step loads its timeout length at the start of
-  the next step, which keeps that table off the end of the chain. ``trig_o``
-  is the registered OR of the fire actions and is high in clock 7. At clock 7
-  the step's trigger record is chosen and the counters are updated, and the
-  record reaches the trace path at clock 8 with a bound equal to the lower of
-  the next step's clock slot and the ingress release time.
+  At clock 6 the loop walks the positions in order. A node is either the
+  state carried in from the previous step or a state entered after a given
+  position. A state entered within the step has its threshold fixed by the
+  position where it was entered, so the first exit of every such node (its
+  position, branch and target) is found before the walk, from the conditions
+  and running counts alone. Each exit is also composed with the exit that
+  the entered node takes at the very next position. A node entered after
+  position ``p`` is then reached from the nodes entered two or more positions
+  earlier and from the carried state, and the walk over eleven positions is
+  six levels deep. Only the carried state's exits, which need the state and
+  remaining counts of the previous step, are formed inside the loop. The
+  taken branches, the state after the step and its remaining occurrence
+  counts are read from the nodes that were reached. A state entered during
+  the step loads its timeout length at the start of the next step, which
+  keeps that table off the end of the chain. ``trig_o`` is the registered OR
+  of the fire actions and is high in clock 7. At clock 7 the step's trigger
+  record is chosen and the counters are updated, and the record reaches the
+  trace path at clock 8 with a bound equal to the lower of the next step's
+  clock slot and the ingress release time.
 
-  The token still passes the positions one after another, and the loop misses
-  the clock period. ``make synth-unit UNIT_TOP=pd_trigger`` gives a worst
-  slack of -1653 ps (ideal clocks, before repair) with 22,638 flip-flops and
-  198,931 cells. The worst path runs from the arming flag through the choice
-  of the carried state and the token chain to the remaining counts. With the
-  timeout length loaded at the end of the chain the slack was -1952 ps, and
-  a walk with one state selection per position gave -6727 ps. A run of the
-  same walk with a small change in the condition stage gave -1521 ps, so
-  runs spread by about 130 ps. A walk that finds the first exit of every
-  node before the chain, so that no node is cleared as it leaves, and looks
-  up the actions at clock 7 gave -1575 ps with 206,350 cells. That is within
-  the spread, so it was not kept. Two later walks were not kept for the same
-  reason. Loading state 0 and the first occurrence counts in the clock before
-  the first armed step, so that the arming flag leaves the loop, with the
-  carried counts also held saturated to a few bits, gave -1578 ps with
-  205,429 cells. Holding the carried state and its counts one-hot, so that
-  the carried state's hits need no compare or select, gave -1659 ps with
-  216,791 cells. Both worst paths still end in the remaining counts.
+  The loop still misses the clock period. ``make synth-unit
+  UNIT_TOP=pd_trigger`` gives a worst slack of -1057 ps (ideal clocks, before
+  repair) with 22,638 flip-flops and 286,034 cells. The worst paths run from
+  the step's arming flag, which gates every condition, through the walk to
+  ``trig_o`` and the actions of the taken branches. The worst path into the
+  state and counts carried to the next step has -896 ps. The walk that passed a
+  token through the positions one after another gave -1653 ps with 198,931
+  cells, and its worst path ran through the carried state into the remaining
+  counts. With the timeout length loaded at the end of that chain the slack
+  was -1952 ps, and a walk with one state selection per position gave
+  -6727 ps. Small changes move a run by about 130 ps. The following variants
+  of the one-after-another walk stayed within that spread and were not kept:
+  finding the first exit of every node before the chain (-1575 ps), loading
+  state 0 and the first counts in the clock before the first armed step with
+  the carried counts held saturated to a few bits (-1578 ps), and holding the
+  carried state and its counts one-hot (-1659 ps).
 
   The end-of-step result of entering each state at each position is not
   computed in stages ahead of the loop, because it depends on the violation
