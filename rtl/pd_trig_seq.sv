@@ -314,6 +314,7 @@ module pd_trig_seq #(
     logic           [      NumPos-1:0]                                              start_branch1;
     pd_trig_state_t [      NumPos-1:0]                                              start_target;
     logic                                                                           start_gone;
+    logic           [      NumPos-1:0][MaxStates-1:0]                               start_two;
     logic           [      NumPos-1:0][MaxStates-1:0]                               live;
     logic           [  StateWidth-1:0][   NumPos-1:0][MaxStates-1:0]                state_bits;
     logic           [ NumBranches-1:0][ ThrWidth-1:0][   NumPos-1:0][MaxStates-1:0] remain_bits;
@@ -343,11 +344,20 @@ module pd_trig_seq #(
       start_gone         = start_gone || |hit;
     end
 
+    // the carried state's exits composed with the next position's
+    start_two = '0;
+    for (int pos = 1; pos < NumPos; pos++) begin
+      pd_trig_state_t middle;
+      middle = start_target[pos-1];
+      if (start_exit[pos-1] && node_exit[pos][pos-1][middle]) begin
+        start_two[pos][node_target[pos][pos-1][middle]] = 1'b1;
+      end
+    end
+
     // nodes entered after each position, from the nodes two or more positions back
     live = '0;
     for (int pos = 0; pos < NumPos; pos++) begin
-      logic           [MaxStates-1:0][NumPos-1:0][MaxStates-1:0] go;
-      pd_trig_state_t                                            middle;
+      logic [MaxStates-1:0][NumPos-1:0][MaxStates-1:0] go;
       go = '0;
       for (int entry = 0; entry + 1 < pos; entry++) begin
         for (int state = 0; state < NumStates; state++) begin
@@ -358,13 +368,7 @@ module pd_trig_seq #(
       end
       for (int target = 0; target < NumStates; target++) begin
         live[pos][target] = start_exit[pos] && start_target[pos] == pd_trig_state_t'(target) ||
-            |go[target];
-      end
-      if (pos > 0) begin
-        middle = start_target[pos-1];
-        if (start_exit[pos-1] && node_exit[pos][pos-1][middle]) begin
-          live[pos][node_target[pos][pos-1][middle]] = 1'b1;
-        end
+            start_two[pos][target] || |go[target];
       end
     end
 
