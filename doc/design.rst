@@ -494,16 +494,16 @@ pd_trigger
   clock slot and the ingress release time.
 
   The loop still misses the clock period. ``make synth-unit
-  UNIT_TOP=pd_trigger`` gives a worst slack of -1057 ps (ideal clocks, before
-  repair) with 22,638 flip-flops and 286,034 cells. The worst paths run from
+  UNIT_TOP=pd_trigger`` gives a worst slack of -1091 ps (ideal clocks, before
+  repair) with 22,638 flip-flops and 286,271 cells. The worst paths run from
   the step's arming flag, which gates every condition, through the walk to
   ``trig_o`` and the actions of the taken branches. The worst path into the
-  state and counts carried to the next step has -896 ps. The walk that passed a
-  token through the positions one after another gave -1653 ps with 198,931
-  cells, and its worst path ran through the carried state into the remaining
-  counts. With the timeout length loaded at the end of that chain the slack
-  was -1952 ps, and a walk with one state selection per position gave
-  -6727 ps. Small changes move a run by about 130 ps. The following variants
+  state and counts carried to the next step has -1018 ps. The walk that
+  passed a token through the positions one after another gave -1653 ps with
+  198,931 cells, and its worst path ran through the carried state into the
+  remaining counts. With the timeout length loaded at the end of that chain
+  the slack was -1952 ps, and a walk with one state selection per position
+  gave -6727 ps. Small changes move a run by about 130 ps. The following variants
   of the one-after-another walk stayed within that spread and were not kept:
   finding the first exit of every node before the chain (-1575 ps), loading
   state 0 and the first counts in the clock before the first armed step with
