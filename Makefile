@@ -56,6 +56,7 @@ SYNTH_DIR := $(BUILD)/synth
 
 include tools/tools.mk
 include dv/tests.mk
+include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 
 help:
@@ -68,6 +69,7 @@ help:
 	@echo "make trig-latency trigger-out latency of a command, a violation and trig_i"
 	@echo "make cmodel-test  C unit tests of the reference models"
 	@echo "make compression  codec compression on sequential page hits and uniform random addresses"
+	@echo "make coverage     line and branch coverage of rtl/ and the cover points, from the last make test"
 	@echo "make mutants      mutants of the units in MUTANT_UNITS against their own tests"
 	@echo "make latency      violation-record latency at the top level against its 16-clock target"
 
@@ -192,7 +194,7 @@ compression:
 	@grep -h '^compression ' $(BUILD)/test/top_codec_compression_*/*.log
 
 # not yet available
-model pnr coverage formal:
+model pnr formal:
 	@echo "make $@: not yet available" >&2
 	@exit 1
 

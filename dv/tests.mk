@@ -30,6 +30,9 @@ VERILATOR_BUILD_JOBS ?= 3
 VERILATOR_FIRST_BUILD_JOBS ?= $(JOBS)
 VERILATOR_TEST_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --quiet --output-split 5000
+# Line, branch and cover-point counts for make coverage. The testbench and the
+# wrappers in syn/ are left out of the line counts by the control file.
+VERILATOR_COVERAGE_FLAGS ?= --coverage-line --coverage-user dv/coverage/coverage.vlt
 VERILATOR_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
 VERILATOR_RUN_FLAGS  := +verilator+rand+reset+2
 VERILATOR_ERROR_LINES := ^%(Error|Fatal)
@@ -62,6 +65,7 @@ endef
 
 test:
 	@mkdir -p $(TEST_DIR)
+	@rm -f $(TEST_DIR)/verilator.tests
 	@awk -v slots=$(VERILATOR_SLOTS) -v tools='$(TEST_TOOLS)' -v sim_only='$(SIM_ONLY_TOPS)' \
 	  -f dv/testlist.awk /dev/null $(TEST_LISTS) > $(TEST_DIR)/tests.mk
 	@$(MAKE) --no-print-directory -j$(JOBS) TEST_RUN=1 test-summary
@@ -75,6 +79,8 @@ endif
 # only feeds its tests, which fail when it does.
 test-summary: $(RUN_BUILDS:%=$(VERILATOR_DIR)/%/build.result) \
   $(foreach test,$(TESTS),$(foreach tool,$(call test_tools,$(test)),$(TEST_DIR)/$(test)/$(tool).result))
+	@printf '%s\n' $(foreach test,$(TESTS),$(if $(filter verilator,$(call test_tools,$(test))),$(test))) \
+	  > $(TEST_DIR)/verilator.tests
 	@TEST_TOOLS='$(TEST_TOOLS)' \
 	SIM_ONLY='$(foreach test,$(TESTS),$(if $(filter $($(test).top),$(SIM_ONLY_TOPS)),$(test)))' \
 	VERILATOR_BUILDS='$(RUN_BUILDS:%=$(VERILATOR_DIR)/%)' \
@@ -116,7 +122,7 @@ $(VERILATOR_DIR)/%/build.result: FORCE
 	  objects="$$objects $$object"; \
 	done; \
 	if [ $$status -eq 0 ]; then \
-	  timeout $(BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_TEST_FLAGS) --top-module $(build.$*.top) \
+	  timeout $(BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(VERILATOR_COVERAGE_FLAGS) --top-module $(build.$*.top) \
 	    -f $(@D)/sources.f $$objects --Mdir $(@D)/obj -o simv >> $(@D)/build.log 2>&1 || status=$$?; \
 	  verilated=$$(date +%s); \
 	fi; \
@@ -138,6 +144,7 @@ $(VERILATOR_DIR)/%/build.result: FORCE
 $(TEST_DIR)/%/verilator.result: FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
+	@rm -f $(@D)/coverage.dat
 	@status=0; start=$$(date +%s); \
 	build=$(VERILATOR_DIR)/$($*.build); \
 	built=$$(head -n 1 $$build/build.result 2> /dev/null); \
@@ -146,7 +153,7 @@ $(TEST_DIR)/%/verilator.result: FORCE
 	  echo "$$built, see $$build/build.log" > $@; \
 	else \
 	  timeout $(TEST_TIMEOUT) $$build/obj/simv +verilator+seed+$($*.seed) $(VERILATOR_RUN_FLAGS) \
-	    $($*.args) > $(@D)/verilator.log 2>&1 || status=$$?; \
+	    +verilator+coverage+file+$(@D)/coverage.dat $($*.args) > $(@D)/verilator.log 2>&1 || status=$$?; \
 	  $(call judge,$@,$(@D)/verilator.log,$(VERILATOR_ERROR_LINES)); \
 	fi; \
 	$(call record_times,$@,$$start)
