@@ -34,6 +34,11 @@ VERILATOR_TEST_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno
 # wrappers in syn/ are left out of the line counts by the control file.
 VERILATOR_COVERAGE_FLAGS ?= --coverage-line --coverage-user dv/coverage/coverage.vlt
 VERILATOR_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
+# Verilating tb_top took 321 CPU seconds, 220 of them in the gate pass, and
+# line coverage added 160 in the statement reorder pass. Both passes are
+# skipped for the tops below, which brought it to 88 seconds with coverage.
+VERILATOR_QUICK_TOPS ?= tb_top
+VERILATOR_QUICK_FLAGS := -fno-gate -fno-reorder
 VERILATOR_RUN_FLAGS  := +verilator+rand+reset+2
 VERILATOR_ERROR_LINES := ^%(Error|Fatal)
 
@@ -122,7 +127,8 @@ $(VERILATOR_DIR)/%/build.result: FORCE
 	  objects="$$objects $$object"; \
 	done; \
 	if [ $$status -eq 0 ]; then \
-	  timeout $(BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(VERILATOR_COVERAGE_FLAGS) --top-module $(build.$*.top) \
+	  timeout $(BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
+	    $(if $(filter $(build.$*.top),$(VERILATOR_QUICK_TOPS)),$(VERILATOR_QUICK_FLAGS)) --top-module $(build.$*.top) \
 	    -f $(@D)/sources.f $$objects --Mdir $(@D)/obj -o simv >> $(@D)/build.log 2>&1 || status=$$?; \
 	  verilated=$$(date +%s); \
 	fi; \
