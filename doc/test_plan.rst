@@ -260,3 +260,47 @@ the fewest differences over all its dumps and prints it. Which ACTs the queue
 refuses does not depend on that delay. The margin samples come from the timing
 model run on the tap, one per clock, which holds while the skid buffers stay
 empty, as they do in these tests.
+
+Coverage
+--------
+
+The Verilator models of ``make test`` are built with line and cover-point
+coverage, and each Verilator run writes its counts beside its log.
+``make coverage`` merges the counts of every Verilator run of the last
+``make test`` in the same build folder with ``verilator_coverage`` and prints
+the lines and branch points hit in each file of ``rtl/`` and in total. The
+testbench and the build wrappers of ``syn/`` are not counted
+(``dv/coverage/coverage.vlt``). Annotated sources, with the missed lines
+marked, are written to ``coverage/annotated`` in the build folder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Measure
+     - Definition
+   * - Line
+     - A source line of a statement block, hit when some instance in some run
+       executes the block.
+   * - Branch point
+     - One arm of an ``if``, ``else if``, ``else``, ``case`` item or ``?:``,
+       as Verilator places them, with its hits summed over instances and
+       runs.
+   * - Cover point
+     - A ``cover property`` labelled ``cp_*`` in ``rtl/`` or in the bind files
+       ``dv/tb/pd_cover*.sv``, with its hits summed over instances and runs.
+       A label that no Verilator build elaborates is listed with no hit.
+
+The target is 90% of the lines and 90% of the branch points, after the
+exclusions of ``dv/coverage/exclusions.txt``, and a hit on every cover point.
+Every exclusion gives its reason, and an exclusion that matches no point
+fails the target. A miss that is listed in ``dv/tests/known_issues.list`` under
+``coverage:lines``, ``coverage:branches`` or ``coverage:<point>`` is printed
+and does not fail it. The target also fails when a Verilator run of the last
+``make test`` left no counts, unless that test is itself a listed known issue,
+because a run that ends in a fatal error writes none.
+
+Only code that a Verilator build elaborates has points. Generate branches that
+only the builds of ``SIM_ONLY_TOPS`` elaborate (the minimum, maximum, 64-bit
+and one-unit-left-out tops) are neither counted nor missed, because the
+simulator counts no coverage.

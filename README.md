@@ -49,10 +49,14 @@ uses `sw/pd_regs.h`.
 
 ## Build and test
 
-The test command is `make test`. `make lint`, `make elab` and `make mutants`
-(the rows of `dv/mutants/mutants.tsv` whose units pass their own tests, run
-against those tests) complete the per-landing checks, and `bash .ci/run`
-installs what it needs and runs all four. `make synth` synthesizes the default
+The test command is `make test`. `make coverage` then gives the line and
+branch coverage of `rtl/` and the hits of every cover point over that run's
+Verilator tests (`doc/test_plan.rst`, Coverage). `make lint`, `make elab`,
+`make formal` and `make mutants` (the rows of `dv/mutants/mutants.tsv` whose
+units pass their own tests, run against those tests) complete the
+per-landing checks. `bash .ci/run` installs what it needs and runs all six,
+with lint, elaboration and the proofs beside the test stage at a lower
+priority, and prints the time and status of each. `make synth` synthesizes the default
 build and `make synth-unit UNIT_TOP=...` one unit. Long runs are listed in
 `dv/tests/long/` and are not run in CI. The Builds section and `doc/test_plan.rst`
 say which simulator runs each test. The tools that run
