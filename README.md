@@ -105,6 +105,8 @@ The unit testbenches add their own extremes: `tb_checker_min`/`_max`,
 | Timing of pd_axi_drain alone, default build, 550 MHz, ASAP7 slow corner | no negative slack | +29 ps worst slack (ideal clocks, before repair), 10,415 cells | `make synth-unit UNIT_TOP=pd_axi_drain_default` |
 | Flip-flops and timing of pd_checker alone (both subchannels), default build, ASAP7 slow corner | no negative slack | 105,739 flip-flops and 1,004,316 cells, against 141,911 and 1,139,622 before the tracker kept reduced-width stamps (bank tables 48,384 to 19,456 flip-flops, rank tables 14,286 to 6,286); worst slack -988 ps from drop_i through the tracker (ports under a 30% input delay). After the tracker passed stamps to the rule evaluation and the drop queue became a shift register: 102,283 flip-flops, 871,283 cells, worst slack -949 ps in the refresh tracker's walk over the lanes | `make synth-unit UNIT_TOP=pd_checker` |
 | Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,330,194 cells and 417,774 flip-flops (the AXI drain and the faster tracker included); the clock is missed by 1,165 ps by the synthesis estimate of the layout, on the sequencer loop. Worst path into each unit by ideal clocks before repair: sequencer -2,196 ps, tracker -1,187 ps (refresh bounds), codec -1,086 ps, hot-row table -1,071 ps, trace buffer -823 ps and AXI drain -802 ps (both from the packer's line position), packer -611 ps, ingress -282 ps, registers -263 ps, time base +52 ps. The first run, without the drain, missed by 1,143 ps (tracker -1,398 ps) | `make synth` |
+| Lines and branch points of `rtl/` hit by the Verilator tests of `make test`, and hits on every cover point | 90%, 90%, every point hit | not measured over a full `make test` at this revision (known issue coverage:unmeasured) | `make coverage` |
+| CI time, clean clone | half an hour with coverage and formal | about 44 minutes before coverage and formal were added (lint 248 s, elab 117 s, test 2,025 s, mutants 84 s); the run with them did not complete on the loaded machine (known issue ci:time) | `bash .ci/run` |
 
 The unit and top-level tests, their state and the review findings they cover
 are listed in `doc/test_plan.rst` and `doc/design_review.rst`.
