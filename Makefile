@@ -57,6 +57,7 @@ SYNTH_DIR := $(BUILD)/synth
 include tools/tools.mk
 include tools/pnr.mk
 include dv/tests.mk
+include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 
@@ -70,6 +71,7 @@ help:
 	@echo "make trig-latency trigger-out latency of a command, a violation and trig_i"
 	@echo "make cmodel-test  C unit tests of the reference models"
 	@echo "make compression  codec compression on sequential page hits and uniform random addresses"
+	@echo "make coverage     line and branch coverage of rtl/ and the cover points, from the last make test"
 	@echo "make mutants      mutants of the units in MUTANT_UNITS against their own tests"
 	@echo "make latency      violation-record latency at the top level against its 16-clock target"
 	@echo "make pnr          layout and equivalence of the units in UNITS, one after another, into $(BUILD)/pnr"
@@ -195,13 +197,8 @@ compression:
 	@$(MAKE) --no-print-directory test TEST_LISTS=$(BUILD)/compression.list
 	@grep -h '^compression ' $(BUILD)/test/top_codec_compression_*/*.log
 
-# not yet available
-model coverage:
-	@echo "make $@: not yet available" >&2
-	@exit 1
-
 clean:
 	rm -rf $(BUILD)
 
 .PHONY: help check-rtl-list check-verilator check-flow-home lint elab synth synth-unit topk-inexact trig-latency \
-  cmodel-test compression model pnr coverage formal mutants clean
+  cmodel-test compression pnr coverage formal mutants clean

@@ -49,10 +49,14 @@ uses `sw/pd_regs.h`.
 
 ## Build and test
 
-The test command is `make test`. `make lint`, `make elab` and `make mutants`
-(the rows of `dv/mutants/mutants.tsv` whose units pass their own tests, run
-against those tests) complete the per-landing checks, and `bash .ci/run`
-installs what it needs and runs all four. `make synth` synthesizes the default
+The test command is `make test`. `make coverage` then gives the line and
+branch coverage of `rtl/` and the hits of every cover point over that run's
+Verilator tests (`doc/test_plan.rst`, Coverage). `make lint`, `make elab`,
+`make formal` and `make mutants` (the rows of `dv/mutants/mutants.tsv` whose
+units pass their own tests, run against those tests) complete the
+per-landing checks. `bash .ci/run` installs what it needs and runs all six,
+with lint, elaboration and the proofs beside the test stage at a lower
+priority, and prints the time and status of each. `make synth` synthesizes the default
 build and `make synth-unit UNIT_TOP=...` one unit. Long runs are listed in
 `dv/tests/long/` and are not run in CI. The Builds section and `doc/test_plan.rst`
 say which simulator runs each test. The tools that run
@@ -126,6 +130,8 @@ The unit testbenches add their own extremes: `tb_checker_min`/`_max`,
 | Routed netlist against its RTL, each unit laid out | proved equal | pd_timebase, pd_axi_drain_default, pd_codec, pd_topk_k64, pd_packer_default and pd_ingress proved equal (from one clock of reset, registers not paired one to one) | `make pnr` |
 | Synthesized netlist from unknown values | every control output known after reset, one test passing | tb_fifo passes on the netlists of its FIFOs of depth 1, 3 and 4 (103, 354 and 516 cells), with the reset checks of push_ready_o, pop_valid_o and count_o from the first clock edge | `make pnr-xcheck` |
 | Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,330,194 cells and 417,774 flip-flops (the AXI drain and the faster tracker included); the clock is missed by 1,165 ps by the synthesis estimate of the layout, on the sequencer loop. Worst path into each unit by ideal clocks before repair: sequencer -2,196 ps, tracker -1,187 ps (refresh bounds), codec -1,086 ps, hot-row table -1,071 ps, trace buffer -823 ps and AXI drain -802 ps (both from the packer's line position), packer -611 ps, ingress -282 ps, registers -263 ps, time base +52 ps. The first run, without the drain, missed by 1,143 ps (tracker -1,398 ps) | `make synth` |
+| Lines and branch points of `rtl/` hit by the Verilator tests of `make test`, and hits on every cover point | 90%, 90%, every point hit | not measured over a full `make test` at this revision (known issue coverage:unmeasured) | `make coverage` |
+| CI time, clean clone | half an hour with coverage and formal | about 44 minutes before coverage and formal were added (lint 248 s, elab 117 s, test 2,025 s, mutants 84 s); the run with them did not complete on the loaded machine (known issue ci:time) | `bash .ci/run` |
 
 The unit and top-level tests, their state and the review findings they cover
 are listed in `doc/test_plan.rst` and `doc/design_review.rst`.
