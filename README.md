@@ -39,7 +39,7 @@ ASAP7.
 | Raw 96-bit trace records, sync record every 4 KiB, time-ordered merge | built |
 | On-chip ring, stop and trigger modes, pre-trigger depth, APB line readout | built |
 | Compressor (per-subchannel codec) and store-qualify filters, four per subchannel | built |
-| Trigger sequencer, 32 comparators, 16 states, counters, trigger in and out | built; the sequencer loop misses the clock period, and one random program and one violation-burst case disagree with the model (see known issues) |
+| Trigger sequencer, 32 comparators, 16 states, counters, trigger in and out | built; the sequencer loop misses the clock period (see known issues) |
 | Hot-row tables and top-k units, window dumps, report records and registers | built |
 | AXI4 drain, 128 to 512 bits, memory ring in stop, trigger and FIFO modes | built |
 
@@ -113,14 +113,14 @@ The unit testbenches add their own extremes: `tb_checker_min`/`_max`,
 | Lost records with the codec on, default build, on-chip | none | five commands in every clock on both subchannels (top_codec_stress_peak): 0 of 1,010,000 in the simulator; an earlier revision lost 1,270 of 110,000 in Verilator, which was not run again (known issue target:codec-peak-load) | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200` |
 | Compression against the 96-bit raw record over every byte written, sequential reads with page hits and uniform random addresses, default build | 3:1 and 1.8:1 | 6.86:1 and 2.38:1 in the simulator (tests top_codec_compression_seq and top_codec_compression_random) | `make compression` |
 | Trigger out after the matching command, and after the command of a violation-event condition (skid buffers empty) | 10 clocks | 7 and 7 clocks (trig_i: 7, the third of four violations in one clock: 7) in the simulator | `make trig-latency` |
-| Timing of pd_trigger alone, default build, 550 MHz (1818 ps), ASAP7 slow corner | no negative slack | worst slack -1653 ps on the sequencer loop (ideal clocks, before repair), 22,638 flip-flops, 198,931 cells; earlier loops gave -1952, -5623 and -6727 ps | `make synth-unit UNIT_TOP=pd_trigger` |
+| Timing of pd_trigger alone, default build, 550 MHz (1818 ps), ASAP7 slow corner | no negative slack | worst slack -1091 ps (ideal clocks, before repair), from the step's arming flag to trig_o and the taken branches' actions, 22,638 flip-flops, 286,271 cells, with the first exits of each position found ahead of the walk; earlier loops gave -1653, -1952, -5623 and -6727 ps | `make synth-unit UNIT_TOP=pd_trigger` |
 | Violation record in the trace after the slot | 16 clocks | 18 clocks in the simulator (top_viol_latency) | `make latency` |
 | Inexact events, worst-case stream, k = 32, victim banks of 8, one pair per clock | 0 | 0 of 100,000 pairs in the simulator and in Verilator (topk_worst, checked in every clock against the C model of the ordered buffer) | `make topk-inexact` |
-| Timing of pd_topk alone, k = 64, hot-row pair, 550 MHz, ASAP7 slow corner | no negative slack | +26 ps worst slack after synthesis, 4,513 flip-flops, no layout | `make synth-unit UNIT_TOP=pd_topk_k64` |
+| Timing of pd_topk alone, k = 64, hot-row pair, 550 MHz, ASAP7 slow corner | no negative slack | +26 ps worst slack after synthesis, 4,513 flip-flops (layout below) | `make synth-unit UNIT_TOP=pd_topk_k64` |
 | Timing of pd_codec alone, default build, 550 MHz, ASAP7 slow corner | no negative slack | worst slack -152 ps (ideal clocks, before repair; +28 ps by the synthesis estimate of the layout), from -120 ps before the skid-gap marks | `make synth-unit UNIT_TOP=pd_codec` |
 | Timing of pd_packer alone, default build, 550 MHz, ASAP7 slow corner | no negative slack | +19 ps worst slack (inputs registered by the wrapper) | `make synth-unit UNIT_TOP=pd_packer_default` |
 | Timing of pd_axi_drain alone, default build, 550 MHz, ASAP7 slow corner | no negative slack | +29 ps worst slack (ideal clocks, before repair), 10,415 cells | `make synth-unit UNIT_TOP=pd_axi_drain_default` |
-| Flip-flops and timing of pd_checker alone (both subchannels), default build, ASAP7 slow corner | no negative slack | 105,739 flip-flops and 1,004,316 cells, against 141,911 and 1,139,622 before the tracker kept reduced-width stamps (bank tables 48,384 to 19,456 flip-flops, rank tables 14,286 to 6,286); worst slack -988 ps from drop_i through the tracker (ports under a 30% input delay). After the tracker passed stamps to the rule evaluation and the drop queue became a shift register: 102,283 flip-flops, 871,283 cells, worst slack -949 ps in the refresh tracker's walk over the lanes | `make synth-unit UNIT_TOP=pd_checker` |
+| Flip-flops and timing of pd_checker alone (both subchannels), default build, ASAP7 slow corner | no negative slack | 105,739 flip-flops and 1,004,316 cells, against 141,911 and 1,139,622 before the tracker kept reduced-width stamps (bank tables 48,384 to 19,456 flip-flops, rank tables 14,286 to 6,286); worst slack -988 ps from drop_i through the tracker (ports under a 30% input delay). After the tracker passed stamps to the rule evaluation and the drop queue became a shift register: 102,283 flip-flops, 871,283 cells, worst slack -949 ps in the refresh tracker's walk over the lanes. With the drop queue applying every due drop in its clock: 101,001 flip-flops, worst slack -1090 ps by ideal clocks and -426 ps by the synthesis estimate of the layout, from released_i and lanes_i through the refresh tracker's walk | `make synth-unit UNIT_TOP=pd_checker` |
 | Layout of pd_timebase alone, default build, 550 MHz, ASAP7 WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | 2,070 cells, 2,155 nets all routed, 0 DRC; worst setup slack +128.9 ps (WC) and +710.2 ps (BC), worst hold slack +44.2 ps and +34.6 ps | `make pnr UNITS=pd_timebase` |
 | Layout of pd_axi_drain alone, default build (inputs registered by the wrapper), 550 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 13,951 cells, 14,642 nets all routed, 0 DRC; worst setup slack +107.3 ps (WC) and +689.4 ps (BC), worst hold slack +41.1 ps and +33.7 ps | `make pnr UNITS=pd_axi_drain_default` |
 | Layout of pd_packer alone, default build (inputs registered by the wrapper), 550 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 178,046 cells, 182,206 nets all routed, 0 DRC; worst setup slack +311.3 ps (WC) and +772.0 ps (BC), worst hold slack +60.1 ps and +22.4 ps | `make pnr UNITS=pd_packer_default` |
@@ -130,6 +130,7 @@ The unit testbenches add their own extremes: `tb_checker_min`/`_max`,
 | Routed netlist against its RTL, each unit laid out | proved equal | pd_timebase, pd_axi_drain_default, pd_codec, pd_topk_k64, pd_packer_default and pd_ingress proved equal (from one clock of reset, registers not paired one to one) | `make pnr` |
 | Synthesized netlist from unknown values | every control output known after reset, one test passing | tb_fifo passes on the netlists of its FIFOs of depth 1, 3 and 4 (103, 354 and 516 cells), with the reset checks of push_ready_o, pop_valid_o and count_o from the first clock edge | `make pnr-xcheck` |
 | Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,330,194 cells and 417,774 flip-flops (the AXI drain and the faster tracker included); the clock is missed by 1,165 ps by the synthesis estimate of the layout, on the sequencer loop. Worst path into each unit by ideal clocks before repair: sequencer -2,196 ps, tracker -1,187 ps (refresh bounds), codec -1,086 ps, hot-row table -1,071 ps, trace buffer -823 ps and AXI drain -802 ps (both from the packer's line position), packer -611 ps, ingress -282 ps, registers -263 ps, time base +52 ps. The first run, without the drain, missed by 1,143 ps (tracker -1,398 ps) | `make synth` |
+| Formal proofs at small sizes (`doc/test_plan.rst`, Formal proofs) | every proof complete or to its stated depth | 12 checks pass: pd_fifo, the merge pair and the AXI drain's limits proved complete, the AXI W beats to 20 clocks and the ingress to 5 clocks, with random runs of each harness in the simulator | `make formal` |
 | Lines and branch points of `rtl/` hit by the Verilator tests of `make test`, and hits on every cover point | 90%, 90%, every point hit | not measured over a full `make test` at this revision (known issue coverage:unmeasured) | `make coverage` |
 | CI time, clean clone | half an hour with coverage and formal | about 44 minutes before coverage and formal were added (lint 248 s, elab 117 s, test 2,025 s, mutants 84 s); the run with them did not complete on the loaded machine (known issue ci:time) | `bash .ci/run` |
 
