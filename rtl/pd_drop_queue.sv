@@ -20,12 +20,14 @@ module pd_drop_queue #(
   localparam int unsigned Lanes     = pd_pkg::NumLanes;
   localparam int unsigned Ranks     = Cfg.NumRanks;
   localparam int unsigned FillWidth = $clog2(Depth + 1);
+  localparam int unsigned PhaseBits = $clog2(pd_pkg::PhasesPerClock);
 
   typedef logic [OrderWidth-1:0] order_t;
 
   typedef struct packed {
-    logic [Ranks-1:0] ranks;
-    order_t           first;
+    logic [Ranks-1:0]              ranks;
+    pd_pkg::pd_phase_t [Ranks-1:0] first_phase;
+    order_t                        first;
   } entry_t;
 
   // Queued drops and the spans below lie covered a few clocks of the lanes and
@@ -34,6 +36,13 @@ module pd_drop_queue #(
     order_t diff;
     diff = a - b;
     return !diff[OrderWidth-1];
+  endfunction
+
+  // A drop is applied as a whole at its first command, but each rank's part is
+  // placed against the rank's deadline at that rank's own first command. No
+  // kept command lies between the two, so both sit before the same lane.
+  function automatic order_t rank_first(logic [OrderWidth-1:PhaseBits] tap_clock, pd_pkg::pd_phase_t phase);
+    return {tap_clock, phase};
   endfunction
 
   // position of the first lane younger than a drop; no lane shares its CK
@@ -85,8 +94,9 @@ module pd_drop_queue #(
       earlier      = apply[d];
       entry_pos[d] = place(entry_q[d].first);
       for (int unsigned r = 0; r < Ranks; r++) begin
-        entry_late[d][r] = entry_q[d].first != order_t'(deadline_i[r]) &&
-                           not_before(entry_q[d].first, order_t'(deadline_i[r]));
+        order_t rank_time;
+        rank_time        = rank_first(entry_q[d].first[OrderWidth-1:PhaseBits], entry_q[d].first_phase[r]);
+        entry_late[d][r] = rank_time != order_t'(deadline_i[r]) && not_before(rank_time, order_t'(deadline_i[r]));
       end
     end
   end
@@ -169,8 +179,9 @@ module pd_drop_queue #(
           end
         end
         if (incoming && !overflow && int'(count_q) - int'(pops) == int'(i)) begin
-          next.ranks = drop_i.ranks[Ranks-1:0];
-          next.first = order_t'(drop_i.first_itime);
+          next.ranks       = drop_i.ranks[Ranks-1:0];
+          next.first_phase = drop_i.first_phase[Ranks-1:0];
+          next.first       = order_t'(drop_i.first_itime);
         end
         entry_q[i] <= next;
       end
@@ -194,7 +205,7 @@ module pd_drop_queue #(
           end else begin
             span_valid_q[r] <= 1'b1;
             span_open_q[r]  <= 1'b0;
-            span_first_q[r] <= order_t'(drop_i.first_itime);
+            span_first_q[r] <= rank_first(drop_i.first_itime[OrderWidth-1:PhaseBits], drop_i.first_phase[r]);
           end
           span_last_q[r] <= order_t'(drop_i.last_itime);
         end else if (span_end[r]) begin

@@ -352,6 +352,9 @@ module pd_ingress_skid #(
     drop_d.count = arrival_count_q - kept;
     for (int index = 0; index < Phases; index++) begin
       if (ArrivalCountWidth'(index) >= kept && ArrivalCountWidth'(index) < arrival_count_q) begin
+        if (!drop_d.ranks[arrival_entry[index].command.rank]) begin
+          drop_d.first_phase[arrival_entry[index].command.rank] = arrival_q[index].phase;
+        end
         drop_d.ranks[arrival_entry[index].command.rank] = 1'b1;
       end
     end
@@ -467,6 +470,18 @@ module pd_ingress_skid #(
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         lanes_q[lane].valid |-> lanes_q[lane].itime > lanes_q[lane-1].itime);
     end
+  end
+
+  // the checker rebuilds each rank's first drop from its phase and first_itime
+  ap_drop_one_clock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drop_q.valid |-> drop_q.first_itime[ITimeWidth-1:PhaseBits] == drop_q.last_itime[ITimeWidth-1:PhaseBits]);
+
+  for (genvar rank = 0; rank < MaxRanks; rank++) begin : g_drop_rank_checks
+    ap_drop_phase_in_span :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drop_q.ranks[rank] |-> drop_q.first_phase[rank] >= pd_phase_t'(drop_q.first_itime) &&
+        drop_q.first_phase[rank] <= pd_phase_t'(drop_q.last_itime));
   end
 `endif
 

@@ -315,6 +315,8 @@ package pd_pkg;
     logic      valid;
     logic [3:0] count;
     logic [MaxRanks-1:0] ranks;
+    // each rank's first drop, within the one tap clock of the drops
+    pd_phase_t [MaxRanks-1:0] first_phase;
     pd_itime_t first_itime;
     pd_ts_t    first_ts;
     pd_itime_t last_itime;

@@ -545,7 +545,7 @@ module pd_trace_fifo #(
   // fields that the skid reports for the tracker, and the gap's fixed fields
   logic unused;
   assign unused = ^{drop_i.ranks, drop_i.last_itime, drop_i.last_ts[TsMaxWidth-1:RawTsWidth], popped.spare, trace_gap_rec.valid, trace_gap_rec.cls,
-                    trace_gap_rec.subch, trace_gap_rec.len, trace_gap_rec.data[255:GapBytes*8]};
+                    drop_i.first_phase, trace_gap_rec.subch, trace_gap_rec.len, trace_gap_rec.data[255:GapBytes*8]};
 
 `ifndef SYNTHESIS
   ap_fifo_behind_head :

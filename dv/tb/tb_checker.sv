@@ -265,7 +265,10 @@ module tb_checker #(
             drop_next[s].first_ts = pd_ts_t'(entry.ts);
           end
           drop_next[s].count++;
-          if (!drop_next[s].ranks[entry.slot.rank]) drop_first[s][entry.slot.rank] = entry.itime;
+          if (!drop_next[s].ranks[entry.slot.rank]) begin
+            drop_first[s][entry.slot.rank] = entry.itime;
+            drop_next[s].first_phase[entry.slot.rank] = pd_phase_t'(p);
+          end
           drop_last[s][entry.slot.rank] = entry.itime;
           drop_next[s].ranks[entry.slot.rank] = 1'b1;
           drop_next[s].last_itime = pd_itime_t'(entry.itime);

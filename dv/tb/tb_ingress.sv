@@ -180,6 +180,10 @@ module tb_ingress #(
           end
           exp_drop[subch].valid = 1'b1;
           exp_drop[subch].count = exp_drop[subch].count + 1'b1;
+          if (!exp_drop[subch].ranks[sampled_before[subch][index].rank]) begin
+            exp_drop[subch].first_phase[sampled_before[subch][index].rank] =
+                pd_phase_t'(sampled_before[subch][index].itime);
+          end
           exp_drop[subch].ranks[sampled_before[subch][index].rank] = 1'b1;
           exp_drop[subch].last_itime = sampled_before[subch][index].itime;
           exp_drop[subch].last_ts = sampled_before[subch][index].ts;
