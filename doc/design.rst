@@ -70,6 +70,7 @@ pd_lane_t      one command on a record lane: tap fields, internal time ``itime``
 pd_lanes_t     the five lanes of one subchannel in one clock, oldest in lane 0,
                valid lanes packed from lane 0
 pd_drop_t      skid-buffer losses of one subchannel in one clock, with the ranks hit
+               and the phase of each rank's first dropped command
 pd_crec_t      a record of a subchannel's command stream, up to 16 bytes
 pd_rec_t       a record of any kind, up to 32 bytes
 pd_line_t      one 512-bit trace line
@@ -114,12 +115,18 @@ pd_bank_tracker and pd_timing_checker
   positions (0 to 5, where 5 is the end of the clock) before which a drop of
   the rank falls. A drop that is later than the rank's refresh deadline is
   marked apart, so a debt rise between the same two lanes is taken first.
+  The drops of one clock all come from one tap clock, and the skid buffer
+  reports the phase of each rank's first dropped command with them. A drop
+  that hits several ranks is therefore compared with each rank's deadline at
+  that rank's own command, while its lane position is taken from the first
+  dropped command, because no kept command lies between the two.
   ``pd_drop_queue`` holds the drops of eight clocks in a shift register and
   applies in one clock every drop that ``released`` has reached, so a backlog
   that the skid buffer releases at once is placed exactly. A drop that finds
   the queue full goes to a span per rank, its first and last drop time, and
-  the span marks every lane position from the first to the last. Queued
-  drops and spans keep the low 16 bits of their times.
+  the span marks every lane position from the first to the last. A span
+  starts at the rank's own first dropped command. Queued drops and spans keep
+  the low 16 bits of their times.
 
   The refresh tracker keeps each rank's two debt bounds in offset form: the
   low bound as its height above minus ``REF_PULLIN`` and the high bound as its
