@@ -157,8 +157,8 @@ Code review
    * - 23
      - A skid drop of a rank and a debt rise of that rank that fell between the same two lanes were taken drop first, also when the drop was later, so the postponement report at the rise was lost.
      - Medium
-     - The drop queue compares each drop's time with the rank's refresh deadline and marks a later drop apart in the barrier, so a rise whose deadline is earlier than the drop is taken first.
-     - No listed test yet (known issue check:drop-rise-order). The case passed in the simulator on a copy of tb_checker with a scripted drop one CK after a rise.
+     - The drop queue compares each drop's time with the rank's refresh deadline and marks a later drop apart in the barrier, so a rise whose deadline is earlier than the drop is taken first. A drop of several ranks in one clock carries the phase of each rank's first dropped command, and each rank's part is compared at that command.
+     - checker_drop_rise, checker_drop_rise_ranks, checker_drop_at_rise
    * - 24
      - With both refresh limits written from 0 to 4 after the debt bounds had met, every REF_PULLIN and REF_POSTPONE margin came out 4 high and the reports at measured 5 never came. The checker kept the bounds relative to the limits, so a write moved them.
      - High

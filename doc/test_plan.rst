@@ -140,7 +140,7 @@ The test names are those of the list files.
      - CI
    * - The same with a drop of the other rank earlier in the clock, ahead of the rise
      - checker_drop_rise_ranks
-     - CI, listed as a known issue (a drop of several ranks is placed at its first command)
+     - CI
    * - The same drop at the rise's own CK, placed ahead of the rise: no report
      - checker_drop_at_rise
      - CI
