@@ -34,7 +34,7 @@ ASAP7.
 | --- | --- |
 | Capture of every issued command, 1 to 8 subchannels, CK-phase timestamps, system-time loads | built |
 | Five record lanes per subchannel behind a 32-entry skid buffer, counted gap records | built |
-| Bank state tracker and timing checker, 43 rules, one record per violating pair | built; an overflow of the skid-drop queue makes more state unknown than the specification allows (see known issues) |
+| Bank state tracker and timing checker, 43 rules, one record per violating pair | built |
 | Per-rule violation counters and minimum margins | built |
 | Raw 96-bit trace records, sync record every 4 KiB, time-ordered merge | built |
 | On-chip ring, stop and trigger modes, pre-trigger depth, APB line readout | built |
