@@ -1604,6 +1604,25 @@ module tb_top #(
     trig_check_on = 1'b1;
   endtask
 
+  // one sequencer record of the trace against the model's next
+  task automatic trig_match_record(input longint unsigned field_a, input longint unsigned ts, inout int matched);
+    trig_rec_t expect_rec;
+    if (trig_expected.size() == 0) begin
+      check(1'b0, $sformatf("trigger record source %0d state %0d branch %0d ts 0x%0h not in the model",
+                            field_a[7:0], field_a[15:8], field_a[23:16], ts));
+      return;
+    end
+    expect_rec = trig_expected.pop_front();
+    check(field_a[7:0] == 8'(expect_rec.source) && field_a[15:8] == 8'(expect_rec.state) &&
+            field_a[23:16] == 8'(expect_rec.branch) && field_a[31:24] == 8'(expect_rec.target) &&
+            field_a[39:32] == 8'(expect_rec.where) && ts == expect_rec.ts,
+          $sformatf("trigger record: source %0d state %0d branch %0d target %0d where 0x%0h ts 0x%0h, model %0d %0d %0d %0d 0x%0h 0x%0h (tap clock %0d)",
+                    field_a[7:0], field_a[15:8], field_a[23:16], field_a[31:24], field_a[39:32], ts,
+                    expect_rec.source, expect_rec.state, expect_rec.branch, expect_rec.target, expect_rec.where,
+                    expect_rec.ts, expect_rec.tap_clock));
+    matched++;
+  endtask
+
   // sequencer records of the monitored trace against the model's, in order
   task automatic trig_compare_records();
     int kind;
@@ -1617,23 +1636,7 @@ module tb_top #(
     int matched;
     matched = 0;
     while (pd_dpi_dec_pop(mon_dec, kind, subch, index, line, ts, field_a, field_b, field_c) != 0) begin
-      if (kind == KindTrigger && field_a[7:0] != 0) begin
-        trig_rec_t expect_rec;
-        if (trig_expected.size() == 0) begin
-          check(1'b0, $sformatf("trigger record source %0d state %0d branch %0d ts 0x%0h not in the model",
-                                field_a[7:0], field_a[15:8], field_a[23:16], ts));
-          continue;
-        end
-        expect_rec = trig_expected.pop_front();
-        check(field_a[7:0] == 8'(expect_rec.source) && field_a[15:8] == 8'(expect_rec.state) &&
-                field_a[23:16] == 8'(expect_rec.branch) && field_a[31:24] == 8'(expect_rec.target) &&
-                field_a[39:32] == 8'(expect_rec.where) && ts == expect_rec.ts,
-              $sformatf("trigger record: source %0d state %0d branch %0d target %0d where 0x%0h ts 0x%0h, model %0d %0d %0d %0d 0x%0h 0x%0h (tap clock %0d)",
-                        field_a[7:0], field_a[15:8], field_a[23:16], field_a[31:24], field_a[39:32], ts,
-                        expect_rec.source, expect_rec.state, expect_rec.branch, expect_rec.target, expect_rec.where,
-                        expect_rec.ts, expect_rec.tap_clock));
-        matched++;
-      end
+      if (kind == KindTrigger && field_a[7:0] != 0) trig_match_record(field_a, ts, matched);
     end
     check(trig_expected.size() == 0, $sformatf("%0d trigger records of the model missing from the trace",
                                                trig_expected.size()));
@@ -2372,20 +2375,8 @@ module tb_top #(
           sw_seen = 1'b1;
           after_sw = 1'b1;
         end
-      end else if (trig_expected.size() == 0) begin
-        check(1'b0, $sformatf("trigger record source %0d state %0d branch %0d ts 0x%0h not in the model",
-                              field_a[7:0], field_a[15:8], field_a[23:16], ts));
       end else begin
-        trig_rec_t expect_rec;
-        expect_rec = trig_expected.pop_front();
-        check(field_a[7:0] == 8'(expect_rec.source) && field_a[15:8] == 8'(expect_rec.state) &&
-                field_a[23:16] == 8'(expect_rec.branch) && field_a[31:24] == 8'(expect_rec.target) &&
-                field_a[39:32] == 8'(expect_rec.where) && ts == expect_rec.ts,
-              $sformatf("trigger record: source %0d state %0d branch %0d target %0d where 0x%0h ts 0x%0h, model %0d %0d %0d %0d 0x%0h 0x%0h (tap clock %0d)",
-                        field_a[7:0], field_a[15:8], field_a[23:16], field_a[31:24], field_a[39:32], ts,
-                        expect_rec.source, expect_rec.state, expect_rec.branch, expect_rec.target, expect_rec.where,
-                        expect_rec.ts, expect_rec.tap_clock));
-        matched++;
+        trig_match_record(field_a, ts, matched);
       end
     end
     check(first_seen, "no trigger record of source 0 or 1 in the monitored trace");
