@@ -30,7 +30,7 @@ module pd_drop_queue #(
     order_t                        first;
   } entry_t;
 
-  // Queued drops and the spans below lie covered a few clocks of the lanes and
+  // Queued drops and the spans below lie within a few clocks of the lanes and
   // of `released`, so their times are kept and compared in the low bits.
   function automatic logic not_before(order_t a, order_t b);
     order_t diff;
