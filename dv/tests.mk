@@ -36,8 +36,10 @@ VERILATOR_COVERAGE_FLAGS ?= --coverage-line --coverage-user dv/coverage/coverage
 VERILATOR_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
 # Verilating tb_top took 321 CPU seconds, 220 of them in the gate pass, and
 # line coverage added 160 in the statement reorder pass. Both passes are
-# skipped for the tops below, which brought it to 88 seconds with coverage.
-VERILATOR_QUICK_TOPS ?= tb_top
+# skipped for the tops below, which brought it to 88 seconds with coverage,
+# and tb_checker from 219 to 52 seconds. The maximum checker build keeps both
+# passes, because its tests have not been run without them.
+VERILATOR_QUICK_TOPS ?= tb_top tb_checker tb_checker_min tb_top_checker
 VERILATOR_QUICK_FLAGS := -fno-gate -fno-reorder
 VERILATOR_RUN_FLAGS  := +verilator+rand+reset+2
 VERILATOR_ERROR_LINES := ^%(Error|Fatal)
