@@ -12,7 +12,7 @@ TEST_TOOLS    ?= verilator sim
 # about half an hour, so they are left out of the default run; set
 # SIM_ONLY_TOPS empty to run them in Verilator too.
 SIM_ONLY_TOPS ?= tb_top_min tb_top_max tb_top_ts64 tb_top_axi128 \
-  tb_top_no_codec tb_top_no_checker tb_top_no_stats tb_top_no_axi
+  tb_top_no_codec tb_top_no_checker tb_top_no_stats tb_top_no_axi tb_checker_max
 test_tools = $(if $(filter $($(1).top),$(SIM_ONLY_TOPS)),$(filter sim,$(TEST_TOOLS)),$(TEST_TOOLS))
 
 # Verilator builds. The maximum build of the top level takes 4 GB to
@@ -37,8 +37,7 @@ VERILATOR_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
 # Verilating tb_top took 321 CPU seconds, 220 of them in the gate pass, and
 # line coverage added 160 in the statement reorder pass. Both passes are
 # skipped for the tops below, which brought it to 88 seconds with coverage,
-# and tb_checker from 219 to 52 seconds. The maximum checker build keeps both
-# passes, because its tests have not been run without them.
+# and tb_checker from 219 to 52 seconds.
 VERILATOR_QUICK_TOPS ?= tb_top tb_checker tb_checker_min tb_top_checker
 VERILATOR_QUICK_FLAGS := -fno-gate -fno-reorder
 VERILATOR_RUN_FLAGS  := +verilator+rand+reset+2
