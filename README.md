@@ -131,8 +131,8 @@ The unit testbenches add their own extremes: `tb_checker_min`/`_max`,
 | Synthesized netlist from unknown values | every control output known after reset, one test passing | tb_fifo passes on the netlists of its FIFOs of depth 1, 3 and 4 (103, 354 and 516 cells), with the reset checks of push_ready_o, pop_valid_o and count_o from the first clock edge | `make pnr-xcheck` |
 | Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,330,194 cells and 417,774 flip-flops (the AXI drain and the faster tracker included); the clock is missed by 1,165 ps by the synthesis estimate of the layout, on the sequencer loop. Worst path into each unit by ideal clocks before repair: sequencer -2,196 ps, tracker -1,187 ps (refresh bounds), codec -1,086 ps, hot-row table -1,071 ps, trace buffer -823 ps and AXI drain -802 ps (both from the packer's line position), packer -611 ps, ingress -282 ps, registers -263 ps, time base +52 ps. The first run, without the drain, missed by 1,143 ps (tracker -1,398 ps) | `make synth` |
 | Formal proofs at small sizes (`doc/test_plan.rst`, Formal proofs) | every proof complete or to its stated depth | 12 checks pass: pd_fifo, the merge pair and the AXI drain's limits proved complete, the AXI W beats to 20 clocks and the ingress to 5 clocks, with random runs of each harness in the simulator | `make formal` |
-| Lines and branch points of `rtl/` hit by the Verilator tests of `make test`, and hits on every cover point | 90%, 90%, every point hit | not measured over a full `make test` at this revision (known issue coverage:unmeasured) | `make coverage` |
-| CI time, clean clone | half an hour with coverage and formal | about 44 minutes before coverage and formal were added (lint 248 s, elab 117 s, test 2,025 s, mutants 84 s); the run with them did not complete on the loaded machine (known issue ci:time) | `bash .ci/run` |
+| Lines and branch points of `rtl/` hit by the Verilator tests of `make test`, and hits on every cover point | 90%, 90%, every point hit | 5,660 of 5,775 lines (98.0%) and 1,764 of 1,839 branch points (95.9%) over 172 Verilator runs, no exclusion; 40 of 41 cover points hit, cp_viol_late not (known issue), in a clean-clone CI run of an earlier revision in which the maximum checker build still ran in Verilator | `make coverage` |
+| CI time, clean clone | half an hour with coverage and formal | about 69 minutes, every stage passing (test 3,972 s, coverage 7 s, mutants 161 s; lint 1,698 s, elab 610 s and formal 66 s beside the test stage), on an earlier revision whose test stage waited on the maximum checker build; the later changes to the Verilator builds were not measured in a full run (known issue ci:time) | `bash .ci/run` |
 
 The unit and top-level tests, their state and the review findings they cover
 are listed in `doc/test_plan.rst` and `doc/design_review.rst`.
