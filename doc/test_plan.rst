@@ -14,10 +14,11 @@ programmed minimum spacings and injects violations. A monitor on the packer's
 closed lines feeds the decoder, so runs longer than the ring are checked whole.
 Every test is listed in ``dv/tests/*.list`` and runs on a fixed seed with
 assertions on. ``make test``, which CI runs, takes each test through the
-simulator and Verilator, except the tests of the minimum, maximum and 64-bit
-top builds (``tb_top_min``, ``tb_top_max`` and ``tb_top_ts64``), which run in
-the simulator alone because each of their Verilator models is another full
-compile of the top-level testbench. Long runs are listed in
+simulator and Verilator, except the tests of the tops in ``SIM_ONLY_TOPS``
+(``dv/tests.mk``), which run in the simulator alone: the other top builds,
+because each of their Verilator models is another full compile of the
+top-level testbench, and the maximum checker build, whose model takes longer
+to build than the rest of the test stage. Long runs are listed in
 ``dv/tests/long/`` and run outside CI.
 
 Invariants
