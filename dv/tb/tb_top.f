@@ -3,6 +3,7 @@ dv/tb/pd_tb_pkg.sv
 dv/tb/pd_checker_model_pkg.sv
 dv/tb/pd_host_sched.sv
 dv/tb/tb_axi_mem.sv
++incdir+dv/tb
 dv/tb/tb_top.sv
 dv/tb/pd_tb_builds.sv
 -f dv/tb/pd_cover.f
