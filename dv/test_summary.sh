@@ -1,7 +1,8 @@
 #!/bin/sh
-# usage: TEST_TOOLS="verilator sim" SIM_ONLY="TEST..." VERILATOR_BUILDS="DIR..." \
+# usage: TEST_RUNS="TEST:TOOL[+TOOL]..." VERILATOR_BUILDS="DIR..." \
 #   test_summary.sh RESULT_DIR KNOWN_ISSUES TEST...
-# Tests named in SIM_ONLY are judged by the event simulator alone.
+# Each test is judged by the simulators that TEST_RUNS gives it (sim or
+# verilator), and passes when every one of its runs passed.
 # Prints a line for each Verilator build and each test, with their wall
 # times, and the totals. Exits 1 when a test that is not a known issue
 # failed, or when there was no test to run.
@@ -34,8 +35,13 @@ for build in ${VERILATOR_BUILDS:-}; do
   echo "build $(basename "$build"): $(result_of "$build/build.result")${times:+ ($times)}"
 done
 
-tools=${TEST_TOOLS:-verilator sim}
-[ -n "$tools" ] || { echo "TEST_TOOLS names no simulator"; exit 1; }
+tools_of() {
+  for run in ${TEST_RUNS:-}; do
+    case $run in
+      "$1:"*) echo "${run#*:}" | tr + ' '; return ;;
+    esac
+  done
+}
 
 passed=0
 failed=0
@@ -44,16 +50,8 @@ for test in "$@"; do
   simulator="not run"
   verilator="not run"
   all=PASS
-  test_tools=$tools
-  case " ${SIM_ONLY:-} " in
-    *" $test "*)
-      test_tools=sim
-      case " $tools " in
-        *" sim "*) ;;
-        *) all=FAIL ;;
-      esac
-      ;;
-  esac
+  test_tools=$(tools_of "$test")
+  [ -n "$test_tools" ] || all=FAIL
   case " $test_tools " in
     *" sim "*)
       simulator=$(result_of "$results/$test/sim.result")

@@ -3,14 +3,18 @@
 # and # starts a comment. The seed must be above zero, because a seed of
 # zero makes Verilator draw its own.
 #
+# Each test runs in one simulator of tools: Verilator, whose runs give the
+# coverage, or the event simulator for a top in sim_only, whose Verilator
+# model is not built by default. Either takes the other when tools lacks
+# it. With both set, every test runs in every simulator of tools.
+#
 # Verilator builds are ordered by the number of tests that run on them,
 # largest first, because the testbench with the most tests is also the one
 # whose model takes longest to compile. Each build waits for the one that
 # came slots builds before it, so that no more than slots run at once. Only
-# builds that are run (tools holds verilator and the top is not in
-# sim_only) are chained: a build in the chain is made even when no test
-# asks for it. The first of them is marked, so that it can compile with more
-# jobs. TESTS lists the tests of the larger builds first.
+# builds that a test runs on in Verilator are chained. The first of them is
+# marked, so that it can compile with more jobs. TESTS lists the tests of the
+# larger builds first.
 
 function fail(message) {
   printf "%s:%d: %s\n", FILENAME, FNR, message > "/dev/stderr"
@@ -22,6 +26,10 @@ BEGIN {
   for (i in tool_list) {
     if (tool_list[i] == "verilator") {
       verilator = 1
+    } else if (tool_list[i] == "sim") {
+      simulator = 1
+    } else {
+      fail("unknown simulator " tool_list[i] " in TEST_TOOLS")
     }
   }
   split(sim_only, sim_only_list)
@@ -75,12 +83,23 @@ $4 !~ /^[0-9]+$/ || $4 + 0 == 0 {
   print $1 ".seed := " $4
   print $1 ".args :=" args
   print $1 ".build := " key
+  if (both) {
+    runs = tools
+  } else if (($2 in is_sim_only && simulator) || !verilator) {
+    runs = "sim"
+  } else {
+    runs = "verilator"
+  }
+  print $1 ".tools := " runs
+  in_verilator = runs ~ /verilator/
   if (!(key in uses)) {
     keys[++build_count] = key
     print "BUILD_KEYS += " key
     print "build." key ".top := " $2
     print "build." key ".flist := " $3
-    run[key] = verilator && !($2 in is_sim_only)
+  }
+  if (in_verilator) {
+    run[key] = 1
   }
   uses[key]++
 }

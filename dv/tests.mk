@@ -1,19 +1,25 @@
 TEST_DIR      := $(BUILD)/test
+empty         :=
+space         := $(empty) $(empty)
 VERILATOR_DIR := $(BUILD)/verilator
 TEST_LISTS    ?= $(filter-out dv/tests/known_issues.list,$(sort $(wildcard dv/tests/*.list)))
 KNOWN_ISSUES  ?= dv/tests/known_issues.list
 TEST_TIMEOUT  ?= 1200
 BUILD_TIMEOUT ?= 3600
-# the simulators that run each test; a test passes when every one of them passes
+# The simulators that may run a test. Each test runs in one of them: in
+# Verilator, whose runs give the coverage, or in the event simulator for the
+# tops of SIM_ONLY_TOPS. TEST_BOTH=1 runs each test in every simulator of
+# TEST_TOOLS, and a test then passes when every run passes.
 TEST_TOOLS    ?= verilator sim
+TEST_BOTH     ?=
 
-# Tests of these tops run in the event simulator alone. Each of their
-# Verilator models compiles the whole top-level testbench again, which takes
-# about half an hour, so they are left out of the default run; set
-# SIM_ONLY_TOPS empty to run them in Verilator too.
-SIM_ONLY_TOPS ?= tb_top_min tb_top_max tb_top_ts64 tb_top_axi128 \
-  tb_top_no_codec tb_top_no_checker tb_top_no_stats tb_top_no_axi tb_checker_max
-test_tools = $(if $(filter $($(1).top),$(SIM_ONLY_TOPS)),$(filter sim,$(TEST_TOOLS)),$(TEST_TOOLS))
+# Tests of these tops run in the event simulator. Each of their Verilator
+# models compiles the whole top-level testbench again, which takes about
+# half an hour, and the maximum checker build's model took over 20 minutes
+# to verilate with line coverage. make test-both builds them too.
+SIM_ONLY_TOPS ?= tb_top_min tb_top_max tb_top_ts64 tb_top_axi128 tb_top_buf64 \
+  tb_top_no_codec tb_top_no_checker tb_top_no_stats tb_top_no_axi tb_checker_max tb_trigger
+test_tools = $($(1).tools)
 
 # Verilator builds. The maximum build of the top level takes 4 GB to
 # verilate and 25 CPU minutes to compile, so the model is written in small
@@ -73,7 +79,7 @@ test:
 	@mkdir -p $(TEST_DIR)
 	@rm -f $(TEST_DIR)/verilator.tests
 	@awk -v slots=$(VERILATOR_SLOTS) -v tools='$(TEST_TOOLS)' -v sim_only='$(SIM_ONLY_TOPS)' \
-	  -f dv/testlist.awk /dev/null $(TEST_LISTS) > $(TEST_DIR)/tests.mk
+	  -v both='$(TEST_BOTH)' -f dv/testlist.awk /dev/null $(TEST_LISTS) > $(TEST_DIR)/tests.mk
 	@$(MAKE) --no-print-directory -j$(JOBS) TEST_RUN=1 test-summary
 
 ifeq ($(TEST_RUN),1)
@@ -87,8 +93,7 @@ test-summary: $(RUN_BUILDS:%=$(VERILATOR_DIR)/%/build.result) \
   $(foreach test,$(TESTS),$(foreach tool,$(call test_tools,$(test)),$(TEST_DIR)/$(test)/$(tool).result))
 	@printf '%s\n' $(foreach test,$(TESTS),$(if $(filter verilator,$(call test_tools,$(test))),$(test))) \
 	  > $(TEST_DIR)/verilator.tests
-	@TEST_TOOLS='$(TEST_TOOLS)' \
-	SIM_ONLY='$(foreach test,$(TESTS),$(if $(filter $($(test).top),$(SIM_ONLY_TOPS)),$(test)))' \
+	@TEST_RUNS='$(foreach test,$(TESTS),$(test):$(subst $(space),+,$(strip $(call test_tools,$(test)))))' \
 	VERILATOR_BUILDS='$(RUN_BUILDS:%=$(VERILATOR_DIR)/%)' \
 	sh dv/test_summary.sh $(TEST_DIR) '$(KNOWN_ISSUES)' $(TESTS)
 
@@ -191,6 +196,10 @@ latency:
 	if [ $$status -ne 0 ]; then cat $(BUILD)/latency.out; exit $$status; fi; \
 	test $$figure -le $(LATENCY_LIMIT)
 
+# every test in both simulators, the tops of SIM_ONLY_TOPS included
+test-both:
+	@$(MAKE) --no-print-directory test TEST_BOTH=1 TEST_TOOLS='verilator sim' SIM_ONLY_TOPS=
+
 FORCE:
 
-.PHONY: test test-summary latency FORCE
+.PHONY: test test-both test-summary latency FORCE
