@@ -164,7 +164,7 @@ topk-inexact:
 
 # trigger-out latency, as printed by the sequencer's bring-up test
 trig-latency:
-	@$(MAKE) --no-print-directory test TEST_LISTS=dv/tests/long/trigger.list TEST_TOOLS=sim
+	@$(MAKE) --no-print-directory test TEST_LISTS=dv/tests/trigger.list TEST_TOOLS=sim
 	@grep -h "trigger latency" $(TEST_DIR)/trig_bringup/sim.log
 
 # C reference models

@@ -90,3 +90,17 @@ module tb_top_no_axi;
     .Cfg(build_cfg())
   ) tb ();
 endmodule
+
+// default build with the smallest buffer, for short runs that fill or wrap it
+module tb_top_buf64;
+  function automatic pd_pkg::pd_cfg_t small_buffer_cfg();
+    pd_pkg::pd_cfg_t cfg;
+    cfg = pd_pkg::PdDefaultCfg;
+    cfg.BufferKiB = 64;
+    return cfg;
+  endfunction
+
+  tb_top #(
+    .Cfg(small_buffer_cfg())
+  ) tb ();
+endmodule
