@@ -13,13 +13,16 @@ scheduler model (``dv/tb/pd_host_sched.sv``) that issues legal commands at the
 programmed minimum spacings and injects violations. A monitor on the packer's
 closed lines feeds the decoder, so runs longer than the ring are checked whole.
 Every test is listed in ``dv/tests/*.list`` and runs on a fixed seed with
-assertions on. ``make test``, which CI runs, takes each test through the
-simulator and Verilator, except the tests of the tops in ``SIM_ONLY_TOPS``
-(``dv/tests.mk``), which run in the simulator alone: the other top builds,
+assertions on. ``make test``, which CI runs, takes each test through one
+simulator. Tests of the tops in ``SIM_ONLY_TOPS`` (``dv/tests.mk``) run in the
+event simulator: the top builds other than ``tb_top`` and ``tb_top_checker``,
 because each of their Verilator models is another full compile of the
 top-level testbench, and the maximum checker build, whose model takes longer
-to build than the rest of the test stage. Long runs are listed in
-``dv/tests/long/`` and run outside CI.
+to build than the rest of the test stage. Every other test runs in Verilator,
+whose runs give the coverage, on one model for each top and file list.
+``make test-both`` runs every test in both simulators, those tops included,
+and is not part of CI. Long runs are listed in ``dv/tests/long/`` and run
+outside CI, each with a shorter form in CI (section Long runs).
 
 Invariants
 ----------
@@ -64,14 +67,15 @@ The test names are those of the list files.
      - top_time_load
      - CI
    * - Ring wrap, stop when full, trigger with pre-trigger depth
-     - top_ring_wrap, top_stop_full, top_trigger, buffer_trigger_1, buffer_settle_1
-     - CI
+     - top_min_ring_wrap, top_min_stop_full, top_min_trigger, top_buf64_codec_*, buffer_trigger_1, buffer_settle_1;
+       top_ring_wrap, top_stop_full, top_trigger on the 256 KiB buffer
+     - CI, simulator for the top-level tests; the 256 KiB forms in dv/tests/long
    * - Software trigger on the last phase slot of a clock while the ring wraps
-     - top_trigger
-     - CI
+     - top_min_trigger, top_buf64_codec_trigger; top_trigger
+     - CI, simulator; top_trigger in dv/tests/long
    * - APB readout of a frozen buffer decoded from its oldest block
-     - top_trigger, top_ring_wrap
-     - CI
+     - top_min_trigger, top_min_ring_wrap; top_trigger, top_ring_wrap
+     - CI, simulator; the 256 KiB forms in dv/tests/long
    * - Reset in mid-traffic, then an APB access and a command in the first clock
      - top_reset_mid, regs_default_1
      - CI
@@ -161,8 +165,8 @@ The test names are those of the list files.
      - checker_top_rules, checker_top_legal, top_checker_parse
      - CI
    * - 1,000,000 commands at minimum spacing, no loss
-     - top_stress_legal, top_stress_peak
-     - dv/tests/long, not run in CI
+     - top_stress_legal, top_stress_peak; top_stress_legal_short, top_stress_peak_short
+     - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI
    * - 1,000,000 commands at minimum spacing through the checker, no report
      - checker_soak_long
      - dv/tests/long, not run in CI. ``make test TEST_LISTS=dv/tests/long/checker_soak.list
@@ -204,13 +208,13 @@ The test names are those of the list files.
      - CI
    * - Violation events as conditions, four and five violations of one subchannel in one clock with and without a command ahead of them, and lost trigger records
      - top_trig_directed, top_trig_latency, top_trig_random_1, top_trig_random_2, trig_bringup
-     - CI, trig_bringup by make trig-latency
+     - CI, trig_bringup in the simulator
    * - trig_i as a condition and trig_o against the model in every clock
      - every top_trig test
      - CI
    * - Trigger-out latency of a comparator, a violation condition and trig_i, target 10 clocks
      - top_trig_latency, make trig-latency (trig_bringup)
-     - CI for top_trig_latency, make trig-latency measures 7 clocks for each
+     - CI, make trig-latency measures 7 clocks for each
    * - Random sequencer programs on random traffic against the model, with violation conditions on the timing model's events
      - top_trig_random_1, top_trig_random_2
      - CI
@@ -284,8 +288,8 @@ The test names are those of the list files.
      - test_codec_model (make cmodel-test)
      - CI
    * - Every top-level case above with the codec on, the sync record's codec context against the decoded state, CODEC_CMDS and CODEC_BYTES against the decoded records
-     - top_codec_* (random, same phase, bursts, overload, 48-bit and 64-bit wrap, time loads, ring wrap, stop when full, trigger, reset in mid-traffic, legal)
-     - CI
+     - top_codec_* (random, same phase, bursts, overload, 48-bit and 64-bit wrap, time loads, reset in mid-traffic, legal), top_buf64_codec_* (ring wrap, stop when full, trigger)
+     - CI, top_buf64_codec_* in the simulator; the 256 KiB forms of the last three in dv/tests/long
    * - Refresh runs of every kind and step inside one clock, and near misses, against the count of RUN records
      - top_codec_runs
      - CI
@@ -308,8 +312,42 @@ The test names are those of the list files.
      - top_qual_subch, top_qual_subch_codec
      - CI
    * - 1,000,000 commands at minimum spacing and the sustained five-command peak with the codec on, no lost record
-     - top_codec_stress_legal, top_codec_stress_peak
-     - dv/tests/long, not run in CI
+     - top_codec_stress_legal, top_codec_stress_peak; top_codec_stress_legal_short, top_codec_stress_peak_short
+     - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI
+
+Long runs
+---------
+
+The lists of ``dv/tests/long/`` hold the runs that take too long for CI. Each
+runs with ``make test TEST_LISTS=dv/tests/long/NAME.list``, and the stress and
+soak runs need ``TEST_TIMEOUT=7200``. CI runs a shorter form of the same test
+task where one exists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - List
+     - Long runs
+     - Short form in CI
+   * - top_buffer.list
+     - top_ring_wrap, top_stop_full, top_trigger and their codec forms, on the
+       256 KiB buffer
+     - top_min_ring_wrap, top_min_stop_full and top_min_trigger on the minimum
+       build, top_buf64_codec_* on the default build with a 64 KiB buffer
+       (``tb_top_buf64``), all in the simulator
+   * - top_stress.list
+     - top_stress_legal, top_stress_peak and their codec forms, 1,000,000
+       commands each
+     - top_stress_*_short and top_codec_stress_*_short, 20,000 commands of legal
+       traffic and 100,000 at the peak load, in Verilator
+   * - checker_soak.list
+     - checker_soak_long, 1,000,000 commands
+     - checker_soak and checker_soak_slack, 20,000 commands each
+   * - checker_horizon.list
+     - checker_horizon, about 2,098,200 clocks to the 2^24 - 1 CK reference
+       horizon
+     - none, since no shorter run reaches the horizon
 
 Whether a test passes at a given revision is what ``make test`` prints. Tests
 that fail and are kept in the suite are listed in ``dv/tests/known_issues.list``.
