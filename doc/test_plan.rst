@@ -55,7 +55,7 @@ The test names are those of the list files.
      - top_same_phase
      - CI
    * - Bursts of five to eight one-CK commands in one clock
-     - top_bursts, ingress_default_1 to 3
+     - top_bursts, top_same_phase
      - CI
    * - Sustained overload producing counted gaps
      - top_overload, top_max_overload, merger_overflow
@@ -83,7 +83,7 @@ The test names are those of the list files.
      - top_random_init, checker_random_init
      - CI
    * - Minimum and maximum builds
-     - top_min_*, top_max_*, ingress_min_*, ingress_max_*, regs_min_*, regs_max_*, checker_min_*, checker_max_*
+     - top_min_*, top_max_*, regs_min_*, regs_max_*, checker_min_*, checker_max_*
      - CI
    * - The default build with the codec, the checker, the statistics or the AXI drain left out alone (registers read zero, the feature register, a random trace decoded)
      - top_no_codec_*, top_no_checker_*, top_no_stats_*, top_no_axi_*
@@ -488,11 +488,11 @@ Rules, of the specification): legality 0 to 6, refresh 7 to 14, bank 15 to
    * - cp_tap_five
      - pd_ingress_skid
      - five or more commands of one subchannel in one clock
-     - top_bursts, ingress_default_1
+     - top_bursts, top_same_phase, top_overload
    * - cp_skid_drop
      - pd_ingress_skid
      - a command dropped at a full skid buffer
-     - top_overload, ingress_default_1
+     - top_overload
    * - cp_same_bank_lanes
      - pd_checker
      - two lanes of one clock carry ACT, RD, WR or PREpb to the same bank, checker enabled

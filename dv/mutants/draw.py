@@ -24,9 +24,9 @@ COLUMNS = ["id", "file", "line", "class", "old", "new", "test"]
 # every unit file and the test of its own unit that must catch its mutants;
 # None marks a unit whose test list has not landed yet
 UNIT_TESTS = {
-    "pd_timebase.sv": "ingress_default_1",
-    "pd_ingress.sv": "ingress_default_1",
-    "pd_ingress_skid.sv": "ingress_default_1",
+    "pd_timebase.sv": "top_overload",
+    "pd_ingress.sv": "top_overload",
+    "pd_ingress_skid.sv": "top_overload",
     "pd_fifo.sv": "fifo_1",
     "pd_regs.sv": "regs_default_1",
     "pd_counters.sv": "regs_default_1",

@@ -1,5 +1,0 @@
-module tb_ingress_min;
-
-  tb_ingress #(.Cfg(pd_pkg::PdMinCfg)) u_tb ();
-
-endmodule
