@@ -552,9 +552,11 @@ Reset
 -----
 
 ``rst_ni`` resets every register of the block. While it is low, ``trig_o``,
-``irq_o`` and ``apb_rsp_o.pready`` are low, no AXI valid is asserted and tap
-slots and loads are ignored. In the first clock after ``rst_ni`` rises, tap
-slots are sampled and an APB access is accepted. The configuration resets to
+``irq_o``, ``apb_rsp_o.pready`` and BREADY are low, no AXI valid is asserted
+and tap slots and loads are ignored. In the first clock after ``rst_ni`` rises,
+tap slots are sampled and an APB access is accepted. BREADY rises at the end
+of that clock and stays high. No burst can be outstanding before then, so no
+response is refused. The configuration resets to
 capture disabled and every timing register to zero, and every tracker field to
 unknown. The block has one reset domain, so a reset with AXI bursts
 outstanding must be applied together with the interconnect (section AXI
@@ -1554,7 +1556,7 @@ AWPROT           000
 AWQOS, AWREGION  0
 WSTRB            all ones
 AR channel       unused, ARVALID and RREADY low
-BREADY           high
+BREADY           high, from the second clock after reset (section Reset)
 ================ =============================================================
 
 A line of 64 bytes is 4, 2 or 1 beats at 128, 256 and 512 bits, and every
