@@ -315,6 +315,24 @@ The test names are those of the list files.
      - top_codec_stress_legal, top_codec_stress_peak; top_codec_stress_legal_short, top_codec_stress_peak_short
      - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI
 
+Unit testbenches
+----------------
+
+The ingress and time base have no testbench of their own. The top-level tests
+reach both of their cover points (cp_tap_five in top_bursts, top_same_phase
+and top_overload, cp_skid_drop in top_overload), the minimum and maximum
+builds run them in top_min_* and top_max_*, and the random run of the ingress
+proof harness (``tb_fv_ingress``) checks the in-step release of the skid
+buffers across two subchannels under overload.
+
+The trace buffer (``tb_buffer``) and register block (``tb_regs``) testbenches
+still take their expected values from models that were written together with
+those units' RTL. Each reaches what no top-level test does, so both stay.
+``tb_buffer`` is the one test of cp_freeze_clamped, and the buffer tests are
+the only runs with the SRAM macro models. ``tb_regs`` alone kills mutant m027
+(the drop counters' word index), which top_overload and top_max_overload let
+pass, and it compares ``sw/pd_regs.h`` with the register map.
+
 Long runs
 ---------
 
