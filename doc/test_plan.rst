@@ -646,5 +646,5 @@ because a run that ends in a fatal error writes none.
 Only code that a Verilator build elaborates has points. Generate branches that
 only the builds of ``SIM_ONLY_TOPS`` elaborate (the minimum, maximum, 64-bit,
 64 KiB buffer and one-unit-left-out tops) are neither counted nor missed,
-because the simulator counts no coverage, and neither are the short forms of
-the long runs that those tops carry.
+because the simulator counts no coverage. The runs of those tops, the short
+forms of the full-buffer runs among them, add no counts.
