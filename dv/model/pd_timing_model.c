@@ -69,12 +69,15 @@ typedef struct {
   int ranks;
   uint64_t first;
   uint64_t last;
+  int merged;
 } drop_t;
 
 typedef struct {
   rank_t rank[PDTM_MAX_RANKS];
   drop_t pending[MAX_PENDING];
   int pending_count;
+  uint64_t span_last[PDTM_MAX_RANKS];
+  int span_active[PDTM_MAX_RANKS];
   int64_t last_seen;
   int64_t last_lane;
   uint64_t offset;
@@ -551,6 +554,10 @@ static void advance(model_t *m, int s, uint64_t rise_limit, uint64_t drop_limit)
       for (r = 0; r < m->num_ranks; r++) {
         if ((sc->pending[drop_index].ranks >> r) & 1) {
           rank_unknown(m, &sc->rank[r], (int64_t)drop_t);
+          if (sc->pending[drop_index].merged) {
+            sc->span_active[r] = 1;
+            sc->span_last[r] = drop_t;
+          }
         }
       }
       sc->pending[drop_index] = sc->pending[sc->pending_count - 1];
@@ -1159,6 +1166,8 @@ void pdtm_drop(int handle, int subch, int ranks, long long first_itime, long lon
 {
   model_t *m = get(handle);
   subch_t *sc;
+  uint64_t clock;
+  int held, i, j;
   if (m == NULL || subch < 0 || subch >= m->num_subch) {
     return;
   }
@@ -1169,6 +1178,35 @@ void pdtm_drop(int handle, int subch, int ranks, long long first_itime, long lon
   if (!m->enable) {
     return;
   }
+  /* Up to eight clocks of drops are held. A drop of another clock that finds eight held joins, for its
+     rank, the rank's merged span that the skid buffer has not yet released past. */
+  clock = (uint64_t)first_itime / 8u;
+  held = 0;
+  for (i = 0; i < sc->pending_count; i++) {
+    if (sc->pending[i].merged) {
+      continue;
+    }
+    if (sc->pending[i].first / 8u == clock) {
+      held = -1;
+      break;
+    }
+    for (j = 0; j < i; j++) {
+      if (!sc->pending[j].merged && sc->pending[j].first / 8u == sc->pending[i].first / 8u) {
+        break;
+      }
+    }
+    if (j == i) {
+      held++;
+    }
+  }
+  if (held >= 8) {
+    for (i = 0; i < sc->pending_count; i++) {
+      if (sc->pending[i].merged && sc->pending[i].ranks == ranks) {
+        sc->pending[i].last = (uint64_t)last_itime;
+        return;
+      }
+    }
+  }
   if (sc->pending_count == MAX_PENDING) {
     error(m, "too many pending drops");
     return;
@@ -1176,6 +1214,7 @@ void pdtm_drop(int handle, int subch, int ranks, long long first_itime, long lon
   sc->pending[sc->pending_count].ranks = ranks;
   sc->pending[sc->pending_count].first = (uint64_t)first_itime;
   sc->pending[sc->pending_count].last = (uint64_t)last_itime;
+  sc->pending[sc->pending_count].merged = held >= 8;
   sc->pending_count++;
 }
 
@@ -1279,6 +1318,15 @@ int pdtm_command(int handle, int subch, int lane, int cmd, int ap, int rank, int
   }
 
   update_state(m, subch, cmd, ap, rank, group, bank, addr, now);
+
+  /* a command inside its rank's drop span leaves the rank unknown */
+  if (sc->span_active[rank]) {
+    if (now <= sc->span_last[rank]) {
+      rank_unknown(m, rk, (int64_t)sc->span_last[rank]);
+    } else {
+      sc->span_active[rank] = 0;
+    }
+  }
   return first_rule >= 0 ? 1 : 0;
 }
 

@@ -927,12 +927,15 @@ module tb_checker #(
     script.sort() with (item.ck * MaxSubch + item.subch);
   endfunction
 
-  // tap clocks from hold_from up to hold_to release nothing from the skid buffer
-  task automatic run_script(string where, longint hold_from = -1, longint hold_to = -1);
+  // tap clocks from hold_from up to hold_to release nothing from the skid buffer, but tap clock open_at
+  // releases open_count records
+  task automatic run_script(string where, longint hold_from = -1, longint hold_to = -1, longint open_at = -1,
+                            int open_count = 0);
     sort_script();
     model_events.delete();
     while (script.size() > 0) begin
       release_cap = tap_clock >= hold_from && tap_clock < hold_to ? 0 : NumLanes;
+      if (tap_clock == open_at) release_cap = open_count;
       step();
     end
     release_cap = NumLanes;
@@ -1741,6 +1744,49 @@ module tb_checker #(
     compare_totals($sformatf("%0d held drops", drops));
   endtask
 
+  // Nine clocks of rank 0 drops behind a full skid buffer that releases nothing overflow the eight held
+  // drop clocks, so the ninth starts a span of the rank. One clock then releases two records, a PREab and
+  // an ACT of rank 0 take their places, and drops of rank 0 in the next two clocks extend the span over
+  // them. Both commands find the rank unknown and leave it so: the ACT's tRP check, which separate drops
+  // would report, is skipped. After the release rank 0 stays unknown until a PREab of its own.
+  task automatic test_drop_span();
+    localparam longint Fill = 20;
+    localparam longint Open = Fill + 4 + 9;
+    localparam longint Inside = 8 * (Open + 1);
+    localparam longint Later = 8 * (Open + 12);
+    pd_timing_t values = team_timing();
+    values[T_PPD] = 1;
+    set_timing_all(values);
+    set_rule_enable((64'd1 << R_RP) | (64'd1 << R_ILL_ACT_OPEN));
+    apply_reset(4);
+    drop_count = 0;
+    put(8, CMD_PREAB);
+    put(16, CMD_PREAB, 1);
+    for (longint ck = Fill * PhasesPerClock; ck < (Fill + 4) * PhasesPerClock; ck++) begin
+      put(ck, CMD_PREPB, 1, int'(ck % 8), int'((ck / 8) % 4));
+    end
+    for (int i = 0; i < 9; i++) put((Fill + 4 + i) * PhasesPerClock, CMD_PREPB, 0, 3, 0);
+    put(Inside, CMD_PREAB, 0);
+    put(Inside + 2, CMD_ACT, 0, 1, 2, 0, 'h1234);
+    put(Inside + 8, CMD_PREPB, 0, 3, 1);
+    put(Inside + 16, CMD_PREPB, 0, 3, 2);
+
+    // after the span: an ACT to a bank of unknown state, then a PREab and an ACT inside tRP
+    put(Later, CMD_ACT, 0, 2, 1, 0, 'h2345);
+    put(Later + 80, CMD_PREAB, 0);
+    put(Later + 88, CMD_ACT, 0, 2, 1, 0, 'h3456);
+    want(Later + 88, R_RP, 2, 1, 8, 62);
+    run_script("drop span", Fill, Open + 3, Open, 2);
+    if (drop_count != 11) begin
+      fail($sformatf("%0d commands dropped, 11 expected", drop_count));
+    end
+    // tRP and the open-state check of the ACT inside the span and of the first ACT after it
+    if (pdtm_skipped_total(model) != 4) begin
+      fail($sformatf("the model skipped %0d checks, 4 expected", pdtm_skipped_total(model)));
+    end
+    compare_totals("drop span");
+  endtask
+
   // A debt rise of one rank and a skid drop of a command of that rank one CK later fall
   // between the same two lanes of one clock. The other rank fills the skid buffer while it
   // releases nothing, so the drop reaches the checker long before `released` passes the
@@ -1958,6 +2004,7 @@ module tb_checker #(
       "drop_overflow": test_held_drops(9, 1);
       "drop_overflow_all": test_held_drops(9, 0);
       "drop_overflow_late": test_held_drops(9, 1, 12);
+      "drop_span": test_drop_span();
       "drop_rise": test_drop_rise(0);
       "drop_rise_ranks": test_drop_rise(1);
       "drop_at_rise": test_drop_rise(0, 1);
