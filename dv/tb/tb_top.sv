@@ -778,10 +778,12 @@ module tb_top #(
   `include "top/trace.svh"
   `include "top/checker.svh"
   `include "top/trigger.svh"
+  `include "top/trigger_cases.svh"
   `include "top/latency.svh"
   `include "top/stats.svh"
   `include "top/codec.svh"
   `include "top/axi.svh"
+  `include "top/axi_cases.svh"
 
   initial begin
     rst_ni = 1'b1;
@@ -832,6 +834,10 @@ module tb_top #(
       "top_trig_reset": run_trig_reset();
       "top_trig_ring_wrap": run_trig_ring_wrap();
       "top_trig_meeting": run_trig_meeting();
+      "top_trig_in_flight": run_trig_in_flight();
+      "top_trig_timeout_branch": run_trig_timeout_branch();
+      "top_trig_soft_seq": run_trig_soft_seq();
+      "top_trig_viol_late": run_trig_viol_late();
       "top_viol_latency": run_viol_latency();
       "top_stats_windows": run_stats_windows();
       "top_stats_hammer": run_stats_hammer();
@@ -857,6 +863,10 @@ module tb_top #(
       "top_axi_reset": run_axi_reset();
       "top_axi_backpressure": run_axi_backpressure();
       "top_axi_absent": run_axi_absent();
+      "top_axi_bready": run_axi_bready();
+      "top_axi_clamped": run_axi_clamped();
+      "top_axi_threshold": run_axi_threshold();
+      "top_axi_flush_time": run_axi_flush_time();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 

@@ -892,7 +892,10 @@
     int waited;
     trig_rec_t expect_rec;
     logic [31:0] sync_words [6];
-    depth = 12000;
+    int arm_lines;
+    // +arm_lines and +pretrig_depth give the test's earlier form (900 and 1500), armed later in the ring
+    if (!$value$plusargs("arm_lines=%d", arm_lines)) arm_lines = 200;
+    if (!$value$plusargs("pretrig_depth=%d", depth)) depth = 12000;
     traffic = TrafficRandom;
     density = 500;
     max_per_clock = 5;
@@ -906,7 +909,7 @@
     apb_write(RegPretrigDepth, 32'(depth));
     apb_write(RegIrqEnable, 32'h0000_0002);
     begin_capture(32'h1 << CtrlMode);
-    while (monitor_lines < longint'(BufferLines) + 200) @(posedge clk);
+    while (monitor_lines < longint'(BufferLines + arm_lines)) @(posedge clk);
     apb_read(RegStatus, value);
     check(value[StatusWrapped] && !value[StatusTriggered], $sformatf("STATUS 0x%08h before arming", value));
     trig_arm();

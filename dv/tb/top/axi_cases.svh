@@ -1,0 +1,306 @@
+  // AXI drain: BREADY from reset on, the clamped pre-trigger blocks, the threshold level and the idle flush
+
+  // BREADY in every clock with rst_ni high, from the first clock after each reset
+  bit bready_watch;
+  longint unsigned bready_clocks;
+  longint unsigned bready_low;
+  longint unsigned bready_high_in_reset;
+
+  initial begin
+    string name;
+    bready_watch = $value$plusargs("test=%s", name) && name == "top_axi_bready";
+  end
+
+  always @(posedge clk) begin
+    if (bready_watch) begin
+      if (!rst_ni) begin
+        if (axi_req.b_ready) bready_high_in_reset++;
+      end else begin
+        bready_clocks++;
+        if (axi_req.b_ready !== 1'b1) begin
+          bready_low++;
+          check(1'b0, $sformatf("BREADY %b in clock %0d after reset", axi_req.b_ready, cycle));
+        end
+      end
+    end
+  end
+
+  // the first clocks after the power-on reset, a capture, a reset with bursts outstanding, a capture after it
+  // and a reset while idle
+  task automatic run_axi_bready();
+    int waited;
+    axi_bus(10, 10, 10, 2, 40);
+    axi_program(axi_ring_at(12), 64 * 1024, 1'b0, 0);
+    axi_light_traffic();
+    axi_begin(32'h0);
+    repeat (600) @(posedge clk);
+    axi_end();
+
+    axi_bus(0, 60, 0, 1, 1);
+    axi_mem.hold_b = 1'b1;
+    axi_program(axi_ring_at(12), 64 * 1024, 1'b0, 0);
+    traffic = TrafficFull;
+    full_count = 3;
+    skid_limit = SkidSafeLimit;
+    axi_begin(32'h0);
+    waited = 0;
+    while (axi_mem.outstanding < 4 && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(axi_mem.outstanding >= 4, $sformatf("only %0d bursts outstanding before the reset", axi_mem.outstanding));
+    #3;
+    rst_ni = 1'b0;
+    monitor_on = 1'b0;
+    log_on = 1'b0;
+    traffic = TrafficIdle;
+    finish_monitor(1'b0, 1'b1);
+    repeat (5) @(posedge clk);
+    axi_mem.hold_b = 1'b0;
+    rst_ni <= 1'b1;
+    repeat (20) @(posedge clk);
+
+    axi_bus(10, 10, 10, 2, 40);
+    axi_program(axi_ring_at(13), 64 * 1024, 1'b0, 0);
+    axi_light_traffic();
+    axi_begin(32'h0);
+    repeat (600) @(posedge clk);
+    axi_end();
+    reset_dut(3);
+    repeat (20) @(posedge clk);
+    $display("BREADY: low in %0d of %0d clocks out of reset, high in %0d clocks of reset", bready_low, bready_clocks,
+             bready_high_in_reset);
+  endtask
+
+  // The trigger mode keeps the block of the record PRETRIG_DEPTH records before the trigger, or, with that
+  // record gone from a ring of four blocks, the oldest block within reach and DRAIN_STATUS.clamped.
+  task automatic run_axi_clamped();
+    logic [31:0] value;
+    longint unsigned depth;
+    longint unsigned acked_start;
+    longint unsigned total;
+    longint unsigned first;
+    longint unsigned trig_index;
+    longint unsigned trig_line;
+    longint unsigned kept;
+    longint unsigned reach;
+    longint unsigned trigger_cycle;
+    int kind;
+    int subch;
+    longint unsigned index;
+    longint unsigned line;
+    longint unsigned ts;
+    longint unsigned field_a;
+    longint unsigned field_b;
+    longint unsigned field_c;
+    int found;
+    int waited;
+    apb_write(RegIrqEnable, 32'h1 << IrqDone);
+    for (int part = 0; part < 2; part++) begin
+      depth = (part == 0) ? 64'h00FF_FFFF : 64'd300;
+      axi_bus(5, 5, 5, 2, 30);
+      axi_program(axi_ring_at(14 + part), 16 * 1024, 1'b0, 0);
+      reach = axi_size / 4096;
+      if (reach > longint'(Cfg.BufferKiB) / 4) reach = longint'(Cfg.BufferKiB) / 4;
+      apb_write(RegPretrigDepth, 32'(depth));
+      apb_write(RegIrqStatus, 32'hFFFF_FFFF);
+      traffic = TrafficRandom;
+      density = 100;
+      max_per_clock = 5;
+      skid_limit = SkidSafeLimit;
+      axi_begin(32'h1 << CtrlMode);
+      acked_start = axi_mem.acked_bytes;
+      waited = 0;
+      while (axi_mem.acked_bytes - acked_start < 2 * axi_size + 3000 && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(axi_mem.acked_bytes - acked_start >= 2 * axi_size, "the memory ring did not wrap twice before the trigger");
+      apb_write(RegSwTrigger, 32'h1);
+      trigger_cycle = apb_done_cycle;
+      pd_dpi_sb_trigger(sb, 8 * trigger_cycle, (8 * trigger_cycle + offset) & TsMask, 0);
+      waited = 0;
+      while (!irq && waited < 40000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(irq, "irq_o not raised by capture done after the trigger");
+      repeat (200) @(posedge clk);
+      traffic = TrafficIdle;
+      drain();
+      finish_monitor(1'b0, 1'b1);
+      axi_wait_idle(20000);
+      axi_report(part == 0 ? "clamped" : "kept depth");
+      found = 0;
+      while (pd_dpi_dec_pop(mon_dec, kind, subch, index, line, ts, field_a, field_b, field_c) != 0) begin
+        if (kind == KindTrigger && found == 0) begin
+          found = 1;
+          trig_index = index;
+          trig_line = line;
+        end
+      end
+      check(found == 1, "no trigger record in the monitored trace");
+      total = (axi_mem.acked_bytes - acked_start) / 64;
+      apb_read(RegDrainStatus, value);
+      if (part == 0) begin
+        kept = trig_line / LinesPerBlock - (reach - 1);
+        check(value[DrainClamped] && value[DrainWrapped],
+              $sformatf("DRAIN_STATUS 0x%08h with PRETRIG_DEPTH %0d beyond the ring", value, depth));
+      end else begin
+        kept = longint'(pd_dpi_dec_block_of(mon_dec, trig_index - depth));
+        check(!value[DrainClamped] && value[DrainWrapped],
+              $sformatf("DRAIN_STATUS 0x%08h with PRETRIG_DEPTH %0d inside the ring", value, depth));
+      end
+      // the block before the kept one is the last, filled to its end
+      check(total == LinesPerBlock * (kept + reach),
+            $sformatf("%0d lines acknowledged, expected blocks %0d to %0d (trigger in line %0d, record %0d)", total,
+                      kept, kept + reach - 1, trig_line, trig_index));
+      first = (total > axi_size / 64) ? (total - axi_size / 64 + LinesPerBlock - 1) / LinesPerBlock * LinesPerBlock : 0;
+      check(first == LinesPerBlock * kept, $sformatf("memory ring read from line %0d, kept block %0d", first, kept));
+      axi_read_ring(first, total - first, first != 0, 1'b1);
+      check(pd_dpi_dec_count(axi_dec, CountTriggers) == 1, "the frozen memory ring lacks the trigger record");
+      $display("trigger record %0d in line %0d, kept block %0d, %0d records before it (PRETRIG_DEPTH %0d)",
+               trig_index, trig_line, kept, trig_index - pd_dpi_dec_count(axi_dec, CountFirstCount), depth);
+      ctrl_value = 32'h0;
+      apb_write(RegCtrl, ctrl_value);
+    end
+  endtask
+
+  // IRQ_STATUS.ring_threshold at the unread amount, one line below and one line above it, with the read
+  // pointer on the write pointer's lap and on the lap before
+  task automatic axi_threshold_level(input logic [31:0] read_ptr, input longint unsigned unread);
+    logic [31:0] value;
+    apb_write(RegReadPtr, read_ptr);
+    for (int step = -1; step <= 1; step++) begin
+      longint threshold;
+      threshold = longint'(unread) + 64 * step;
+      if (threshold <= 0) continue;
+      apb_write(RegThreshold, 32'(threshold));
+      apb_write(RegIrqStatus, 32'h1 << IrqRingThreshold);
+      apb_read(RegIrqStatus, value);
+      check(value[IrqRingThreshold] == (longint'(unread) >= threshold),
+            $sformatf("IRQ_STATUS 0x%08h with THRESHOLD %0d and %0d bytes unread (READ_PTR 0x%08h)", value, threshold,
+                      unread, read_ptr));
+    end
+  endtask
+
+  task automatic run_axi_threshold();
+    logic [31:0] value;
+    logic [31:0] write_ptr;
+    longint unsigned read_lines;
+    longint unsigned offset_bytes;
+    int rounds;
+    axi_bus(5, 5, 5, 2, 30);
+    axi_program(axi_ring_at(16), 8 * 1024, 1'b1, 100);
+    apb_write(RegThreshold, 32'h0);
+    axi_light_traffic();
+    axi_begin(32'h0);
+    axi_decode_begin(1'b1);
+    read_lines = 0;
+    rounds = 0;
+    while (axi_mem.acked_bytes < 3 * axi_size / 2 + 1000 && rounds < 200) begin
+      repeat (100) @(posedge clk);
+      axi_fifo_read(read_lines);
+      rounds++;
+    end
+    traffic = TrafficIdle;
+    repeat (100 + 64 + 16 * 16 + 300) @(posedge clk);
+    axi_fifo_read(read_lines);
+    apb_read(RegWritePtr, write_ptr);
+    offset_bytes = longint'(write_ptr[29:0]);
+    $display("threshold: WRITE_PTR 0x%08h after %0d lines", write_ptr, read_lines);
+    check(read_lines > axi_size / 64, "the ring did not wrap before the threshold checks");
+
+    // same lap, five lines unread, or the other lap with three lines of the ring free
+    if (offset_bytes >= 5 * 64) begin
+      axi_threshold_level({write_ptr[31], 1'b0, 30'(offset_bytes - 5 * 64)}, 5 * 64);
+    end else begin
+      axi_threshold_level({~write_ptr[31], 1'b0, 30'(axi_size + offset_bytes - 5 * 64)}, 5 * 64);
+    end
+    if (offset_bytes + 3 * 64 < axi_size) begin
+      axi_threshold_level({~write_ptr[31], 1'b0, 30'(offset_bytes + 3 * 64)}, axi_size - 3 * 64);
+    end else begin
+      axi_threshold_level({write_ptr[31], 1'b0, 30'(offset_bytes + 3 * 64 - axi_size)}, axi_size - 3 * 64);
+    end
+    axi_threshold_level(write_ptr & 32'hBFFF_FFC0, 0);
+    apb_write(RegThreshold, 32'h0);
+    apb_write(RegIrqStatus, 32'h1 << IrqRingThreshold);
+    expect_reg(RegIrqStatus, 32'h0, 32'h1 << IrqRingThreshold, "IRQ_STATUS.ring_threshold with THRESHOLD zero");
+
+    ctrl_value &= ~32'h1;
+    apb_write(RegCtrl, ctrl_value);
+    repeat (QuietClocks) @(posedge clk);
+    finish_monitor(1'b0, 1'b0);
+    rounds = 0;
+    forever begin
+      axi_fifo_read(read_lines);
+      apb_read(RegDrainStatus, value);
+      if (!value[DrainBusy] || rounds > 200) break;
+      repeat (50) @(posedge clk);
+      rounds++;
+    end
+    axi_fifo_read(read_lines);
+    check(!value[DrainBusy], $sformatf("DRAIN_STATUS 0x%08h: still busy after the stop", value));
+    axi_decode_finish(1'b0, 1'b0);
+    axi_report("threshold");
+    axi_check_pointers();
+    axi_check_sent(axi_mem.acked_bytes / 64);
+  endtask
+
+  // With the channels ready, the last beat of an idle-timeout flush is sent within 64 clocks and one a beat of
+  // the timeout's expiry, TIMEOUT clocks after the last burst before it.
+  task automatic run_axi_flush_time();
+    localparam int Timeout = 300;
+    int first_burst;
+    int flush_start;
+    longint unsigned expiry;
+    longint unsigned flush_beats;
+    longint unsigned taken;
+    int flushes;
+    axi_bus(0, 0, 0, 2, 20);
+    axi_program(axi_ring_at(17), 64 * 1024, 1'b0, Timeout);
+    axi_light_traffic();
+    axi_begin(32'h0);
+    flushes = 0;
+    for (int round = 0; round < 4; round++) begin
+      axi_light_traffic();
+      repeat (400 + 150 * round) @(posedge clk);
+      first_burst = axi_mem.burst_log.size();
+      traffic = TrafficIdle;
+      repeat (Timeout + 64 + 16 * 16 + 200) @(posedge clk);
+
+      // the flush follows the first pause of TIMEOUT clocks between bursts
+      flush_start = -1;
+      for (int i = (first_burst > 0) ? first_burst - 1 : 0; i + 1 < axi_mem.burst_log.size(); i++) begin
+        if (axi_mem.burst_log[i+1].clock - axi_mem.burst_log[i].clock >= Timeout) begin
+          flush_start = i + 1;
+          break;
+        end
+      end
+      if (flush_start < 0) begin
+        check(1'b0, $sformatf("round %0d: no burst after a pause of %0d clocks", round, Timeout));
+        continue;
+      end
+      expiry = axi_mem.burst_log[flush_start-1].clock + Timeout;
+      flush_beats = 0;
+      for (int i = flush_start; i < axi_mem.burst_log.size(); i++) flush_beats += axi_mem.burst_log[i].len + 1;
+      taken = axi_mem.last_beat_clock - expiry;
+      $display("idle flush %0d: %0d bursts of %0d beats, the last beat %0d clocks after the timeout expired", round,
+               axi_mem.burst_log.size() - flush_start, flush_beats, taken);
+      // one clock of slack for the order of the testbench's and the memory's processes at an edge
+      check(axi_mem.last_beat_clock <= expiry + 64 + flush_beats + 1,
+            $sformatf("round %0d: the flush's last beat came %0d clocks after the timeout expired, limit %0d", round,
+                      taken, 64 + flush_beats));
+      check(axi_mem.acked_bytes / 64 == monitor_lines && !open_line_used(),
+            $sformatf("round %0d: %0d lines acknowledged after the flush, the packer closed %0d", round,
+                      axi_mem.acked_bytes / 64, monitor_lines));
+      flushes++;
+    end
+    check(flushes == 4, $sformatf("%0d idle flushes measured of 4", flushes));
+    axi_end();
+    axi_check_flush_time();
+    axi_report("flush time");
+    axi_check_pointers();
+    axi_check_sent(axi_mem.acked_bytes / 64);
+    axi_read_ring(0, axi_mem.acked_bytes / 64, 1'b0, 1'b0);
+  endtask
