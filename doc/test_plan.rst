@@ -153,6 +153,15 @@ The test names are those of the list files.
        dropped rank is unknown afterwards, with only ILL_ACT_OPEN and RC enabled
      - checker_drop_overflow_late
      - CI
+   * - Eleven clocks of drops of one rank behind a held skid buffer: the ninth starts a
+       span, a PREab and an ACT of the rank take two places that one clock frees, and the
+       next two drops extend the span over them. Both commands find the rank unknown and
+       leave it so, and the rank stays unknown until its next PREab. The case runs in the
+       checker's testbench because it can stop the skid buffer's release. At the top level the
+       buffer releases five records every clock, so a full buffer of 32 records is released
+       past a drop within seven clocks and the eight held drop clocks do not fill.
+     - checker_drop_span
+     - CI
    * - The same with the first ACT two clocks after the last drop, and with every rule
        enabled
      - checker_drop_overflow, checker_drop_overflow_all
@@ -171,6 +180,18 @@ The test names are those of the list files.
        debt bounds.
    * - Sustained AXI backpressure forcing a gap and a resync
      - top_axi_backpressure
+     - CI
+   * - BREADY high in every clock with rst_ni high, from the first clock after the power-on reset, after a reset with bursts outstanding and after a reset while idle
+     - top_axi_bready
+     - CI, listed as a known issue (BREADY is low in the first clock after each reset)
+   * - Trigger mode in AXI mode with PRETRIG_DEPTH beyond the ring's reach (``clamped`` set, the oldest block within reach kept) and within it (``clamped`` clear, the block of the record PRETRIG_DEPTH before the trigger kept), the ring filled up to the kept block
+     - top_axi_clamped
+     - CI
+   * - IRQ_STATUS.ring_threshold with THRESHOLD one line below, at and one line above the unread amount, READ_PTR on the write pointer's lap and on the lap before, a clearing write while the level holds
+     - top_axi_threshold
+     - CI
+   * - The last W beat of four idle-timeout flushes within 64 clocks and one a beat of the timeout's expiry (TIMEOUT clocks after the last burst before the flush), and of the flush at the end of capture
+     - top_axi_flush_time
      - CI
    * - The nine-pair top-k example, best-case and worst-case streams
      - topk_min_nine, topk_min_best, topk_best, topk_min_worst, topk_worst, topk_max_worst
@@ -216,9 +237,12 @@ The test names are those of the list files.
      - CI
    * - Random programs on the minimum build (4 states, 4 comparators, no checker, targets 0 to 15) and the maximum build (16 states, three programs)
      - top_min_trig_random, top_max_trig_random
-     - CI, in the simulator alone. The maximum build's run has no clock of two violations of one subchannel (trigger:max-violations)
+     - CI, in the simulator alone. The maximum build's random run has no clock of two violations of one subchannel, which top_max_trig_viol_late makes
    * - Sequencer fire on the last phase slot of a clock while the ring wraps in trigger mode, with the pre-trigger depth
      - top_trig_ring_wrap
+     - CI
+   * - The same armed 900 lines into the second lap with a pre-trigger depth of 1,500, the test's earlier form
+     - top_trig_ring_wrap_late
      - CI
    * - Reset in mid-sequence, with trig_i high during reset and in the clocks after it
      - top_trig_reset
@@ -229,8 +253,14 @@ The test names are those of the list files.
    * - A branch and the timeout in one step, for a record condition and a clock condition, with counts one below, at and one above the timeout
      - top_trig_meeting
      - CI
+   * - A branch one step before, in and one step after the step in which the timeout of a state entered by a branch expires, on an ACT at phase 5, on an ACT at phase 7 and on trig_i (taken on the clock slot), each record checked against the step that the specification gives
+     - top_trig_timeout_branch
+     - CI
    * - Software trigger and sequencer fire at the same internal time: software record first, TRIG_COUNT at it
      - top_trig_meeting
+     - CI
+   * - Software triggers while the sequencer fires in every step, so that a sequencer record reaches the side queue in the clock of each software record
+     - top_trig_soft_seq
      - CI
    * - Target of TrigStates or more, from a branch and a timeout
      - top_min_trig_meeting, top_min_trig_random
@@ -241,12 +271,21 @@ The test names are those of the list files.
    * - Fires with capture off and on a frozen ring: trig_o and SEQ_FIRES count, no record reaches the buffer
      - top_trig_meeting, top_trig_ring_wrap
      - CI
-   * - Disarm with records in flight, and a configuration write within five clocks of a disarm
-     - none
-     - not tested (trigger:disarm-in-flight, trigger:reprogram-in-flight)
-   * - Violation events passed to a later clock by the checker
-     - none
-     - not tested (trigger:late-viol-events)
+   * - A disarm at every clock from before the first step of an ACT stream to past trig_o of its last step, with fires, records and both counter modes in every step
+     - top_trig_in_flight
+     - CI
+   * - The same disarm followed at once by configuration writes, or by two writes and a new arming, while the steps from before the disarm are in flight
+     - top_trig_reprogram
+     - CI, listed as a known issue (a write that lands within the sequencer's latency changes the steps in flight)
+   * - Arming at random points of dense traffic, most arming writes with a command at phase 7 in their own step
+     - top_trig_in_flight
+     - CI
+   * - Seven violation events of one subchannel in one clock, five tRAS violations behind two postponement reports: the seventh leaves a clock late and neither its command nor the next command of the subchannel sees it
+     - top_trig_viol_late, top_max_trig_viol_late
+     - CI, the maximum build in the simulator alone
+   * - Four tRCD violations of one subchannel in one clock on subchannel 0 and the last subchannel, the third firing and the fourth recording
+     - top_trig_viol_late, top_max_trig_viol_late
+     - CI, the maximum build in the simulator alone
    * - Random comparators on one to three bits of one field of the raw record
      - top_min_trig_fields_2, top_min_trig_fields_3, top_max_trig_random
      - CI, in the simulator alone (trigger:compare-fields). top_min_trig_fields_2 fails its stimulus check (one firing step)
