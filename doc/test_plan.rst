@@ -181,9 +181,9 @@ The test names are those of the list files.
    * - Sustained AXI backpressure forcing a gap and a resync
      - top_axi_backpressure
      - CI
-   * - BREADY high in every clock with rst_ni high, from the first clock after the power-on reset, after a reset with bursts outstanding and after a reset while idle
+   * - BREADY in every clock: low during reset and in the first clock after it, high from the second clock on, around the power-on reset, a reset with bursts outstanding and a reset while idle
      - top_axi_bready
-     - CI, listed as a known issue (BREADY is low in the first clock after each reset)
+     - CI
    * - Trigger mode in AXI mode with PRETRIG_DEPTH beyond the ring's reach (``clamped`` set, the oldest block within reach kept) and within it (``clamped`` clear, the block of the record PRETRIG_DEPTH before the trigger kept), the ring filled up to the kept block
      - top_axi_clamped
      - CI

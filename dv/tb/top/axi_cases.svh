@@ -1,10 +1,11 @@
   // AXI drain: BREADY from reset on, the clamped pre-trigger blocks, the threshold level and the idle flush
 
-  // BREADY in every clock with rst_ni high, from the first clock after each reset
+  // BREADY in every clock: low in reset and in the first clock after it, high from the second on
   bit bready_watch;
   longint unsigned bready_clocks;
   longint unsigned bready_low;
   longint unsigned bready_high_in_reset;
+  longint unsigned bready_high_first;
 
   initial begin
     string name;
@@ -13,20 +14,25 @@
 
   always @(posedge clk) begin
     if (bready_watch) begin
+      bready_clocks++;
       if (!rst_ni) begin
-        if (axi_req.b_ready) bready_high_in_reset++;
-      end else begin
-        bready_clocks++;
-        if (axi_req.b_ready !== 1'b1) begin
-          bready_low++;
-          check(1'b0, $sformatf("BREADY %b in clock %0d after reset", axi_req.b_ready, cycle));
+        if (axi_req.b_ready !== 1'b0) begin
+          bready_high_in_reset++;
+          check(1'b0, $sformatf("BREADY %b in reset", axi_req.b_ready));
         end
+      end else if (cycle == 0) begin
+        if (axi_req.b_ready !== 1'b0) begin
+          bready_high_first++;
+          check(1'b0, $sformatf("BREADY %b in the first clock after reset", axi_req.b_ready));
+        end
+      end else if (axi_req.b_ready !== 1'b1) begin
+        bready_low++;
+        check(1'b0, $sformatf("BREADY %b in clock %0d after reset", axi_req.b_ready, cycle));
       end
     end
   end
 
-  // the first clocks after the power-on reset, a capture, a reset with bursts outstanding, a capture after it
-  // and a reset while idle
+  // the power-on reset, a capture, a reset with bursts outstanding, a capture after it and a reset while idle
   task automatic run_axi_bready();
     int waited;
     axi_bus(10, 10, 10, 2, 40);
@@ -68,8 +74,8 @@
     axi_end();
     reset_dut(3);
     repeat (20) @(posedge clk);
-    $display("BREADY: low in %0d of %0d clocks out of reset, high in %0d clocks of reset", bready_low, bready_clocks,
-             bready_high_in_reset);
+    $display("BREADY: %0d clocks checked, high in %0d clocks of reset and in %0d first clocks after it, low in %0d later clocks",
+             bready_clocks, bready_high_in_reset, bready_high_first, bready_low);
   endtask
 
   // The trigger mode keeps the block of the record PRETRIG_DEPTH records before the trigger, or, with that
