@@ -553,15 +553,15 @@ Rules, of the specification): legality 0 to 6, refresh 7 to 14, bank 15 to
    * - cp_trig_timeout_branch
      - pd_trig_seq
      - a branch taken in the step in which the timeout would expire
-     - top_trig_random_1
+     - top_trig_random_1, top_trig_timeout_branch
    * - cp_viol_late
      - pd_trig_seq
      - a violation event that the checker passed to a later clock
-     - none (coverage:viol_late)
+     - top_trig_viol_late (no Verilator count yet)
    * - cp_soft_seq_trigger
      - pd_side_queue
      - a software trigger and a sequencer trigger record reach the side queue in one clock
-     - merger_sources
+     - merger_sources, top_trig_soft_seq
    * - cp_topk_replace_min
      - pd_topk
      - a full store takes a new smallest pair at its front
