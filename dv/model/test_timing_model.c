@@ -328,6 +328,54 @@ static void test_drop_ranks(void)
   pdtm_free(h);
 }
 
+/* Rank 0 drops in clocks 10 to 17 fill the eight held clocks, so the drops of clocks 18 and 19 form a
+   span. A PREab and an ACT of the rank released inside it leave the rank unknown, so the ACT's
+   open-state check is skipped, and so is the open-state check of an ACT after the span. Between eight
+   separate drops the PREab makes the banks known closed and both checks are made. */
+static void span_case(int drops, int span)
+{
+  int h = setup(4, 4);
+  int c, row_known, row;
+  long long skips;
+  pdtm_set_timing(h, PDTM_T_RP, 20);
+  pdtm_set_rule_enable(h, (1LL << PDTM_R_RP) | (1LL << PDTM_R_ILL_ACT_OPEN));
+  command(h, PDTM_CMD_PREAB, 0, 0, 0, 50);
+  for (c = 0; c < drops; c++) {
+    pdtm_clock_begin(h);
+    pdtm_drop(h, 0, 1, 8 * (10 + c), 8 * (10 + c));
+    pdtm_released(h, 0, 60);
+    pdtm_clock_end(h);
+  }
+  pdtm_clock_begin(h);
+  pdtm_command(h, 0, 0, PDTM_CMD_PREAB, 0, 0, 0, 0, 0, 146, 146, &row_known, &row);
+  pdtm_command(h, 0, 1, PDTM_CMD_ACT, 0, 0, 1, 1, 0, 148, 148, &row_known, &row);
+  skips = pdtm_last_skips(h);
+  pdtm_released(h, 0, 160);
+  pdtm_clock_end(h);
+  collect(h);
+  now_released = 160;
+  CHECK(seen_count == 0, "%d events for the ACT after the drops", seen_count);
+  CHECK((skips >> PDTM_R_ILL_ACT_OPEN & 1) == span, "the ACT after %d drops skipped 0x%llx", drops,
+        (unsigned long long)skips);
+
+  /* the rank stays unknown after a span until a command makes a field known */
+  command(h, PDTM_CMD_ACT, 0, 1, 0, 200);
+  CHECK((pdtm_last_skips(h) >> PDTM_R_ILL_ACT_OPEN & 1) == span, "the ACT at 200 after %d drops skipped 0x%llx",
+        drops, (unsigned long long)pdtm_last_skips(h));
+  command(h, PDTM_CMD_PREAB, 0, 0, 0, 300);
+  command(h, PDTM_CMD_ACT, 0, 1, 0, 304);
+  CHECK(seen_count == 1 && seen[0].rule == PDTM_R_RP && seen[0].measured == 4,
+        "the ACT four CK after a PREab of an open bank was not reported (%d events, rule %d measured %d)",
+        seen_count, seen[0].rule, seen[0].measured);
+  pdtm_free(h);
+}
+
+static void test_drop_span(void)
+{
+  span_case(10, 1);
+  span_case(8, 0);
+}
+
 static void test_refsb_set(void)
 {
   int h = setup(4, 4);
@@ -464,6 +512,7 @@ int main(void)
   test_pullin();
   test_points();
   test_drop_ranks();
+  test_drop_span();
   test_refsb_set();
   test_zero_limits();
   test_short_interval();
