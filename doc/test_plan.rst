@@ -557,7 +557,7 @@ Rules, of the specification): legality 0 to 6, refresh 7 to 14, bank 15 to
    * - cp_viol_late
      - pd_trig_seq
      - a violation event that the checker passed to a later clock
-     - top_trig_viol_late (no Verilator count yet)
+     - top_trig_viol_late
    * - cp_soft_seq_trigger
      - pd_side_queue
      - a software trigger and a sequencer trigger record reach the side queue in one clock
