@@ -366,11 +366,14 @@ buffers across two subchannels under overload.
 
 The trace buffer (``tb_buffer``) and register block (``tb_regs``) testbenches
 still take their expected values from models that were written together with
-those units' RTL. Each reaches what no top-level test does, so both stay.
-``tb_buffer`` is the one test of cp_freeze_clamped, and the buffer tests are
-the only runs with the SRAM macro models. ``tb_regs`` alone kills mutant m027
-(the drop counters' word index), which top_overload and top_max_overload let
-pass, and it compares ``sw/pd_regs.h`` with the register map.
+those units' RTL. Both stay, because each catches what no top-level test has
+been shown to catch. The buffer tests are the only runs with the SRAM macro
+models and the named tests of six mutants of the packer and the trace ring.
+The top-level tests reach the buffer's cover points too (cp_freeze_clamped in
+top_axi_clamped, counted in the simulator), but those mutants have not been
+run against them. ``tb_regs`` alone kills mutant m027 (the drop counters' word
+index), which top_overload and top_max_overload let pass, and it compares
+``sw/pd_regs.h`` with the register map.
 
 Long runs
 ---------
@@ -597,7 +600,7 @@ Rules, of the specification): legality 0 to 6, refresh 7 to 14, bank 15 to
    * - cp_freeze_clamped
      - pd_trace_ring
      - trigger mode freezes with the pre-trigger depth clamped to the oldest block
-     - buffer_trigger_1
+     - buffer_trigger_1, top_axi_clamped
    * - cp_trig_last_slot
      - pd_trigger
      - a sequencer trigger record at phase 7 (a command of the last CK or the clock slot)
