@@ -13,13 +13,16 @@ scheduler model (``dv/tb/pd_host_sched.sv``) that issues legal commands at the
 programmed minimum spacings and injects violations. A monitor on the packer's
 closed lines feeds the decoder, so runs longer than the ring are checked whole.
 Every test is listed in ``dv/tests/*.list`` and runs on a fixed seed with
-assertions on. ``make test``, which CI runs, takes each test through the
-simulator and Verilator, except the tests of the tops in ``SIM_ONLY_TOPS``
-(``dv/tests.mk``), which run in the simulator alone: the other top builds,
+assertions on. ``make test``, which CI runs, takes each test through one
+simulator. Tests of the tops in ``SIM_ONLY_TOPS`` (``dv/tests.mk``) run in the
+event simulator: the top builds other than ``tb_top`` and ``tb_top_checker``,
 because each of their Verilator models is another full compile of the
 top-level testbench, and the maximum checker build, whose model takes longer
-to build than the rest of the test stage. Long runs are listed in
-``dv/tests/long/`` and run outside CI.
+to build than the rest of the test stage. Every other test runs in Verilator,
+whose runs give the coverage, on one model for each top and file list.
+``make test-both`` runs every test in both simulators, those tops included,
+and is not part of CI. Long runs are listed in ``dv/tests/long/`` and run
+outside CI, each with a shorter form in CI (section Long runs).
 
 Invariants
 ----------
@@ -52,7 +55,7 @@ The test names are those of the list files.
      - top_same_phase
      - CI
    * - Bursts of five to eight one-CK commands in one clock
-     - top_bursts, ingress_default_1 to 3
+     - top_bursts, top_same_phase
      - CI
    * - Sustained overload producing counted gaps
      - top_overload, top_max_overload, merger_overflow
@@ -64,14 +67,15 @@ The test names are those of the list files.
      - top_time_load
      - CI
    * - Ring wrap, stop when full, trigger with pre-trigger depth
-     - top_ring_wrap, top_stop_full, top_trigger, buffer_trigger_1, buffer_settle_1
-     - CI
+     - top_min_ring_wrap, top_min_stop_full, top_min_trigger, top_buf64_codec_*, buffer_trigger_1, buffer_settle_1;
+       top_ring_wrap, top_stop_full, top_trigger on the 256 KiB buffer
+     - CI, simulator for the top-level tests; the 256 KiB forms in dv/tests/long
    * - Software trigger on the last phase slot of a clock while the ring wraps
-     - top_trigger
-     - CI
+     - top_min_trigger, top_buf64_codec_trigger; top_trigger
+     - CI, simulator; top_trigger in dv/tests/long
    * - APB readout of a frozen buffer decoded from its oldest block
-     - top_trigger, top_ring_wrap
-     - CI
+     - top_min_trigger, top_min_ring_wrap; top_trigger, top_ring_wrap
+     - CI, simulator; the 256 KiB forms in dv/tests/long
    * - Reset in mid-traffic, then an APB access and a command in the first clock
      - top_reset_mid, regs_default_1
      - CI
@@ -79,7 +83,7 @@ The test names are those of the list files.
      - top_random_init, checker_random_init
      - CI
    * - Minimum and maximum builds
-     - top_min_*, top_max_*, ingress_min_*, ingress_max_*, regs_min_*, regs_max_*, checker_min_*, checker_max_*
+     - top_min_*, top_max_*, regs_min_*, regs_max_*, checker_min_*, checker_max_*
      - CI
    * - The default build with the codec, the checker, the statistics or the AXI drain left out alone (registers read zero, the feature register, a random trace decoded)
      - top_no_codec_*, top_no_checker_*, top_no_stats_*, top_no_axi_*
@@ -170,8 +174,8 @@ The test names are those of the list files.
      - checker_top_rules, checker_top_legal, top_checker_parse
      - CI
    * - 1,000,000 commands at minimum spacing, no loss
-     - top_stress_legal, top_stress_peak
-     - dv/tests/long, not run in CI
+     - top_stress_legal, top_stress_peak; top_stress_legal_short, top_stress_peak_short
+     - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI
    * - 1,000,000 commands at minimum spacing through the checker, no report
      - checker_soak_long
      - dv/tests/long, not run in CI. ``make test TEST_LISTS=dv/tests/long/checker_soak.list
@@ -225,13 +229,13 @@ The test names are those of the list files.
      - CI
    * - Violation events as conditions, four and five violations of one subchannel in one clock with and without a command ahead of them, and lost trigger records
      - top_trig_directed, top_trig_latency, top_trig_random_1, top_trig_random_2, trig_bringup
-     - CI, trig_bringup by make trig-latency
+     - CI, trig_bringup in the simulator
    * - trig_i as a condition and trig_o against the model in every clock
      - every top_trig test
      - CI
    * - Trigger-out latency of a comparator, a violation condition and trig_i, target 10 clocks
      - top_trig_latency, make trig-latency (trig_bringup)
-     - CI for top_trig_latency, make trig-latency measures 7 clocks for each
+     - CI, make trig-latency measures 7 clocks for each
    * - Random sequencer programs on random traffic against the model, with violation conditions on the timing model's events
      - top_trig_random_1, top_trig_random_2
      - CI
@@ -323,8 +327,8 @@ The test names are those of the list files.
      - test_codec_model (make cmodel-test)
      - CI
    * - Every top-level case above with the codec on, the sync record's codec context against the decoded state, CODEC_CMDS and CODEC_BYTES against the decoded records
-     - top_codec_* (random, same phase, bursts, overload, 48-bit and 64-bit wrap, time loads, ring wrap, stop when full, trigger, reset in mid-traffic, legal)
-     - CI
+     - top_codec_* (random, same phase, bursts, overload, 48-bit and 64-bit wrap, time loads, reset in mid-traffic, legal), top_buf64_codec_* (ring wrap, stop when full, trigger)
+     - CI, top_buf64_codec_* in the simulator; the 256 KiB forms of the last three in dv/tests/long
    * - Refresh runs of every kind and step inside one clock, and near misses, against the count of RUN records
      - top_codec_runs
      - CI
@@ -347,8 +351,63 @@ The test names are those of the list files.
      - top_qual_subch, top_qual_subch_codec
      - CI
    * - 1,000,000 commands at minimum spacing and the sustained five-command peak with the codec on, no lost record
-     - top_codec_stress_legal, top_codec_stress_peak
-     - dv/tests/long, not run in CI
+     - top_codec_stress_legal, top_codec_stress_peak; top_codec_stress_legal_short, top_codec_stress_peak_short
+     - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI
+
+Unit testbenches
+----------------
+
+The ingress and time base have no testbench of their own. The top-level tests
+reach both of their cover points (cp_tap_five in top_bursts, top_same_phase
+and top_overload, cp_skid_drop in top_overload), the minimum and maximum
+builds run them in top_min_* and top_max_*, and the random run of the ingress
+proof harness (``tb_fv_ingress``) checks the in-step release of the skid
+buffers across two subchannels under overload.
+
+The trace buffer (``tb_buffer``) and register block (``tb_regs``) testbenches
+still take their expected values from models that were written together with
+those units' RTL. Both stay, because each catches what no top-level test has
+been shown to catch. The buffer tests are the only runs with the SRAM macro
+models and the named tests of six mutants of the packer and the trace ring.
+The top-level tests reach the buffer's cover points too (cp_freeze_clamped in
+top_axi_clamped, counted in the simulator), but those mutants have not been
+run against them. ``tb_regs`` alone kills mutant m027 (the drop counters' word
+index), which top_overload and top_max_overload let pass, and it compares
+``sw/pd_regs.h`` with the register map.
+
+Long runs
+---------
+
+The lists of ``dv/tests/long/`` hold the runs that take too long for CI. Each
+runs with ``make test TEST_LISTS=dv/tests/long/NAME.list``, and the stress and
+soak runs need ``TEST_TIMEOUT=7200``. CI runs a shorter form of the same test
+task where one exists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - List
+     - Long runs
+     - Short form in CI
+   * - top_buffer.list
+     - top_ring_wrap, top_stop_full, top_trigger and their codec forms, on the
+       256 KiB buffer
+     - top_min_ring_wrap, top_min_stop_full and top_min_trigger on the minimum
+       build, top_buf64_codec_* on the default build with a 64 KiB buffer
+       (``tb_top_buf64``), all in the simulator
+   * - top_stress.list
+     - top_stress_legal, top_stress_peak and their codec forms, 1,000,000
+       commands each
+     - top_stress_*_short and top_codec_stress_*_short, 20,000 commands of legal
+       traffic and 100,000 at the peak load, in Verilator
+   * - checker_soak.list
+     - checker_soak_long, 1,000,000 commands
+     - checker_soak and checker_soak_slack, 20,000 commands each
+   * - checker_horizon.list
+     - checker_horizon, about 2,098,200 clocks to the 2^24 - 1 CK reference
+       horizon
+     - none, since no shorter run reaches the horizon
 
 Whether a test passes at a given revision is what ``make test`` prints. Tests
 that fail and are kept in the suite are listed in ``dv/tests/known_issues.list``.
@@ -489,11 +548,11 @@ Rules, of the specification): legality 0 to 6, refresh 7 to 14, bank 15 to
    * - cp_tap_five
      - pd_ingress_skid
      - five or more commands of one subchannel in one clock
-     - top_bursts, ingress_default_1
+     - top_bursts, top_same_phase, top_overload
    * - cp_skid_drop
      - pd_ingress_skid
      - a command dropped at a full skid buffer
-     - top_overload, ingress_default_1
+     - top_overload
    * - cp_same_bank_lanes
      - pd_checker
      - two lanes of one clock carry ACT, RD, WR or PREpb to the same bank, checker enabled
@@ -541,7 +600,7 @@ Rules, of the specification): legality 0 to 6, refresh 7 to 14, bank 15 to
    * - cp_freeze_clamped
      - pd_trace_ring
      - trigger mode freezes with the pre-trigger depth clamped to the oldest block
-     - buffer_trigger_1
+     - buffer_trigger_1, top_axi_clamped
    * - cp_trig_last_slot
      - pd_trigger
      - a sequencer trigger record at phase 7 (a command of the last CK or the clock slot)
@@ -627,6 +686,7 @@ and does not fail it. The target also fails when a Verilator run of the last
 because a run that ends in a fatal error writes none.
 
 Only code that a Verilator build elaborates has points. Generate branches that
-only the builds of ``SIM_ONLY_TOPS`` elaborate (the minimum, maximum, 64-bit
-and one-unit-left-out tops) are neither counted nor missed, because the
-simulator counts no coverage.
+only the builds of ``SIM_ONLY_TOPS`` elaborate (the minimum, maximum, 64-bit,
+64 KiB buffer and one-unit-left-out tops) are neither counted nor missed,
+because the simulator counts no coverage. The runs of those tops, the short
+forms of the full-buffer runs among them, add no counts.
