@@ -14,7 +14,8 @@ module pd_merge_buffer #(
   // read out. One batch beyond both keeps a full window after the writer was
   // held, so a backlog leaves without a bubble.
   localparam int unsigned Depth        = 2 * Window + 3 * WidthIn,
-  localparam int unsigned PtrWidth     = $clog2(Depth)
+  localparam int unsigned PtrWidth     = $clog2(Depth),
+  localparam int unsigned LenWidth     = 6
 ) (
   input  logic                                       clk_i,
   input  logic                                       rst_ni,
@@ -24,6 +25,7 @@ module pd_merge_buffer #(
   output logic                                       ready_o,
   output logic   [      Window-1:0]                  window_valid_o,
   output logic   [      Window-1:0][   KeyWidth-1:0] window_keys_o,
+  output logic   [      Window-1:0][  LenWidth-1:0] window_lens_o,
   output logic   [    PtrWidth-1:0]                  read_ptr_o,
   input  logic   [    PopWidth-1:0]                  pop_i,
   input  logic   [    PopWidth-1:0]                  free_i,
@@ -44,8 +46,9 @@ module pd_merge_buffer #(
   typedef logic [PtrWidth-1:0] ptr_t;
 
   typedef struct packed {
-    logic valid;
-    key_t key;
+    logic                valid;
+    key_t                key;
+    logic [LenWidth-1:0] len;
   } tag_t;
 
   function automatic key_t rebase(key_t key);
@@ -65,11 +68,13 @@ module pd_merge_buffer #(
     return ptr_t'((32'(sum) >= Depth) ? 32'(sum) - Depth : 32'(sum));
   endfunction
 
-  // Keys move through the buffer with their valid bits and the records stay
-  // in a ring where they were written, so that the pops of the merge reach
-  // only the keys. Records that left stay held until the node releases them.
+  // Keys and lengths move through the buffer with their valid bits and the
+  // records stay in a ring where they were written, so that the pops of the
+  // merge reach only the keys. Records that left stay held until the node
+  // releases them.
   logic   [Depth-1:0] valid_q;
   key_t   [Depth-1:0] keys_q;
+  logic   [Depth-1:0][LenWidth-1:0] lens_q;
   count_t             count_q;
   count_t             held_q;
   entry_t [Depth-1:0] store_q;
@@ -83,6 +88,7 @@ module pd_merge_buffer #(
     for (int index = 0; index < Window; index++) begin
       window_valid_o[index] = valid_q[index];
       window_keys_o[index]  = keys_q[index];
+      window_lens_o[index]  = lens_q[index];
     end
   end
 
@@ -110,12 +116,13 @@ module pd_merge_buffer #(
     for (int slot = 0; slot < WidthIn; slot++) begin
       in_tags[slot].valid = in_entries_i[slot].rec.valid;
       in_tags[slot].key   = in_entries_i[slot].key;
+      in_tags[slot].len   = in_entries_i[slot].rec.len;
     end
     for (int index = 0; index < Depth; index++) begin
       logic [CountWidth:0] offset;
       offset = (CountWidth + 1)'(index) - (CountWidth + 1)'(count_q);
       if (offset[CountWidth] || 32'(offset) >= WidthIn) begin
-        joined[index] = '{valid: valid_q[index], key: keys_q[index]};
+        joined[index] = '{valid: valid_q[index], key: keys_q[index], len: lens_q[index]};
       end else begin
         joined[index] = in_tags[offset[InBits-1:0]];
       end
@@ -152,6 +159,7 @@ module pd_merge_buffer #(
     for (int index = 0; index < Depth; index++) begin
       logic [PtrWidth:0] slot;
       keys_q[index] <= shifted[index].key;
+      lens_q[index] <= shifted[index].len;
       slot = (PtrWidth + 1)'(index) - (PtrWidth + 1)'(write_ptr);
       if (slot[PtrWidth]) begin
         slot = slot + (PtrWidth + 1)'(Depth);

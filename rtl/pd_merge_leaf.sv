@@ -3,6 +3,7 @@ module pd_merge_leaf #(
   parameter  int unsigned KeyWidth   = 18,
   parameter  int unsigned RelBits    = 10,
   parameter  int unsigned Width      = 1,
+  parameter  bit          BoundLate  = 1'b1,
   localparam int unsigned HiWidth    = pd_pkg::ITimeWidth - RelBits,
   localparam int unsigned CountWidth = $clog2(Width + 1)
 ) (
@@ -94,7 +95,8 @@ module pd_merge_leaf #(
   // is registered first, so that the magnitude compare that finds this case
   // has a clock to itself, and it then reads as the bottom of the window.
   // While nothing is shown, the bound of the clock before still covers all
-  // that is to come.
+  // that is to come. The side leaf, whose bound is on the violation
+  // record's latency path, takes its bound in the same clock.
   pd_itime_t bound_q;
   logic      bound_below;
   key_t      bound_key;
@@ -102,12 +104,16 @@ module pd_merge_leaf #(
   key_t      last_taken;
   key_t      bound_next;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bound_q <= '0;
-    end else begin
-      bound_q <= bound_i;
+  if (BoundLate) begin : g_bound_register
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bound_q <= '0;
+      end else begin
+        bound_q <= bound_i;
+      end
     end
+  end else begin : g_bound_direct
+    assign bound_q = bound_i;
   end
 
   assign bound_below = bound_q[ITimeWidth-1:RelBits] < base_hi_i;

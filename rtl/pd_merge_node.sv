@@ -6,6 +6,8 @@ module pd_merge_node #(
   parameter  int unsigned WidthA      = 10,
   parameter  int unsigned WidthB      = 10,
   parameter  bit          Root        = 1'b0,
+  // the selection goes to the parent in its own clock (a small inner node)
+  parameter  bit          Fused       = 1'b0,
   parameter  bit          DirectA     = 1'b0,
   parameter  bit          DirectB     = 1'b0,
   localparam int unsigned CountWidth  = $clog2(Width + 1),
@@ -32,6 +34,7 @@ module pd_merge_node #(
 
   localparam int unsigned RelWidth = RelBits + 2;
   localparam int unsigned TagWidth = KeyWidth - RelWidth;
+  localparam int unsigned LenWidth = 6;
   localparam int unsigned OffsetWidth = (Width > 1) ? $clog2(Width) : 1;
   localparam int unsigned PtrWidthA = $clog2(2 * Width + 3 * WidthA);
   localparam int unsigned PtrWidthB = $clog2(2 * Width + 3 * WidthB);
@@ -39,6 +42,7 @@ module pd_merge_node #(
   typedef logic [KeyWidth-1:0] key_t;
   typedef logic [RelWidth-1:0] rel_t;
   typedef logic [OffsetWidth-1:0] offset_t;
+  typedef logic [LenWidth-1:0] len_t;
 
   function automatic key_t rebase(key_t key);
     rel_t rel;
@@ -76,11 +80,22 @@ module pd_merge_node #(
   logic    [ PtrWidthA-1:0] sel_base_a_q;
   logic    [ PtrWidthB-1:0] sel_base_b_q;
 
+  // what leaves in this clock: the registered selection, or for a fused
+  // node the choice of this clock
+  logic    [     Width-1:0] leave_valid;
+  logic    [     Width-1:0] leave_from_a;
+  key_t    [     Width-1:0] leave_key;
+  logic    [ PtrWidthA-1:0] read_base_a;
+  logic    [ PtrWidthB-1:0] read_base_b;
+  offset_t [     Width-1:0] read_offset;
+
   // input buffers
   logic    [     Width-1:0] valid_a;
   logic    [     Width-1:0] valid_b;
   key_t    [     Width-1:0] key_a;
   key_t    [     Width-1:0] key_b;
+  len_t    [     Width-1:0] len_a;
+  len_t    [     Width-1:0] len_b;
   logic    [ PtrWidthA-1:0] read_ptr_a;
   logic    [ PtrWidthB-1:0] read_ptr_b;
   entry_t  [     Width-1:0] read_a;
@@ -106,11 +121,12 @@ module pd_merge_node #(
     .ready_o       (a_ready_o),
     .window_valid_o(valid_a),
     .window_keys_o (key_a),
+    .window_lens_o (len_a),
     .read_ptr_o    (read_ptr_a),
     .pop_i         (pop_a),
     .free_i        (free_a),
-    .read_base_i   (sel_base_a_q),
-    .read_offset_i (sel_offset_q),
+    .read_base_i   (read_base_a),
+    .read_offset_i (read_offset),
     .read_data_o   (read_a)
   );
 
@@ -130,11 +146,12 @@ module pd_merge_node #(
     .ready_o       (b_ready_o),
     .window_valid_o(valid_b),
     .window_keys_o (key_b),
+    .window_lens_o (len_b),
     .read_ptr_o    (read_ptr_b),
     .pop_i         (pop_b),
     .free_i        (free_b),
-    .read_base_i   (sel_base_b_q),
-    .read_offset_i (sel_offset_q),
+    .read_base_i   (read_base_b),
+    .read_offset_i (read_offset),
     .read_data_o   (read_b)
   );
 
@@ -199,14 +216,22 @@ module pd_merge_node #(
   logic    [ Width-1:0] choice_from_a;
   offset_t [ Width-1:0] choice_offset;
   key_t    [ Width-1:0] choice_key;
+  key_t    [ Width-1:0] choice_key_now;
+  len_t    [ Width-1:0] choice_len;
   key_t    [Padded-1:0] padded_a;
   key_t    [Padded-1:0] padded_b;
+  len_t    [Padded-1:0] padded_len_a;
+  len_t    [Padded-1:0] padded_len_b;
 
   always_comb begin
     padded_a            = '0;
     padded_b            = '0;
     padded_a[Width-1:0] = key_a;
     padded_b[Width-1:0] = key_b;
+    padded_len_a = '0;
+    padded_len_b = '0;
+    padded_len_a[Width-1:0] = len_a;
+    padded_len_b[Width-1:0] = len_b;
     for (int slot = 0; slot < Width; slot++) begin
       offset_t taken_a;
       logic [Padded-1:0] next_row;
@@ -217,6 +242,9 @@ module pd_merge_node #(
       choice_offset[slot] = choice_from_a[slot] ? taken_a : offset_t'(slot) - taken_a;
       choice_key[slot]    = choice_from_a[slot] ? padded_a[choice_offset[slot]]
                                                 : padded_b[choice_offset[slot]];
+      choice_len[slot]    = choice_from_a[slot] ? padded_len_a[choice_offset[slot]]
+                                                : padded_len_b[choice_offset[slot]];
+      choice_key_now[slot] = choice_key[slot];
       if (step_i) begin
         choice_key[slot] = rebase(choice_key[slot]);
       end
@@ -231,10 +259,44 @@ module pd_merge_node #(
     assign sel_advance = sel_count_q != '0 && out_ready_i;
     assign sel_load    = sel_count_q == '0 || sel_advance;
     assign out_count_o = sel_count_q;
+  end else if (Fused) begin : g_fused_flow
+    assign sel_advance = 1'b1;
+    assign sel_load    = 1'b1;
+    assign out_count_o = enable ? count_out : '0;
   end else begin : g_inner_flow
     assign sel_advance = 1'b1;
     assign sel_load    = 1'b1;
     assign out_count_o = sel_count_q;
+  end
+
+  // A fused node's choice is read from the buffers at once, and its records
+  // stay held for a clock like those of a registered selection.
+  if (Fused) begin : g_fused_read
+    always_comb begin
+      for (int slot = 0; slot < Width; slot++) begin
+        leave_valid[slot] = enable && CountWidth'(slot) < count_out;
+      end
+    end
+
+    assign leave_from_a = choice_from_a;
+    assign leave_key    = choice_key_now;
+    assign read_base_a  = read_ptr_a;
+    assign read_base_b  = read_ptr_b;
+    assign read_offset  = choice_offset;
+
+    logic unused_selection;
+    assign unused_selection = ^{sel_valid_q, sel_from_a_q, sel_offset_q, sel_key_q, sel_base_a_q,
+                                sel_base_b_q};
+  end else begin : g_registered_read
+    assign leave_valid  = sel_valid_q;
+    assign leave_from_a = sel_from_a_q;
+    assign leave_key    = sel_key_q;
+    assign read_base_a  = sel_base_a_q;
+    assign read_base_b  = sel_base_b_q;
+    assign read_offset  = sel_offset_q;
+
+    logic unused_choice;
+    assign unused_choice = ^choice_key_now;
   end
 
   assign free_a = sel_advance ? sel_count_a_q : '0;
@@ -272,16 +334,39 @@ module pd_merge_node #(
     end
   end
 
+  // The root registers the lengths of its selection, so that the packer
+  // can add up the bundle's offsets without waiting for the record reads.
+  len_t [Width-1:0] sel_len;
+
+  if (Root) begin : g_root_lengths
+    len_t [Width-1:0] sel_len_q;
+
+    always_ff @(posedge clk_i) begin
+      if (sel_load) begin
+        sel_len_q <= choice_len;
+      end
+    end
+
+    assign sel_len = sel_len_q;
+  end else begin : g_no_lengths
+    logic unused_lengths;
+    assign unused_lengths = ^choice_len;
+    assign sel_len = '0;
+  end
+
   // records of the selection
   entry_t [Width-1:0] selected;
 
   always_comb begin
     for (int slot = 0; slot < Width; slot++) begin
       selected[slot] = '0;
-      if (sel_valid_q[slot]) begin
-        selected[slot]           = sel_from_a_q[slot] ? read_a[slot] : read_b[slot];
-        selected[slot].key       = sel_key_q[slot];
+      if (leave_valid[slot]) begin
+        selected[slot]           = leave_from_a[slot] ? read_a[slot] : read_b[slot];
+        selected[slot].key       = leave_key[slot];
         selected[slot].rec.valid = 1'b1;
+        if (Root) begin
+          selected[slot].rec.len = sel_len[slot];
+        end
       end
     end
   end
@@ -305,8 +390,8 @@ module pd_merge_node #(
   always_comb begin
     last_out = last_out_q;
     for (int slot = 0; slot < Width; slot++) begin
-      if (sel_valid_q[slot]) begin
-        last_out = sel_key_q[slot];
+      if (leave_valid[slot]) begin
+        last_out = leave_key[slot];
       end
     end
     bound_next = (lower_first > last_out) ? lower_first : last_out;
@@ -331,7 +416,11 @@ module pd_merge_node #(
 
   ap_jump_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    jump_i |-> !valid_a[0] && !valid_b[0] && sel_count_q == '0);
+    jump_i |-> !valid_a[0] && !valid_b[0] && (Fused || sel_count_q == '0));
+
+  initial begin
+    assert (!(Fused && Root));
+  end
 
   ap_selection_packed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -358,6 +447,15 @@ module pd_merge_node #(
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         enable && CountWidth'(slot) < count_out && !step_i
         |-> choice_key[slot] >= choice_key[slot-1]);
+    end
+  end
+
+  if (Root) begin : g_root_len_checks
+    for (genvar slot = 0; slot < Width; slot++) begin : g_len
+      ap_len_matches :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sel_valid_q[slot] |-> sel_len[slot] ==
+          (sel_from_a_q[slot] ? read_a[slot].rec.len : read_b[slot].rec.len));
     end
   end
 

@@ -2,7 +2,8 @@ module pd_merger #(
   parameter  pd_pkg::pd_cfg_t Cfg       = pd_pkg::PdDefaultCfg,
   parameter  int unsigned     ViolOut   = 2,
   parameter  int unsigned     RelBits   = 10,
-  localparam int unsigned     NumLeaves = 3 * Cfg.NumSubch + 2,
+  parameter  int unsigned     FuseWidth = 5,
+  localparam int unsigned     NumLeaves = 2 * Cfg.NumSubch + 1,
   localparam int unsigned     LeafMax   = pd_pkg::NumLanes + 1
 ) (
   input  logic                                                     clk_i,
@@ -17,19 +18,52 @@ module pd_merger #(
 
   import pd_pkg::*;
 
-  // Leaves in heap order: commands, skid gaps and violations of each
-  // subchannel, then triggers and time loads. Neighbours merge first, so the
-  // command streams meet in full-width nodes and the side streams in narrow ones.
+  // Leaves: the commands and the violations of each subchannel, then one
+  // leaf for the triggers, skid gaps, time loads and statistics, which the
+  // trace path merges ahead. They sit in a heap with holes, and a node with
+  // one empty side passes the other through at no cost. The commands merge
+  // under one side of the root, and the violations with the side leaf under
+  // the other. The side leaf's bound trails the commands by the sequencer's
+  // latency, so it meets a single node below the root.
   localparam int unsigned NumSubch = Cfg.NumSubch;
-  localparam int unsigned HeapLeaves = 1 << $clog2(NumLeaves);
+  localparam int unsigned SubchLevels = $clog2(NumSubch);
+  localparam int unsigned Levels = 2 + SubchLevels;
+  localparam int unsigned HeapLeaves = 1 << Levels;
   localparam int unsigned HeapSize = 2 * HeapLeaves;
-  localparam int unsigned Levels = $clog2(HeapLeaves);
+  localparam int unsigned WmLevels = $clog2(NumLeaves);
+  localparam int unsigned WmLeaves = 1 << WmLevels;
   localparam int unsigned Width = NumMergeOut;
   localparam int unsigned WidthBits = $clog2(Width + 1);
   localparam int unsigned RelWidth = RelBits + 2;
   localparam int unsigned KeyWidth = RelWidth + $bits(pd_class_e) + $bits(pd_subch_t);
   localparam int unsigned HiWidth = ITimeWidth - RelBits;
   localparam int unsigned TreeCountWidth = 16;
+
+  // heap slot of a subtree's leaf, carried down its leftmost branch
+  function automatic int unsigned subtree_slot(int unsigned position, int unsigned level,
+                                               int unsigned span, int unsigned index);
+    return (((position << span) + index) << (Levels - level - span)) - HeapLeaves;
+  endfunction
+
+  // commands under node 2, violations under node 6, the side leaf at 7
+  function automatic int unsigned leaf_slot(int unsigned leaf);
+    if (leaf < NumSubch) begin
+      return subtree_slot(2, 1, SubchLevels, leaf);
+    end else if (leaf < 2 * NumSubch) begin
+      return subtree_slot(6, 2, SubchLevels, leaf - NumSubch);
+    end
+    return subtree_slot(7, 2, 0, 0);
+  endfunction
+
+  // leaf at a heap slot, or NumLeaves for a hole
+  function automatic int unsigned slot_leaf(int unsigned slot);
+    for (int unsigned leaf = 0; leaf < NumLeaves; leaf++) begin
+      if (leaf_slot(leaf) == slot) begin
+        return leaf;
+      end
+    end
+    return NumLeaves;
+  endfunction
 
   typedef logic [KeyWidth-1:0] key_t;
   typedef logic [HiWidth-1:0] hi_t;
@@ -50,8 +84,6 @@ module pd_merger #(
     if (leaf < NumSubch) begin
       return LeafMax;
     end else if (leaf < 2 * NumSubch) begin
-      return 1;
-    end else if (leaf < 3 * NumSubch) begin
       return ViolOut;
     end else if (leaf < NumLeaves) begin
       return 1;
@@ -62,8 +94,8 @@ module pd_merger #(
   function automatic width_table_t width_table();
     width_table_t widths;
     widths = '0;
-    for (int unsigned leaf = 0; leaf < HeapLeaves; leaf++) begin
-      widths[HeapLeaves+leaf] = 8'(leaf_width(leaf));
+    for (int unsigned slot = 0; slot < HeapLeaves; slot++) begin
+      widths[HeapLeaves+slot] = 8'(leaf_width(slot_leaf(slot)));
     end
     for (int unsigned node = HeapLeaves - 1; node >= 1; node--) begin
       int unsigned sum;
@@ -105,65 +137,74 @@ module pd_merger #(
   logic   [NumLeaves-1:0][2:0] leaf_taken_q;
   hi_t    [NumLeaves-1:0]      leaf_wm_hi;
 
-  for (genvar leaf = 0; leaf < HeapLeaves; leaf++) begin : g_leaf
-    localparam int unsigned Position = HeapLeaves + leaf;
+  for (genvar leaf = 0; leaf < NumLeaves; leaf++) begin : g_leaf
+    localparam int unsigned Position = HeapLeaves + leaf_slot(leaf);
     localparam int unsigned LeafWidth = int'(Widths[Position]);
 
-    if (leaf < NumLeaves) begin : g_used
-      logic   [$clog2(LeafWidth+1)-1:0] take;
-      entry_t [          LeafWidth-1:0] entries;
-      logic   [$clog2(LeafWidth+1)-1:0] count;
+    logic   [$clog2(LeafWidth+1)-1:0] take;
+    entry_t [          LeafWidth-1:0] entries;
+    logic   [$clog2(LeafWidth+1)-1:0] count;
 
-      pd_merge_leaf #(
-        .entry_t (entry_t),
-        .KeyWidth(KeyWidth),
-        .RelBits (RelBits),
-        .Width   (LeafWidth)
-      ) u_leaf (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .step_i        (step),
-        .jump_i        (jump),
-        .base_hi_i     (base_hi_q),
-        .base_next_hi_i(base_next_hi_q),
-        .recs_i        (src_recs_i[leaf][LeafWidth-1:0]),
-        .bound_i       (src_bound_i[leaf]),
-        .take_o        (take),
-        .ready_i       (stream_ready[Position]),
-        .out_entries_o (entries),
-        .out_count_o   (count),
-        .out_bound_o   (stream_bound[Position]),
-        .wm_hi_o       (leaf_wm_hi[leaf])
-      );
+    pd_merge_leaf #(
+      .entry_t  (entry_t),
+      .KeyWidth (KeyWidth),
+      .RelBits  (RelBits),
+      .Width    (LeafWidth),
+      .BoundLate(leaf != NumLeaves - 1)
+    ) u_leaf (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .step_i        (step),
+      .jump_i        (jump),
+      .base_hi_i     (base_hi_q),
+      .base_next_hi_i(base_next_hi_q),
+      .recs_i        (src_recs_i[leaf][LeafWidth-1:0]),
+      .bound_i       (src_bound_i[leaf]),
+      .take_o        (take),
+      .ready_i       (stream_ready[Position]),
+      .out_entries_o (entries),
+      .out_count_o   (count),
+      .out_bound_o   (stream_bound[Position]),
+      .wm_hi_o       (leaf_wm_hi[leaf])
+    );
 
-      always_comb begin
-        leaf_take[leaf] = '0;
-        leaf_take[leaf][$bits(take)-1:0] = take;
+    always_comb begin
+      leaf_take[leaf] = '0;
+      leaf_take[leaf][$bits(take)-1:0] = take;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        leaf_taken_q[leaf] <= '0;
+      end else begin
+        leaf_taken_q[leaf] <= leaf_take[leaf];
       end
+    end
 
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          leaf_taken_q[leaf] <= '0;
-        end else begin
-          leaf_taken_q[leaf] <= leaf_take[leaf];
-        end
-      end
+    always_comb begin
+      stream_entries[Position] = '0;
+      stream_entries[Position][LeafWidth-1:0] = entries;
+      stream_count[Position] = '0;
+      stream_count[Position][$bits(count)-1:0] = count;
+    end
+  end
 
-      always_comb begin
-        stream_entries[Position] = '0;
-        stream_entries[Position][LeafWidth-1:0] = entries;
-        stream_count[Position] = '0;
-        stream_count[Position][$bits(count)-1:0] = count;
-      end
-    end else begin : g_unused
-      assign stream_entries[Position] = '0;
-      assign stream_count[Position]   = '0;
-      assign stream_bound[Position]   = '1;
-      assign stream_ready[Position]   = 1'b0;
+  for (genvar slot = 0; slot < HeapLeaves; slot++) begin : g_hole
+    if (slot_leaf(slot) == NumLeaves) begin : g_unused
+      assign stream_entries[HeapLeaves+slot] = '0;
+      assign stream_count[HeapLeaves+slot]   = '0;
+      assign stream_bound[HeapLeaves+slot]   = '1;
+      assign stream_ready[HeapLeaves+slot]   = 1'b0;
     end
   end
 
   assign src_take_o = leaf_take;
+
+  // A narrow inner node selects and hands on in one clock, like a leaf.
+  function automatic bit fused(int unsigned position);
+    return position > 1 && position < HeapLeaves && Widths[2*position] != '0
+        && Widths[2*position+1] != '0 && int'(Widths[position]) <= FuseWidth;
+  endfunction
 
   // merge nodes
   for (genvar node = 1; node < HeapLeaves; node++) begin : g_node
@@ -185,8 +226,9 @@ module pd_merger #(
         .WidthA  (LeftWidth),
         .WidthB  (RightWidth),
         .Root    (node == 1),
-        .DirectA (Left >= HeapLeaves),
-        .DirectB (Right >= HeapLeaves)
+        .Fused   (fused(node)),
+        .DirectA (Left >= HeapLeaves || fused(Left)),
+        .DirectB (Right >= HeapLeaves || fused(Right))
       ) u_node (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -272,21 +314,21 @@ module pd_merger #(
   end
 
   // lowest leaf watermark, one tree level per clock
-  hi_t wm_level_q[Levels+1][HeapLeaves];
+  hi_t wm_level_q[WmLevels+1][WmLeaves];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int level = 0; level <= Levels; level++) begin
-        for (int index = 0; index < HeapLeaves; index++) begin
+      for (int level = 0; level <= WmLevels; level++) begin
+        for (int index = 0; index < WmLeaves; index++) begin
           wm_level_q[level][index] <= '0;
         end
       end
     end else begin
-      for (int index = 0; index < HeapLeaves; index++) begin
+      for (int index = 0; index < WmLeaves; index++) begin
         wm_level_q[0][index] <= (index < NumLeaves) ? leaf_wm_hi[index] : '1;
       end
-      for (int level = 1; level <= Levels; level++) begin
-        for (int index = 0; index < (HeapLeaves >> level); index++) begin
+      for (int level = 1; level <= WmLevels; level++) begin
+        for (int index = 0; index < (WmLeaves >> level); index++) begin
           hi_t left;
           hi_t right;
           left  = wm_level_q[level-1][2*index];
@@ -337,9 +379,9 @@ module pd_merger #(
         base_next_hi_q <= base_next_hi_q + 1'b1;
       end
       step_q         <= out_valid_o && last_hi == base_next_hi_q && !step && !jump;
-      low_q          <= wm_level_q[Levels][0];
-      low_next_q     <= wm_level_q[Levels][0] + 1'b1;
-      low_above_q    <= wm_level_q[Levels][0] > base_hi_q;
+      low_q          <= wm_level_q[WmLevels][0];
+      low_next_q     <= wm_level_q[WmLevels][0] + 1'b1;
+      low_above_q    <= wm_level_q[WmLevels][0] > base_hi_q;
       base_settled_q <= !step && !jump;
     end
   end

@@ -40,15 +40,18 @@ module pd_trace_path #(
   localparam int unsigned NumSubch = Cfg.NumSubch;
   localparam int unsigned ViolOut = 2;
   localparam int unsigned ViolTakeWidth = $clog2(ViolOut + 1);
-  localparam int unsigned NumLeaves = 3 * NumSubch + 2;
+  localparam int unsigned NumLeaves = 2 * NumSubch + 1;
   localparam int unsigned LeafMax = NumLanes + 1;
-  localparam int unsigned TriggerLeaf = 3 * NumSubch;
-  localparam int unsigned LoadLeaf = 3 * NumSubch + 1;
+  localparam int unsigned SideLeaf = 2 * NumSubch;
+  localparam int unsigned NumLate = NumSubch + 1;
+  localparam int unsigned LateLeaves = 1 << $clog2(NumLate);
 
   // merger sources
   pd_rec_t   [NumLeaves-1:0][LeafMax-1:0] src_recs;
   pd_rec_t   [ NumSubch-1:0][LeafMax-1:0] cmd_recs;
   pd_rec_t   [ NumSubch-1:0]              skid_recs;
+  pd_itime_t [ NumSubch-1:0]              skid_bound;
+  logic      [ NumSubch-1:0]              skid_take;
   pd_itime_t [NumLeaves-1:0]              src_bound;
   logic      [NumLeaves-1:0][        2:0] src_take;
 
@@ -95,8 +98,8 @@ module pd_trace_path #(
       .cmd_bound_o (fifo_bound[subch]),
       .cmd_take_i  (fifo_take[subch]),
       .skid_rec_o  (skid_recs[subch]),
-      .skid_bound_o(src_bound[NumSubch+subch]),
-      .skid_take_i (src_take[NumSubch+subch][0]),
+      .skid_bound_o(skid_bound[subch]),
+      .skid_take_i (skid_take[subch]),
       .drop_inc_o  (trace_drop_inc_o[subch]),
       .gap_event_o (trace_gap_event[subch])
     );
@@ -160,7 +163,11 @@ module pd_trace_path #(
   pd_rec_t [NumSubch-1:0][      ViolOut-1:0] viol_recs;
   logic    [NumSubch-1:0][ViolTakeWidth-1:0] viol_take;
   pd_rec_t                                   trig_rec;
+  pd_itime_t                                 trig_bound;
+  logic                                      trig_take;
   pd_rec_t                                   load_rec;
+  pd_itime_t                                 load_bound;
+  logic                                      load_take;
   logic                                      side_gap_event;
 
   pd_side_queue #(
@@ -182,29 +189,115 @@ module pd_trace_path #(
     .stats_bound_i   (stats_bound_i),
     .stats_ready_o   (stats_ready_o),
     .viol_recs_o     (viol_recs),
-    .viol_bound_o    (src_bound[2*NumSubch+:NumSubch]),
+    .viol_bound_o    (src_bound[NumSubch+:NumSubch]),
     .viol_take_i     (viol_take),
     .trig_rec_o      (trig_rec),
-    .trig_bound_o    (src_bound[TriggerLeaf]),
-    .trig_take_i     (src_take[TriggerLeaf][0]),
+    .trig_bound_o    (trig_bound),
+    .trig_take_i     (trig_take),
     .load_rec_o      (load_rec),
-    .load_bound_o    (src_bound[LoadLeaf]),
-    .load_take_i     (src_take[LoadLeaf][0]),
+    .load_bound_o    (load_bound),
+    .load_take_i     (load_take),
     .drop_inc_o      (side_drop_inc_o),
     .gap_event_o     (side_gap_event)
+  );
+
+  // The skid gaps and the time loads, whose bounds run well ahead of the
+  // commands, are merged in pairs into one stream, and that stream joins the
+  // triggers in one merger leaf. The merger then has a leaf fewer per
+  // subchannel and one level less. A late stream's bound is registered at
+  // every pair, because only the trigger's bound is on the latency path.
+  pd_rec_t   late_rec     [2*LateLeaves];
+  pd_itime_t late_bound   [2*LateLeaves];
+  pd_itime_t late_bound_q [2*LateLeaves];
+  logic      late_take    [2*LateLeaves];
+
+  for (genvar stream = 0; stream < LateLeaves; stream++) begin : g_late_source
+    if (stream < NumSubch) begin : g_gap
+      assign late_rec[LateLeaves+stream]   = skid_recs[stream];
+      assign late_bound[LateLeaves+stream] = skid_bound[stream];
+      assign skid_take[stream]             = late_take[LateLeaves+stream];
+    end else if (stream == NumSubch) begin : g_load
+      assign late_rec[LateLeaves+stream]   = load_rec;
+      assign late_bound[LateLeaves+stream] = load_bound;
+      assign load_take                     = late_take[LateLeaves+stream];
+    end else begin : g_empty
+      assign late_rec[LateLeaves+stream]   = '0;
+      assign late_bound[LateLeaves+stream] = '1;
+
+      logic unused_take;
+      assign unused_take = late_take[LateLeaves+stream];
+    end
+  end
+
+  assign late_rec[0]   = '0;
+  assign late_bound[0] = '0;
+  assign late_take[0]  = 1'b0;
+
+  for (genvar stream = 1; stream < LateLeaves; stream++) begin : g_late
+    pd_rec_t   out_rec;
+    pd_itime_t out_bound;
+
+    pd_merge_pair u_pair (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .a_rec_i    (late_rec[2*stream]),
+      .a_bound_i  (late_bound_q[2*stream]),
+      .a_take_o   (late_take[2*stream]),
+      .b_rec_i    (late_rec[2*stream+1]),
+      .b_bound_i  (late_bound_q[2*stream+1]),
+      .b_take_o   (late_take[2*stream+1]),
+      .out_rec_o  (out_rec),
+      .out_bound_o(out_bound),
+      .out_take_i (late_take[stream])
+    );
+
+    assign late_rec[stream]   = out_rec;
+    assign late_bound[stream] = out_bound;
+  end
+
+  // A registered bound is a clock old, so it is lower than the live one and
+  // still below every record to come.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int stream = 0; stream < 2 * LateLeaves; stream++) begin
+        late_bound_q[stream] <= '0;
+      end
+    end else begin
+      for (int stream = 0; stream < 2 * LateLeaves; stream++) begin
+        late_bound_q[stream] <= late_bound[stream];
+      end
+    end
+  end
+
+  // triggers and the late stream
+  pd_rec_t   side_rec;
+  pd_itime_t side_bound;
+
+  pd_merge_pair u_side_pair (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .a_rec_i    (trig_rec),
+    .a_bound_i  (trig_bound),
+    .a_take_o   (trig_take),
+    .b_rec_i    (late_rec[1]),
+    .b_bound_i  (late_bound_q[1]),
+    .b_take_o   (late_take[1]),
+    .out_rec_o  (side_rec),
+    .out_bound_o(side_bound),
+    .out_take_i (src_take[SideLeaf][0])
   );
 
   always_comb begin
     src_recs = 'b0;
     for (int subch = 0; subch < NumSubch; subch++) begin
-      src_recs[subch]                         = cmd_recs[subch];
-      src_recs[NumSubch+subch][0]             = skid_recs[subch];
-      src_recs[2*NumSubch+subch][ViolOut-1:0] = viol_recs[subch];
-      viol_take[subch]                        = ViolTakeWidth'(src_take[2*NumSubch+subch]);
+      src_recs[subch]                       = cmd_recs[subch];
+      src_recs[NumSubch+subch][ViolOut-1:0] = viol_recs[subch];
+      viol_take[subch]                      = ViolTakeWidth'(src_take[NumSubch+subch]);
     end
-    src_recs[TriggerLeaf][0] = trig_rec;
-    src_recs[LoadLeaf][0]    = load_rec;
+    src_recs[SideLeaf][0] = side_rec;
   end
+
+  assign src_bound[SideLeaf] = side_bound;
 
   // time-ordered merge
   pd_merger #(
