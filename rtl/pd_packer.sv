@@ -93,45 +93,26 @@ module pd_packer #(
     end
   end
 
-  // input register
-
-  logic                in_valid_q;
-  mask_t               in_mask_q;
-  slot_t [NumRecs-1:0] in_slots_q;
+  // input
+  //
+  // The merger holds a bundle until the loop takes it, so the bundle goes
+  // straight into the loop's registers. Its lengths come from the merger's
+  // own registers, which keeps the offset sums off the record reads.
+  logic                finish;
   logic                bundle_load;
-  logic                in_take;
+  mask_t               in_mask;
+  slot_t [NumRecs-1:0] in_slots;
 
-  assign in_ready_o = run_q && (!capturing_i || !in_valid_q || bundle_load);
-  assign in_take    = in_valid_i && in_ready_o && capturing_i;
+  assign in_ready_o  = run_q && (!capturing_i || finish);
+  assign bundle_load = in_valid_i && in_ready_o && capturing_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_valid_q <= 1'b0;
-      in_mask_q  <= '0;
-    end else if (!capturing_i) begin
-      in_valid_q <= 1'b0;
-      in_mask_q  <= '0;
-    end else if (in_take) begin
-      in_valid_q <= 1'b1;
-      for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-        in_mask_q[rec] <= in_recs_i[rec].valid;
-      end
-    end else if (bundle_load) begin
-      in_valid_q <= 1'b0;
-    end
-  end
-
-  // The slots load whenever the register is free, so that the merger's valid
-  // does not drive the enable of every slot flip-flop. A slot loaded without
-  // a bundle is never read, because in_valid_q stays clear.
-  always_ff @(posedge clk_i) begin
-    if (in_ready_o) begin
-      for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-        in_slots_q[rec].trigger <= in_recs_i[rec].cls == CLS_TRIGGER && in_recs_i[rec].data[15:8] != 8'd2;
-        in_slots_q[rec].len     <= in_recs_i[rec].len;
-        in_slots_q[rec].ts      <= in_recs_i[rec].ts & TsMask;
-        in_slots_q[rec].data    <= in_recs_i[rec].data;
-      end
+  always_comb begin
+    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+      in_mask[rec]          = in_recs_i[rec].valid;
+      in_slots[rec].trigger = in_recs_i[rec].cls == CLS_TRIGGER && in_recs_i[rec].data[15:8] != 8'd2;
+      in_slots[rec].len     = in_recs_i[rec].len;
+      in_slots[rec].ts      = in_recs_i[rec].ts & TsMask;
+      in_slots[rec].data    = in_recs_i[rec].data;
     end
   end
 
@@ -146,11 +127,11 @@ module pd_packer #(
 
   always_comb begin
     for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-      in_len[rec]     = in_mask_q[rec] ? in_slots_q[rec].len : '0;
-      in_trigger[rec] = in_mask_q[rec] && in_slots_q[rec].trigger;
+      in_len[rec]     = in_mask[rec] ? in_slots[rec].len : '0;
+      in_trigger[rec] = in_mask[rec] && in_slots[rec].trigger;
       for (int unsigned byte_index = 0; byte_index < MaxRecBytes; byte_index++) begin
         in_data[rec][byte_index*8+:8] = (byte_index < in_len[rec]) ?
-            in_slots_q[rec].data[byte_index*8+:8] : 8'h00;
+            in_slots[rec].data[byte_index*8+:8] : 8'h00;
       end
     end
   end
@@ -170,7 +151,7 @@ module pd_packer #(
     in_first_trigger = in_trigger & ~(in_trigger - 1'b1);
     in_count = '0;
     for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-      in_count += IndexWidth'(in_mask_q[rec]);
+      in_count += IndexWidth'(in_mask[rec]);
     end
   end
 
@@ -204,7 +185,6 @@ module pd_packer #(
   mask_t left;
   mask_t last;
   logic any_take;
-  logic finish;
   logic block_within_chunk;
   logic pad;
   logic fill;
@@ -261,7 +241,6 @@ module pd_packer #(
   assign sync_now = sync_due_q && !hold && |pending_q;
   assign sync_due_next = block_end || (sync_due_q && !sync_now);
   assign room_next = sync_due_next ? sync_chunk_room : ChunkRoom;
-  assign bundle_load = capturing_i && finish && in_valid_q;
 
   always_comb begin
     end_last = '0;
@@ -327,7 +306,7 @@ module pd_packer #(
           block_limit_q <= block_limit_q - limit_t'(total_q);
         end
         if (bundle_load) begin
-          pending_q       <= in_mask_q;
+          pending_q       <= in_mask;
           first_trigger_q <= in_first_trigger;
           end_q           <= in_end;
           len_q           <= in_len;
@@ -350,11 +329,14 @@ module pd_packer #(
     end
   end
 
+  // The data loads at every bundle end, so that the merger's valid does not
+  // drive the enable of every data flip-flop. Data loaded without a bundle
+  // is never read, because pending_q is clear.
   always_ff @(posedge clk_i) begin
-    if (bundle_load) begin
+    if (finish) begin
       data_q <= in_data;
       for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-        ts_q[rec] <= in_slots_q[rec].ts;
+        ts_q[rec] <= in_slots[rec].ts;
       end
     end
   end
@@ -403,21 +385,19 @@ module pd_packer #(
   logic [Cfg.NumSubch-1:0][CtxBits-1:0] sync_context;
 
   if (Cfg.HasCodec) begin : g_context
-    ctx_t      [    NumRecs-1:0] in_ctx_q;
-    mask_t                       in_coded_q;
-    pd_subch_t [    NumRecs-1:0] in_subch_q;
+    ctx_t      [    NumRecs-1:0] in_ctx;
+    mask_t                       in_coded;
+    pd_subch_t [    NumRecs-1:0] in_subch;
     ctx_t      [    NumRecs-1:0] rec_ctx_q;
     mask_t                       rec_coded_q;
     pd_subch_t [    NumRecs-1:0] rec_subch_q;
     ctx_t      [Cfg.NumSubch-1:0] packed_ctx_q;
 
-    always_ff @(posedge clk_i) begin
-      if (in_ready_o) begin
-        for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-          in_ctx_q[rec]   <= in_recs_i[rec].data[CmdRecBytes*8+:CtxBits];
-          in_coded_q[rec] <= in_recs_i[rec].cls == CLS_COMMAND;
-          in_subch_q[rec] <= in_recs_i[rec].subch;
-        end
+    always_comb begin
+      for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+        in_ctx[rec]   = in_recs_i[rec].data[CmdRecBytes*8+:CtxBits];
+        in_coded[rec] = in_recs_i[rec].cls == CLS_COMMAND;
+        in_subch[rec] = in_recs_i[rec].subch;
       end
     end
 
@@ -434,14 +414,14 @@ module pd_packer #(
             packed_ctx_q[rec_subch_q[rec]] <= rec_ctx_q[rec];
           end
         end
-        rec_coded_q <= bundle_load ? in_mask_q & in_coded_q : '0;
+        rec_coded_q <= bundle_load ? in_mask & in_coded : '0;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (bundle_load) begin
-        rec_ctx_q   <= in_ctx_q;
-        rec_subch_q <= in_subch_q;
+      if (finish) begin
+        rec_ctx_q   <= in_ctx;
+        rec_subch_q <= in_subch;
       end
     end
 
