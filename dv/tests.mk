@@ -169,27 +169,33 @@ $(foreach test,$(TESTS),$(eval $(TEST_DIR)/$(test)/verilator.result: $(VERILATOR
 $(foreach key,$(BUILD_KEYS),$(if $(build.$(key).after),$(eval \
   $(VERILATOR_DIR)/$(key)/build.result: | $(VERILATOR_DIR)/$(build.$(key).after)/build.result)))
 
-# Violation-record latency at the top level, from top_viol_latency in
-# dv/tests/top.list. The figure is printed even when the test fails, and a
-# log without it fails the target.
+# Violation-record latency at the top level, from top_viol_latency (default
+# build) and top_max_viol_latency (maximum build) in dv/tests/top.list. Each
+# figure is printed even when its test fails, and a log without it fails the
+# target. The target passes on the default build's figure and test.
 LATENCY_TOOL  ?= sim
 LATENCY_LIMIT := 16
 
 latency:
 	@mkdir -p $(BUILD)
-	@grep -E '^top_viol_latency[[:space:]]' dv/tests/top.list > $(BUILD)/latency.list
-	@status=0; \
-	$(MAKE) --no-print-directory test TEST_LISTS=$(BUILD)/latency.list TEST_TOOLS=$(LATENCY_TOOL) \
-	  > $(BUILD)/latency.out 2>&1 || status=$$?; \
-	log=$(TEST_DIR)/top_viol_latency/$(LATENCY_TOOL).log; \
-	figure=$$(sed -n 's/^.*violation latency: \([0-9][0-9]*\) clocks.*$$/\1/p' $$log 2> /dev/null | head -n 1); \
-	if [ -z "$$figure" ]; then \
-	  cat $(BUILD)/latency.out; \
-	  echo "latency: no figure in $$log" >&2; exit 1; \
-	fi; \
-	echo "violation-record latency: $$figure clocks (target $(LATENCY_LIMIT)), $(LATENCY_TOOL)"; \
-	if [ $$status -ne 0 ]; then cat $(BUILD)/latency.out; exit $$status; fi; \
-	test $$figure -le $(LATENCY_LIMIT)
+	@grep -E '^top_(max_)?viol_latency[[:space:]]' dv/tests/top.list > $(BUILD)/latency.list
+	@$(MAKE) --no-print-directory test TEST_LISTS=$(BUILD)/latency.list TEST_TOOLS=$(LATENCY_TOOL) \
+	  > $(BUILD)/latency.out 2>&1 || true; \
+	status=0; \
+	for test in top_viol_latency top_max_viol_latency; do \
+	  log=$(TEST_DIR)/$$test/$(LATENCY_TOOL).log; \
+	  figure=$$(sed -n 's/^.*violation latency: \([0-9][0-9]*\) clocks.*$$/\1/p' $$log 2> /dev/null | head -n 1); \
+	  if [ -z "$$figure" ]; then \
+	    cat $(BUILD)/latency.out; \
+	    echo "latency: no figure in $$log" >&2; exit 1; \
+	  fi; \
+	  result=$$(grep -E "^(PASS|FAIL) $$test " $(BUILD)/latency.out | cut -d' ' -f1); \
+	  echo "violation-record latency, $$test: $$figure clocks (target $(LATENCY_LIMIT)), test $${result:-not run}, $(LATENCY_TOOL)"; \
+	  if [ $$test = top_viol_latency ] && { [ "$$result" != PASS ] || [ $$figure -gt $(LATENCY_LIMIT) ]; }; then \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 FORCE:
 
