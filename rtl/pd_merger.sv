@@ -4,14 +4,15 @@ module pd_merger #(
   parameter  int unsigned     RelBits   = 10,
   parameter  int unsigned     FuseWidth = 5,
   localparam int unsigned     NumLeaves = 2 * Cfg.NumSubch + 1,
-  localparam int unsigned     LeafMax   = pd_pkg::NumLanes + 1
+  localparam int unsigned     LeafMax   = pd_pkg::NumLanes + 1,
+  localparam int unsigned     MergeOut  = pd_pkg::merge_out(Cfg.NumSubch)
 ) (
   input  logic                                                     clk_i,
   input  logic                                                     rst_ni,
   input  pd_pkg::pd_rec_t   [          NumLeaves-1:0][LeafMax-1:0] src_recs_i,
   input  pd_pkg::pd_itime_t [          NumLeaves-1:0]              src_bound_i,
   output logic              [          NumLeaves-1:0][        2:0] src_take_o,
-  output pd_pkg::pd_rec_t   [pd_pkg::NumMergeOut-1:0]              out_recs_o,
+  output pd_pkg::pd_rec_t   [           MergeOut-1:0]              out_recs_o,
   output logic                                                     out_valid_o,
   input  logic                                                     out_ready_i
 );
@@ -32,7 +33,7 @@ module pd_merger #(
   localparam int unsigned HeapSize = 2 * HeapLeaves;
   localparam int unsigned WmLevels = $clog2(NumLeaves);
   localparam int unsigned WmLeaves = 1 << WmLevels;
-  localparam int unsigned Width = NumMergeOut;
+  localparam int unsigned Width = MergeOut;
   localparam int unsigned WidthBits = $clog2(Width + 1);
   localparam int unsigned RelWidth = RelBits + 2;
   localparam int unsigned KeyWidth = RelWidth + $bits(pd_class_e) + $bits(pd_subch_t);

@@ -1,12 +1,14 @@
 module pd_packer #(
-  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+  parameter  pd_pkg::pd_cfg_t Cfg           = pd_pkg::PdDefaultCfg,
+  localparam int unsigned     MergeOut      = pd_pkg::merge_out(Cfg.NumSubch),
+  localparam int unsigned     LinesPerClock = pd_pkg::lines_per_clock(Cfg.NumSubch)
 ) (
   input  logic                                         clk_i,
   // the reset also disables the assertions
   /* verilator lint_off SYNCASYNCNET */
   input  logic                                         rst_ni,
   /* verilator lint_on SYNCASYNCNET */
-  input  pd_pkg::pd_rec_t  [  pd_pkg::NumMergeOut-1:0] in_recs_i,
+  input  pd_pkg::pd_rec_t  [          MergeOut-1:0] in_recs_i,
   input  logic                                         in_valid_i,
   output logic                                         in_ready_o,
   input  logic                                         capturing_i,
@@ -15,7 +17,7 @@ module pd_packer #(
   input  logic                                         discard_i,
   input  logic                                         hold_i,
   input  logic                                         flush_i,
-  output pd_pkg::pd_line_t [pd_pkg::LinesPerClock-1:0] lines_o,
+  output pd_pkg::pd_line_t [     LinesPerClock-1:0] lines_o,
   output pd_pkg::pd_line_t                             open_line_o,
   output logic             [                     31:0] records_o,
   output logic             [                     31:0] block_seq_o,
@@ -30,7 +32,7 @@ module pd_packer #(
 
   import pd_pkg::*;
 
-  localparam int unsigned NumRecs = NumMergeOut;
+  localparam int unsigned NumRecs = MergeOut;
   localparam int unsigned RecBits = MaxRecBytes * 8;
   localparam int unsigned ChunkBytes = LinesPerClock * LineBytes;
   localparam int unsigned ChunkBits = ChunkBytes * 8;

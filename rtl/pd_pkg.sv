@@ -121,6 +121,18 @@ package pd_pkg;
   localparam int unsigned NumMergeOut    = 12;
   localparam int unsigned LinesPerClock  = 3;
 
+  // Records per clock out of the merger and closed lines per clock out of
+  // the packer. One subchannel issues at most five commands a clock, which
+  // eight records a clock carry with room for its side records, and eight
+  // raw records and a sync record fit two lines.
+  function automatic int unsigned merge_out(int unsigned num_subch);
+    return (num_subch > 1) ? NumMergeOut : 8;
+  endfunction
+
+  function automatic int unsigned lines_per_clock(int unsigned num_subch);
+    return (num_subch > 1) ? LinesPerClock : 2;
+  endfunction
+
   typedef logic [ITimeWidth-1:0] pd_itime_t;
   typedef logic [TsMaxWidth-1:0] pd_ts_t;
   typedef logic [2:0]            pd_subch_t;

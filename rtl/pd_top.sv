@@ -59,7 +59,7 @@ module pd_top #(
   pd_margin_t                                margin_sample;
 
   // trace path
-  pd_rec_t [NumMergeOut-1:0] merged_recs;
+  pd_rec_t [merge_out(Cfg.NumSubch)-1:0] merged_recs;
   logic                      merged_valid;
   logic                      merged_ready;
   logic [NumSubch-1:0][7:0]  trace_drop_inc;
@@ -72,7 +72,7 @@ module pd_top #(
   logic                      stats_ready;
 
   // packer and buffer
-  pd_line_t [LinesPerClock-1:0] packer_lines;
+  pd_line_t [lines_per_clock(Cfg.NumSubch)-1:0] packer_lines;
   pd_line_t                     packer_open_line;
   logic [31:0]                  packer_records;
   logic [31:0]                  packer_block_seq;

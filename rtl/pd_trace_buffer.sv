@@ -1,5 +1,6 @@
 module pd_trace_buffer #(
-  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+  parameter  pd_pkg::pd_cfg_t Cfg           = pd_pkg::PdDefaultCfg,
+  localparam int unsigned     LinesPerClock = pd_pkg::lines_per_clock(Cfg.NumSubch)
 ) (
   input  logic                                         clk_i,
   // the reset also disables the assertions
@@ -10,7 +11,7 @@ module pd_trace_buffer #(
   input  logic             [                     23:0] pretrig_depth_i,
   input  logic                                         fifo_mode_i,
   input  logic             [                     17:0] ring_blocks_i,
-  input  pd_pkg::pd_line_t [pd_pkg::LinesPerClock-1:0] lines_i,
+  input  pd_pkg::pd_line_t [       LinesPerClock-1:0] lines_i,
   input  pd_pkg::pd_line_t                             open_line_i,
   input  logic             [                      5:0] line_pos_i,
   input  logic             [                     31:0] block_seq_i,

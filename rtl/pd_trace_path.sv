@@ -1,7 +1,8 @@
 module pd_trace_path #(
   parameter pd_pkg::pd_cfg_t Cfg        = pd_pkg::PdDefaultCfg,
   parameter type             ureg_req_t = pd_pkg::pd_ureg_req_t,
-  parameter type             ureg_rsp_t = pd_pkg::pd_ureg_rsp_t
+  parameter type             ureg_rsp_t = pd_pkg::pd_ureg_rsp_t,
+  localparam int unsigned    MergeOut   = pd_pkg::merge_out(Cfg.NumSubch)
 ) (
   input  logic                                                            clk_i,
   // Only the assertions' disable iff reads the reset at the clock.
@@ -27,7 +28,7 @@ module pd_trace_path #(
   input  pd_pkg::pd_rec_t                                                 stats_rec_i,
   input  pd_pkg::pd_itime_t                                               stats_bound_i,
   output logic                                                            stats_ready_o,
-  output pd_pkg::pd_rec_t   [pd_pkg::NumMergeOut-1:0]                     out_recs_o,
+  output pd_pkg::pd_rec_t   [           MergeOut-1:0]                     out_recs_o,
   output logic                                                            out_valid_o,
   input  logic                                                            out_ready_i,
   output logic              [       Cfg.NumSubch-1:0][               7:0] trace_drop_inc_o,

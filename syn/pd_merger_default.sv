@@ -2,15 +2,16 @@
 // Inputs are registered as the trace path's sources register them.
 module pd_merger_default #(
   localparam pd_pkg::pd_cfg_t Cfg       = pd_pkg::PdDefaultCfg,
-  localparam int unsigned     NumLeaves = 3 * Cfg.NumSubch + 2,
-  localparam int unsigned     LeafMax   = pd_pkg::NumLanes + 1
+  localparam int unsigned     NumLeaves = 2 * Cfg.NumSubch + 1,
+  localparam int unsigned     LeafMax   = pd_pkg::NumLanes + 1,
+  localparam int unsigned     MergeOut  = pd_pkg::merge_out(Cfg.NumSubch)
 ) (
   input  logic                                                     clk_i,
   input  logic                                                     rst_ni,
   input  pd_pkg::pd_rec_t   [          NumLeaves-1:0][LeafMax-1:0] src_recs_i,
   input  pd_pkg::pd_itime_t [          NumLeaves-1:0]              src_bound_i,
   output logic              [          NumLeaves-1:0][        2:0] src_take_o,
-  output pd_pkg::pd_rec_t   [pd_pkg::NumMergeOut-1:0]              out_recs_o,
+  output pd_pkg::pd_rec_t   [           MergeOut-1:0]              out_recs_o,
   output logic                                                     out_valid_o,
   input  logic                                                     out_ready_i
 );

@@ -12,7 +12,8 @@ module tb_buffer #(
   endfunction
 
   localparam pd_cfg_t Cfg = buffer_cfg(BufferKiB);
-  localparam int unsigned NumRecs = NumMergeOut;
+  localparam int unsigned NumRecs = merge_out(Cfg.NumSubch);
+  localparam int unsigned LinesPerClock = lines_per_clock(Cfg.NumSubch);
   localparam int unsigned NumLines = BufferKiB * 1024 / LineBytes;
   localparam int unsigned NumBlocks = NumLines / LinesPerBlock;
   localparam longint unsigned TsMask = (64'd1 << Cfg.TsWidth) - 1;

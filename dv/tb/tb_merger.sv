@@ -7,6 +7,7 @@ module tb_merger #(
   localparam int unsigned NumSubch = Cfg.NumSubch;
   localparam int unsigned Events = NumLanes + 1;
   localparam int unsigned SkidDepth = Cfg.SkidDepth;
+  localparam int unsigned MergeOut = merge_out(Cfg.NumSubch);
   localparam int unsigned ViolDelay = 3;
   localparam int unsigned HalfPeriod = 5;
   localparam int unsigned GapField = 65535;
@@ -31,7 +32,7 @@ module tb_merger #(
   pd_rec_t                                 stats_rec;
   pd_itime_t                               stats_bound;
   logic                                    stats_ready;
-  pd_rec_t   [NumMergeOut-1:0]             out_recs;
+  pd_rec_t   [MergeOut-1:0]             out_recs;
   logic                                    out_valid;
   logic                                    out_ready;
   logic      [   NumSubch-1:0][       7:0] trace_drop_inc;
@@ -374,7 +375,7 @@ module tb_merger #(
   always @(posedge clk) begin
     if (rst_n) begin
       if (out_valid && out_ready) begin
-        for (int slot = 0; slot < NumMergeOut; slot++) begin
+        for (int slot = 0; slot < MergeOut; slot++) begin
           if (out_recs[slot].valid) begin
             take_output(out_recs[slot]);
             if (measuring) out_window_records++;

@@ -6,6 +6,7 @@ module tb_top #(
   import pd_host_sched_pkg::*;
 
   localparam int NumSubch = int'(Cfg.NumSubch);
+  localparam int LinesPerClock = int'(lines_per_clock(Cfg.NumSubch));
   localparam int TsWidth = int'(Cfg.TsWidth);
   localparam longint unsigned TsMask = (TsWidth >= 64) ? 64'hFFFF_FFFF_FFFF_FFFF : ((64'd1 << TsWidth) - 64'd1);
   localparam int BufferLines = int'(Cfg.BufferKiB) * 16;

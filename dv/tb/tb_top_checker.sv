@@ -8,6 +8,7 @@ module tb_top_checker #(
   import pd_checker_model_pkg::*;
 
   localparam int NumSubch = int'(Cfg.NumSubch);
+  localparam int LinesPerClock = int'(lines_per_clock(Cfg.NumSubch));
   localparam longint unsigned TsMask = Cfg.TsWidth >= 64 ? 64'hFFFF_FFFF_FFFF_FFFF
                                                          : (64'd1 << Cfg.TsWidth) - 64'd1;
   localparam int QuietClocks = 40;
