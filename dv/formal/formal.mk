@@ -8,12 +8,20 @@ FORMAL_TIMEOUT ?= 600
 SBY            ?= sby
 
 # proof: its sby file and task
-FORMAL_PROOFS := fifo_depth3 fifo_depth4 merge_pair axi_limits axi_beats axi_reach ingress ingress_reach
+FORMAL_PROOFS := fifo_depth3 fifo_depth4 merge_pair merge_node merge_node_fused merge_node_reach merge_node_fused_reach axi_limits axi_beats axi_reach ingress ingress_reach
 fifo_depth3.sby  := dv/formal/fv_fifo.sby
 fifo_depth3.task := depth3
 fifo_depth4.sby  := dv/formal/fv_fifo.sby
 fifo_depth4.task := depth4
 merge_pair.sby   := dv/formal/fv_merge_pair.sby
+merge_node.sby   := dv/formal/fv_merge_node.sby
+merge_node.task  := registered
+merge_node_fused.sby  := dv/formal/fv_merge_node.sby
+merge_node_fused.task := fused
+merge_node_reach.sby  := dv/formal/fv_merge_node.sby
+merge_node_reach.task := registered_reach
+merge_node_fused_reach.sby  := dv/formal/fv_merge_node.sby
+merge_node_fused_reach.task := fused_reach
 axi_limits.sby   := dv/formal/fv_axi_drain.sby
 axi_limits.task  := limits
 axi_beats.sby    := dv/formal/fv_axi_drain.sby
@@ -26,13 +34,16 @@ ingress_reach.sby  := dv/formal/fv_ingress.sby
 ingress_reach.task := reach
 
 # simulation: its file list, top and seed
-FORMAL_SIMS := fifo merge_pair axi_drain ingress
+FORMAL_SIMS := fifo merge_pair merge_node axi_drain ingress
 fifo.sim_flist := dv/formal/fv_fifo.f
 fifo.sim_top   := tb_fv_fifo
 fifo.sim_seed  := 1
 merge_pair.sim_flist := dv/formal/fv_merge_pair.f
 merge_pair.sim_top   := tb_fv_merge_pair
 merge_pair.sim_seed  := 1
+merge_node.sim_flist := dv/formal/fv_merge_node.f
+merge_node.sim_top   := tb_fv_merge_node
+merge_node.sim_seed  := 1
 axi_drain.sim_flist  := dv/formal/fv_axi_drain.f
 axi_drain.sim_top    := tb_fv_axi_drain
 axi_drain.sim_seed   := 1
