@@ -1,0 +1,149 @@
+// The merge node of the default build that joins the violations to the side
+// leaf (five records, fused), for a synthesis run of one node alone. Its
+// inputs are registered as the violation node and the side leaf register
+// their batches, and its output goes into a buffer of the root's size as it
+// does in the tree.
+module pd_merge_join_default #(
+  localparam int unsigned RelBits  = 10,
+  localparam int unsigned KeyWidth = RelBits + 2 + $bits(pd_pkg::pd_class_e)
+                                     + $bits(pd_pkg::pd_subch_t),
+  localparam int unsigned Spare    = 32 - (KeyWidth + $bits(pd_pkg::pd_rec_t)) % 32,
+  localparam int unsigned Width    = 5,
+  localparam int unsigned WidthA   = 4,
+  localparam int unsigned WidthB   = 1,
+  localparam int unsigned Window   = 12
+) (
+  input  logic                                           clk_i,
+  input  logic                                           rst_ni,
+  input  logic                                           step_i,
+  input  logic                                           jump_i,
+  input  logic            [WidthA-1:0][KeyWidth-1:0]     a_keys_i,
+  input  pd_pkg::pd_rec_t [WidthA-1:0]                   a_recs_i,
+  input  logic            [$clog2(WidthA+1)-1:0]         a_count_i,
+  input  logic            [KeyWidth-1:0]                 a_bound_i,
+  output logic                                           a_ready_o,
+  input  logic            [KeyWidth-1:0]                 b_key_i,
+  input  pd_pkg::pd_rec_t                                b_rec_i,
+  input  logic                                           b_count_i,
+  input  logic            [KeyWidth-1:0]                 b_bound_i,
+  output logic                                           b_ready_o,
+  output logic            [Window-1:0]                   window_valid_o,
+  output logic            [Window-1:0][KeyWidth-1:0]     window_keys_o,
+  output logic            [KeyWidth-1:0]                 out_bound_o,
+  input  logic            [$clog2(Window+1)-1:0]         pop_i,
+  input  logic            [$clog2(Window+1)-1:0]         free_i,
+  input  logic            [Window-1:0][$clog2(Window)-1:0] read_offset_i,
+  output pd_pkg::pd_rec_t [Window-1:0]                   read_recs_o
+);
+
+  typedef struct packed {
+    logic [Spare-1:0] spare;
+    logic [KeyWidth-1:0] key;
+    pd_pkg::pd_rec_t rec;
+  } entry_t;
+
+  // registered batches of the two children
+  entry_t [WidthA-1:0]              a_entries_q;
+  logic   [$clog2(WidthA+1)-1:0]    a_count_q;
+  logic   [KeyWidth-1:0]            a_bound_q;
+  entry_t                           b_entry_q;
+  logic                             b_count_q;
+  logic   [KeyWidth-1:0]            b_bound_q;
+  logic                             step_q;
+  logic                             jump_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_entries_q <= '0;
+      a_count_q   <= '0;
+      a_bound_q   <= '0;
+      b_entry_q   <= '0;
+      b_count_q   <= 1'b0;
+      b_bound_q   <= '0;
+      step_q      <= 1'b0;
+      jump_q      <= 1'b0;
+    end else begin
+      for (int slot = 0; slot < WidthA; slot++) begin
+        a_entries_q[slot].key <= a_keys_i[slot];
+        a_entries_q[slot].rec <= a_recs_i[slot];
+      end
+      a_count_q     <= a_count_i;
+      a_bound_q     <= a_bound_i;
+      b_entry_q.key <= b_key_i;
+      b_entry_q.rec <= b_rec_i;
+      b_count_q     <= b_count_i;
+      b_bound_q     <= b_bound_i;
+      step_q        <= step_i;
+      jump_q        <= jump_i;
+    end
+  end
+
+  entry_t [Width-1:0]             out_entries;
+  logic   [$clog2(Width+1)-1:0]   out_count;
+  logic                           out_ready;
+  logic   [$clog2(2*Window+3*Width)-1:0] read_ptr;
+  entry_t [Window-1:0]            read_entries;
+
+  pd_merge_node #(
+    .entry_t (entry_t),
+    .KeyWidth(KeyWidth),
+    .RelBits (RelBits),
+    .Width   (Width),
+    .WidthA  (WidthA),
+    .WidthB  (WidthB),
+    .Root    (1'b0),
+    .Fused   (1'b1),
+    .DirectA (1'b1),
+    .DirectB (1'b1)
+  ) u_node (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .step_i       (step_q),
+    .jump_i       (jump_q),
+    .a_entries_i  (a_entries_q),
+    .a_count_i    (a_count_q),
+    .a_bound_i    (a_bound_q),
+    .a_ready_o    (a_ready_o),
+    .b_entries_i  (b_entry_q),
+    .b_count_i    (b_count_q),
+    .b_bound_i    (b_bound_q),
+    .b_ready_o    (b_ready_o),
+    .out_entries_o(out_entries),
+    .out_count_o  (out_count),
+    .out_bound_o  (out_bound_o),
+    .out_ready_i  (out_ready)
+  );
+
+  // the root's buffer on this side, which the fused node writes directly
+  pd_merge_buffer #(
+    .entry_t (entry_t),
+    .KeyWidth(KeyWidth),
+    .RelBits (RelBits),
+    .WidthIn (Width),
+    .Window  (Window),
+    .Direct  (1'b1)
+  ) u_parent (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .step_i        (step_q),
+    .in_entries_i  (out_entries),
+    .in_count_i    (out_count),
+    .ready_o       (out_ready),
+    .window_valid_o(window_valid_o),
+    .window_keys_o (window_keys_o),
+    .window_lens_o (),
+    .read_ptr_o    (read_ptr),
+    .pop_i         (pop_i),
+    .free_i        (free_i),
+    .read_base_i   (read_ptr),
+    .read_offset_i (read_offset_i),
+    .read_data_o   (read_entries)
+  );
+
+  always_comb begin
+    for (int slot = 0; slot < Window; slot++) begin
+      read_recs_o[slot] = read_entries[slot].rec;
+    end
+  end
+
+endmodule
