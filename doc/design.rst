@@ -27,33 +27,41 @@ Violation-record latency
 ------------------------
 
 The record of a violation is written after the record of the later command
-of its pair, so the command's path through the merger sets the latency. In
-``top_viol_latency`` the steps fall on these edges, counted from the edge that
-samples the later command:
+of its pair, and the merger releases either only when every source's bound
+has passed it. The command's path through the tree and the bound of the
+slowest source, the sequencer's trigger records, therefore set the latency.
+In ``top_viol_latency`` the steps fall on these edges, counted from the edge
+that samples the later command:
 
 ==== ==================================================================
 Edge Step
 ==== ==================================================================
 5    violation event in the checker's output register
 6    violation record in its side queue
-7    violation record in its leaf node's buffer
-8    command record in its leaf node's buffer
-9    selection of the leaf nodes
-10   command and violation records in the buffers of the second level
-11   selection of the second level
-12   both records in the root's buffers
-13   root selection, the merger's output
-14   packer input register
-15   packer bundle register
-16   packer placement register
-17   closed and open lines at the packer's outputs
-18   line written into the trace buffer
+7    violation record in the buffer of the violation node
+8    command record in the buffer of the command node, violation record
+     in the buffer of the node that joins the violations and the side leaf
+9    selection of the command node
+10   command record in the root's buffers, and the side leaf's bound past
+     both records
+11   violation record in the root's buffers
+12   root selection of both records, the merger's output
+13   packer bundle register
+14   packer placement register
+15   closed and open lines at the packer's outputs
+16   line written into the trace buffer
 ==== ==================================================================
 
-``make latency`` measures 18 clocks in the simulator, above the 16-clock
-target. The steps were read from a trace of this test. The command record
-reaches its leaf at edge 7, so only shorter paths in the merger or the
-packer can close the remaining two clocks.
+``make latency`` measures 16 clocks in the simulator in the default build and
+19 in the maximum build, whose eight command leaves meet in three levels of
+two clocks before the root. The steps were read from a trace of the default
+build's test.
+
+The trigger source's bound passes the later command's time in the clock
+before edge 10, because sequencer trigger records trail the commands by the
+sequencer's latency. That bound meets exactly one node below the root, so a
+register between the packer and the trace buffer, or a second clock in the
+node that joins the violations, would make the path 17 clocks.
 
 Shared types
 ------------
@@ -234,43 +242,70 @@ pd_side_queue
   merger keeps its leaves.
 
 pd_merger
-  A binary tree of merge nodes over the sources (per subchannel the commands,
-  the skid gaps and the violations, then the trigger and time-load sources).
-  Each node passes on the next twelve records of its two inputs in order,
-  two clocks per level (its input buffer, then its selection). A leaf writes
-  the records it takes into its node's buffer in the clock of the take, and
-  the root's selection is the merger's output, held with its records in the
-  root's buffers until the packer takes it. Keys are 18 bits, 12 bits of time relative to a merge base
-  counted in 1024-CK blocks, then class and subchannel. A record enters the
-  tree only when its time lies in the base block or the next, and the base
-  moves only as records leave, so the reduced keys never alias. Up to twelve
-  records per clock go to the packer (eleven with one subchannel, whose
-  sources give no more), and each subchannel's
-  violations drain at two per clock. Two subchannels at five commands per
-  clock give ten records per clock, and the two spare places let the tree
-  catch up after a block end and carry the gap, violation and sync traffic
-  that the trace path adds.
+  A binary tree of merge nodes over three kinds of leaf: the commands of each
+  subchannel, the violations of each subchannel, and one side leaf. The trace
+  path merges the skid gaps of every subchannel and the time-load and
+  statistics stream in a tree of ``pd_merge_pair`` stages into one late
+  stream, registering each stage's bound, and a last pair joins that stream
+  to the triggers. The side leaf carries one record per clock. The leaves sit
+  in a heap with holes, where a node with one empty side passes the other on
+  at no cost. The command leaves meet under one side of the root, and the
+  violation leaves meet and then join the side leaf under the other, so the
+  command records and the violation records are two merges from the output.
+
+  Each node passes on the next records of its two inputs in order. A node of
+  more than five records takes two clocks (its input buffer, then its
+  registered selection). A node of up to five records is fused: its
+  selection is read from its buffers in the clock it is made and lands in
+  the parent's buffer like a leaf's batch, which the parent's buffer admits
+  by its own count alone. In the default build the violation node (four
+  records) and the node that joins it to the side leaf (five) are fused, and
+  the command node and the root (twelve) are not. The side leaf takes its
+  source's bound in the clock it is offered, where the other leaves register
+  it first, because that bound is the last to pass a violation record. The
+  root's selection is the merger's output, held with its records in the
+  root's buffers until the packer takes it, and the root keeps the lengths
+  of its selection in registers of its own beside the keys.
+
+  Keys are 18 bits, 12 bits of time relative to a merge base counted in
+  1024-CK blocks, then class and subchannel. A record enters the tree only
+  when its time lies in the base block or the next, and the base moves only
+  as records leave, so the reduced keys never alias. The root passes up to
+  twelve records per clock with two subchannels or more and eight with one
+  (``merge_out`` in ``pd_pkg``). Two subchannels at five commands per clock
+  give ten records per clock, and the two spare places let the tree catch up
+  after a block end and carry the gap, violation and sync traffic that the
+  trace path adds.
 
 pd_packer
-  Packs records into 512-bit lines, closes up to three lines per clock, starts
-  every 4 KiB block with a sync record and reports record counts and trigger
+  Packs records into 512-bit lines, closes up to three lines per clock (two
+  with one subchannel, ``lines_per_clock`` in ``pd_pkg``), starts every
+  4 KiB block with a sync record and reports record counts and trigger
   records to the buffer. A block holds its 24-byte sync record, 339 raw
   records and 4 bytes of padding, so ten raw records per clock need 121 bytes
-  per clock on average. Two lines (128 bytes) cannot carry a bundle and the
-  sync record in one clock, and every block start would cost a clock. Three
-  lines (192 bytes) take a full bundle of twelve raw records with the sync
+  per clock on average. Two lines (128 bytes) cannot carry a bundle of
+  twelve and the sync record in one clock, and every block start would cost
+  a clock. Three lines (192 bytes) take a full bundle of twelve raw records
+  with the sync record. Two lines take a bundle of eight with the sync
   record. A bundle that crosses a block end still takes two clocks, which the
   merger's spare places make up. The sync record is formed in one place in
-  the packer, where the codec context will be appended. The packer has four
-  register stages: the input, the bundle, the placement, and the closed and
-  open lines. Each record is shifted straight into the window behind the
-  open line, by the open line's fill plus its place in the clock's bytes.
+  the packer, where the codec context is appended.
+
+  The packer has three register stages: the bundle, the placement, and the
+  closed and open lines. The merger holds a bundle until the packer's loop
+  takes it, so the bundle loads straight into the loop's registers, and the
+  end offsets are summed from the root's registered lengths rather than from
+  the records read out of its buffers. The loop's data registers load at
+  every bundle end, whether or not a bundle is offered, so that the merger's
+  valid drives no enable of theirs. Each record is shifted straight into the
+  window behind the open line, by the open line's fill plus its place in the
+  clock's bytes.
 
 pd_trace_buffer
   Sixteen banks of ``pd_sram_1p``, ring pointers, block table, capture modes,
-  trigger and pre-trigger handling, and the APB line readout. The three closed
+  trigger and pre-trigger handling, and the APB line readout. The closed
   lines and the open line of a clock are consecutive lines of one block, so
-  they fall in four different banks. In AXI mode the same banks stage closed
+  they fall in different banks. In AXI mode the same banks stage closed
   lines for the drain, which reads one line per clock in any bank that no
   write or APB copy uses in that clock. The ring control then takes the ring
   length from the memory ring, while the block table, which covers only the

@@ -509,7 +509,8 @@ The trace path passes up to twelve records per clock to the packer, which
 closes up to three lines per clock. Five raw command records per clock on each
 of two subchannels therefore fit with the sync record of a new block in the
 same clock, and the two spare records per clock make up the clock that a block
-end costs.
+end costs. A build with one subchannel passes up to eight records and closes
+up to two lines per clock.
 
 Capture starts when ``CTRL.capture`` goes from 0 to 1. The write pointer, the
 block sequence number and the record count restart at zero and the first block

@@ -160,6 +160,9 @@ The test names are those of the list files.
    * - Violation records read back from the trace
      - checker_top_rules, checker_top_legal, top_checker_parse
      - CI
+   * - Violation-record latency, from the edge that samples the later command to the write of the line that holds its record, target 16 clocks
+     - top_viol_latency, top_max_viol_latency, make latency
+     - CI, in the simulator. make latency measures 16 clocks in the default build and 19 in the maximum build, whose test is a known issue (target:violation-latency-max)
    * - 1,000,000 commands at minimum spacing, no loss
      - top_stress_legal, top_stress_peak
      - dv/tests/long, not run in CI
@@ -369,6 +372,19 @@ events that the proof is meant to see are reached within its bound.
        bound, the output holds until taken, and after a clock in which the
        reader took what was shown the lower side is taken at once.
      - smtbmc yices, k-induction, complete
+   * - merge_node, merge_node_fused
+     - ``pd_merge_node``, two records a clock from two inputs of one record
+       a clock, keys of 6 bits, no base step; registered and fused
+     - Records leave in key order within and across clocks. Each input's
+       records leave in their own order, none lost or repeated. No record
+       leaves above the other input's bound of the clock it was chosen in,
+       so no record still to come can precede it.
+     - smtbmc bitwuzla, bounded to 12 clocks
+   * - merge_node_reach, merge_node_fused_reach
+     - as merge_node
+     - A clock whose two records come from both inputs, and three records of
+       each input through the node, are reached within 12 clocks.
+     - smtbmc yices, cover to 12 clocks
    * - axi_limits
      - ``pd_axi_drain``, minimum build with the drain (128-bit bus)
      - No burst crosses 4 KiB and AWLEN is at most 15. At most 32 bursts are
@@ -401,7 +417,10 @@ events that the proof is meant to see are reached within its bound.
 The environment of each proof is what the specification allows. A merge pair
 source holds a shown record until it is taken and never shows a key below one
 it has shown or promised by its bound, and the reader takes only a shown
-record. The AXI subordinate answers only a burst whose address and last W
+record. A merge node's input sends a batch only in the clock after its
+buffer's ready, with keys rising, none below the input's bound of that clock,
+and a bound that never falls and covers every key sent before. The parent's
+ready is free. The AXI subordinate answers only a burst whose address and last W
 beat it has taken, and capture starts only while ``DRAIN_STATUS.busy`` is 0
 (AXI drain, Errors and restart). Register writes, capture, the buffer's line
 count, staging grants and AWREADY and WREADY are free. The ingress time base
@@ -412,6 +431,8 @@ them.
 
 The simulation runs are ``tb_fv_fifo`` (20,000 clocks), ``tb_fv_merge_pair``
 (20,000 clocks, with stretches of a reader that takes every record),
+``tb_fv_merge_node`` (20,000 clocks of the registered and the fused node side
+by side, inputs of two records a clock and 24-bit keys),
 ``tb_fv_axi_drain`` (12 captures with errors, fifo mode and held responses
 that reach 32 bursts) and ``tb_fv_ingress`` (4,000 clocks of two subchannels
 with overload, 32 chosen commands), each with a reset in mid-run. The
