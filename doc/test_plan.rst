@@ -379,7 +379,7 @@ events that the proof is meant to see are reached within its bound.
        records leave in their own order, none lost or repeated. No record
        leaves above the other input's bound of the clock it was chosen in,
        so no record still to come can precede it.
-     - smtbmc bitwuzla, bounded to 12 clocks
+     - smtbmc bitwuzla, bounded to 9 clocks
    * - merge_node_reach, merge_node_fused_reach
      - as merge_node
      - A clock whose two records come from both inputs, and three records of

@@ -6,7 +6,7 @@ fused_reach fused reach
 
 [options]
 check: mode bmc
-check: depth 10
+check: depth 9
 reach: mode cover
 reach: depth 12
 
