@@ -391,14 +391,25 @@ pd_hotrow
   An eight-entry ACT queue in front of the counting table. The queue takes up
   to five ACTs a clock in lane order and gives the table its two oldest
   entries, both read from registers. The table applies both ACTs in one clock.
-  Key matches for both are compared against the registered table, and the
-  second ACT's match is corrected for an entry that the first has just
-  replaced. The minimum entry is the lowest set bit of the minimum mask. When
-  the mask empties, the new minimum is one above the old and the new mask
-  comes from equality compares of every count with the old minimum plus one
-  and plus two, made in parallel from the registers. Every new count is one of
-  four values computed from registers (count plus one or two, minimum plus one
-  or two). The second table is a copy taken at a dumped close, so only the
+  Key matching runs a clock ahead of the update. In each clock the two keys
+  that will head the queue in the next clock (taken from the queue or from the
+  lanes) are compared with every entry of the table, and the result is
+  corrected for the entries that the current update gives a new key, so the
+  registered match vectors equal a compare against the table that the next
+  clock sees. A register also holds whether the two next keys are equal. The
+  second ACT's match is corrected for an entry that the first replaces.
+
+  The minimum entry is the lowest set bit of the minimum mask. The entry that
+  a new second key takes is chosen from two candidates found in parallel from
+  registers, the lowest entry of the mask without the first ACT's entry and
+  the lowest of the entries at the minimum plus one together with the first
+  ACT's entry, which is the new minimum set when the first ACT empties the
+  mask. The mask update therefore ends in its own registers and is never on
+  the way to the counts or keys. When the mask empties, the new minimum is one
+  above the old and the new mask comes from equality compares of every count
+  with the old minimum plus one and plus two, both held in registers. Every
+  new count is one of four values (count plus one or two, minimum plus one or
+  two). The second table is a copy taken at a dumped close, so only the
   counting table has the update logic. The dump reads it through a 64-way
   read port.
 

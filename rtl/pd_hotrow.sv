@@ -21,6 +21,7 @@ module pd_hotrow #(
 
   localparam int unsigned QueueDepth = ActQueueDepth;
   localparam int unsigned OccWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned Heads = 2;
 
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [Entries-1:0] mask_t;
@@ -38,6 +39,7 @@ module pd_hotrow #(
   pd_hot_key_t [  NumLanes-1:0] arrivals;
   int unsigned                  arrival_count;
   int unsigned                  taken;
+  int unsigned                  kept;
   int unsigned                  accepted;
 
   always_comb begin
@@ -58,21 +60,24 @@ module pd_hotrow #(
       arrival_count = 0;
     end
 
-    taken = (int'(occ_q) >= 2) ? 2 : int'(occ_q);
+    taken = (int'(occ_q) >= Heads) ? Heads : int'(occ_q);
+    kept = int'(occ_q) - taken;
     accepted = (arrival_count > QueueDepth - int'(occ_q)) ? QueueDepth - int'(occ_q) : arrival_count;
 
-    queue_d = queue_q;
+    // entries that stay move down by two, arrivals follow them
     for (int entry = 0; entry < QueueDepth; entry++) begin
-      if (entry + taken < QueueDepth) begin
-        queue_d[entry] = queue_q[entry+taken];
+      queue_d[entry] = queue_q[entry];
+      if (entry < kept) begin
+        queue_d[entry] = queue_q[(entry+Heads)%QueueDepth];
+      end else begin
+        for (int arrival = 0; arrival < NumLanes; arrival++) begin
+          if (entry == kept + arrival) begin
+            queue_d[entry] = arrivals[arrival];
+          end
+        end
       end
     end
-    for (int arrival = 0; arrival < NumLanes; arrival++) begin
-      if (arrival < accepted) begin
-        queue_d[int'(occ_q)-taken+arrival] = arrivals[arrival];
-      end
-    end
-    occ_d = enable_i ? occ_t'(int'(occ_q) - taken + accepted) : '0;
+    occ_d = enable_i ? occ_t'(kept + accepted) : '0;
   end
 
   assign drop_inc_o = 3'(arrival_count - accepted);
@@ -81,9 +86,15 @@ module pd_hotrow #(
   pd_hot_key_t [Entries-1:0] key_q;
   count_t      [Entries-1:0] count_q;
   mask_t                     live_q;
-  count_t                    min_q;
+  count_t                    min_plus1_q;
+  count_t                    min_plus2_q;
   mask_t                     min_mask_q;
   logic                      inexact_q;
+
+  // Matches of the two heads, found a clock ahead against the table of the
+  // previous clock and corrected there for the entries that it wrote.
+  mask_t       [  Heads-1:0] head_hit_q;
+  logic                      same_key_q;
 
   logic                      first_valid;
   logic                      second_valid;
@@ -95,123 +106,167 @@ module pd_hotrow #(
   assign first_key    = queue_q[0];
   assign second_key   = queue_q[1];
 
-  // Every candidate count comes from the registers. WINDOW is limited so
-  // that no count can overflow.
-  count_t min_plus1;
-  count_t min_plus2;
-  mask_t  first_hit;
-  mask_t  second_hit_before;
-  mask_t  at_plus1;
-  mask_t  at_plus2;
-
-  assign min_plus1 = min_q + count_t'(1);
-  assign min_plus2 = min_q + count_t'(2);
+  // Counts at the minimum plus one and two, from registers. WINDOW is limited
+  // so that no count can overflow.
+  mask_t at_plus1;
+  mask_t at_plus2;
 
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
-      first_hit[entry]         = live_q[entry] && key_q[entry] == first_key;
-      second_hit_before[entry] = live_q[entry] && key_q[entry] == second_key;
-      at_plus1[entry]          = live_q[entry] && count_q[entry] == min_plus1;
-      at_plus2[entry]          = live_q[entry] && count_q[entry] == min_plus2;
+      at_plus1[entry] = live_q[entry] && count_q[entry] == min_plus1_q;
+      at_plus2[entry] = live_q[entry] && count_q[entry] == min_plus2_q;
     end
   end
 
   // first ACT
+  mask_t first_hit;
   logic  first_hits;
+  mask_t min_lowest;
   mask_t first_entry;
   logic  first_from_min;
   mask_t min_mask_rest;
   logic  first_advance;
-  mask_t min_mask_first;
 
+  assign first_hit      = head_hit_q[0];
   assign first_hits     = |first_hit;
-  assign first_entry    = !first_valid ? '0 : first_hits ? first_hit : lowest(min_mask_q);
+  assign min_lowest     = lowest(min_mask_q);
+  assign first_entry    = !first_valid ? '0 : first_hits ? first_hit : min_lowest;
   assign first_from_min = |(first_entry & min_mask_q);
   assign min_mask_rest  = min_mask_q & ~first_entry;
   assign first_advance  = first_valid && min_mask_rest == '0;
-  assign min_mask_first = first_advance ? (at_plus1 | first_entry) : min_mask_rest;
 
   // second ACT, against the table that the first left
-  logic  same_key;
   mask_t second_hit;
   logic  second_hits;
+  mask_t rest_lowest;
+  mask_t advance_lowest;
+  mask_t second_spare;
   mask_t second_entry;
-  mask_t min_mask_second_rest;
-  logic  second_advance;
-  mask_t reload;
-  mask_t min_mask_second;
-
-  assign same_key = first_key == second_key;
 
   always_comb begin
-    if (same_key) begin
+    if (same_key_q) begin
       second_hit = first_entry;
     end else begin
-      second_hit = second_hit_before & (first_hits ? '1 : ~first_entry);
+      second_hit = head_hit_q[1] & (first_hits ? '1 : ~first_entry);
     end
   end
 
-  assign second_hits = |second_hit;
-  assign second_entry = !second_valid ? '0 : second_hits ? second_hit : lowest(min_mask_first);
-  assign min_mask_second_rest = min_mask_first & ~second_entry;
-  assign second_advance = second_valid && min_mask_second_rest == '0;
+  // Both candidates for a new key are found from registers and chosen late,
+  // so that the first ACT's minimum update stays off this path.
+  assign second_hits    = |second_hit;
+  assign rest_lowest    = lowest(min_mask_rest);
+  assign advance_lowest = lowest(at_plus1 | min_lowest);
+  assign second_spare   = first_advance ? advance_lowest : rest_lowest;
+  assign second_entry   = !second_valid ? '0 : second_hits ? second_hit : second_spare;
 
-  // The new minimum is one above the old. The first entry sits at that count
-  // only if it left the old minimum and the minimum has not moved past it.
-  assign reload = ((first_advance ? at_plus2 : at_plus1) & ~first_entry & ~second_entry) |
-                  second_entry | (first_entry & {Entries{!first_advance && first_from_min}});
-  assign min_mask_second = second_advance ? reload : min_mask_second_rest;
+  // entries that take a new key
+  mask_t first_new;
+  mask_t second_new;
+
+  assign first_new  = first_hits ? '0 : first_entry;
+  assign second_new = second_hits ? '0 : second_entry;
 
   // next table
   pd_hot_key_t [Entries-1:0] key_d;
   count_t      [Entries-1:0] count_d;
   mask_t                     live_d;
-  count_t                    min_d;
-  mask_t                     min_mask_d;
 
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
       automatic logic by_first = first_entry[entry];
       automatic logic by_second = second_entry[entry];
-      automatic logic first_new = by_first && !first_hits;
-      automatic logic second_new = by_second && !second_hits;
 
       key_d[entry]   = key_q[entry];
       count_d[entry] = count_q[entry];
-      if (second_new) begin
+      if (second_new[entry]) begin
         key_d[entry]   = second_key;
-        count_d[entry] = first_advance ? min_plus2 : min_plus1;
+        count_d[entry] = first_advance ? min_plus2_q : min_plus1_q;
       end else if (by_first && by_second) begin
         key_d[entry]   = first_key;
-        count_d[entry] = first_new ? min_plus2 : count_q[entry] + count_t'(2);
-      end else if (first_new) begin
+        count_d[entry] = first_new[entry] ? min_plus2_q : count_q[entry] + count_t'(2);
+      end else if (first_new[entry]) begin
         key_d[entry]   = first_key;
-        count_d[entry] = min_plus1;
+        count_d[entry] = min_plus1_q;
       end else if (by_first || by_second) begin
         count_d[entry] = count_q[entry] + count_t'(1);
       end
     end
-
     live_d = live_q | first_entry | second_entry;
-    min_d      = second_advance ? (first_advance ? min_plus2 : min_plus1) :
-                 first_advance ? min_plus1 : min_q;
-    min_mask_d = min_mask_second;
+  end
+
+  // minimum and its mask
+  mask_t  min_mask_first;
+  mask_t  min_mask_second_rest;
+  logic   second_advance;
+  mask_t  reload;
+  count_t min_plus1_d;
+  count_t min_plus2_d;
+  mask_t  min_mask_d;
+
+  // The new minimum is one above the old. The first entry sits at that count
+  // only if it left the old minimum and the minimum has not moved past it.
+  assign min_mask_first = first_advance ? (at_plus1 | first_entry) : min_mask_rest;
+  assign min_mask_second_rest = min_mask_first & ~second_entry;
+  assign second_advance = second_valid && min_mask_second_rest == '0;
+  assign reload = ((first_advance ? at_plus2 : at_plus1) & ~first_entry & ~second_entry) |
+                  second_entry | (first_entry & {Entries{!first_advance && first_from_min}});
+  assign min_mask_d = second_advance ? reload : min_mask_second_rest;
+
+  always_comb begin
+    min_plus1_d = min_plus1_q;
+    min_plus2_d = min_plus2_q;
+    if (first_advance && second_advance) begin
+      min_plus1_d = min_plus2_q + count_t'(1);
+      min_plus2_d = min_plus2_q + count_t'(2);
+    end else if (first_advance || second_advance) begin
+      min_plus1_d = min_plus2_q;
+      min_plus2_d = min_plus2_q + count_t'(1);
+    end
+  end
+
+  // next heads and their matches
+  logic                    clear;
+  pd_hot_key_t [Heads-1:0] next_key;
+  mask_t       [Heads-1:0] next_hit;
+  logic                    next_same_key;
+
+  assign clear         = close_i || !enable_i;
+  assign next_key      = queue_d[Heads-1:0];
+  assign next_same_key = next_key[0] == next_key[1];
+
+  always_comb begin
+    for (int head = 0; head < Heads; head++) begin
+      automatic logic to_first = next_key[head] == first_key;
+      automatic logic to_second = next_key[head] == second_key;
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (second_new[entry]) begin
+          next_hit[head][entry] = to_second;
+        end else if (first_new[entry]) begin
+          next_hit[head][entry] = to_first;
+        end else begin
+          next_hit[head][entry] = live_q[entry] && key_q[entry] == next_key[head];
+        end
+      end
+      if (clear) begin
+        next_hit[head] = '0;
+      end
+    end
   end
 
   // closed table
   pd_hot_key_t [Entries-1:0] closed_key_q;
   count_t      [Entries-1:0] closed_count_q;
   logic                      closed_inexact_q;
-  logic                      clear;
   logic                      refused;
 
-  assign clear   = close_i || !enable_i;
   assign refused = arrival_count != accepted;
 
   always_ff @(posedge clk_i) begin
-    queue_q <= queue_d;
-    key_q   <= key_d;
-    count_q <= count_d;
+    queue_q    <= queue_d;
+    key_q      <= key_d;
+    count_q    <= count_d;
+    head_hit_q <= next_hit;
+    same_key_q <= next_same_key;
     if (close_i && dump_i) begin
       closed_key_q <= key_d;
       for (int entry = 0; entry < Entries; entry++) begin
@@ -224,7 +279,8 @@ module pd_hotrow #(
     if (!rst_ni) begin
       occ_q            <= '0;
       live_q           <= '0;
-      min_q            <= '0;
+      min_plus1_q      <= count_t'(1);
+      min_plus2_q      <= count_t'(2);
       min_mask_q       <= '1;
       inexact_q        <= 1'b0;
       closed_inexact_q <= 1'b0;
@@ -234,15 +290,17 @@ module pd_hotrow #(
         closed_inexact_q <= inexact_q || refused;
       end
       if (clear) begin
-        live_q     <= '0;
-        min_q      <= '0;
-        min_mask_q <= '1;
-        inexact_q  <= 1'b0;
+        live_q      <= '0;
+        min_plus1_q <= count_t'(1);
+        min_plus2_q <= count_t'(2);
+        min_mask_q  <= '1;
+        inexact_q   <= 1'b0;
       end else begin
-        live_q     <= live_d;
-        min_q      <= min_d;
-        min_mask_q <= min_mask_d;
-        inexact_q  <= inexact_q || refused;
+        live_q      <= live_d;
+        min_plus1_q <= min_plus1_d;
+        min_plus2_q <= min_plus2_d;
+        min_mask_q  <= min_mask_d;
+        inexact_q   <= inexact_q || refused;
       end
     end
   end
@@ -253,16 +311,26 @@ module pd_hotrow #(
 
 `ifndef SYNTHESIS
   // free entries hold count 0 in the minimum's bookkeeping
-  logic [Entries-1:0] at_min;
+  count_t               min_q;
+  logic   [Entries-1:0] at_min;
+  mask_t  [  Heads-1:0] table_hit;
+
+  assign min_q = min_plus1_q - count_t'(1);
 
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
       at_min[entry] = (live_q[entry] ? count_q[entry] : '0) == min_q;
+      for (int head = 0; head < Heads; head++) begin
+        table_hit[head][entry] = live_q[entry] && key_q[entry] == queue_q[head];
+      end
     end
   end
 
   ap_min_mask_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) min_mask_q == at_min);
+
+  ap_min_plus :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) min_plus2_q == min_plus1_q + count_t'(1));
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
     ap_min_is_least :
@@ -273,11 +341,19 @@ module pd_hotrow #(
   ap_queue_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(occ_q) <= QueueDepth);
 
+  ap_first_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    first_valid |-> head_hit_q[0] == table_hit[0]);
+
+  ap_second_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    second_valid |-> head_hit_q[1] == table_hit[1] && same_key_q == (first_key == second_key));
+
   ap_keys_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      first_hit
+      head_hit_q[0]
   ) && $onehot0(
-      second_hit_before
+      head_hit_q[1]
   ));
 
   ap_one_entry_each :
