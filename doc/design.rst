@@ -383,35 +383,52 @@ Statistics
 subchannel, the two ``pd_topk`` instances, the window counter, the dump
 sequencer, the single record slot that feeds the trace path and the registers
 of the 0x3000 window. Its ports are the ingress lanes, the checker's margin
-sample, ``CTRL.stats``, the clock count and time offset for stamping, the unit
-register request and response, the record, its bound and ready, and the
-window-closed event.
+sample, ``CTRL.stats``, the time base's stamp of the previous clock (internal
+time and trace timestamp), the unit register request and response, the record,
+its bound and ready, and the window-closed event.
+
+The lanes are registered on entry, because they come from the ingress across
+the top level, and the hot-row tables see them a clock later. The record slot
+takes the time base's registered stamp as it is, so a record carries the time
+of the clock before the one in which it is formed and no adder lies on the way
+to the slot. The last clock of a window is loaded into a register in the
+window's first clock, so a close is an equality compare of two registers.
 
 pd_hotrow
   An eight-entry ACT queue in front of the counting table. The queue takes up
   to five ACTs a clock in lane order and gives the table its two oldest
   entries, both read from registers. The table applies both ACTs in one clock.
-  Key matching runs a clock ahead of the update. In each clock the two keys
-  that will head the queue in the next clock (taken from the queue or from the
-  lanes) are compared with every entry of the table, and the result is
-  corrected for the entries that the current update gives a new key, so the
-  registered match vectors equal a compare against the table that the next
-  clock sees. A register also holds whether the two next keys are equal. The
-  second ACT's match is corrected for an entry that the first replaces.
+  Refused ACTs reach ``ACT_DROPS`` a clock later.
 
-  The minimum entry is the lowest set bit of the minimum mask. The entry that
-  a new second key takes is chosen from two candidates found in parallel from
-  registers, the lowest entry of the mask without the first ACT's entry and
-  the lowest of the entries at the minimum plus one together with the first
-  ACT's entry, which is the new minimum set when the first ACT empties the
-  mask. The mask update therefore ends in its own registers and is never on
-  the way to the counts or keys. When the mask empties, the new minimum is one
-  above the old and the new mask comes from equality compares of every count
-  with the old minimum plus one and plus two, both held in registers. Every
-  new count is one of four values (count plus one or two, minimum plus one or
-  two). The second table is a copy taken at a dumped close, so only the
-  counting table has the update logic. The dump reads it through a 64-way
-  read port.
+  Key matching runs a clock ahead of the update. In each clock the two keys
+  that will head the queue in the next clock are picked (from the queue, or
+  the first two ACTs of the lanes by priority) and compared with every entry
+  of the table. The result is corrected for the entries that the current
+  update gives a new key, so the registered match vectors equal a compare
+  against the table that the next clock sees. A register also holds whether
+  the two next keys are equal. The second ACT's match is corrected for an
+  entry that the first replaces.
+
+  The minimum entry is the lowest set bit of the minimum mask. A parallel
+  prefix count over the mask gives its lowest and second-lowest entries and
+  whether it holds one or two entries. A new second key takes one of two
+  candidates, both found from registers: the lowest or second-lowest entry of
+  the mask, depending on whether the first ACT took the lowest, or, when the
+  first ACT empties the mask, the lowest of the entries at the minimum plus
+  one together with the first ACT's entry. Whether the second ACT empties the
+  mask is decided from the same counts, without waiting for its entry. Each
+  entry's next key and count are formed for both outcomes of the second ACT
+  and chosen by its entry last. The mask update ends in its own registers and
+  is never on the way to the counts or keys.
+
+  When the mask empties, the new minimum is one above the old and the new mask
+  comes from equality compares of every count with the old minimum plus one
+  and plus two, both held in registers. Every new count is one of four values
+  (count plus one or two, minimum plus one or two). The second table is a copy
+  of the counting registers taken in the clock after a dumped close, with the
+  entries in use at the close, so only the counting table has the update
+  logic. The dump reads it through a 64-way read port from the second clock
+  after the close.
 
 pd_topk
   The store is a register array with a thermometer of used entries. The
@@ -437,8 +454,9 @@ Dump sequence
 
 Record slot
   One register holds the record offered to the trace path. A record is stamped
-  with the clock in which it is loaded, and the bound is the held record's
-  time, or the current time when the slot is empty, so the stamps never fall.
+  with the time base's stamp of the clock before the one in which it is loaded,
+  and the bound is the held record's time, or that stamp when the slot is
+  empty, so the stamps never fall.
 
 Top-k unit
 ----------

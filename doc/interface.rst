@@ -1154,9 +1154,10 @@ progress at the next close.
 Statistics records
 ^^^^^^^^^^^^^^^^^^
 
-A statistics record is stamped when it enters the statistics queue. Its
-internal time is that of phase 0 of that clock, its class is statistics, and
-its subchannel is its own for a hot-row record and 0 for a top-k record.
+A statistics record is stamped in the clock in which the statistics unit
+forms it, with the internal time of phase 0 of the clock before and the trace
+timestamp of that time. Its class is statistics, and its subchannel is its own
+for a hot-row record and 0 for a top-k record.
 Statistics records are never lost. The source waits while the trace path holds
 them back.
 

@@ -6,8 +6,8 @@ module pd_stats #(
     input  logic                                    enable_i,
     input  pd_pkg::pd_lanes_t    [Cfg.NumSubch-1:0] lanes_i,
     input  pd_pkg::pd_margin_t                      margin_i,
-    input  pd_pkg::pd_itime_t                       now_i,
-    input  pd_pkg::pd_ts_t                          offset_i,
+    input  pd_pkg::pd_itime_t                       stamp_itime_i,
+    input  pd_pkg::pd_ts_t                          stamp_ts_i,
     input  pd_pkg::pd_ureg_req_t                    ureg_req_i,
     output pd_pkg::pd_ureg_rsp_t                    ureg_rsp_o,
     output pd_pkg::pd_rec_t                         rec_o,
@@ -70,26 +70,29 @@ module pd_stats #(
   end
 
   // windows
+  // The last clock of a window is held as a register, loaded from WINDOW in
+  // the window's first clock. That clock is never the last, because WINDOW is
+  // at least MinWindow.
   window_t        elapsed_q;
-  window_t        length_q;
-  window_t        length;
+  window_t        last_q;
   logic           enable_q;
   logic           close;
   logic           dump_busy;
   logic    [31:0] window_count_q;
 
-  assign length = (elapsed_q == '0) ? window_q : length_q;
-  assign close  = enable_i && elapsed_q == length - 1'b1;
+  assign close = enable_i && elapsed_q == last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       elapsed_q      <= '0;
-      length_q       <= window_t'(DefaultWindow);
+      last_q         <= window_t'(DefaultWindow - 1);
       enable_q       <= 1'b0;
       window_count_q <= '0;
     end else begin
       enable_q <= enable_i;
-      length_q <= length;
+      if (elapsed_q == '0) begin
+        last_q <= window_q - 1'b1;
+      end
       if (!enable_i || close) begin
         elapsed_q <= '0;
       end else begin
@@ -106,6 +109,10 @@ module pd_stats #(
   assign window_event_o = close;
 
   // hot-row tables
+  // The lanes are registered on entry, because they arrive from the ingress
+  // across the top level. The delay from the tap to an ACT queue is not part
+  // of the specification.
+  pd_lanes_t   [  NumSubch-1:0]                    lanes_q;
   logic        [  NumSubch-1:0][              2:0] act_drop_inc;
   pd_hot_key_t [  NumSubch-1:0]                    read_key;
   logic        [  NumSubch-1:0][HotCountWidth-1:0] read_count;
@@ -117,12 +124,20 @@ module pd_stats #(
   assign walk_entry = walk_q[EntryWidth-1:0];
   assign walk_subch = pd_subch_t'(walk_q >> EntryWidth);
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lanes_q <= '0;
+    end else begin
+      lanes_q <= lanes_i;
+    end
+  end
+
   for (genvar subch = 0; subch < NumSubch; subch++) begin : g_hotrow
     pd_hotrow u_hotrow (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .enable_i        (enable_i),
-        .lanes_i         (lanes_i[subch]),
+        .lanes_i         (lanes_q[subch]),
         .close_i         (close),
         .dump_i          (!dump_busy),
         .read_index_i    (walk_entry),
@@ -214,17 +229,17 @@ module pd_stats #(
   );
 
   // record slot
+  // A record takes the time of the stamped clock, the one before the clock in
+  // which it is loaded, so that its stamp needs no adder.
   pd_rec_t   rec_q;
   pd_rec_t   rec_d;
   logic      slot_free;
   pd_itime_t stamp_itime;
   pd_ts_t    stamp_ts;
-  pd_ts_t    ts_mask;
 
   assign slot_free   = !rec_q.valid || ready_i;
-  assign stamp_itime = now_i;
-  assign ts_mask     = (Cfg.TsWidth >= TsMaxWidth) ? '1 : ((pd_ts_t'(1) << Cfg.TsWidth) - 1'b1);
-  assign stamp_ts    = (now_i + offset_i) & ts_mask;
+  assign stamp_itime = stamp_itime_i;
+  assign stamp_ts    = stamp_ts_i;
 
   function automatic pd_rec_t topk_record(logic unit, logic inexact, fill_t position,
                                           fill_t entries, logic [31:0] value, logic [31:0] tag,
@@ -455,7 +470,7 @@ module pd_stats #(
   end
 
   assign rec_o   = rec_q;
-  assign bound_o = rec_q.valid ? rec_q.itime : now_i;
+  assign bound_o = rec_q.valid ? rec_q.itime : stamp_itime_i;
 
   // counters
   logic [             31:0]       dump_skips;

@@ -134,6 +134,7 @@ module tb_hotrow;
     int window_length;
     int in_window;
     int window;
+    bit check_due;
     if (!$value$plusargs("clocks=%d", clocks)) clocks = 20000;
     if (!$value$plusargs("keys=%d", key_span)) key_span = 90;
     if (!$value$plusargs("rate=%d", rate)) rate = 30;
@@ -142,6 +143,7 @@ module tb_hotrow;
     drops_model = 0;
     drops_seen  = 0;
     window      = 0;
+    check_due   = 1'b0;
     in_window   = 0;
     rst_n       = 1'b0;
     enable      = 1'b0;
@@ -177,10 +179,10 @@ module tb_hotrow;
       occupancy = queue.size();
       model_clock();
       model_arrivals(occupancy);
-      #1;
-      drops_seen += int'(drop_inc);
       @(posedge clk);
       #1;
+      // refusals are counted in the clock after the lanes
+      drops_seen += int'(drop_inc);
       if (close) begin
         if (dump) begin
           closed_keys          = keys;
@@ -191,7 +193,9 @@ module tb_hotrow;
         in_window = 0;
       end
       @(negedge clk);
-      if (close && dump) check_closed(window);
+      // the closed table is read from the second clock after its close
+      if (check_due) check_closed(window - 1);
+      check_due = close && dump;
       if (close) window++;
     end
     if (drops_seen != drops_model) begin
