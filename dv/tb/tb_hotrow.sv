@@ -110,6 +110,35 @@ module tb_hotrow;
     end
   endfunction
 
+  // Opening sequence: 64 keys counted to 2, all but the last then to 4, and
+  // two new keys in one clock. The first takes the only entry at the minimum
+  // while none is one above it, and the second takes the same entry again, so
+  // the minimum moves by two in one clock.
+  localparam int unsigned DirectedClocks = 4 * HotEntries + 4;
+
+  function automatic pd_lanes_t directed_lanes(int clock);
+    pd_lanes_t result;
+    int        key;
+    result = '0;
+    key    = -1;
+    if (clock < 2 * HotEntries) begin
+      key = clock % HotEntries;
+    end else if (clock < 4 * HotEntries - 2) begin
+      key = (clock - 2 * HotEntries) % (HotEntries - 1);
+    end else if (clock == 4 * HotEntries - 2) begin
+      result[1].valid = 1'b1;
+      result[1].cmd   = CMD_ACT;
+      result[1].addr  = 18'(HotEntries + 1);
+      key             = HotEntries;
+    end
+    if (key >= 0) begin
+      result[0].valid = 1'b1;
+      result[0].cmd   = CMD_ACT;
+      result[0].addr  = 18'(key);
+    end
+    return result;
+  endfunction
+
   task automatic check_closed(int window);
     for (int entry = 0; entry < HotEntries; entry++) begin
       read_index = 6'(entry);
@@ -161,9 +190,9 @@ module tb_hotrow;
       int burst;
       // drive this clock
       burst = ($urandom_range(0, 99) < 5) ? 100 : rate;
-      lanes = '0;
+      lanes = directed_lanes(clock);
       for (int lane = 0; lane < NumLanes; lane++) begin
-        if ($urandom_range(0, 99) < burst) begin
+        if (clock >= DirectedClocks && $urandom_range(0, 99) < burst) begin
           lanes[lane].valid = 1'b1;
           lanes[lane].cmd   = ($urandom_range(0, 3) == 0) ? CMD_RD : CMD_ACT;
           lanes[lane].rank  = 4'($urandom_range(0, 1));
