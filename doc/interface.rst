@@ -223,7 +223,7 @@ Bytes  Field  Meaning
 3:2    ctxlen bytes of codec context that follow byte 23, zero with the codec off
 7:4    seq    block sequence number since capture was enabled, the first block is 0
 15:8   ts     full trace timestamp of the last timestamped record packed before
-              this block, zero if none
+              this block (of the last member for a RUN), zero if none
 23:16  count  records packed before this block since capture was enabled (sync and
               padding not counted)
 ====== ====== =====================================================================
@@ -356,9 +356,10 @@ Kind Name  Body bytes Command and body fields (bit 0 is bit 0 of byte 1)
 5    CMDS  2          any other command with ``addr`` zero: 4:0 command code, 5 ap,
                       9:6 rank, 12:10 bank group, 14:13 bank, 15 zero
 6    CMDF  5          any other command: 14:0 as CMDS, 32:15 ``addr``, 39:33 zero
-7    RUN   3          refresh run: 1:0 command (0 REFab, 1 REFsb, 2 RFMab, 3 RFMsb),
-                      2 step (0 rank, 1 bank), 3 ap, 7:4 rank, 10:8 bank group,
-                      12:11 bank, 16:13 members minus 2, 20:17 spacing, 23:21 zero
+7    RUN   5          refresh run: 1:0 command (0 REFab, 1 REFsb, 2 RFMab, 3 RFMsb),
+                      3:2 step (0 rank, 1 bank, 2 none), 4 ap, 8:5 rank, 11:9 bank
+                      group, 13:12 bank, 17:14 members minus 2, 33:18 spacing,
+                      39:34 zero
 ==== ===== ========== =============================================================
 
 A location is 3:0 rank, 6:4 bank group, 8:7 bank. An ACT's row is the
@@ -370,12 +371,53 @@ every command but RD and WR).
 
 A RUN record stands for ``n`` commands (``n`` is members plus two, 2 to 17) of
 one command code, all with the record's ap and bank group and ``addr`` zero.
-Member ``k`` (0 to ``n`` - 1) has timestamp ``t + k * spacing`` and either rank
-``rank + k`` and the record's bank (step 0) or bank ``bank + k`` and the
-record's rank (step 1). The codec writes a RUN only for consecutive commands
-of the subchannel whose spacing is 1 to 15 CK, with the whole run inside 16 CK
-(two DFI clocks) and no time load inside it. It joins only commands that
-reach it in one clock, so a run never delays a record.
+Member ``k`` (0 to ``n`` - 1) has timestamp ``t + k * spacing``, where
+``t`` is the record's timestamp, and its location follows the step: rank
+``rank + k`` and the record's bank (step 0), bank ``bank + k`` and the
+record's rank (step 1), or the record's rank and bank (step 2). Step 3 is
+invalid, as are a spacing of zero and a rank or bank that steps past 15 or 3.
+
+Refresh runs
+^^^^^^^^^^^^
+
+A run is a sequence of refreshes (REFab, REFsb, RFMab or RFMsb with ``addr``
+zero) of one subchannel with no other command of that subchannel between
+them. Its members share the command code, ap and bank group, lie at a
+constant spacing of 1 to 65,535 CK and step their location as a RUN record
+describes. No time load lies between two members, and no member but the
+first needs an absolute time (section Choice of forms). The spacing and the
+step are set by the second member.
+
+The codec keeps at most one open run per subchannel. A refresh joins the
+open run when the rules above allow it; otherwise the open run is closed and
+the refresh opens a new one. A run is closed by the first of these events:
+
+* a command of its subchannel that does not join it, or a trace FIFO gap
+  record of its subchannel
+* its seventeenth member
+* its due time, which is the internal time of its last member plus its
+  spacing (plus 65,535 CK while it has one member), once no record of the
+  subchannel can arrive by then
+* a time load, for which the run is due one CK before the load's internal
+  time, so that it is written ahead of the time-load record
+* an idle timeout of the AXI drain
+* the end of capture
+
+A closed run of two or more members is written as one RUN record, and a run
+of one member as a CMDS record. The record is written when the run closes,
+after its last member and before the next record of its subchannel, and it
+is coded against the codec state at that point, which its members have not
+changed. In the order of records (section Order) it takes an internal time
+between its last member's and the earlier of its due time and the internal
+time of the next coded record or trace FIFO gap record of its subchannel. An
+open run therefore holds back no record of another source. A run can span
+any number of clocks and a block boundary. No run is closed at a block start,
+because the RUN record is coded against the state that the sync record's
+context gives, so a decoder that starts at the block decodes every member.
+
+A run that is still open when capture ends is discarded with the other
+records inside the trace path. A trace that software stops within 65,536 CK
+after a refresh can therefore lack up to 16 refreshes of each subchannel.
 
 Row of a column command
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -454,7 +496,9 @@ shortest valid form, with these rules.
 * NEXT is used for a RD or WR with the command, ap and bank of ``P``, the
   column ``P.column + S`` and an omitted row. Any other RD or WR is a COL.
 * ACTN is used when the row delta lies in -32 to 31.
-* A refresh run is used where its rule allows.
+* Refreshes are written as runs as section Refresh runs describes. A RUN
+  record, or the CMDS record of a run of one member, takes its time form
+  from its first member.
 
 Full timestamps
 ^^^^^^^^^^^^^^^
@@ -462,8 +506,9 @@ Full timestamps
 Records carry the low 48 bits of their timestamps. With TsWidth = 48 that is
 the whole timestamp. With a wider timestamp a decoder extends each one to the
 value nearest the reference that has the same low 48 bits, where the reference
-is the full timestamp of the previous timestamped record, the ``new`` field of
-a time-load record, or the ``ts`` field of a sync record, whichever came last.
+is the full timestamp of the previous timestamped record (the last member
+of a RUN), the ``new`` field of a time-load record, or the ``ts`` field of a
+sync record, whichever came last.
 The extension is exact while consecutive records are less than 2^47 CK apart.
 
 Order
@@ -476,8 +521,9 @@ record the record or clock slot at which its branch was taken. Records are
 written in order of internal time, then class (time-load, command, violation,
 trigger, gap, statistics), then subchannel. Two subchannels issuing in the
 same phase are therefore written in subchannel order. Sync and padding records
-are placed by the packer and carry no internal time. A RUN record has the
-internal time of its first command.
+are placed by the packer and carry no internal time. A coded refresh run has
+the internal time of its close (section Refresh runs), so its members can
+follow records of other sources whose internal time is later than theirs.
 
 A software trigger written in the APB access phase of clock ``c`` has internal
 time ``8c``, so it follows every command of clock ``c`` phase 0 and precedes
