@@ -7,7 +7,7 @@
 #define CODEC_ROW    0x3ffffu
 #define CODEC_COLUMN 0x7ffu
 
-static const size_t body_bytes[8] = {0, 0, 3, 2, 4, 2, 5, 3};
+static const size_t body_bytes[8] = {0, 0, 3, 2, 4, 2, 5, 5};
 static const size_t time_bytes[4] = {0, 1, 2, 6};
 static const int run_cmd[4] = {PD_CMD_REFAB, PD_CMD_REFSB, PD_CMD_RFMAB, PD_CMD_RFMSB};
 
@@ -239,19 +239,19 @@ int pd_codec_decode(const uint8_t *bytes, pd_codec_ctx_t *ctx, pd_codec_rows_t *
     break;
   }
   default: {
-    int step = (int)((body >> 2) & 1);
-    int rank = (int)((body >> 4) & 0xf);
-    int bank = (int)((body >> 11) & 3);
-    int count = (int)((body >> 13) & 0xf) + 2;
-    uint64_t spacing = (body >> 17) & 0xf;
-    if ((body >> 21) & 7) {
-      return fail(err, err_size, "RUN bits 23:21 not zero");
+    int step = (int)((body >> 2) & 3);
+    int rank = (int)((body >> 5) & 0xf);
+    int bank = (int)((body >> 12) & 3);
+    int count = (int)((body >> 14) & 0xf) + 2;
+    uint64_t spacing = (body >> 18) & 0xffff;
+    if ((body >> 34) & 0x3f) {
+      return fail(err, err_size, "RUN bits 39:34 not zero");
     }
     if (spacing == 0) {
       return fail(err, err_size, "RUN with spacing 0");
     }
-    if ((uint64_t)(count - 1) * spacing > 15) {
-      return fail(err, err_size, "RUN longer than 16 CK");
+    if (step == 3) {
+      return fail(err, err_size, "RUN with step 3");
     }
     if ((step == 0 && rank + count - 1 > 15) || (step == 1 && bank + count - 1 > 3)) {
       return fail(err, err_size, "RUN members step past the last rank or bank");
@@ -261,10 +261,10 @@ int pd_codec_decode(const uint8_t *bytes, pd_codec_ctx_t *ctx, pd_codec_rows_t *
       pd_coded_cmd_t *member = &out->cmd[k];
       member->tap.subch = out->subch;
       member->tap.cmd = run_cmd[body & 3];
-      member->tap.ap = (int)((body >> 3) & 1);
-      member->tap.rank = step ? rank : rank + k;
-      member->tap.bg = (int)((body >> 8) & 7);
-      member->tap.bank = step ? bank + k : bank;
+      member->tap.ap = (int)((body >> 4) & 1);
+      member->tap.rank = step == 0 ? rank + k : rank;
+      member->tap.bg = (int)((body >> 9) & 7);
+      member->tap.bank = step == 1 ? bank + k : bank;
       member->tap.addr = 0;
       member->ts = (t + (uint64_t)k * spacing) & mask;
       member->row_available = 1;
@@ -332,6 +332,7 @@ void pd_codec_enc_force_absolute(pd_codec_enc_t *enc, int subch)
   for (int s = 0; s < PD_MAX_SUBCH; s++) {
     if (subch < 0 || subch == s) {
       enc->absolute[s] = 1;
+      enc->run[s].forced = 1;
     }
   }
 }
@@ -461,15 +462,113 @@ size_t pd_codec_enc_run(pd_codec_enc_t *enc, const pd_tap_cmd_t *first, int step
   int select = first->cmd - PD_CMD_REFAB;
   uint64_t delta;
   int time_form = choose_time(enc, subch, ts, &delta);
-  uint64_t body = (uint64_t)(select & 3) | ((uint64_t)(step & 1) << 2) | ((uint64_t)(first->ap & 1) << 3) |
-                  ((uint64_t)(first->rank & 0xf) << 4) | ((uint64_t)(first->bg & 7) << 8) |
-                  ((uint64_t)(first->bank & 3) << 11) | ((uint64_t)((count - 2) & 0xf) << 13) |
-                  ((uint64_t)(spacing & 0xf) << 17);
+  uint64_t body = (uint64_t)(select & 3) | ((uint64_t)(step & 3) << 2) | ((uint64_t)(first->ap & 1) << 4) |
+                  ((uint64_t)(first->rank & 0xf) << 5) | ((uint64_t)(first->bg & 7) << 9) |
+                  ((uint64_t)(first->bank & 3) << 12) | ((uint64_t)((count - 2) & 0xf) << 14) |
+                  ((uint64_t)(spacing & 0xffff) << 18);
   size_t length = 1;
   out[0] = (uint8_t)((PD_CODED_RUN << 5) | (time_form << 3) | (subch & 7));
-  store_le(out + length, body, 3);
-  length += 3;
+  store_le(out + length, body, 5);
+  length += 5;
   length += put_time(out + length, time_form, delta, ts);
   finish_time(enc, subch, time_form, delta, ts + (uint64_t)(count - 1) * (uint64_t)spacing);
   return length;
+}
+
+/* run forming */
+
+int pd_codec_is_refresh(const pd_tap_cmd_t *tap)
+{
+  return (tap->cmd == PD_CMD_REFAB || tap->cmd == PD_CMD_REFSB || tap->cmd == PD_CMD_RFMAB ||
+          tap->cmd == PD_CMD_RFMSB) &&
+         (tap->addr & CODEC_ROW) == 0;
+}
+
+/* the step from one member to the next, or -1 */
+static int run_step(const pd_tap_cmd_t *last, const pd_tap_cmd_t *next)
+{
+  if (next->rank == last->rank && next->bank == last->bank) {
+    return PD_RUN_STEP_NONE;
+  }
+  if (next->rank == last->rank + 1 && last->rank < 15 && next->bank == last->bank) {
+    return PD_RUN_STEP_RANK;
+  }
+  if (next->bank == last->bank + 1 && last->bank < 3 && next->rank == last->rank) {
+    return PD_RUN_STEP_BANK;
+  }
+  return -1;
+}
+
+static int run_joins(const pd_codec_enc_t *enc, const pd_tap_cmd_t *tap, uint64_t ts)
+{
+  const pd_codec_run_t *run = &enc->run[tap->subch];
+  if (!run->open || run->forced || !pd_codec_is_refresh(tap) || tap->cmd != run->last.cmd ||
+      tap->ap != run->last.ap || tap->bg != run->last.bg) {
+    return 0;
+  }
+  uint64_t delta = (ts - run->last_ts) & ts_mask_of(enc->ts_width);
+  int step = run_step(&run->last, tap);
+  if (delta == 0 || delta > PD_RUN_SPACING_MAX || step < 0) {
+    return 0;
+  }
+  return run->count == 1 || (delta == run->spacing && step == run->step);
+}
+
+size_t pd_codec_enc_close(pd_codec_enc_t *enc, int subch, uint8_t *out, int *commands)
+{
+  pd_codec_run_t *run = &enc->run[subch];
+  size_t length = 0;
+  if (run->open) {
+    if (run->count == 1) {
+      length = pd_codec_enc_command(enc, &run->first, run->first_ts, 0, 0, out);
+    } else {
+      length = pd_codec_enc_run(enc, &run->first, run->step, run->count, (int)run->spacing, run->first_ts, out);
+    }
+    *commands += run->count;
+  }
+  memset(run, 0, sizeof(*run));
+  return length;
+}
+
+size_t pd_codec_enc_offer(pd_codec_enc_t *enc, const pd_tap_cmd_t *tap, uint64_t ts, uint32_t row, int rowvalid,
+                          uint8_t *out, int *commands)
+{
+  int subch = tap->subch;
+  pd_codec_run_t *run = &enc->run[subch];
+  uint64_t mask = ts_mask_of(enc->ts_width);
+  *commands = 0;
+  if (run_joins(enc, tap, ts)) {
+    if (run->count == 1) {
+      run->spacing = (uint32_t)((ts - run->last_ts) & mask);
+      run->step = run_step(&run->last, tap);
+    }
+    run->count++;
+    run->last = *tap;
+    run->last_ts = ts & mask;
+    return run->count == PD_RUN_MAX ? pd_codec_enc_close(enc, subch, out, commands) : 0;
+  }
+  size_t length = pd_codec_enc_close(enc, subch, out, commands);
+  if (pd_codec_is_refresh(tap)) {
+    run->open = 1;
+    run->count = 1;
+    run->first = *tap;
+    run->last = *tap;
+    run->first_ts = ts & mask;
+    run->last_ts = ts & mask;
+    return length;
+  }
+  length += pd_codec_enc_command(enc, tap, ts, row, rowvalid, out + length);
+  *commands += 1;
+  return length;
+}
+
+int pd_codec_enc_due(const pd_codec_enc_t *enc, int subch, uint64_t *due_ts)
+{
+  const pd_codec_run_t *run = &enc->run[subch];
+  if (!run->open) {
+    return 0;
+  }
+  uint64_t span = run->count > 1 ? run->spacing : PD_RUN_SPACING_MAX;
+  *due_ts = (run->last_ts + span) & ts_mask_of(enc->ts_width);
+  return 1;
 }

@@ -33,6 +33,10 @@ extern "C" {
 #define PD_CODED_MAX_BYTES 13
 #define PD_CONTEXT_BYTES   16
 #define PD_RUN_MAX         17
+#define PD_RUN_SPACING_MAX 65535
+#define PD_RUN_STEP_RANK   0
+#define PD_RUN_STEP_BANK   1
+#define PD_RUN_STEP_NONE   2
 #define PD_CODEC_BANKS     (16 * 8 * 4)
 
 /* codec state of one subchannel */
@@ -87,6 +91,19 @@ void pd_codec_ctx_pack(uint8_t out[PD_CONTEXT_BYTES], const pd_codec_ctx_t *ctx,
 void pd_codec_ctx_unpack(const uint8_t in[PD_CONTEXT_BYTES], pd_codec_ctx_t *ctx, int ts_width);
 int pd_codec_ctx_equal(const pd_codec_ctx_t *a, const pd_codec_ctx_t *b);
 
+/* the open refresh run of a subchannel */
+typedef struct pd_codec_run {
+  int open;
+  int count;
+  int step;
+  uint32_t spacing;
+  int forced;
+  pd_tap_cmd_t first;
+  pd_tap_cmd_t last;
+  uint64_t first_ts;
+  uint64_t last_ts;
+} pd_codec_run_t;
+
 /* encoder: shortest form per the choice rules */
 typedef struct pd_codec_enc {
   int num_subch;
@@ -94,6 +111,7 @@ typedef struct pd_codec_enc {
   pd_codec_ctx_t ctx[PD_MAX_SUBCH];
   pd_codec_rows_t sent[PD_MAX_SUBCH];
   int absolute[PD_MAX_SUBCH];
+  pd_codec_run_t run[PD_MAX_SUBCH];
 } pd_codec_enc_t;
 
 void pd_codec_enc_init(pd_codec_enc_t *enc, int num_subch, int ts_width);
@@ -103,6 +121,17 @@ size_t pd_codec_enc_command(pd_codec_enc_t *enc, const pd_tap_cmd_t *tap, uint64
                             uint8_t *out);
 size_t pd_codec_enc_run(pd_codec_enc_t *enc, const pd_tap_cmd_t *first, int step, int count, int spacing, uint64_t ts,
                         uint8_t *out);
+
+/* Run forming. offer takes the next command of a subchannel: a refresh that
+   joins or opens the open run writes nothing, and any other command first
+   writes the run it closes. out must hold two records. close writes the open
+   run, for its due time, a time load, a flush or a gap. */
+int pd_codec_is_refresh(const pd_tap_cmd_t *tap);
+size_t pd_codec_enc_offer(pd_codec_enc_t *enc, const pd_tap_cmd_t *tap, uint64_t ts, uint32_t row, int rowvalid,
+                          uint8_t *out, int *commands);
+size_t pd_codec_enc_close(pd_codec_enc_t *enc, int subch, uint8_t *out, int *commands);
+/* timestamp of the open run's due time, 0 with none open */
+int pd_codec_enc_due(const pd_codec_enc_t *enc, int subch, uint64_t *due_ts);
 
 #ifdef __cplusplus
 }

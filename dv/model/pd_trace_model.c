@@ -288,6 +288,8 @@ struct pd_dec {
   pd_vec_t missing_loads;
   pd_vec_t missing_triggers;
   int have_first_key;
+  /* members of a refresh run, written at the run's close, set no horizon */
+  int in_run;
   uint64_t first_itime;
   int first_subch;
   int have_last_key;
@@ -509,6 +511,29 @@ static void check_order(pd_dec_t *dec, uint64_t itime, int cls, int subch, const
   dec->order_subch = subch;
 }
 
+/* a run's record lies after its last member and no later than its due time */
+static void check_run_order(pd_dec_t *dec, uint64_t last_itime, uint64_t spacing, int subch)
+{
+  uint64_t due = (last_itime + spacing) & dec->ts_mask;
+  if (dec->have_order) {
+    int late = time_before(dec, due, dec->order_itime) ||
+               (dec->order_itime == due && (dec->order_cls > PD_CLS_COMMAND ||
+                                            (dec->order_cls == PD_CLS_COMMAND && dec->order_subch > subch)));
+    if (late) {
+      dec_error(dec, "refresh run of subch %d written after its due time %llu: (itime %llu, class %d, subch %d) before it",
+                subch, (unsigned long long)due, (unsigned long long)dec->order_itime, dec->order_cls,
+                dec->order_subch);
+    }
+    if (!time_before(dec, dec->order_itime, last_itime)) {
+      return;
+    }
+  }
+  dec->have_order = 1;
+  dec->order_itime = last_itime;
+  dec->order_cls = PD_CLS_COMMAND;
+  dec->order_subch = subch;
+}
+
 static void note_timestamp(pd_dec_t *dec, uint64_t full)
 {
   dec->ts_ref = full;
@@ -588,7 +613,9 @@ static void match_command(pd_dec_t *dec, const pd_record_t *rec)
     dec_error(dec, "command subch %d ts 0x%llx decodes to internal time %llu, tap clock gives %llu", subch,
               (unsigned long long)ts, (unsigned long long)rec->itime, (unsigned long long)entry->itime);
   }
-  horizon_note(dec, entry->itime, subch);
+  if (!dec->in_run) {
+    horizon_note(dec, entry->itime, subch);
+  }
 }
 
 static void match_side(pd_dec_t *dec, pd_vec_t *log, size_t *next, pd_vec_t *missing, uint64_t a, uint64_t b,
@@ -1136,10 +1163,17 @@ static void handle_coded(pd_dec_t *dec, const uint8_t *bytes, size_t length, pd_
     dec->counts[PD_COUNT_RUNS]++;
   }
 
-  /* a run is one record at the time of its first member */
-  note_timestamp(dec, coded.cmd[0].ts);
-  uint64_t first_itime = to_itime(dec, coded.cmd[0].ts);
-  check_order(dec, first_itime, PD_CLS_COMMAND, subch, "coded command");
+  /* A refresh run is placed at its close, between its last member and its
+     due time, so records of other sources may come between them. */
+  const pd_coded_cmd_t *last = &coded.cmd[coded.count - 1];
+  note_timestamp(dec, last->ts);
+  int run = coded.kind == PD_CODED_RUN || (coded.kind == PD_CODED_CMDS && pd_codec_is_refresh(&coded.cmd[0].tap));
+  if (run) {
+    uint64_t spacing = coded.count > 1 ? ((coded.cmd[1].ts - coded.cmd[0].ts) & dec->ts_mask) : PD_RUN_SPACING_MAX;
+    check_run_order(dec, to_itime(dec, last->ts), spacing, subch);
+  } else {
+    check_order(dec, to_itime(dec, coded.cmd[0].ts), PD_CLS_COMMAND, subch, "coded command");
+  }
   for (int k = 0; k < coded.count; k++) {
     const pd_coded_cmd_t *cmd = &coded.cmd[k];
     pd_record_t rec = *base;
@@ -1169,7 +1203,9 @@ static void handle_coded(pd_dec_t *dec, const uint8_t *bytes, size_t length, pd_
              rec.tap.bank, rec.tap.addr, rec.row, rec.rowvalid, cmd->row_available ? "" : " (row not available)",
              (unsigned long long)rec.ts);
     }
+    dec->in_run = run;
     match_command(dec, &rec);
+    dec->in_run = 0;
     if (dec->keep_commands) {
       queue_record(dec, &rec);
     }

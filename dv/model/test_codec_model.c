@@ -65,8 +65,8 @@ static void test_known_records(void)
         "NEXT addr 0x%x row 0x%x ts 0x%llx", out.cmd[0].tap.addr, out.cmd[0].row, (unsigned long long)out.cmd[0].ts);
 
   /* RUN of four REFsb over banks 0 to 3, rank 2 bg 5, spacing 3, short delta 5 */
-  const uint8_t run[] = {0xe8, 0x25, 0x45, 0x06, 0x05};
-  CHECK(pd_codec_length(run, sizeof(run)) == 5, "RUN length");
+  const uint8_t run[] = {0xe8, 0x45, 0x8a, 0x0c, 0x00, 0x00, 0x05};
+  CHECK(pd_codec_length(run, sizeof(run)) == 7, "RUN length");
   CHECK(pd_codec_decode(run, &ctx, &rows, 48, 0, 0, &out, err, sizeof(err)) == 0, "RUN decode: %s", err);
   CHECK(out.count == 4, "RUN members %d", out.count);
   for (int k = 0; k < out.count && k < 4; k++) {
@@ -75,6 +75,15 @@ static void test_known_records(void)
           "RUN member %d", k);
   }
   CHECK(ctx.t == UINT64_C(0x123456789e) + 14 && ctx.d == 5, "state after RUN");
+
+  /* RUN of seventeen REFab of rank 3 at a spacing of 3,900 CK, long delta 3,900 */
+  const uint8_t long_run[] = {0xf0, 0x68, 0xc0, 0xf3, 0x3c, 0x00, 0x3c, 0x0f};
+  uint64_t run_from = ctx.t;
+  CHECK(pd_codec_decode(long_run, &ctx, &rows, 48, 0, 0, &out, err, sizeof(err)) == 0, "long RUN decode: %s", err);
+  CHECK(out.count == 17 && out.cmd[16].tap.cmd == PD_CMD_REFAB && out.cmd[16].tap.rank == 3 &&
+          out.cmd[16].tap.bank == 0 && out.cmd[16].ts == run_from + 3900 * 17,
+        "long RUN: %d members, last ts 0x%llx", out.count, (unsigned long long)out.cmd[16].ts);
+  CHECK(ctx.t == run_from + 3900 * 17, "state after the long RUN");
 
   /* ACTN row delta -1 and ACTF, both from R */
   ctx.r = 0x10;
@@ -93,8 +102,10 @@ static void test_known_records(void)
         out.cmd[0].tap.cmd, out.cmd[0].tap.addr);
 
   /* malformed records are refused */
-  const uint8_t bad_run[] = {0xe0, 0x00, 0x00, 0x00};
+  const uint8_t bad_run[] = {0xe0, 0x00, 0x00, 0x00, 0x00, 0x00};
   CHECK(pd_codec_decode(bad_run, &ctx, &rows, 48, 0, 0, &out, err, sizeof(err)) != 0, "RUN with spacing 0 accepted");
+  const uint8_t bad_step[] = {0xe0, 0x0c, 0x00, 0x04, 0x00, 0x00};
+  CHECK(pd_codec_decode(bad_step, &ctx, &rows, 48, 0, 0, &out, err, sizeof(err)) != 0, "RUN with step 3 accepted");
   const uint8_t bad_cmds[] = {0xa0, 0x01, 0x00};
   CHECK(pd_codec_decode(bad_cmds, &ctx, &rows, 48, 0, 0, &out, err, sizeof(err)) != 0, "CMDS of an ACT accepted");
 
@@ -141,6 +152,7 @@ typedef struct {
   size_t commands;
   uint64_t offset;
   size_t record_bytes;
+  size_t runs;
 } packer_t;
 
 static void pack_block_start(packer_t *pk)
@@ -202,33 +214,68 @@ static void pack_other(packer_t *pk, const uint8_t *record, size_t length, uint6
   pack_bytes(pk, record, length, ts, 0);
 }
 
+/* packs the records that the encoder wrote, and counts runs and their members */
+static void pack_records(packer_t *pk, const uint8_t *records, size_t length, uint64_t last_ts)
+{
+  size_t at = 0;
+  while (at < length) {
+    size_t record = pd_codec_length(records + at, length - at);
+    size_t members = 1;
+    if ((records[at] >> 5) == PD_CODED_RUN) {
+      members = (size_t)((records[at + 2] >> 6) | ((records[at + 3] & 3) << 2)) + 2;
+      pk->runs++;
+    }
+    pk->record_bytes += record;
+    pack_bytes(pk, records + at, record, last_ts, members);
+    at += record;
+  }
+}
+
 /* encodes once against a copy, and again after a new block if it did not fit */
 static void pack_command(packer_t *pk, const pd_tap_cmd_t *tap, uint64_t ts, uint32_t row, int rowvalid)
 {
-  uint8_t record[PD_CODED_MAX_BYTES];
+  uint8_t records[2 * PD_CODED_MAX_BYTES];
+  int commands;
   pd_codec_enc_t saved = pk->enc;
-  size_t length = pd_codec_enc_command(&pk->enc, tap, ts, row, rowvalid, record);
+  uint64_t run_ts = pk->enc.run[tap->subch].last_ts;
+  size_t length = pd_codec_enc_offer(&pk->enc, tap, ts, row, rowvalid, records, &commands);
   if (!block_fits(pk, length)) {
     pk->enc = saved;
     pack_block_start(pk);
-    length = pd_codec_enc_command(&pk->enc, tap, ts, row, rowvalid, record);
+    length = pd_codec_enc_offer(&pk->enc, tap, ts, row, rowvalid, records, &commands);
   }
-  pk->record_bytes += length;
-  pack_bytes(pk, record, length, ts, 1);
+  int coded = !pd_codec_is_refresh(tap);
+  pack_records(pk, records, length, coded ? ts : (pk->enc.run[tap->subch].open ? run_ts : ts));
 }
 
-static void pack_run(packer_t *pk, const pd_tap_cmd_t *first, int step, int count, int spacing, uint64_t ts)
+/* writes the open run of a subchannel */
+static void pack_close(packer_t *pk, int subch)
 {
   uint8_t record[PD_CODED_MAX_BYTES];
+  int commands = 0;
+  if (!pk->enc.run[subch].open) {
+    return;
+  }
   pd_codec_enc_t saved = pk->enc;
-  size_t length = pd_codec_enc_run(&pk->enc, first, step, count, spacing, ts, record);
+  uint64_t run_ts = pk->enc.run[subch].last_ts;
+  size_t length = pd_codec_enc_close(&pk->enc, subch, record, &commands);
   if (!block_fits(pk, length)) {
     pk->enc = saved;
     pack_block_start(pk);
-    length = pd_codec_enc_run(&pk->enc, first, step, count, spacing, ts, record);
+    length = pd_codec_enc_close(&pk->enc, subch, record, &commands);
   }
-  pk->record_bytes += length;
-  pack_bytes(pk, record, length, ts, (size_t)count);
+  pack_records(pk, record, length, run_ts);
+}
+
+/* writes every open run whose due time lies before itime */
+static void pack_due(packer_t *pk, uint64_t itime)
+{
+  for (int s = 0; s < pk->num_subch; s++) {
+    uint64_t due_ts;
+    if (pd_codec_enc_due(&pk->enc, s, &due_ts) && ((due_ts - pk->offset) & pk->mask) <= itime) {
+      pack_close(pk, s);
+    }
+  }
 }
 
 typedef struct {
@@ -283,6 +330,7 @@ static void emit_command(packer_t *pk, gen_t *gen, pd_sb_t *sb, const pd_tap_cmd
   gen->last_itime = gen->itime;
   gen->last_subch = tap->subch;
   expect_row(gen, tap, row, rowvalid);
+  pack_due(pk, gen->itime);
   pack_command(pk, tap, ts, row, rowvalid);
 }
 
@@ -350,7 +398,6 @@ static int round_trip(int num_subch, int ts_width, int ranks, int steps, int see
   rng_state ^= (uint64_t)seed * 0x2545f4914f6cdd1du;
   pack_init(pk, num_subch, ts_width);
   size_t lost = 0;
-  size_t runs = 0;
 
   for (int step = 0; step < steps; step++) {
     advance(gen, ts_width);
@@ -393,37 +440,40 @@ static int round_trip(int num_subch, int ts_width, int ranks, int steps, int see
       random_tap(gen, subch, ranks, &tap);
       emit_command(pk, gen, sb, &tap);
     } else if (action < 920) {
-      /* refresh run over ranks or banks */
+      /* refreshes of one subchannel that may form runs, over ranks, banks or
+         none, some longer than a run, some far apart, with commands of the
+         other subchannels between them */
       memset(&tap, 0, sizeof(tap));
       tap.subch = subch;
-      int step_bank = (int)rnd(2);
-      int limit = step_bank ? 4 : ranks;
-      if (limit < 2) {
-        continue;
-      }
+      int step = (int)rnd(3);
       tap.cmd = PD_CMD_REFAB + (int)rnd(4);
       tap.ap = rnd(4) == 0;
       tap.bg = (int)rnd(8);
-      int start = (int)rnd((uint32_t)(limit - 1));
-      int count = 2 + (int)rnd((uint32_t)(limit - start - 1));
-      if (count > PD_RUN_MAX) {
-        count = PD_RUN_MAX;
-      }
-      int spacing = 1 + (int)rnd((uint32_t)(15 / (count - 1)));
-      tap.rank = step_bank ? (int)rnd((uint32_t)ranks) : start;
-      tap.bank = step_bank ? start : (int)rnd(4);
-      uint64_t ts = (gen->itime + pk->offset) & pk->mask;
+      tap.rank = step == PD_RUN_STEP_RANK ? 0 : (int)rnd((uint32_t)ranks);
+      tap.bank = step == PD_RUN_STEP_BANK ? 0 : (int)rnd(4);
+      int limit = step == PD_RUN_STEP_RANK ? ranks : (step == PD_RUN_STEP_BANK ? 4 : 24);
+      int count = 1 + (int)rnd((uint32_t)limit);
+      uint32_t spacing_pick = rnd(4);
+      uint64_t spacing = spacing_pick == 0 ? 1 + rnd(15) : (spacing_pick == 1 ? 1 + rnd(65535) : 3900);
+      uint64_t latest = gen->itime;
       for (int k = 0; k < count; k++) {
         pd_tap_cmd_t member = tap;
-        member.rank = step_bank ? tap.rank : tap.rank + k;
-        member.bank = step_bank ? tap.bank + k : tap.bank;
-        pd_sb_add_command(sb, &member, gen->itime + (uint64_t)k * (uint64_t)spacing,
-                          (ts + (uint64_t)k * (uint64_t)spacing) & pk->mask, 0);
-        expect_row(gen, &member, 0, 0);
+        member.rank = step == PD_RUN_STEP_RANK ? tap.rank + k : tap.rank;
+        member.bank = step == PD_RUN_STEP_BANK ? tap.bank + k : tap.bank;
+        uint64_t at = gen->itime;
+        emit_command(pk, gen, sb, &member);
+        if (num_subch > 1 && rnd(3) == 0 && spacing > 2) {
+          pd_tap_cmd_t other;
+          random_tap(gen, (subch + 1 + (int)rnd((uint32_t)(num_subch - 1))) % num_subch, ranks, &other);
+          gen->itime = at + 1 + rnd((uint32_t)(spacing - 1));
+          emit_command(pk, gen, sb, &other);
+        }
+        latest = gen->itime;
+        gen->itime = at + spacing;
       }
-      pack_run(pk, &tap, step_bank, count, spacing, ts);
-      gen->itime += (uint64_t)(count - 1) * (uint64_t)spacing + 1;
-      runs++;
+      gen->itime = latest + 1;
+    } else if (action < 960) {
+      /* time load at phase 0 of a later clock */
     } else if (action < 960) {
       /* time load at phase 0 of a later clock */
       gen->itime = (gen->itime + 8) & ~UINT64_C(7);
@@ -436,6 +486,10 @@ static int round_trip(int num_subch, int ts_width, int ranks, int steps, int see
         gen->wrapped = 1;
       }
       uint8_t record[PD_TIME_LOAD_BYTES];
+      pack_due(pk, gen->itime);
+      for (int s = 0; s < num_subch; s++) {
+        pack_close(pk, s);
+      }
       pd_enc_time_load(record, new_ts, old_ts);
       pd_sb_add_load(sb, gen->itime, new_ts, old_ts, 0);
       pack_other(pk, record, sizeof(record), new_ts);
@@ -457,6 +511,8 @@ static int round_trip(int num_subch, int ts_width, int ranks, int steps, int see
         }
       }
       pd_enc_gap(record, subch, 1, (uint32_t)count, first, last);
+      pack_due(pk, (first - pk->offset) & pk->mask);
+      pack_close(pk, subch);
       pack_other(pk, record, sizeof(record), first);
       pd_codec_enc_force_absolute(&pk->enc, subch);
       lost += (size_t)count;
@@ -468,6 +524,8 @@ static int round_trip(int num_subch, int ts_width, int ranks, int steps, int see
       uint8_t record[PD_GAP_BYTES];
       pd_sb_add_command(sb, &tap, gen->itime, ts, 0);
       pd_enc_gap(record, subch, 0, 1, ts, ts);
+      pack_due(pk, gen->itime);
+      pack_close(pk, subch);
       pack_other(pk, record, sizeof(record), ts);
       pd_codec_enc_force_absolute(&pk->enc, subch);
       lost++;
@@ -477,6 +535,10 @@ static int round_trip(int num_subch, int ts_width, int ranks, int steps, int see
       break;
     }
   }
+  for (int s = 0; s < num_subch; s++) {
+    pack_close(pk, s);
+  }
+  size_t runs = pk->runs;
   size_t total_bytes = (pk->fill + PD_LINE_BYTES - 1) / PD_LINE_BYTES * PD_LINE_BYTES;
   size_t lines = total_bytes / PD_LINE_BYTES;
 
@@ -503,29 +565,34 @@ static int round_trip(int num_subch, int ts_width, int ranks, int steps, int see
   CHECK(pd_dec_count(dec, PD_COUNT_ROWS_UNAVAILABLE) == 0, "rows not available from capture start");
   CHECK(pd_dec_count(dec, PD_COUNT_RUNS) == runs, "decoded %llu runs, packed %zu",
         (unsigned long long)pd_dec_count(dec, PD_COUNT_RUNS), runs);
-  size_t next_row = 0;
+  /* rows in command order per subchannel, because runs are written at their close */
+  size_t next_row[PD_MAX_SUBCH] = {0};
+  size_t matched_rows = 0;
   int row_mismatches = 0;
   pd_record_t rec;
   while (pd_dec_pop(dec, &rec)) {
     if (rec.kind != PD_KIND_COMMAND) {
       continue;
     }
-    if (next_row >= gen->nrows) {
+    size_t *next = &next_row[rec.subch];
+    while (*next < gen->nrows && gen->rows[*next].tap.subch != rec.subch) {
+      (*next)++;
+    }
+    if (*next >= gen->nrows) {
       row_mismatches++;
       continue;
     }
-    /* the expected list interleaves subchannels as packed, so the order matches */
-    const expect_row_t *want = &gen->rows[next_row++];
-    if (want->tap.subch != rec.subch || want->row != rec.row || want->rowvalid != rec.rowvalid) {
+    const expect_row_t *want = &gen->rows[(*next)++];
+    matched_rows++;
+    if (want->row != rec.row || want->rowvalid != rec.rowvalid || want->tap.cmd != rec.tap.cmd) {
       if (row_mismatches++ < 5) {
-        printf("row mismatch: subch %d cmd %d row 0x%05x rv %d, expected subch %d cmd %d row 0x%05x rv %d\n",
-               rec.subch, rec.tap.cmd, rec.row, rec.rowvalid, want->tap.subch, want->tap.cmd, want->row,
-               want->rowvalid);
+        printf("row mismatch: subch %d cmd %d row 0x%05x rv %d, expected cmd %d row 0x%05x rv %d\n", rec.subch,
+               rec.tap.cmd, rec.row, rec.rowvalid, want->tap.cmd, want->row, want->rowvalid);
       }
     }
   }
-  CHECK(row_mismatches == 0 && next_row == gen->nrows, "%d row mismatches, %zu of %zu rows", row_mismatches,
-        next_row, gen->nrows);
+  CHECK(row_mismatches == 0 && matched_rows == gen->nrows, "%d row mismatches, %zu of %zu rows", row_mismatches,
+        matched_rows, gen->nrows);
   double ratio = (double)(12 * expected_commands) / (double)total_bytes;
   printf("round trip: %d subch TsWidth %d: %zu commands, %zu runs, %zu lost, %u blocks, %zu bytes, %.2f:1\n",
          num_subch, ts_width, expected_commands, runs, lost, pk->seq, total_bytes, ratio);
