@@ -8,6 +8,9 @@ module pd_codec #(
     input  logic                                   enable_i,
     input  logic                                   capture_i,
     input  logic                                   block_start_i,
+    input  logic                                   flush_i,
+    input  logic                                   load_i,
+    input  pd_pkg::pd_itime_t                      load_itime_i,
     input  pd_pkg::pd_rec_t   [pd_pkg::NumLanes:0] in_recs_i,
     input  logic              [pd_pkg::NumLanes:0] in_marks_i,
     input  pd_pkg::pd_itime_t                      in_bound_i,
@@ -22,7 +25,8 @@ module pd_codec #(
   import pd_pkg::*;
 
   localparam int unsigned Records = NumLanes + 1;
-  localparam int unsigned CountWidth = $clog2(Records + 1);
+  localparam int unsigned Coded = Records + 1;
+  localparam int unsigned CountWidth = $clog2(Coded + 1);
   localparam int unsigned BanksPerRank = Cfg.NumBankGroups * Cfg.NumBanksPerGroup;
   localparam int unsigned Entries = Cfg.NumRanks * BanksPerRank;
   localparam int unsigned EntryWidth = $clog2(Entries);
@@ -31,6 +35,7 @@ module pd_codec #(
   localparam int unsigned RowLsb = 18;
   localparam int unsigned ColLsb = 36;
   localparam int unsigned RowValidBit = 95;
+  localparam int unsigned GapBytes = 16;
 
   // counter words of the window
   localparam logic [6:0] CmdsBlock = 7'h21;
@@ -39,7 +44,8 @@ module pd_codec #(
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [EntryWidth-1:0] entry_t;
 
-  // flow: the first stage takes a whole bundle, the second codes it into the head
+  // flow: the input buffer takes a whole bundle, the first stage reads it,
+  // the second codes it into the head
   logic   a_valid_q;
   logic   head_valid_q;
   count_t head_count_q;
@@ -50,10 +56,49 @@ module pd_codec #(
   logic   accept;
   count_t in_count;
 
-  assign head_done = head_valid_q && (consumed_q + count_t'(out_take_i) == head_count_q);
-  assign head_free = !head_valid_q || head_done;
-  assign a_move    = a_valid_q && head_free;
-  assign accept    = enable_i && (!a_valid_q || head_free) && in_recs_i[0].valid;
+  logic   alone;
+  logic   format_move;
+
+  assign head_done   = head_valid_q && (consumed_q + count_t'(out_take_i) == head_count_q);
+  assign head_free   = !head_valid_q || head_done;
+  assign a_move      = a_valid_q && head_free;
+  assign format_move = (a_valid_q || alone) && head_free;
+
+  // Input buffer of two bundles. Its ready is a register and the records go
+  // into flip-flops unchanged, so that neither the trace FIFO's head nor the
+  // merger's take reaches the first stage's logic in the same clock.
+  typedef struct packed {
+    logic            valid;
+    logic            gap;
+    pd_itime_t       itime;
+    pd_ts_t          ts;
+    logic [127:0]    data;
+  } in_rec_t;
+
+  typedef struct packed {
+    logic    [Records-1:0] marks;
+    in_rec_t [Records-1:0] recs;
+  } in_bundle_t;
+
+  logic       front_valid_q;
+  logic       spare_valid_q;
+  in_bundle_t front_q;
+  in_bundle_t spare_q;
+  in_bundle_t arriving_bundle;
+  logic       in_ready;
+  logic       in_push;
+
+  always_comb begin
+    arriving_bundle       = '0;
+    arriving_bundle.marks = in_marks_i;
+    for (int index = 0; index < Records; index++) begin
+      arriving_bundle.recs[index].valid = in_recs_i[index].valid;
+      arriving_bundle.recs[index].gap   = in_recs_i[index].cls == CLS_GAP;
+      arriving_bundle.recs[index].itime = in_recs_i[index].itime;
+      arriving_bundle.recs[index].ts    = in_recs_i[index].ts;
+      arriving_bundle.recs[index].data  = in_recs_i[index].data[127:0];
+    end
+  end
 
   always_comb begin
     in_count = '0;
@@ -64,7 +109,46 @@ module pd_codec #(
     end
   end
 
-  assign in_take_o = accept ? 3'(in_count) : '0;
+  assign in_ready  = enable_i && !spare_valid_q;
+  assign in_push   = in_ready && in_recs_i[0].valid;
+  assign in_take_o = in_push ? 3'(in_count) : '0;
+  assign accept    = enable_i && (!a_valid_q || head_free) && front_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_valid_q <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else if (!enable_i) begin
+      front_valid_q <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else begin
+      if (!front_valid_q || accept) begin
+        front_valid_q <= spare_valid_q || in_push;
+        spare_valid_q <= 1'b0;
+      end else if (in_push) begin
+        spare_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!front_valid_q || accept) begin
+      front_q <= spare_valid_q ? spare_q : arriving_bundle;
+    end
+    if (in_push && !spare_valid_q) begin
+      spare_q <= arriving_bundle;
+    end
+  end
+
+  logic block_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_start_q <= 1'b0;
+    end else begin
+      block_start_q <= block_start_i;
+    end
+  end
 
   // fields of the arriving records
   pd_codec_in_t [Records-1:0] arriving;
@@ -76,24 +160,24 @@ module pd_codec #(
     for (int index = 0; index < Records; index++) begin
       pd_codec_in_t parsed;
       parsed           = '0;
-      parsed.valid     = in_recs_i[index].valid;
-      parsed.gap       = in_recs_i[index].cls == CLS_GAP;
-      parsed.itime     = in_recs_i[index].itime;
-      parsed.ts        = in_recs_i[index].ts;
-      parsed.cmd       = in_recs_i[index].data[4:0];
-      parsed.ap        = in_recs_i[index].data[5];
-      parsed.rank      = in_recs_i[index].data[12:9];
-      parsed.bg        = in_recs_i[index].data[15:13];
-      parsed.bank      = in_recs_i[index].data[17:16];
-      parsed.field     = in_recs_i[index].data[RowLsb+:RowWidth];
-      parsed.col       = in_recs_i[index].data[ColLsb+:ColWidth];
-      parsed.row_valid = in_recs_i[index].data[RowValidBit];
+      parsed.valid     = front_q.recs[index].valid;
+      parsed.gap       = front_q.recs[index].gap;
+      parsed.itime     = front_q.recs[index].itime;
+      parsed.ts        = front_q.recs[index].ts;
+      parsed.cmd       = front_q.recs[index].data[4:0];
+      parsed.ap        = front_q.recs[index].data[5];
+      parsed.rank      = front_q.recs[index].data[12:9];
+      parsed.bg        = front_q.recs[index].data[15:13];
+      parsed.bank      = front_q.recs[index].data[17:16];
+      parsed.field     = front_q.recs[index].data[RowLsb+:RowWidth];
+      parsed.col       = front_q.recs[index].data[ColLsb+:ColWidth];
+      parsed.row_valid = front_q.recs[index].data[RowValidBit];
       if (index > 0) begin
         {parsed.pair_near, parsed.pair_delta} = codec_delta(
-          in_recs_i[index].itime,
-          in_recs_i[index-1].itime,
-          in_recs_i[index].ts,
-          in_recs_i[index-1].ts,
+          front_q.recs[index].itime,
+          front_q.recs[index-1].itime,
+          front_q.recs[index].ts,
+          front_q.recs[index-1].ts,
           Cfg.TsWidth
         );
       end
@@ -103,7 +187,7 @@ module pd_codec #(
           32'(parsed.bg) < Cfg.NumBankGroups && 32'(parsed.bank) < Cfg.NumBanksPerGroup;
       entry[index] = entry_t'(32'(parsed.rank) * BanksPerRank +
                               32'(parsed.bg) * Cfg.NumBanksPerGroup + 32'(parsed.bank));
-      row_write[index] = in_recs_i[index].valid && !parsed.gap && entry_ok[index] &&
+      row_write[index] = front_q.recs[index].valid && !parsed.gap && entry_ok[index] &&
           (parsed.cmd == CMD_ACT ||
            ((parsed.cmd == CMD_RD || parsed.cmd == CMD_WR) && parsed.row_valid));
     end
@@ -118,7 +202,7 @@ module pd_codec #(
     if (!rst_ni) begin
       held_valid_q <= '0;
     end else begin
-      if (!capture_i || block_start_i) begin
+      if (!capture_i || block_start_q) begin
         held_valid_q <= '0;
       end
       if (accept && capture_i) begin
@@ -177,9 +261,16 @@ module pd_codec #(
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      a_recs_q  <= looked_up;
-      a_marks_q <= in_marks_i;
-      a_gap_q   <= in_recs_i[0];
+      a_recs_q              <= looked_up;
+      a_marks_q             <= front_q.marks;
+      a_gap_q               <= '0;
+      a_gap_q.valid         <= front_q.recs[0].valid;
+      a_gap_q.itime         <= front_q.recs[0].itime;
+      a_gap_q.ts            <= front_q.recs[0].ts;
+      a_gap_q.cls           <= CLS_GAP;
+      a_gap_q.subch         <= pd_subch_t'(Subch);
+      a_gap_q.len           <= 6'(GapBytes);
+      a_gap_q.data[127:0]   <= front_q.recs[0].data;
     end
   end
 
@@ -187,29 +278,100 @@ module pd_codec #(
   pd_codec_ctx_t               state_q;
   pd_itime_t                   itime_q;
   logic                        force_q;
+  pd_codec_run_t               held_q;
+  logic                        flush_q;
   pd_codec_ctx_t               state_next;
   pd_itime_t                   itime_next;
   logic                        force_next;
-  pd_rec_t       [Records-1:0] coded;
+  pd_codec_run_t               held_next;
+  pd_rec_t       [  Coded-1:0] coded;
   logic          [        7:0] cmds;
   logic          [        7:0] bytes;
+
+  // The held run comes first, as the first member it would be written with.
+  pd_codec_in_t  [  Coded-1:0] format_recs;
+  logic          [  Coded-1:0] format_marks;
+
+  always_comb begin
+    format_recs             = '0;
+    format_marks            = '0;
+    format_recs[0].valid    = held_q.valid;
+    format_recs[0].itime    = held_q.last_itime;
+    format_recs[0].ts       = TsMaxWidth'(held_q.first_ts);
+    format_recs[0].cmd      = held_q.cmd;
+    format_recs[0].ap       = held_q.ap;
+    format_recs[0].rank     = held_q.rank;
+    format_recs[0].bg       = held_q.bg;
+    format_recs[0].bank     = held_q.bank;
+    format_recs[0].pair_near  = held_q.first_near;
+    format_recs[0].pair_delta = held_q.first_delta;
+    format_marks[0]         = held_q.first_forced;
+    for (int index = 0; index < Records; index++) begin
+      format_recs[index+1]       = a_recs_q[index];
+      format_recs[index+1].valid = a_valid_q && a_recs_q[index].valid;
+      format_marks[index+1]      = a_marks_q[index];
+    end
+  end
+
+  // A held run is due once nothing of the subchannel can arrive at its next
+  // member's time, and it is placed there, or earlier at an idle-timeout
+  // flush. A time load makes it due just before the load's internal time,
+  // because a decoder must read its members ahead of the time-load record,
+  // in the time base they were stamped in. Commands stamped before the load
+  // still reach the codec after the load's record has passed it, so the
+  // load's time is kept rather than acted on at once.
+  logic [16:0] due_low;
+  pd_itime_t   due_step;
+  pd_itime_t   due;
+  pd_itime_t   behind;
+  logic        due_passed;
+  pd_itime_t   held_itime;
+  logic        load_seen_q;
+  pd_itime_t   before_load_q;
+  logic        load_first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_seen_q   <= 1'b0;
+      before_load_q <= '0;
+    end else if (!capture_i || !enable_i) begin
+      load_seen_q   <= 1'b0;
+      before_load_q <= '0;
+    end else if (load_i) begin
+      load_seen_q   <= 1'b1;
+      before_load_q <= load_itime_i - 1'b1;
+    end
+  end
+
+  assign due_low    = {1'b0, held_q.last_itime[15:0]} +
+                      {1'b0, held_q.count > 5'd1 ? held_q.spacing : 16'hFFFF};
+  assign due_step   = {held_q.last_itime[ITimeWidth-1:16] + (ITimeWidth - 16)'(due_low[16]), due_low[15:0]};
+  assign load_first = load_seen_q && held_q.last_itime <= before_load_q && before_load_q < due_step;
+  assign due        = load_first ? before_load_q : due_step;
+  assign due_passed = behind > due;
+  assign held_itime = due_passed ? due : behind;
+  assign alone      = !a_valid_q && held_q.valid && (due_passed || flush_q);
 
   pd_codec_format #(
       .Cfg  (Cfg),
       .Subch(Subch)
   ) u_format (
-      .recs_i (a_recs_q),
-      .marks_i(a_marks_q),
-      .gap_i  (a_gap_q),
-      .state_i(state_q),
-      .itime_i(itime_q),
-      .force_i(force_q),
-      .recs_o (coded),
-      .state_o(state_next),
-      .itime_o(itime_next),
-      .force_o(force_next),
-      .cmds_o (cmds),
-      .bytes_o(bytes)
+      .recs_i      (format_recs),
+      .marks_i     (format_marks),
+      .gap_i       (a_gap_q),
+      .held_i      (held_q),
+      .close_i     (flush_q),
+      .held_itime_i(held_itime),
+      .state_i     (state_q),
+      .itime_i     (itime_q),
+      .force_i     (force_q),
+      .recs_o      (coded),
+      .held_o      (held_next),
+      .state_o     (state_next),
+      .itime_o     (itime_next),
+      .force_o     (force_next),
+      .cmds_o      (cmds),
+      .bytes_o     (bytes)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -217,24 +379,36 @@ module pd_codec #(
       state_q <= '0;
       itime_q <= '0;
       force_q <= 1'b1;
-    end else if (!capture_i) begin
+      held_q  <= '0;
+      flush_q <= 1'b0;
+    end else if (!capture_i || !enable_i) begin
       state_q <= '0;
       itime_q <= '0;
       force_q <= 1'b1;
-    end else if (a_move) begin
-      state_q <= state_next;
-      itime_q <= itime_next;
-      force_q <= force_next;
+      held_q  <= '0;
+      flush_q <= 1'b0;
+    end else begin
+      if (format_move) begin
+        state_q <= state_next;
+        itime_q <= itime_next;
+        force_q <= force_next;
+        held_q  <= held_next;
+      end
+      if (format_move) begin
+        flush_q <= flush_i && held_next.valid;
+      end else if (flush_i && held_q.valid) begin
+        flush_q <= 1'b1;
+      end
     end
   end
 
   // head bundle, read by the merger from the first record not yet taken
-  pd_rec_t [Records-1:0] head_recs_q;
-  count_t                coded_count;
+  pd_rec_t [Coded-1:0] head_recs_q;
+  count_t              coded_count;
 
   always_comb begin
     coded_count = '0;
-    for (int index = 0; index < Records; index++) begin
+    for (int index = 0; index < Coded; index++) begin
       if (coded[index].valid) begin
         coded_count = count_t'(index + 1);
       end
@@ -251,8 +425,8 @@ module pd_codec #(
       head_count_q <= '0;
       consumed_q   <= '0;
     end else if (head_free) begin
-      head_valid_q <= a_valid_q;
-      head_count_q <= a_valid_q ? coded_count : '0;
+      head_valid_q <= format_move && coded_count != '0;
+      head_count_q <= format_move ? coded_count : '0;
       consumed_q   <= '0;
     end else begin
       consumed_q <= consumed_q + count_t'(out_take_i);
@@ -260,7 +434,7 @@ module pd_codec #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (a_move) begin
+    if (format_move) begin
       head_recs_q <= coded;
     end
   end
@@ -268,7 +442,7 @@ module pd_codec #(
   always_comb begin
     out_recs_o = '0;
     for (int slot = 0; slot < Records; slot++) begin
-      for (int index = slot; index < Records; index++) begin
+      for (int index = slot; index < Coded; index++) begin
         if (head_valid_q && count_t'(index - slot) == consumed_q) begin
           out_recs_o[slot] = head_recs_q[index];
         end
@@ -276,16 +450,20 @@ module pd_codec #(
     end
   end
 
-  // bound on everything behind the head, the first stage included
+  // bound on everything behind the head, the first stage and the held run included
   always_comb begin
     if (a_valid_q) begin
-      out_bound_o = a_recs_q[0].itime;
+      behind = a_recs_q[0].itime;
+    end else if (front_valid_q) begin
+      behind = front_q.recs[0].itime;
     end else if (in_recs_i[0].valid) begin
-      out_bound_o = in_recs_i[0].itime;
+      behind = in_recs_i[0].itime;
     end else begin
-      out_bound_o = in_bound_i;
+      behind = in_bound_i;
     end
   end
+
+  assign out_bound_o = (held_q.valid && due < behind) ? due : behind;
 
   // counters
   logic [ 7:0] cmds_inc_q;
@@ -302,7 +480,7 @@ module pd_codec #(
 
   always_comb begin
     head_bytes = '0;
-    for (int index = 0; index < Records; index++) begin
+    for (int index = 0; index < Coded; index++) begin
       if (head_recs_q[index].valid && head_recs_q[index].cls == CLS_COMMAND) begin
         head_bytes = head_bytes + 8'(head_recs_q[index].len);
       end
@@ -315,8 +493,8 @@ module pd_codec #(
       bytes_inc_q <= '0;
       head_new_q  <= 1'b0;
     end else begin
-      cmds_inc_q  <= (a_move && capture_i) ? cmds : '0;
-      head_new_q  <= a_move && capture_i;
+      cmds_inc_q  <= (format_move && capture_i) ? cmds : '0;
+      head_new_q  <= format_move && capture_i;
       bytes_inc_q <= head_new_q ? head_bytes : '0;
     end
   end
@@ -370,13 +548,45 @@ module pd_codec #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     in_take_o != '0 |-> 32'(in_take_o) == 32'(in_count));
 
+  ap_spare_behind_front :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spare_valid_q |-> front_valid_q);
+
   ap_coded_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    a_move |-> coded_count != '0 && coded[0].len != '0 && coded[0].len <= 6'(CmdRecBytes));
+    format_move && coded_count != '0 |-> coded[0].len != '0 && coded[0].len <= 6'(CmdRecBytes));
+
+  ap_alone_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    format_move && !a_valid_q |-> coded_count == count_t'(1) && !held_next.valid);
+
+  ap_held_below_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_q.valid |-> held_q.count != '0 && held_q.count < 5'(RunMembers) && due >= held_q.last_itime);
+
+  // a load reaches the codec before any command stamped after it; a load in
+  // the first clock after reset has no command before it
+  ap_load_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_i && load_itime_i != '0 |-> behind < load_itime_i);
+
+  // one load at a time reaches a held run
+  ap_one_load_per_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_i && held_q.valid |-> !load_first);
 
   ap_bound_not_above_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     head_valid_q |-> out_bound_o >= head_recs_q[head_count_q-1].itime);
+
+  for (genvar index = 1; index < Coded; index++) begin : g_coded_checks
+    ap_coded_short :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      format_move && coded[index].valid && coded[index].cls == CLS_COMMAND |-> coded[index].len <= 6'd13);
+
+    ap_coded_ordered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      format_move && coded[index].valid |-> coded[index-1].valid && coded[index].itime >= coded[index-1].itime);
+  end
 
   for (genvar index = 1; index < Records; index++) begin : g_checks
     ap_out_packed :
@@ -386,10 +596,6 @@ module pd_codec #(
     ap_out_ordered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_recs_o[index].valid |-> out_recs_o[index].itime >= out_recs_o[index-1].itime);
-
-    ap_coded_short :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      a_move && coded[index].valid && coded[index].cls == CLS_COMMAND |-> coded[index].len <= 6'd13);
   end
 `endif
 

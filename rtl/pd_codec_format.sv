@@ -2,26 +2,30 @@ module pd_codec_format #(
     parameter pd_pkg::pd_cfg_t Cfg   = pd_pkg::PdDefaultCfg,
     parameter int unsigned     Subch = 0
 ) (
-    input  pd_pkg::pd_codec_in_t  [pd_pkg::NumLanes:0] recs_i,
-    input  logic                  [pd_pkg::NumLanes:0] marks_i,
-    input  pd_pkg::pd_rec_t                            gap_i,
-    input  pd_pkg::pd_codec_ctx_t                      state_i,
-    input  pd_pkg::pd_itime_t                          itime_i,
-    input  logic                                       force_i,
-    output pd_pkg::pd_rec_t       [pd_pkg::NumLanes:0] recs_o,
-    output pd_pkg::pd_codec_ctx_t                      state_o,
-    output pd_pkg::pd_itime_t                          itime_o,
-    output logic                                       force_o,
-    output logic                  [               7:0] cmds_o,
-    output logic                  [               7:0] bytes_o
+    input  pd_pkg::pd_codec_in_t  [pd_pkg::NumLanes+1:0] recs_i,
+    input  logic                  [pd_pkg::NumLanes+1:0] marks_i,
+    input  pd_pkg::pd_rec_t                              gap_i,
+    input  pd_pkg::pd_codec_run_t                        held_i,
+    input  logic                                         close_i,
+    input  pd_pkg::pd_itime_t                            held_itime_i,
+    input  pd_pkg::pd_codec_ctx_t                        state_i,
+    input  pd_pkg::pd_itime_t                            itime_i,
+    input  logic                                         force_i,
+    output pd_pkg::pd_rec_t       [pd_pkg::NumLanes+1:0] recs_o,
+    output pd_pkg::pd_codec_run_t                        held_o,
+    output pd_pkg::pd_codec_ctx_t                        state_o,
+    output pd_pkg::pd_itime_t                            itime_o,
+    output logic                                         force_o,
+    output logic                  [                 7:0] cmds_o,
+    output logic                  [                 7:0] bytes_o
 );
 
   import pd_pkg::*;
 
-  localparam int unsigned Records = NumLanes + 1;
+  // position 0 is the first member of the held run, 1 to NumLanes + 1 the bundle
+  localparam int unsigned Records = NumLanes + 2;
   localparam int unsigned RecBits = CmdRecBytes * 8;
   localparam int unsigned CtxBits = CodecCtxBytes * 8;
-  localparam int unsigned MaxRun = 15;
   localparam pd_ts_t TsMask = (Cfg.TsWidth >= TsMaxWidth) ? '1 : ((pd_ts_t'(1) << Cfg.TsWidth) - 1);
 
   typedef enum logic [2:0] {
@@ -47,6 +51,12 @@ module pd_codec_format #(
     RowUnknown = 2'd2
   } row_e;
 
+  typedef enum logic [1:0] {
+    StepRank = 2'd0,
+    StepBank = 2'd1,
+    StepNone = 2'd2
+  } step_e;
+
   function automatic logic is_column(logic [4:0] cmd);
     return cmd == CMD_RD || cmd == CMD_WR;
   endfunction
@@ -55,84 +65,205 @@ module pd_codec_format #(
     return cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB} && field == '0;
   endfunction
 
-  // command slots; a gap only ever sits in slot 0
+  // commands of the bundle; a gap only ever sits in its first slot
   logic [Records-1:0] is_cmd;
+  logic [Records-1:0] is_ref;
+  logic [Records-1:0] first_cmd;
+  logic               gap_in;
+
+  assign gap_in = recs_i[1].valid && recs_i[1].gap;
 
   always_comb begin
-    for (int index = 0; index < Records; index++) begin
-      is_cmd[index] = recs_i[index].valid && !recs_i[index].gap;
+    is_cmd    = '0;
+    is_ref    = '0;
+    first_cmd = '0;
+    for (int index = 1; index < Records; index++) begin
+      is_cmd[index]    = recs_i[index].valid && !recs_i[index].gap;
+      is_ref[index]    = is_cmd[index] && is_refresh(recs_i[index].cmd, recs_i[index].field);
+      first_cmd[index] = is_cmd[index] && !(index > 1 && is_cmd[index-1]);
     end
   end
 
-  // delta to the previous command of the subchannel, and the commands that
-  // need an absolute time (a marked one follows a skid gap)
-  logic [Records-1:0]       near;
-  logic [Records-1:0][15:0] delta;
-  logic [Records-1:0]       forced;
+  // delta to the previous command of the subchannel, which for the first one
+  // of the bundle is the held run's last member, and the commands that need
+  // an absolute time (a marked one follows a skid gap)
+  logic      [Records-1:0]       near;
+  logic      [Records-1:0][15:0] delta;
+  logic      [Records-1:0]       forced;
+  pd_itime_t                     prev_itime;
+  pd_ts_t                        prev_ts;
+
+  assign prev_itime = held_i.valid ? held_i.last_itime : itime_i;
+  assign prev_ts    = held_i.valid ? held_i.last_ts : state_i.ts;
 
   always_comb begin
-    for (int index = 0; index < Records; index++) begin
-      if (index > 0 && is_cmd[index-1]) begin
+    near[0]   = recs_i[0].pair_near;
+    delta[0]  = recs_i[0].pair_delta;
+    forced[0] = marks_i[0];
+    for (int index = 1; index < Records; index++) begin
+      if (index > 1 && is_cmd[index-1]) begin
         near[index]   = recs_i[index].pair_near;
         delta[index]  = recs_i[index].pair_delta;
         forced[index] = marks_i[index];
       end else begin
         {near[index], delta[index]} =
-            codec_delta(recs_i[index].itime, itime_i, recs_i[index].ts, state_i.ts, Cfg.TsWidth);
-        forced[index] = force_i || recs_i[0].gap || marks_i[index];
+            codec_delta(recs_i[index].itime, prev_itime, recs_i[index].ts, prev_ts, Cfg.TsWidth);
+        forced[index] = force_i || gap_in || marks_i[index];
       end
     end
   end
 
-  // refresh runs inside the bundle
-  logic [Records-1:0]      cont;
-  logic [Records-1:0]      bank_step;
-  logic [Records-1:0][4:0] span;
+  // how each refresh steps from the command before it
+  logic [Records-1:0]      same_kind;
+  logic [Records-1:0]      step_ok;
+  logic [Records-1:0][1:0] step;
 
   always_comb begin
-    cont      = '0;
-    bank_step = '0;
-    span      = '0;
+    same_kind = '0;
+    step_ok   = '0;
+    step      = '0;
     for (int index = 1; index < Records; index++) begin
-      logic pair;
-      logic rank_next;
-      logic bank_next;
-      rank_next = recs_i[index].rank == recs_i[index-1].rank + 1'b1 && recs_i[index-1].rank != '1 && recs_i[index].bank == recs_i[index-1].bank;
-      bank_next = recs_i[index].bank == recs_i[index-1].bank + 1'b1 && recs_i[index-1].bank != '1 && recs_i[index].rank == recs_i[index-1].rank;
-      pair = is_cmd[index] && is_cmd[index-1] && !forced[index] &&
-          is_refresh(recs_i[index].cmd, recs_i[index].field) && is_refresh(recs_i[index-1].cmd, recs_i[index-1].field) &&
-          recs_i[index].cmd == recs_i[index-1].cmd && recs_i[index].ap == recs_i[index-1].ap &&
-          recs_i[index].bg == recs_i[index-1].bg && near[index] && delta[index] != '0 &&
-          delta[index] <= 16'(MaxRun) && (rank_next || bank_next);
-      bank_step[index] = bank_next;
-      if (cont[index-1]) begin
-        cont[index] = pair && delta[index] == delta[index-1] &&
-            bank_next == bank_step[index-1] &&
-            5'(span[index-1]) + 5'(delta[index]) <= 5'(MaxRun);
+      logic [4:0] prev_cmd;
+      logic       prev_ap;
+      pd_bg_t     prev_bg;
+      pd_rank_t   prev_rank;
+      pd_bank_t   prev_bank;
+      if (first_cmd[index]) begin
+        prev_cmd  = held_i.cmd;
+        prev_ap   = held_i.ap;
+        prev_bg   = held_i.bg;
+        prev_rank = held_i.last_rank;
+        prev_bank = held_i.last_bank;
       end else begin
-        cont[index] = pair;
+        prev_cmd  = recs_i[index-1].cmd;
+        prev_ap   = recs_i[index-1].ap;
+        prev_bg   = recs_i[index-1].bg;
+        prev_rank = recs_i[index-1].rank;
+        prev_bank = recs_i[index-1].bank;
       end
-      span[index] = cont[index] ? (cont[index-1] ? span[index-1] : 5'd0) + 5'(delta[index]) : 5'd0;
+      same_kind[index] = recs_i[index].cmd == prev_cmd && recs_i[index].ap == prev_ap &&
+          recs_i[index].bg == prev_bg;
+      if (recs_i[index].rank == prev_rank && recs_i[index].bank == prev_bank) begin
+        step_ok[index] = 1'b1;
+        step[index]    = StepNone;
+      end else if (recs_i[index].rank == prev_rank + 1'b1 && prev_rank != '1 &&
+                   recs_i[index].bank == prev_bank) begin
+        step_ok[index] = 1'b1;
+        step[index]    = StepRank;
+      end else if (recs_i[index].bank == prev_bank + 1'b1 && prev_bank != '1 &&
+                   recs_i[index].rank == prev_rank) begin
+        step_ok[index] = 1'b1;
+        step[index]    = StepBank;
+      end
     end
   end
 
-  // members of the run that starts at each slot
-  logic [Records-1:0][2:0] members;
-  logic [Records-1:0][3:0] run_spacing;
-  logic [Records-1:0]      run_bank;
+  // Runs: a refresh joins the open run when it repeats the run's command at
+  // the run's spacing and step. The second member sets both, so a later
+  // member only has to match the member before it.
+  logic [Records-1:0]      join_run;
+  logic [Records-1:0][4:0] count;
+  logic [Records-1:0]      open;
 
   always_comb begin
-    members[Records-1]     = 3'd1;
-    run_spacing[Records-1] = '0;
-    run_bank[Records-1]    = 1'b0;
-    for (int index = Records - 2; index >= 0; index--) begin
-      run_spacing[index] = 4'(delta[index+1]);
-      run_bank[index]    = bank_step[index+1];
-      if (cont[index+1]) begin
-        members[index] = members[index+1] + 1'b1;
+    logic       run_open;
+    logic [4:0] run_count;
+    join_run  = '0;
+    count     = '0;
+    open      = '0;
+    run_open  = held_i.valid && !close_i && !gap_in;
+    run_count = held_i.count;
+    count[0]  = held_i.valid ? held_i.count : 5'd0;
+    open[0]   = run_open;
+    for (int index = 1; index < Records; index++) begin
+      logic pattern;
+      if (first_cmd[index]) begin
+        pattern = delta[index] == held_i.spacing && step[index] == held_i.step;
       end else begin
-        members[index] = 3'd1;
+        pattern = delta[index] == delta[index-1] && step[index] == step[index-1];
       end
+      if (is_cmd[index]) begin
+        join_run[index] = is_ref[index] && run_open && !forced[index] && near[index] &&
+            delta[index] != '0 && same_kind[index] && step_ok[index] &&
+            (run_count == 5'd1 || pattern);
+        run_count = join_run[index] ? run_count + 1'b1 : (is_ref[index] ? 5'd1 : 5'd0);
+        run_open  = is_ref[index] && run_count < 5'(RunMembers);
+      end
+      count[index] = run_count;
+      open[index]  = run_open;
+    end
+  end
+
+  // Where each run ends, and whether it is still open after the bundle, in
+  // which case it is held and written later.
+  logic [Records-1:0] keep;
+  logic [Records-1:0] last_cmd;
+  logic [Records-1:0] joined_next;
+
+  always_comb begin
+    keep        = '0;
+    last_cmd    = '0;
+    joined_next = '0;
+    for (int index = Records - 1; index >= 0; index--) begin
+      if (index == Records - 1) begin
+        joined_next[index] = 1'b0;
+      end else begin
+        joined_next[index] = join_run[index+1];
+      end
+      if (index > 0) begin
+        last_cmd[index] = is_cmd[index] && (index == Records - 1 || !recs_i[index+1].valid);
+      end
+      if (index == 0) begin
+        keep[index] = held_i.valid && joined_next[index] && keep[index+1];
+      end else if (last_cmd[index]) begin
+        keep[index] = open[index] && !close_i;
+      end else if (index < Records - 1) begin
+        keep[index] = is_ref[index] && joined_next[index] && keep[index+1];
+      end
+    end
+  end
+
+  // the final members, spacing, step and close of the run that starts at each position
+  logic      [Records-1:0][ 4:0] members;
+  logic      [Records-1:0][15:0] run_spacing;
+  logic      [Records-1:0][ 1:0] run_step;
+  logic      [Records-1:0]       run_start;
+  pd_itime_t [Records-1:0]       close_itime;
+
+  always_comb begin
+    for (int index = Records - 1; index >= 0; index--) begin
+      if (index == Records - 1 || !joined_next[index]) begin
+        members[index]     = count[index];
+        close_itime[index] = index == 0 ? held_itime_i : recs_i[index].itime;
+      end else begin
+        members[index]     = members[index+1];
+        close_itime[index] = close_itime[index+1];
+      end
+      if (index == 0) begin
+        run_start[index] = held_i.valid;
+      end else begin
+        run_start[index] = is_ref[index] && !join_run[index];
+      end
+      if (index == 0 && held_i.count > 5'd1) begin
+        run_spacing[index] = held_i.spacing;
+        run_step[index]    = held_i.step;
+      end else if (index < Records - 1) begin
+        run_spacing[index] = delta[index+1];
+        run_step[index]    = step[index+1];
+      end else begin
+        run_spacing[index] = '0;
+        run_step[index]    = '0;
+      end
+    end
+  end
+
+  // positions whose command is written in this bundle
+  logic [Records-1:0] written;
+
+  always_comb begin
+    written[0] = held_i.valid && !keep[0];
+    for (int index = 1; index < Records; index++) begin
+      written[index] = is_cmd[index] && !keep[index];
     end
   end
 
@@ -191,19 +322,19 @@ module pd_codec_format #(
         kind = row_near ? KindActN : KindActF;
         body     = row_near ? 40'({row_delta[5:0], recs_i[index].ap, loc}) : 40'({row_delta, recs_i[index].ap, loc});
         body_len = row_near ? 3'd2 : 3'd4;
-      end else if (members[index] > 3'd1) begin
+      end else if (members[index] > 5'd1) begin
         kind = KindRun;
         body = 40'({
           run_spacing[index],
-          4'(members[index] - 3'd2),
+          4'(members[index] - 5'd2),
           recs_i[index].bank,
           recs_i[index].bg,
           recs_i[index].rank,
           recs_i[index].ap,
-          run_bank[index],
+          run_step[index],
           2'(recs_i[index].cmd - CMD_REFAB)
         });
-        body_len = 3'd3;
+        body_len = 3'd5;
       end else begin
         kind = recs_i[index].field == '0 ? KindCmdS : KindCmdF;
         body = 40'({
@@ -254,20 +385,20 @@ module pd_codec_format #(
       coded[index]     = data;
       coded_len[index] = 5'(time_pos) + 5'(time_len);
 
-      // state after the command
-      if (is_cmd[index]) begin
-        state.ts = recs_i[index].ts & TsMask;
-        if (!cont[index] && !forced[index] && near[index] && delta[index] < 16'd256) begin
+      // state after the command; members of a held run change nothing yet
+      if (written[index]) begin
+        state.ts = (index == 0 ? held_i.last_ts : recs_i[index].ts) & TsMask;
+        if (!join_run[index] && !forced[index] && near[index] && delta[index] < 16'd256) begin
           state.delta = delta[index][7:0];
         end
-        if (column) begin
+        if (column && index > 0) begin
           state.spacing   = recs_i[index].col - state.col;
           state.col       = recs_i[index].col;
           state.col_loc   = loc;
           state.col_write = write;
           state.col_ap    = recs_i[index].ap;
         end
-        if (recs_i[index].cmd == CMD_ACT) begin
+        if (recs_i[index].cmd == CMD_ACT && index > 0) begin
           state.act_row = recs_i[index].field;
         end
       end
@@ -282,11 +413,14 @@ module pd_codec_format #(
   always_comb begin
     run_after[Records-1] = after[Records-1];
     for (int index = Records - 2; index >= 0; index--) begin
-      run_after[index] = cont[index+1] ? run_after[index+1] : after[index];
+      run_after[index] = joined_next[index] ? run_after[index+1] : after[index];
     end
   end
 
-  // drop the run members behind their first one and close the holes
+  // Drop the members behind the first one of each run and close the holes.
+  // A run that ends in the bundle is placed at its last member. A held run
+  // that ends before the bundle may already be passed by other sources in
+  // the merger, so it takes the codec's bound instead.
   logic [Records-1:0] emit;
 
   always_comb begin
@@ -295,14 +429,15 @@ module pd_codec_format #(
     position = '0;
     for (int index = 0; index < Records; index++) begin
       pd_rec_t out;
-      emit[index] = recs_i[index].valid && (recs_i[index].gap || !cont[index]);
-      out         = '0;
-      if (recs_i[index].gap) begin
+      emit[index] = (written[index] && !join_run[index]) ||
+          (index > 0 && recs_i[index].valid && recs_i[index].gap);
+      out = '0;
+      if (index > 0 && recs_i[index].gap) begin
         out = gap_i;
       end else begin
         out.valid = 1'b1;
-        out.itime = recs_i[index].itime;
-        out.ts    = recs_i[index].ts;
+        out.itime = run_start[index] ? close_itime[index] : recs_i[index].itime;
+        out.ts    = run_start[index] ? run_after[index].ts : recs_i[index].ts;
         out.cls   = CLS_COMMAND;
         out.subch = pd_subch_t'(Subch);
         out.len   = 6'(coded_len[index]);
@@ -319,20 +454,54 @@ module pd_codec_format #(
     end
   end
 
+  // the run that stays open, with the bundle's last command as its last member
+  always_comb begin
+    held_o = '0;
+    for (int index = 0; index < Records; index++) begin
+      if (run_start[index] && keep[index]) begin
+        if (index == 0) begin
+          held_o = held_i;
+        end else begin
+          held_o.cmd          = recs_i[index].cmd;
+          held_o.ap           = recs_i[index].ap;
+          held_o.rank         = recs_i[index].rank;
+          held_o.bg           = recs_i[index].bg;
+          held_o.bank         = recs_i[index].bank;
+          held_o.first_near   = near[index];
+          held_o.first_delta  = delta[index];
+          held_o.first_forced = forced[index];
+          held_o.first_ts     = recs_i[index].ts[47:0];
+        end
+        held_o.valid   = 1'b1;
+        held_o.count   = members[index];
+        held_o.spacing = run_spacing[index];
+        held_o.step    = run_step[index];
+      end
+    end
+    for (int index = 1; index < Records; index++) begin
+      if (last_cmd[index] && keep[index]) begin
+        held_o.last_itime = recs_i[index].itime;
+        held_o.last_ts    = recs_i[index].ts;
+        held_o.last_rank  = recs_i[index].rank;
+        held_o.last_bank  = recs_i[index].bank;
+      end
+    end
+  end
+
   // state that is not part of the context
   always_comb begin
     itime_o = itime_i;
-    force_o = force_i || recs_i[0].gap;
+    force_o = force_i || gap_in;
     cmds_o  = '0;
     bytes_o = '0;
     for (int index = 0; index < Records; index++) begin
-      if (is_cmd[index]) begin
+      if (index > 0 && is_cmd[index]) begin
         itime_o = recs_i[index].itime;
         force_o = 1'b0;
         cmds_o  = cmds_o + 1'b1;
-        if (!cont[index]) begin
-          bytes_o = bytes_o + 8'(coded_len[index]);
-        end
+      end
+      if (emit[index] && !(index > 0 && recs_i[index].gap)) begin
+        bytes_o = bytes_o + 8'(coded_len[index]);
       end
     end
   end

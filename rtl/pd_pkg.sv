@@ -387,6 +387,29 @@ package pd_pkg;
     logic [15:0]         pair_delta;
   } pd_codec_in_t;
 
+  // refresh run of one subchannel that has not been written yet
+  localparam int unsigned RunMembers = 17;
+
+  typedef struct packed {
+    logic        valid;
+    logic [4:0]  count;
+    logic [1:0]  step;
+    logic [15:0] spacing;
+    logic [4:0]  cmd;
+    logic        ap;
+    pd_rank_t    rank;
+    pd_bg_t      bg;
+    pd_bank_t    bank;
+    logic        first_near;
+    logic [15:0] first_delta;
+    logic        first_forced;
+    logic [47:0] first_ts;
+    pd_itime_t   last_itime;
+    pd_ts_t      last_ts;
+    pd_rank_t    last_rank;
+    pd_bank_t    last_bank;
+  } pd_codec_run_t;
+
   // Whether x equals y + 1 in the low width bits, without a carry chain: bit
   // k of y + 1 is y[k] flipped when every bit below it is one.
   function automatic logic codec_is_next(logic [47:0] x, logic [47:0] y, int unsigned width);

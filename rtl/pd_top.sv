@@ -231,6 +231,7 @@ module pd_top #(
     .capture_i       (capturing),
     .codec_i         (ctrl.codec),
     .block_start_i   (packer_block_start),
+    .flush_i         (packer_flush),
     .ureg_req_i      (unit_req[UnitTracePath]),
     .ureg_rsp_o      (unit_rsp[UnitTracePath]),
     .lanes_i         (trace_lanes),

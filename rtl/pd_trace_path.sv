@@ -11,6 +11,7 @@ module pd_trace_path #(
   input  logic                                                            capture_i,
   input  logic                                                            codec_i,
   input  logic                                                            block_start_i,
+  input  logic                                                            flush_i,
   input  ureg_req_t                                                       ureg_req_i,
   output ureg_rsp_t                                                       ureg_rsp_o,
   input  pd_pkg::pd_lanes_t [       Cfg.NumSubch-1:0]                     lanes_i,
@@ -118,6 +119,9 @@ module pd_trace_path #(
         .enable_i     (codec_i),
         .capture_i    (capture_i),
         .block_start_i(block_start_i),
+        .flush_i      (flush_i),
+        .load_i       (tl_rec_i.valid),
+        .load_itime_i (tl_rec_i.itime),
         .in_recs_i    (codec_i ? fifo_recs[subch] : '0),
         .in_marks_i   (codec_i ? fifo_marks[subch] : '0),
         .in_bound_i   (fifo_bound[subch]),
@@ -139,7 +143,7 @@ module pd_trace_path #(
       assign codec_rdata[subch] = '0;
 
       logic unused_codec;
-      assign unused_codec = ^{codec_i, block_start_i, fifo_marks[subch]};
+      assign unused_codec = ^{codec_i, block_start_i, flush_i, fifo_marks[subch]};
     end
   end
 

@@ -11,6 +11,7 @@ module tb_codec;
   logic                       clk;
   logic                       rst_n;
   logic                       block_start;
+  logic                       flush;
   pd_rec_t      [Records-1:0] in_recs;
   logic         [Records-1:0] in_marks;
   pd_itime_t                  in_bound;
@@ -30,6 +31,9 @@ module tb_codec;
       .enable_i     (1'b1),
       .capture_i    (rst_n),
       .block_start_i(block_start),
+      .flush_i      (flush),
+      .load_i       (1'b0),
+      .load_itime_i ('0),
       .in_recs_i    (in_recs),
       .in_marks_i   (in_marks),
       .in_bound_i   (in_bound),
@@ -75,6 +79,7 @@ module tb_codec;
   int unsigned refresh_rank;
   int unsigned refresh_bank;
   int unsigned refresh_sb;
+  int unsigned refresh_step;
   int unsigned refresh_gap;
   int unsigned spacing;
   pd_rank_t    bank_open_rank;
@@ -122,8 +127,8 @@ module tb_codec;
       lane.cmd  = refresh_sb ? CMD_REFSB : CMD_REFAB;
       lane.rank = pd_rank_t'(refresh_rank);
       lane.bank = pd_bank_t'(refresh_bank);
-      if (refresh_sb) refresh_bank++;
-      else refresh_rank++;
+      if (refresh_step == 0) refresh_rank++;
+      else if (refresh_step == 1) refresh_bank++;
       refresh_left--;
     end else if (pick < 45) begin
       lane.cmd       = ($urandom % 10 == 0) ? CMD_WR : CMD_RD;
@@ -158,16 +163,20 @@ module tb_codec;
       lane.bank = $urandom % 4;
       lane.addr = ($urandom % 2) ? AddrWidth'($urandom % 8) : AddrWidth'($urandom);
     end else if (pick < 80) begin
+      // bursts of refreshes, some of them longer than a run and some far apart
       refresh_sb   = $urandom % 2;
-      refresh_rank = refresh_sb ? ($urandom % 2) : ($urandom % 4);
-      refresh_bank = refresh_sb ? ($urandom % 2) : ($urandom % 4);
-      refresh_left = 1 + $urandom % 4;
-      refresh_gap  = 1 + $urandom % 3;
-      lane.cmd     = refresh_sb ? CMD_REFSB : CMD_REFAB;
-      lane.rank    = pd_rank_t'(refresh_rank);
-      lane.bank    = pd_bank_t'(refresh_bank);
-      if (refresh_sb) refresh_bank++;
-      else refresh_rank++;
+      refresh_step = $urandom % 3;
+      refresh_rank = $urandom % 4;
+      refresh_bank = $urandom % 2;
+      refresh_left = ($urandom % 3 == 0) ? 12 + $urandom % 24 : $urandom % 4;
+      refresh_gap  = ($urandom % 4 == 0) ? 1 + $urandom % 3000 : 1 + $urandom % 3;
+      if (refresh_step == 0 && refresh_left > 10) refresh_left = 10;
+      if (refresh_step == 1) refresh_left = refresh_left % 3;
+      lane.cmd  = refresh_sb ? CMD_REFSB : CMD_REFAB;
+      lane.rank = pd_rank_t'(refresh_rank);
+      lane.bank = pd_bank_t'(refresh_bank);
+      if (refresh_step == 0) refresh_rank++;
+      else if (refresh_step == 1) refresh_bank++;
     end else begin
       lane.cmd  = pd_cmd_e'(4 + $urandom % 13);
       lane.ap   = $urandom % 2;
@@ -246,6 +255,8 @@ module tb_codec;
   logic          dec_ap;
   pd_col_t       dec_s;
   pd_row_t       held      [int];
+  pd_itime_t     last_itime;
+  pd_itime_t     last_member_itime;
 
   function automatic logic [95:0] raw_fields(logic [4:0] cmd, logic ap, logic [8:0] loc,
                                              pd_row_t row, pd_col_t col, pd_ts_t ts,
@@ -272,6 +283,7 @@ module tb_codec;
     end
     want   = expected.pop_front();
     marked = expected_marks.pop_front();
+    last_member_itime = want.itime;
     checked++;
     if (marked) begin
       marks_checked++;
@@ -318,8 +330,7 @@ module tb_codec;
       2: pos = (bytes[8+22+:2] == 2'd1) ? 7 : 4;
       3, 5: pos = 3;
       4: pos = 5;
-      6: pos = 6;
-      default: pos = 4;
+      default: pos = 6;
     endcase
     case (form)
       0: begin
@@ -416,19 +427,21 @@ module tb_codec;
       default: begin
         int unsigned members;
         int unsigned run_spacing;
+        logic [1:0] step;
         logic [3:0] rank;
         logic [1:0] bank;
-        members     = 2 + bytes[8+13+:4];
-        run_spacing = bytes[8+17+:4];
-        if (bytes[8+21+:3] != 0 || run_spacing == 0) fail("bad run record");
+        members     = 2 + bytes[8+14+:4];
+        step        = bytes[8+2+:2];
+        run_spacing = bytes[8+18+:16];
+        if (bytes[8+34+:6] != 0 || run_spacing == 0 || step == 2'd3) fail("bad run record");
         for (int member = 0; member < int'(members); member++) begin
-          rank = bytes[8+4+:4] + (bytes[8+2] ? 0 : member);
-          bank = bytes[8+11+:2] + (bytes[8+2] ? member : 0);
+          rank = bytes[8+5+:4] + (step == 2'd0 ? member : 0);
+          bank = bytes[8+12+:2] + (step == 2'd1 ? member : 0);
           check_command(raw_fields(
                         5'(CMD_REFAB + bytes[8+:2]),
-                        bytes[8+3],
+                        bytes[8+4],
                         {
-                          bank, bytes[8+8+:3], rank
+                          bank, bytes[8+9+:3], rank
                         },
                         '0,
                         '0,
@@ -439,6 +452,12 @@ module tb_codec;
         ts = (ts + (members - 1) * run_spacing) & TsMask;
       end
     endcase
+
+    // a run is placed at its close, never before its last member
+    if (rec.itime < last_itime) fail($sformatf("record %0d out of order", checked));
+    if (kind >= 3'd5 && rec.itime < last_member_itime)
+      fail($sformatf("record %0d placed before its last command", checked));
+    last_itime = rec.itime;
     dec_t = ts;
 
     // the context riding with the record is the state after it
@@ -450,8 +469,27 @@ module tb_codec;
     end
   endtask
 
+  // how runs were held and closed, read from the codec
+  int unsigned runs_held_on;
+  int unsigned runs_due;
+  int unsigned runs_flushed;
+  int unsigned runs_limited;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.format_move) begin
+      if (dut.a_valid_q && dut.held_q.valid && dut.held_next.valid &&
+          dut.held_next.count > dut.held_q.count)
+        runs_held_on++;
+      if (!dut.a_valid_q && dut.due_passed) runs_due++;
+      if (dut.flush_q && !dut.due_passed && dut.held_q.valid) runs_flushed++;
+      if (dut.held_q.valid && dut.held_q.count == 5'(RunMembers - 1) && !dut.held_next.valid)
+        runs_limited++;
+    end
+  end
+
   // drive
   int unsigned shown_from;
+  int unsigned idle_left;
 
   always_comb begin
     in_recs  = '0;
@@ -469,6 +507,10 @@ module tb_codec;
     if (!$value$plusargs("clocks=%d", clocks)) clocks = 20000;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
     errors        = 0;
+    runs_held_on  = 0;
+    runs_due      = 0;
+    runs_flushed  = 0;
+    runs_limited  = 0;
     checked       = 0;
     marks_checked = 0;
     coded_bytes   = 0;
@@ -488,14 +530,26 @@ module tb_codec;
     dec_s         = '0;
     rst_n         = 1'b0;
     block_start   = 1'b0;
+    flush         = 1'b0;
+    idle_left     = 0;
+    last_itime    = '0;
     out_take      = '0;
     ureg_req      = '0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     for (int clock = 0; clock < int'(clocks); clock++) begin
-      if (bundles.size() < 4) make_bundle();
+      // now and then a quiet tap, while time goes on
+      if (idle_left != 0) begin
+        idle_left--;
+        itime_now += 1 + $urandom % 2000;
+      end else if ($urandom % 100 == 0) begin
+        idle_left = 1 + $urandom % 20;
+      end else if (bundles.size() < 4) begin
+        make_bundle();
+      end
       @(negedge clk);
       block_start = ($urandom % 64) == 0;
+      flush       = ($urandom % 500) == 0;
       out_take    = '0;
       if (($urandom % 100) < ready_pct) begin
         int unsigned shown;
@@ -521,6 +575,10 @@ module tb_codec;
     for (int kind = 1; kind < 8; kind++)
     if (form_seen[kind] == 0) fail($sformatf("kind %0d never seen", kind));
     if (checked < clocks / 4) fail("too few commands checked");
+    $display("tb_codec: runs held on %0d, closed when due %0d, by a flush %0d, at the limit %0d",
+             runs_held_on, runs_due, runs_flushed, runs_limited);
+    if (runs_held_on == 0 || runs_due == 0 || runs_flushed == 0 || runs_limited == 0)
+      fail("a way of holding or closing a run was never taken");
     $display("tb_codec: %0d commands after a skid gap checked", marks_checked);
     if (marks_checked == 0) fail("no command after a skid gap checked");
     if (errors == 0) $display("TEST PASSED");

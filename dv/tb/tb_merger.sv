@@ -46,6 +46,7 @@ module tb_merger #(
     .capture_i       (capture),
     .codec_i         (1'b0),
     .block_start_i   (1'b0),
+    .flush_i         (1'b0),
     .ureg_req_i      ('0),
     .ureg_rsp_o      (),
     .lanes_i         (lanes),
