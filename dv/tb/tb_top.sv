@@ -12,6 +12,7 @@ module tb_top #(
   localparam int BufferBlocks = BufferLines / LinesPerBlock;
   localparam int ReleasePerClock = NumLanes;
   localparam int QuietClocks = 40;
+  localparam int RunDueClocks = 65536 / 8 + 64;
   localparam int ViolationLatencyLimit = 16;
   localparam int RuleRcd = 19;
   localparam int TimingRcd = 0;
@@ -629,6 +630,8 @@ module tb_top #(
     int waited;
     waited = 0;
     repeat (QuietClocks) @(posedge clk);
+    // an open refresh run is written by its due time, 65,535 CK after its last member
+    if ($test$plusargs("codec") && Cfg.HasCodec) repeat (RunDueClocks) @(posedge clk);
     while (total_clocks - last_activity < 64 && waited < 20000) begin
       @(posedge clk);
       waited++;

@@ -501,102 +501,173 @@
              real'(12 * commands) / real'(64 * lines));
   endtask
 
-  // refresh runs inside one clock, and near misses that must stay single records
-  task automatic run_codec_runs();
-    longint unsigned runs_expected;
-    runs_expected = 0;
-    check(codec_on, "the refresh-run test needs +codec and a build with the codec");
-    begin_capture(32'h0);
-    for (int round = 0; round < 400; round++) begin
+  // refresh runs across clocks
+
+  function automatic pd_slot_t refresh_slot(int cmd, int rank, int bg, int bank);
+    pd_slot_t slot;
+    slot = '0;
+    slot.valid = 1'b1;
+    slot.cmd = pd_cmd_e'(cmd);
+    slot.rank = pd_rank_t'(rank);
+    slot.bg = pd_bg_t'(bg);
+    slot.bank = pd_bank_t'(bank);
+    return slot;
+  endfunction
+
+  task automatic idle_clocks(input int clocks);
+    for (int c = 0; c < clocks; c++) bundle_queue.push_back('0);
+  endtask
+
+  // count refreshes of subchannel subch at phase 0, one every period clocks,
+  // stepping the rank, the bank or neither
+  task automatic refresh_stream(input int subch, input int count, input int period, input int step);
+    for (int k = 0; k < count; k++) begin
       bundle_t bundle;
       bundle = '0;
-      for (int s = 0; s < NumSubch; s++) begin
-        int kind;
-        int spacing;
-        int count;
-        int rank;
-        int bg;
-        bit ap;
-        kind = $urandom_range(4);
-        bg = $urandom_range(Cfg.NumBankGroups - 1);
-        rank = $urandom_range(Cfg.NumRanks - 1);
-        ap = ($urandom_range(3) == 0);
-        case (kind)
-          0, 1: begin
-            // REFsb or RFMsb over consecutive banks at a constant spacing
-            count = $urandom_range(Cfg.NumBanksPerGroup, 2);
-            spacing = $urandom_range(7 / (count - 1), 1);
-            for (int k = 0; k < count; k++) begin
-              pd_slot_t slot;
-              slot = '0;
-              slot.valid = 1'b1;
-              slot.cmd = pd_cmd_e'(kind == 0 ? CmdRefSb : CmdRfmSb);
-              slot.ap = ap;
-              slot.rank = pd_rank_t'(rank);
-              slot.bg = pd_bg_t'(bg);
-              slot.bank = pd_bank_t'(k);
-              bundle[s][k*spacing] = slot;
-            end
-            runs_expected++;
-          end
-          2: begin
-            // REFab or RFMab over consecutive ranks
-            if (Cfg.NumRanks < 2) continue;
-            count = $urandom_range((Cfg.NumRanks > 8) ? 8 : Cfg.NumRanks, 2);
-            spacing = $urandom_range(7 / (count - 1), 1);
-            for (int k = 0; k < count; k++) begin
-              pd_slot_t slot;
-              slot = '0;
-              slot.valid = 1'b1;
-              slot.cmd = pd_cmd_e'($urandom_range(1) ? CmdRefAb : CmdRfmAb);
-              slot.cmd = (k == 0) ? slot.cmd : bundle[s][0].cmd;
-              slot.ap = ap;
-              slot.rank = pd_rank_t'(k);
-              slot.bg = pd_bg_t'(bg);
-              bundle[s][k*spacing] = slot;
-            end
-            runs_expected++;
-          end
-          3: begin
-            // uneven spacing: the first two, or the last two, form a run and the third stays alone
-            for (int k = 0; k < 3; k++) begin
-              pd_slot_t slot;
-              slot = '0;
-              slot.valid = 1'b1;
-              slot.cmd = pd_cmd_e'(CmdRefSb);
-              slot.rank = pd_rank_t'(rank);
-              slot.bg = pd_bg_t'(bg);
-              slot.bank = pd_bank_t'(k % Cfg.NumBanksPerGroup);
-              bundle[s][(k == 2) ? 6 : k] = slot;
-            end
-            runs_expected++;
-          end
-          default: begin
-            // a changed bank group breaks the run
-            for (int k = 0; k < 2; k++) begin
-              pd_slot_t slot;
-              slot = '0;
-              slot.valid = 1'b1;
-              slot.cmd = pd_cmd_e'(CmdRefSb);
-              slot.rank = pd_rank_t'(rank);
-              slot.bg = pd_bg_t'((bg + k) % Cfg.NumBankGroups);
-              slot.bank = pd_bank_t'(k % Cfg.NumBanksPerGroup);
-              bundle[s][2*k] = slot;
-            end
-            if (Cfg.NumBankGroups < 2) runs_expected++;
-          end
-        endcase
-      end
+      bundle[subch][0] = refresh_slot(step == 1 ? CmdRefSb : CmdRefAb, step == 0 ? k % Cfg.NumRanks : 0, 1,
+                                      step == 1 ? k % Cfg.NumBanksPerGroup : 0);
       bundle_queue.push_back(bundle);
-      repeat (3) @(posedge clk);
+      idle_clocks(period - 1);
     end
+  endtask
+
+  task automatic one_command(input int subch, input int cmd);
+    bundle_t bundle;
+    bundle = '0;
+    bundle[subch][3] = refresh_slot(cmd, 0, 2, 1);
+    if (cmd == CmdAct) bundle[subch][3].addr = pd_addr_t'($urandom_range(18'h3FFFF));
+    bundle_queue.push_back(bundle);
+  endtask
+
+  task automatic wait_bundles();
     while (bundle_queue.size() > 0) @(posedge clk);
+  endtask
+
+  task automatic expect_runs(input longint unsigned runs, input string what);
+    $display("runs %s: %0d refresh-run records, %0d expected", what, pd_dpi_dec_count(mon_dec, CountRuns), runs);
+    check(pd_dpi_dec_count(mon_dec, CountRuns) == runs,
+          $sformatf("%s: %0d refresh-run records, the rule gives %0d", what, pd_dpi_dec_count(mon_dec, CountRuns),
+                    runs));
+  endtask
+
+  task automatic run_codec_runs();
+    string which;
+    longint unsigned runs;
+    check(codec_on, "the refresh-run test needs +codec and a build with the codec");
+    if (!$value$plusargs("case=%s", which)) which = "clocks";
+    runs = 0;
+    case (which)
+      "clocks": begin
+        // 40 refreshes 320 CK apart on subchannel 0 while subchannel 1 reads in every clock: two runs of 17
+        // and one of 6, and the reads are written while a run is open
+        longint unsigned decoded_before;
+        begin_capture(32'h0);
+        for (int k = 0; k < 40; k++) begin
+          bundle_t bundle;
+          for (int c = 0; c < 40; c++) begin
+            bundle = '0;
+            if (c == 0) bundle[0][0] = refresh_slot(CmdRefAb, 0, 0, 0);
+            if (NumSubch > 1) bundle[1][4] = refresh_slot(c % 8 == 0 ? CmdAct : CmdRd, 0, 2, 1);
+            if (NumSubch > 1 && c % 8 == 0) bundle[1][4].addr = pd_addr_t'(k);
+            if (NumSubch > 1 && c % 8 != 0) bundle[1][4].addr = pd_addr_t'(8 * c);
+            bundle_queue.push_back(bundle);
+          end
+          if (k == 8) begin
+            wait_bundles();
+            decoded_before = pd_dpi_dec_count(mon_dec, CountCommands);
+          end
+          if (k == 14 && NumSubch > 1) begin
+            wait_bundles();
+            check(pd_dpi_dec_count(mon_dec, CountCommands) >= decoded_before + 4 * 40 - 64,
+                  $sformatf("%0d commands decoded over 240 clocks with a run open, at least %0d expected",
+                            pd_dpi_dec_count(mon_dec, CountCommands) - decoded_before, 4 * 40 - 64));
+          end
+        end
+        wait_bundles();
+        runs = 3;
+      end
+      "causes": begin
+        begin_capture(32'h0);
+        // another command of the subchannel
+        refresh_stream(0, 5, 13, 2);
+        one_command(0, CmdAct);
+        idle_clocks(20);
+        runs++;
+        // the run-length limit, then the rest as a second run
+        refresh_stream(0, 20, 6, 2);
+        one_command(0, CmdAct);
+        idle_clocks(20);
+        runs += 2;
+        // its due time, with nothing after it
+        refresh_stream(0, 4, 8, 2);
+        idle_clocks(40);
+        runs++;
+        // a change of spacing, then of step, each closes the run and opens another
+        refresh_stream(0, 3, 8, 2);
+        refresh_stream(0, 3, 10, 2);
+        refresh_stream(0, 3, 10, 0);
+        one_command(0, CmdAct);
+        idle_clocks(40);
+        runs += (Cfg.NumRanks > 2) ? 3 : 2;
+        // a lone refresh is written when it is due, 65,535 CK later
+        refresh_stream(0, 1, 1, 2);
+        idle_clocks(RunDueClocks);
+        // a time load, 30 clocks after the run's last member and before its due time
+        refresh_stream(0, 3, 30, 2);
+        refresh_stream(0, 1, 1, 2);
+        wait_bundles();
+        system_time_load(offset + 64'd123456, 1'b0);
+        refresh_stream(0, 4, 9, 2);
+        idle_clocks(40);
+        runs += 2;
+        wait_bundles();
+      end
+      "two": begin
+        // open runs on two subchannels at once, at different spacings and steps
+        begin_capture(32'h0);
+        for (int c = 0; c < 17 * 3 * 12; c++) begin
+          bundle_t bundle;
+          bundle = '0;
+          if (c % 12 == 0) bundle[0][2] = refresh_slot(CmdRefAb, 0, 0, 0);
+          if (NumSubch > 1 && c % 5 == 0) begin
+            bundle[1][6] = refresh_slot(CmdRefSb, 0, 3, (c / 5) % Cfg.NumBanksPerGroup);
+          end
+          bundle_queue.push_back(bundle);
+        end
+        wait_bundles();
+        runs = 3;
+        if (NumSubch > 1) runs += (17 * 3 * 12 / 5 + 1 + Cfg.NumBanksPerGroup - 1) / Cfg.NumBanksPerGroup;
+      end
+      "end": begin
+        // capture ends with a run open: its members are discarded with the trace path's records, and the
+        // six refreshes and the ACT before them are written
+        begin_capture(32'h0);
+        refresh_stream(0, 6, 8, 2);
+        one_command(0, CmdAct);
+        idle_clocks(40);
+        wait_bundles();
+        drain();
+        log_optional = 1'b1;
+        refresh_stream(0, 4, 100, 2);
+        refresh_stream(0, 1, 1, 2);
+        wait_bundles();
+        repeat (QuietClocks) @(posedge clk);
+        log_optional = 1'b0;
+        ctrl_value &= ~32'h1;
+        apb_write(RegCtrl, ctrl_value);
+        repeat (QuietClocks) @(posedge clk);
+        finish_monitor(1'b0, 1'b0);
+        check(pd_dpi_dec_count(mon_dec, CountCommands) == 7,
+              $sformatf("%0d commands decoded after a stop with a run open, the 7 before it expected",
+                        pd_dpi_dec_count(mon_dec, CountCommands)));
+        expect_runs(1, which);
+        return;
+      end
+      default: check(0, $sformatf("unknown +case=%s", which));
+    endcase
     end_capture();
     check_capture_registers();
-    $display("runs: %0d refresh-run records, %0d expected", pd_dpi_dec_count(mon_dec, CountRuns), runs_expected);
-    check(pd_dpi_dec_count(mon_dec, CountRuns) == runs_expected,
-          $sformatf("%0d refresh-run records, the shortest forms have %0d", pd_dpi_dec_count(mon_dec, CountRuns),
-                    runs_expected));
+    expect_runs(runs, which);
   endtask
 
   // ratio of raw bytes to every byte written to the buffer
@@ -694,6 +765,47 @@
     while (bundle_queue.size() > 0) @(posedge clk);
   endtask
 
+  // An idle channel: REFab to each of ranks ranks at the programmed tREFI, staggered evenly, and nothing
+  // else. The ratio over the whole buffer is bounded by the open line and the first block's sync record in
+  // a short run, so the ratio over the coded bytes (CODEC_BYTES) is given too.
+  task automatic refresh_compression(input int ranks, input int refreshes);
+    localparam int Refi = 17160;
+    longint unsigned lines;
+    longint unsigned commands;
+    longint unsigned coded;
+    logic [31:0] value;
+    int stagger;
+    apb_write(RegTiming0 + 16'(4 * T_REFI), 32'(Refi));
+    begin_capture(32'h0);
+    stagger = Refi / ranks;
+    for (int k = 0; k < refreshes; k++) begin
+      bundle_t bundle;
+      longint unsigned at;
+      longint unsigned next;
+      at = longint'(k) * stagger;
+      next = longint'(k + 1) * stagger;
+      bundle = '0;
+      for (int s = 0; s < NumSubch; s++) bundle[s][at % 8] = refresh_slot(CmdRefAb, k % ranks, 0, 0);
+      bundle_queue.push_back(bundle);
+      idle_clocks(int'(next / 8 - at / 8) - 1);
+    end
+    wait_bundles();
+    end_capture();
+    check_capture_registers();
+    lines = monitor_lines + (open_line_used() ? 1 : 0);
+    commands = pd_dpi_dec_count(mon_dec, CountCommands);
+    coded = 0;
+    for (int s = 0; s < NumSubch; s++) begin
+      apb_read(RegCodecBytes0 + 16'(4 * s), value);
+      coded += value;
+    end
+    check(commands == longint'(refreshes) * NumSubch,
+          $sformatf("%0d refreshes decoded, %0d issued", commands, refreshes * NumSubch));
+    $display("compression refresh: %0d rank(s) at tREFI %0d CK, %0d commands, %0d raw bytes, %0d coded bytes (%.2f:1), %0d bytes written in %0d lines (%.2f:1), %0d refresh-run records",
+             ranks, Refi, commands, 12 * commands, coded, real'(12 * commands) / real'(coded), 64 * lines, lines,
+             real'(12 * commands) / real'(64 * lines), pd_dpi_dec_count(mon_dec, CountRuns));
+  endtask
+
   task automatic run_compression();
     string pattern;
     real target;
@@ -701,8 +813,15 @@
     longint unsigned lines;
     longint unsigned commands;
     if (!$value$plusargs("pattern=%s", pattern)) pattern = "seq";
-    target = (pattern == "seq") ? 3.0 : 1.8;
     check(codec_on, "the compression test needs +codec and a build with the codec");
+    if (pattern == "refresh") begin
+      int ranks;
+      if (!$value$plusargs("ranks=%d", ranks)) ranks = 1;
+      refresh_compression(ranks, 17 * 12);
+      expect_runs(ranks == 1 ? 12 * NumSubch : longint'(17 * 12 / 2) * NumSubch, "idle refresh stream");
+      return;
+    end
+    target = (pattern == "seq") ? 3.0 : 1.8;
     begin_capture(32'h0);
     compression_traffic(pattern, 40000 / Shorten);
     end_capture();
@@ -733,12 +852,35 @@
     longint unsigned field_a;
     longint unsigned field_b;
     longint unsigned field_c;
+    bit runs;
+    longint unsigned straddling;
+    longint unsigned block_of_last;
+    longint unsigned latest_ts;
+    longint unsigned block_latest_ts;
     pd_dpi_dec_keep(mon_dec, 1);
-    traffic = TrafficFull;
-    full_count = 4;
-    skid_limit = SkidSafeLimit;
-    begin_capture(32'h0000_0010);
-    while (monitor_lines < longint'(BufferLines) * 3 / 2 + 37) @(posedge clk);
+    runs = $test$plusargs("runs");
+    if (runs) begin
+      // subchannel 0 refreshes every 7 clocks and the others read in four phases of every clock, so that
+      // refresh runs open across block boundaries
+      begin_capture(32'h0000_0010);
+      for (int c = 0; monitor_lines < longint'(BufferLines) * 3 / 2 + 37; c++) begin
+        bundle_t bundle;
+        bundle = '0;
+        if (c % 7 == 0) bundle[0][1] = refresh_slot(CmdRefAb, 0, 0, 0);
+        for (int s = 1; s < NumSubch; s++) begin
+          for (int p = 0; p < 8; p += 2) bundle[s][p] = make_slot(CmdRd);
+        end
+        bundle_queue.push_back(bundle);
+        @(posedge clk);
+      end
+      wait_bundles();
+    end else begin
+      traffic = TrafficFull;
+      full_count = 4;
+      skid_limit = SkidSafeLimit;
+      begin_capture(32'h0000_0010);
+      while (monitor_lines < longint'(BufferLines) * 3 / 2 + 37) @(posedge clk);
+    end
     end_capture();
     check_capture_registers();
     // the buffer's lines are the packer's, which top_codec_ring_wrap checks over APB, so the decoders read them
@@ -749,8 +891,24 @@
     expect_reg(RegOldestLine, 32'((first_seq * LinesPerBlock) % BufferLines), '1,
                "OLDEST_LINE against the blocks the packer wrote");
     total_records = pd_dpi_dec_count(mon_dec, CountRecords);
+    // run members written in a later block than records stamped after them
+    straddling = 0;
+    block_of_last = 0;
+    latest_ts = 0;
+    block_latest_ts = 0;
     while (pd_dpi_dec_pop(mon_dec, kind, subch, index, line, ts, field_a, field_b, field_c) != 0) begin
       if (kind == 'h100) full.push_back('{key: {field_a[60:0], 3'(subch)}, ts: ts, row: field_b});
+      if (kind == 'h100 && line / LinesPerBlock != block_of_last) begin
+        block_of_last = line / LinesPerBlock;
+        block_latest_ts = latest_ts;
+      end
+      if (kind == 'h100 && subch == 0 && ts < block_latest_ts) straddling++;
+      if (kind == 'h100 && ts > latest_ts) latest_ts = ts;
+    end
+    if (runs) begin
+      $display("blocks: %0d refresh-run members written in a later block than records stamped after them",
+               straddling);
+      check(straddling > 0, "no refresh run crossed a block boundary");
     end
     check(full.size() == pd_dpi_dec_count(mon_dec, CountCommands), "monitor kept fewer commands than it decoded");
     block_dec = pd_dpi_dec_new(sb, NumSubch, TsWidth, "block");
