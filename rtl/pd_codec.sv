@@ -320,26 +320,57 @@ module pd_codec #(
   // in the time base they were stamped in. Commands stamped before the load
   // still reach the codec after the load's record has passed it, so the
   // load's time is kept rather than acted on at once.
-  logic [16:0] due_low;
-  pd_itime_t   due_step;
-  pd_itime_t   due;
-  pd_itime_t   behind;
-  logic        due_passed;
-  pd_itime_t   held_itime;
+  //
+  // The due time is a register formed from the held run of the clock
+  // before, and the watermark it bounds is compared with the register of
+  // the clock before too, so that neither the held run's add nor the trace
+  // FIFO's bound reaches the head register. For the clock after the held run
+  // changes the due time is not yet known, and the run's last member stands
+  // in for it, which holds the other sources back for that clock.
+  logic        load_q;
+  pd_itime_t   load_itime_q;
   logic        load_seen_q;
   pd_itime_t   before_load_q;
+  logic [16:0] due_low;
+  pd_itime_t   due_step;
   logic        load_first;
+  pd_itime_t   due_q;
+  logic        due_valid_q;
+  pd_itime_t   behind;
+  pd_itime_t   behind_q;
+  pd_itime_t   cap;
+  logic        due_passed;
+  pd_itime_t   held_itime;
+
+  // one less than the load's time, each bit flipped where every lower bit is zero
+  function automatic pd_itime_t one_less(pd_itime_t value);
+    pd_itime_t result;
+    for (int bit_index = 0; bit_index < ITimeWidth; bit_index++) begin
+      result[bit_index] = value[bit_index] ^ (bit_index == 0 ? 1'b1 : ~|(value & ((pd_itime_t'(1) << bit_index) - 1)));
+    end
+    return result;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      load_q        <= 1'b0;
+      load_itime_q  <= '0;
       load_seen_q   <= 1'b0;
       before_load_q <= '0;
     end else if (!capture_i || !enable_i) begin
+      load_q        <= 1'b0;
+      load_itime_q  <= '0;
       load_seen_q   <= 1'b0;
       before_load_q <= '0;
-    end else if (load_i) begin
-      load_seen_q   <= 1'b1;
-      before_load_q <= load_itime_i - 1'b1;
+    end else begin
+      load_q <= load_i && load_itime_i != '0;
+      if (load_i) begin
+        load_itime_q <= load_itime_i;
+      end
+      if (load_q) begin
+        load_seen_q   <= 1'b1;
+        before_load_q <= one_less(load_itime_q);
+      end
     end
   end
 
@@ -347,9 +378,22 @@ module pd_codec #(
                       {1'b0, held_q.count > 5'd1 ? held_q.spacing : 16'hFFFF};
   assign due_step   = {held_q.last_itime[ITimeWidth-1:16] + (ITimeWidth - 16)'(due_low[16]), due_low[15:0]};
   assign load_first = load_seen_q && held_q.last_itime <= before_load_q && before_load_q < due_step;
-  assign due        = load_first ? before_load_q : due_step;
-  assign due_passed = behind > due;
-  assign held_itime = due_passed ? due : behind;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_q       <= '0;
+      due_valid_q <= 1'b0;
+      behind_q    <= '0;
+    end else begin
+      due_q       <= load_first ? before_load_q : due_step;
+      due_valid_q <= held_q.valid && !format_move;
+      behind_q    <= behind;
+    end
+  end
+
+  assign cap        = due_valid_q ? due_q : held_q.last_itime;
+  assign due_passed = due_valid_q && behind_q > due_q;
+  assign held_itime = due_passed ? due_q : (due_valid_q ? behind_q : held_q.last_itime);
   assign alone      = !a_valid_q && held_q.valid && (due_passed || flush_q);
 
   pd_codec_format #(
@@ -463,7 +507,7 @@ module pd_codec #(
     end
   end
 
-  assign out_bound_o = (held_q.valid && due < behind) ? due : behind;
+  assign out_bound_o = (held_q.valid && cap < behind) ? cap : behind;
 
   // counters
   logic [ 7:0] cmds_inc_q;
@@ -561,18 +605,20 @@ module pd_codec #(
 
   ap_held_below_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    held_q.valid |-> held_q.count != '0 && held_q.count < 5'(RunMembers) && due >= held_q.last_itime);
+    held_q.valid |-> held_q.count != '0 && held_q.count < 5'(RunMembers) &&
+      (!due_valid_q || due_q >= held_q.last_itime));
 
-  // a load reaches the codec before any command stamped after it; a load in
-  // the first clock after reset has no command before it
+  // A load's time is in use three clocks after its record passes the codec,
+  // and until then no command stamped after the load may have reached it.
   ap_load_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_i && load_itime_i != '0 |-> behind < load_itime_i);
+    load_i && load_itime_i != '0 |-> behind < load_itime_i ##1 behind < $past(load_itime_i)
+      ##1 behind < $past(load_itime_i, 2) ##1 behind < $past(load_itime_i, 3));
 
   // one load at a time reaches a held run
   ap_one_load_per_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_i && held_q.valid |-> !load_first);
+    load_q && held_q.valid |-> !load_first);
 
   ap_bound_not_above_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
