@@ -183,18 +183,56 @@ pd_qualifier
 
 pd_codec and pd_codec_format
   One codec per subchannel, between the trace FIFO's head and the merger,
-  built when HasCodec is set. It takes the whole head bundle (a gap record and
-  up to five commands) in one clock and codes it in the next, so it adds two
-  clocks and no stall at five records per clock. The first stage parses the
-  raw records, computes the deltas between neighbouring records and reads the
-  row table. The second stage (pd_codec_format) resolves the chain through the
-  bundle: every command's previous timestamp, delta register, ACT row, column
-  command and spacing come from the last earlier command of the bundle that
-  writes them, or from the state registers, so the loop from one bundle to the
-  next is only the state registers. Refresh runs are formed only inside one
-  bundle and never wait for the next. The coded bundle sits in a head register
-  that the merger reads from its first untaken record. The codec's watermark
-  is the first record of its first stage, then the trace FIFO's.
+  built when HasCodec is set. A two-bundle input buffer takes the whole head
+  bundle (a gap record and up to five commands) into flip-flops. Its ready is
+  a register, so neither the trace FIFO's head nor the merger's take reaches
+  the coding logic in the same clock. The first stage parses the raw records,
+  computes the deltas between neighbouring records and reads the row table,
+  and the second stage (pd_codec_format) codes the bundle into the head
+  register, so the codec adds three clocks and no stall at five records per
+  clock. The second stage resolves the chain through the bundle: every
+  command's previous timestamp, delta register, ACT row, column command and
+  spacing come from the last earlier command of the bundle that writes them,
+  or from the state registers, so the loop from one bundle to the next is
+  only the state registers. The coded bundle sits in a head register of up
+  to seven records that the merger reads from its first untaken record, six
+  at a time. The codec's watermark is the lowest of the first record of its
+  first stage or input buffer, the trace FIFO's, and the due time of its
+  held run.
+
+  Refresh runs span clocks. A refresh that may still be joined by the next
+  one is not written but held, together with the run that it extends, in a
+  register of the first member's coding inputs (its delta, time form flags
+  and fields) and the last member's time and location. The second stage
+  treats the held run as a position ahead of the bundle: the bundle's first
+  command either joins it or closes it, and the chain of joins runs through
+  the bundle's positions as a compare of each refresh with the one before
+  it, because the second member fixes the spacing and the step. A run that
+  ends inside the bundle is written at its first member's position with the
+  internal time of its last member. A held run that ends before the bundle
+  takes the codec's watermark instead, the lower of the bundle's first record
+  and the run's due time, because the merger may already have passed records
+  of other sources beyond its last member. With nothing in the first stage,
+  the held run is written alone once the trace FIFO's bound passes its due
+  time, or at an idle-timeout flush. Its due time is the last member's
+  internal time plus the spacing (65,535 CK for one member), formed with a
+  16-bit add and a carry into the upper bits, and kept in a register that
+  follows the held run a clock later. The watermark and the held run's
+  placement are compared against that register and against the watermark of
+  the clock before, so neither the add nor the trace FIFO's bound reaches the
+  head register or the codec's watermark output in one clock. In the clock
+  after the held run changes, its last member stands in for the due time, and
+  the other sources are held back for that clock. A time load brings the due
+  time forward to one CK before the load. The load's record passes the codec
+  before the commands stamped ahead of it, so its internal time is kept, and
+  ``ap_load_ahead`` checks that no command stamped after a load reaches the
+  codec within the three clocks that it takes the load to reach the due time.
+  Apart from those single clocks, the watermark is at most the held run's due
+  time, and the run is written within three clocks of the trace FIFO's bound
+  passing that time, so an open run does not hold back the records of other
+  sources.
+  The held run is dropped at the end of capture with the rest of the trace
+  path.
 
   The row table holds one valid bit and an 18-bit row per bank (NumRanks x 32
   entries, 1,216 bits in the default build and 9,728 in the maximum). It is a
@@ -215,14 +253,17 @@ pd_codec and pd_codec_format
   has the same bytes and the same latency as without the codec.
 
   Synthesized alone in the default build at 1818 ps (the ASAP7 slow corner,
-  ``make synth-unit UNIT_TOP=pd_codec``), the codec has 5,332 flip-flops and
-  45,026 cells and infers no memory. Its worst path by ideal clocks, before
-  repair, misses by 152 ps, and the synthesis estimate of the layout meets the
-  period with 28 ps to spare. That path runs from the first-stage register
-  through the delta test, the form choice and the byte placement into the
-  head register. The path from the records at the input through the row
-  table's forwarding compare, which carries the constraint file's input delay
-  of 30 percent of the period, meets the period by 87 ps in the estimate.
+  ``make synth-unit UNIT_TOP=pd_codec``), the codec has 8,171 flip-flops and
+  64,153 cells and infers no memory. Its worst path by ideal clocks, before
+  repair, misses by 379 ps. It runs from the held run's register through the
+  compare of the bundle's first command with it, the chain of joins and the
+  search for a run still open at the bundle's end, into the head register's
+  count and valid bit. Before refresh runs spanned clocks the codec missed by
+  152 ps, on the path from the first-stage register through the delta test
+  and the form choice into the head register. The held run's due time and the
+  load's time each went through an add or a compare into the head register
+  or the watermark output, and once both were registered the slack moved from
+  -445 ps to the figure above.
 
 pd_side_queue
   Formats violation, trigger and time-load records and queues them. Losses are

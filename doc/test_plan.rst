@@ -271,7 +271,7 @@ The test names are those of the list files.
    * - The sequencer's per-clock loop closing at 550 MHz in the default build
      - make synth-unit UNIT_TOP=pd_trigger
      - misses by 1653 ps (known issue target:trigger-timing)
-   * - Every coded record form decoded by a decoder written from the specification, with the context that rides with each record (refresh runs, time loads, long deltas, gaps, block starts, partial takes), and an absolute time on every command marked as following a skid gap
+   * - Every coded record form decoded by a decoder written from the specification, with the context that rides with each record (refresh runs held across bundles and closed by another command, a gap, the member limit, the due time and a flush, time loads, long deltas, gaps, block starts, partial takes), each record's internal time not below its last command's, and an absolute time on every command marked as following a skid gap
      - codec_random_1 to 3
      - CI
    * - The first command after every skid-buffer gap record with an absolute time, under overload with the codec on
@@ -286,17 +286,17 @@ The test names are those of the list files.
    * - Every top-level case above with the codec on, the sync record's codec context against the decoded state, CODEC_CMDS and CODEC_BYTES against the decoded records
      - top_codec_* (random, same phase, bursts, overload, 48-bit and 64-bit wrap, time loads, ring wrap, stop when full, trigger, reset in mid-traffic, legal)
      - CI
-   * - Refresh runs of every kind and step inside one clock, and near misses, against the count of RUN records
-     - top_codec_runs
+   * - Refresh runs across clocks against the count of RUN records that the run rule gives: 40 refreshes 320 CK apart while another subchannel's commands are decoded with the run open; closed by another command, the member limit, the due time, a change of spacing or step and a time load, and a lone refresh written at its due time; open runs on two subchannels at once; a software stop with a run open, whose members are not written. Each RUN's place between its last member and its due time is checked by the decoder. A trace FIFO gap and the idle timeout close runs only in codec_random_1 to 3.
+     - top_codec_runs, top_codec_runs_causes, top_codec_runs_two, top_codec_runs_end
      - CI
    * - CTRL.codec reads zero in a build without the codec
      - top_codec_min_random
      - CI
-   * - Decoding from every block of a wrapped buffer with the codec on, every row the decoder gives equal to the full decode
-     - top_codec_blocks
+   * - Decoding from every block of a wrapped buffer with the codec on, every row the decoder gives equal to the full decode, also with refresh runs open across block boundaries (at least one member written in a later block than a record stamped after it)
+     - top_codec_blocks, top_codec_blocks_runs
      - CI
-   * - Compression, sequential reads with page hits (3:1) and uniform random addresses (1.8:1), over every byte written
-     - top_codec_compression_seq, top_codec_compression_random (make compression)
+   * - Compression, sequential reads with page hits (3:1) and uniform random addresses (1.8:1), over every byte written, and an idle channel of REFab at the programmed tREFI of 17,160 CK for one rank and two staggered ranks (figure only, no target)
+     - top_codec_compression_seq, top_codec_compression_random, top_codec_compression_refresh1, top_codec_compression_refresh2 (make compression)
      - CI
    * - Include and exclude filters, mask and match on every raw field, filters rewritten during capture, FILTERED counters, filter registers
      - top_qual_fields, top_qual_fields_codec
