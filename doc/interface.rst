@@ -416,8 +416,11 @@ because the RUN record is coded against the state that the sync record's
 context gives, so a decoder that starts at the block decodes every member.
 
 A run that is still open when capture ends is discarded with the other
-records inside the trace path. A trace that software stops within 65,536 CK
-after a refresh can therefore lack up to 16 refreshes of each subchannel.
+records inside the trace path. A software stop less than 8,256 clocks after
+the last refresh of a subchannel (8,192 clocks for the longest due time and
+64 for the trace path) can therefore lose up to 16 refreshes of that
+subchannel, without a gap record. Software that needs every refresh waits
+that long with the tap quiet before it clears ``CTRL.capture``.
 
 Row of a column command
 ^^^^^^^^^^^^^^^^^^^^^^^
