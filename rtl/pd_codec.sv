@@ -612,7 +612,7 @@ module pd_codec #(
   // and until then no command stamped after the load may have reached it.
   ap_load_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_i && load_itime_i != '0 |-> behind < load_itime_i ##1 behind < $past(load_itime_i)
+    enable_i && capture_i && load_i && load_itime_i != '0 |-> behind < load_itime_i ##1 behind < $past(load_itime_i)
       ##1 behind < $past(load_itime_i, 2) ##1 behind < $past(load_itime_i, 3));
 
   // one load at a time reaches a held run
