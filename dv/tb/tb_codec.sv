@@ -549,7 +549,7 @@ module tb_codec;
       end
       @(negedge clk);
       block_start = ($urandom % 64) == 0;
-      flush       = ($urandom % 500) == 0;
+      flush       = ($urandom % 100) == 0;
       out_take    = '0;
       if (($urandom % 100) < ready_pct) begin
         int unsigned shown;
