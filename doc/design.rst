@@ -210,8 +210,8 @@ pd_codec and pd_codec_format
   it, because the second member fixes the spacing and the step. A run that
   ends inside the bundle is written at its first member's position with the
   internal time of its last member. A held run that ends before the bundle
-  takes the codec's watermark instead, the lower of the bundle's first record
-  and the run's due time, because the merger may already have passed records
+  takes the codec's watermark of the clock before instead, or its due time
+  where that is lower, because the merger may already have passed records
   of other sources beyond its last member. With nothing in the first stage,
   the held run is written alone once the trace FIFO's bound passes its due
   time, or at an idle-timeout flush. Its due time is the last member's
@@ -230,9 +230,8 @@ pd_codec and pd_codec_format
   Apart from those single clocks, the watermark is at most the held run's due
   time, and the run is written within three clocks of the trace FIFO's bound
   passing that time, so an open run does not hold back the records of other
-  sources.
-  The held run is dropped at the end of capture with the rest of the trace
-  path.
+  sources. The held run is dropped at the end of capture with the rest of the
+  trace path.
 
   The row table holds one valid bit and an 18-bit row per bank (NumRanks x 32
   entries, 1,216 bits in the default build and 9,728 in the maximum). It is a
@@ -240,8 +239,9 @@ pd_codec and pd_codec_format
   to five writes per clock, so no memory is inferred. Writes are taken from
   every ACT and every RD or WR with a known row at the moment the bundle enters
   the codec. Later records of the same bundle see earlier writes through a
-  forwarding compare. The table is cleared at capture start and at every
-  block start from the packer.
+  forwarding compare. The table is cleared at capture start and one clock
+  after every block start from the packer, whose broadcast is registered at
+  the codec's boundary.
 
   Each coded record carries its subchannel's codec state after it in bytes 16
   to 31 of the merger's record, beyond its length. The packer keeps the last
