@@ -13,13 +13,16 @@ scheduler model (``dv/tb/pd_host_sched.sv``) that issues legal commands at the
 programmed minimum spacings and injects violations. A monitor on the packer's
 closed lines feeds the decoder, so runs longer than the ring are checked whole.
 Every test is listed in ``dv/tests/*.list`` and runs on a fixed seed with
-assertions on. ``make test``, which CI runs, takes each test through the
-simulator and Verilator, except the tests of the tops in ``SIM_ONLY_TOPS``
-(``dv/tests.mk``), which run in the simulator alone: the other top builds,
+assertions on. ``make test``, which CI runs, takes each test through one
+simulator. Tests of the tops in ``SIM_ONLY_TOPS`` (``dv/tests.mk``) run in the
+event simulator: the top builds other than ``tb_top`` and ``tb_top_checker``,
 because each of their Verilator models is another full compile of the
 top-level testbench, and the maximum checker build, whose model takes longer
-to build than the rest of the test stage. Long runs are listed in
-``dv/tests/long/`` and run outside CI.
+to build than the rest of the test stage. Every other test runs in Verilator,
+whose runs give the coverage, on one model for each top and file list.
+``make test-both`` runs every test in both simulators, those tops included,
+and is not part of CI. Long runs are listed in ``dv/tests/long/`` and run
+outside CI, each with a shorter form in CI (section Long runs).
 
 Invariants
 ----------
@@ -52,7 +55,7 @@ The test names are those of the list files.
      - top_same_phase
      - CI
    * - Bursts of five to eight one-CK commands in one clock
-     - top_bursts, ingress_default_1 to 3
+     - top_bursts, top_same_phase
      - CI
    * - Sustained overload producing counted gaps
      - top_overload, top_max_overload, merger_overflow
@@ -64,14 +67,15 @@ The test names are those of the list files.
      - top_time_load
      - CI
    * - Ring wrap, stop when full, trigger with pre-trigger depth
-     - top_ring_wrap, top_stop_full, top_trigger, buffer_trigger_1, buffer_settle_1
-     - CI
+     - top_min_ring_wrap, top_min_stop_full, top_min_trigger, top_buf64_codec_*, buffer_trigger_1, buffer_settle_1;
+       top_ring_wrap, top_stop_full, top_trigger on the 256 KiB buffer
+     - CI, simulator for the top-level tests; the 256 KiB forms in dv/tests/long
    * - Software trigger on the last phase slot of a clock while the ring wraps
-     - top_trigger
-     - CI
+     - top_min_trigger, top_buf64_codec_trigger; top_trigger
+     - CI, simulator; top_trigger in dv/tests/long
    * - APB readout of a frozen buffer decoded from its oldest block
-     - top_trigger, top_ring_wrap
-     - CI
+     - top_min_trigger, top_min_ring_wrap; top_trigger, top_ring_wrap
+     - CI, simulator; the 256 KiB forms in dv/tests/long
    * - Reset in mid-traffic, then an APB access and a command in the first clock
      - top_reset_mid, regs_default_1
      - CI
@@ -79,7 +83,7 @@ The test names are those of the list files.
      - top_random_init, checker_random_init
      - CI
    * - Minimum and maximum builds
-     - top_min_*, top_max_*, ingress_min_*, ingress_max_*, regs_min_*, regs_max_*, checker_min_*, checker_max_*
+     - top_min_*, top_max_*, regs_min_*, regs_max_*, checker_min_*, checker_max_*
      - CI
    * - The default build with the codec, the checker, the statistics or the AXI drain left out alone (registers read zero, the feature register, a random trace decoded)
      - top_no_codec_*, top_no_checker_*, top_no_stats_*, top_no_axi_*
@@ -153,6 +157,15 @@ The test names are those of the list files.
        dropped rank is unknown afterwards, with only ILL_ACT_OPEN and RC enabled
      - checker_drop_overflow_late
      - CI
+   * - Eleven clocks of drops of one rank behind a held skid buffer: the ninth starts a
+       span, a PREab and an ACT of the rank take two places that one clock frees, and the
+       next two drops extend the span over them. Both commands find the rank unknown and
+       leave it so, and the rank stays unknown until its next PREab. The case runs in the
+       checker's testbench because it can stop the skid buffer's release. At the top level the
+       buffer releases five records every clock, so a full buffer of 32 records is released
+       past a drop within seven clocks and the eight held drop clocks do not fill.
+     - checker_drop_span
+     - CI
    * - The same with the first ACT two clocks after the last drop, and with every rule
        enabled
      - checker_drop_overflow, checker_drop_overflow_all
@@ -161,8 +174,8 @@ The test names are those of the list files.
      - checker_top_rules, checker_top_legal, top_checker_parse
      - CI
    * - 1,000,000 commands at minimum spacing, no loss
-     - top_stress_legal, top_stress_peak
-     - dv/tests/long, not run in CI
+     - top_stress_legal, top_stress_peak; top_stress_legal_short, top_stress_peak_short
+     - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI
    * - 1,000,000 commands at minimum spacing through the checker, no report
      - checker_soak_long
      - dv/tests/long, not run in CI. ``make test TEST_LISTS=dv/tests/long/checker_soak.list
@@ -171,6 +184,18 @@ The test names are those of the list files.
        debt bounds.
    * - Sustained AXI backpressure forcing a gap and a resync
      - top_axi_backpressure
+     - CI
+   * - BREADY in every clock: low during reset and in the first clock after it, high from the second clock on, around the power-on reset, a reset with bursts outstanding and a reset while idle
+     - top_axi_bready
+     - CI
+   * - Trigger mode in AXI mode with PRETRIG_DEPTH beyond the ring's reach (``clamped`` set, the oldest block within reach kept) and within it (``clamped`` clear, the block of the record PRETRIG_DEPTH before the trigger kept), the ring filled up to the kept block
+     - top_axi_clamped
+     - CI
+   * - IRQ_STATUS.ring_threshold with THRESHOLD one line below, at and one line above the unread amount, READ_PTR on the write pointer's lap and on the lap before, a clearing write while the level holds
+     - top_axi_threshold
+     - CI
+   * - The last W beat of four idle-timeout flushes within 64 clocks and one a beat of the timeout's expiry (TIMEOUT clocks after the last burst before the flush), and of the flush at the end of capture
+     - top_axi_flush_time
      - CI
    * - The nine-pair top-k example, best-case and worst-case streams
      - topk_min_nine, topk_min_best, topk_best, topk_min_worst, topk_worst, topk_max_worst
@@ -204,21 +229,24 @@ The test names are those of the list files.
      - CI
    * - Violation events as conditions, four and five violations of one subchannel in one clock with and without a command ahead of them, and lost trigger records
      - top_trig_directed, top_trig_latency, top_trig_random_1, top_trig_random_2, trig_bringup
-     - CI, trig_bringup by make trig-latency
+     - CI, trig_bringup in the simulator
    * - trig_i as a condition and trig_o against the model in every clock
      - every top_trig test
      - CI
    * - Trigger-out latency of a comparator, a violation condition and trig_i, target 10 clocks
      - top_trig_latency, make trig-latency (trig_bringup)
-     - CI for top_trig_latency, make trig-latency measures 7 clocks for each
+     - CI, make trig-latency measures 7 clocks for each
    * - Random sequencer programs on random traffic against the model, with violation conditions on the timing model's events
      - top_trig_random_1, top_trig_random_2
      - CI
    * - Random programs on the minimum build (4 states, 4 comparators, no checker, targets 0 to 15) and the maximum build (16 states, three programs)
      - top_min_trig_random, top_max_trig_random
-     - CI, in the simulator alone. The maximum build's run has no clock of two violations of one subchannel (trigger:max-violations)
+     - CI, in the simulator alone. The maximum build's random run has no clock of two violations of one subchannel, which top_max_trig_viol_late makes
    * - Sequencer fire on the last phase slot of a clock while the ring wraps in trigger mode, with the pre-trigger depth
      - top_trig_ring_wrap
+     - CI
+   * - The same armed 900 lines into the second lap with a pre-trigger depth of 1,500, the test's earlier form
+     - top_trig_ring_wrap_late
      - CI
    * - Reset in mid-sequence, with trig_i high during reset and in the clocks after it
      - top_trig_reset
@@ -229,8 +257,14 @@ The test names are those of the list files.
    * - A branch and the timeout in one step, for a record condition and a clock condition, with counts one below, at and one above the timeout
      - top_trig_meeting
      - CI
+   * - A branch one step before, in and one step after the step in which the timeout of a state entered by a branch expires, on an ACT at phase 5, on an ACT at phase 7 and on trig_i (taken on the clock slot), each record checked against the step that the specification gives
+     - top_trig_timeout_branch
+     - CI
    * - Software trigger and sequencer fire at the same internal time: software record first, TRIG_COUNT at it
      - top_trig_meeting
+     - CI
+   * - Software triggers while the sequencer fires in every step, so that a sequencer record reaches the side queue in the clock of each software record
+     - top_trig_soft_seq
      - CI
    * - Target of TrigStates or more, from a branch and a timeout
      - top_min_trig_meeting, top_min_trig_random
@@ -241,12 +275,21 @@ The test names are those of the list files.
    * - Fires with capture off and on a frozen ring: trig_o and SEQ_FIRES count, no record reaches the buffer
      - top_trig_meeting, top_trig_ring_wrap
      - CI
-   * - Disarm with records in flight, and a configuration write within five clocks of a disarm
-     - none
-     - not tested (trigger:disarm-in-flight, trigger:reprogram-in-flight)
-   * - Violation events passed to a later clock by the checker
-     - none
-     - not tested (trigger:late-viol-events)
+   * - A disarm at every clock from before the first step of an ACT stream to past trig_o of its last step, with fires, records and both counter modes in every step
+     - top_trig_in_flight
+     - CI
+   * - The same disarm followed at once by configuration writes, or by two writes and a new arming, while the steps from before the disarm are in flight
+     - top_trig_reprogram
+     - CI, listed as a known issue (a write that lands within the sequencer's latency changes the steps in flight)
+   * - Arming at random points of dense traffic, most arming writes with a command at phase 7 in their own step
+     - top_trig_in_flight
+     - CI
+   * - Seven violation events of one subchannel in one clock, five tRAS violations behind two postponement reports: the seventh leaves a clock late and neither its command nor the next command of the subchannel sees it
+     - top_trig_viol_late, top_max_trig_viol_late
+     - CI, the maximum build in the simulator alone
+   * - Four tRCD violations of one subchannel in one clock on subchannel 0 and the last subchannel, the third firing and the fourth recording
+     - top_trig_viol_late, top_max_trig_viol_late
+     - CI, the maximum build in the simulator alone
    * - Random comparators on one to three bits of one field of the raw record
      - top_min_trig_fields_2, top_min_trig_fields_3, top_max_trig_random
      - CI, in the simulator alone (trigger:compare-fields). top_min_trig_fields_2 fails its stimulus check (one firing step)
@@ -284,8 +327,8 @@ The test names are those of the list files.
      - test_codec_model (make cmodel-test)
      - CI
    * - Every top-level case above with the codec on, the sync record's codec context against the decoded state, CODEC_CMDS and CODEC_BYTES against the decoded records
-     - top_codec_* (random, same phase, bursts, overload, 48-bit and 64-bit wrap, time loads, ring wrap, stop when full, trigger, reset in mid-traffic, legal)
-     - CI
+     - top_codec_* (random, same phase, bursts, overload, 48-bit and 64-bit wrap, time loads, reset in mid-traffic, legal), top_buf64_codec_* (ring wrap, stop when full, trigger)
+     - CI, top_buf64_codec_* in the simulator; the 256 KiB forms of the last three in dv/tests/long
    * - Refresh runs across clocks against the count of RUN records that the run rule gives: 40 refreshes 320 CK apart while another subchannel's commands are decoded with the run open; closed by another command, the member limit, the due time, a change of spacing or step and a time load, and a lone refresh written at its due time; open runs on two subchannels at once; a software stop with a run open, whose members are not written. Each RUN's place between its last member and its due time is checked by the decoder. A trace FIFO gap and the idle timeout close runs only in codec_random_1 to 3.
      - top_codec_runs, top_codec_runs_causes, top_codec_runs_two, top_codec_runs_end
      - CI
@@ -308,8 +351,63 @@ The test names are those of the list files.
      - top_qual_subch, top_qual_subch_codec
      - CI
    * - 1,000,000 commands at minimum spacing and the sustained five-command peak with the codec on, no lost record
-     - top_codec_stress_legal, top_codec_stress_peak
-     - dv/tests/long, not run in CI
+     - top_codec_stress_legal, top_codec_stress_peak; top_codec_stress_legal_short, top_codec_stress_peak_short
+     - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI
+
+Unit testbenches
+----------------
+
+The ingress and time base have no testbench of their own. The top-level tests
+reach both of their cover points (cp_tap_five in top_bursts, top_same_phase
+and top_overload, cp_skid_drop in top_overload), the minimum and maximum
+builds run them in top_min_* and top_max_*, and the random run of the ingress
+proof harness (``tb_fv_ingress``) checks the in-step release of the skid
+buffers across two subchannels under overload.
+
+The trace buffer (``tb_buffer``) and register block (``tb_regs``) testbenches
+still take their expected values from models that were written together with
+those units' RTL. Both stay, because each catches what no top-level test has
+been shown to catch. The buffer tests are the only runs with the SRAM macro
+models and the named tests of six mutants of the packer and the trace ring.
+The top-level tests reach the buffer's cover points too (cp_freeze_clamped in
+top_axi_clamped, counted in the simulator), but those mutants have not been
+run against them. ``tb_regs`` alone kills mutant m027 (the drop counters' word
+index), which top_overload and top_max_overload let pass, and it compares
+``sw/pd_regs.h`` with the register map.
+
+Long runs
+---------
+
+The lists of ``dv/tests/long/`` hold the runs that take too long for CI. Each
+runs with ``make test TEST_LISTS=dv/tests/long/NAME.list``, and the stress and
+soak runs need ``TEST_TIMEOUT=7200``. CI runs a shorter form of the same test
+task where one exists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - List
+     - Long runs
+     - Short form in CI
+   * - top_buffer.list
+     - top_ring_wrap, top_stop_full, top_trigger and their codec forms, on the
+       256 KiB buffer
+     - top_min_ring_wrap, top_min_stop_full and top_min_trigger on the minimum
+       build, top_buf64_codec_* on the default build with a 64 KiB buffer
+       (``tb_top_buf64``), all in the simulator
+   * - top_stress.list
+     - top_stress_legal, top_stress_peak and their codec forms, 1,000,000
+       commands each
+     - top_stress_*_short and top_codec_stress_*_short, 20,000 commands of legal
+       traffic and 100,000 at the peak load, in Verilator
+   * - checker_soak.list
+     - checker_soak_long, 1,000,000 commands
+     - checker_soak and checker_soak_slack, 20,000 commands each
+   * - checker_horizon.list
+     - checker_horizon, about 2,098,200 clocks to the 2^24 - 1 CK reference
+       horizon
+     - none, since no shorter run reaches the horizon
 
 Whether a test passes at a given revision is what ``make test`` prints. Tests
 that fail and are kept in the suite are listed in ``dv/tests/known_issues.list``.
@@ -450,11 +548,11 @@ Rules, of the specification): legality 0 to 6, refresh 7 to 14, bank 15 to
    * - cp_tap_five
      - pd_ingress_skid
      - five or more commands of one subchannel in one clock
-     - top_bursts, ingress_default_1
+     - top_bursts, top_same_phase, top_overload
    * - cp_skid_drop
      - pd_ingress_skid
      - a command dropped at a full skid buffer
-     - top_overload, ingress_default_1
+     - top_overload
    * - cp_same_bank_lanes
      - pd_checker
      - two lanes of one clock carry ACT, RD, WR or PREpb to the same bank, checker enabled
@@ -502,7 +600,7 @@ Rules, of the specification): legality 0 to 6, refresh 7 to 14, bank 15 to
    * - cp_freeze_clamped
      - pd_trace_ring
      - trigger mode freezes with the pre-trigger depth clamped to the oldest block
-     - buffer_trigger_1
+     - buffer_trigger_1, top_axi_clamped
    * - cp_trig_last_slot
      - pd_trigger
      - a sequencer trigger record at phase 7 (a command of the last CK or the clock slot)
@@ -514,15 +612,15 @@ Rules, of the specification): legality 0 to 6, refresh 7 to 14, bank 15 to
    * - cp_trig_timeout_branch
      - pd_trig_seq
      - a branch taken in the step in which the timeout would expire
-     - top_trig_random_1
+     - top_trig_random_1, top_trig_timeout_branch
    * - cp_viol_late
      - pd_trig_seq
      - a violation event that the checker passed to a later clock
-     - none (coverage:viol_late)
+     - top_trig_viol_late
    * - cp_soft_seq_trigger
      - pd_side_queue
      - a software trigger and a sequencer trigger record reach the side queue in one clock
-     - merger_sources
+     - merger_sources, top_trig_soft_seq
    * - cp_topk_replace_min
      - pd_topk
      - a full store takes a new smallest pair at its front
@@ -588,6 +686,7 @@ and does not fail it. The target also fails when a Verilator run of the last
 because a run that ends in a fatal error writes none.
 
 Only code that a Verilator build elaborates has points. Generate branches that
-only the builds of ``SIM_ONLY_TOPS`` elaborate (the minimum, maximum, 64-bit
-and one-unit-left-out tops) are neither counted nor missed, because the
-simulator counts no coverage.
+only the builds of ``SIM_ONLY_TOPS`` elaborate (the minimum, maximum, 64-bit,
+64 KiB buffer and one-unit-left-out tops) are neither counted nor missed,
+because the simulator counts no coverage. The runs of those tops, the short
+forms of the full-buffer runs among them, add no counts.

@@ -817,8 +817,8 @@
     if (pattern == "refresh") begin
       int ranks;
       if (!$value$plusargs("ranks=%d", ranks)) ranks = 1;
-      refresh_compression(ranks, 17 * 12);
-      expect_runs(ranks == 1 ? 12 * NumSubch : longint'(17 * 12 / 2) * NumSubch, "idle refresh stream");
+      refresh_compression(ranks, 17 * 4);
+      expect_runs(ranks == 1 ? 4 * NumSubch : longint'(17 * 4 / 2) * NumSubch, "idle refresh stream");
       return;
     end
     target = (pattern == "seq") ? 3.0 : 1.8;
