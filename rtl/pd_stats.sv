@@ -115,7 +115,7 @@ module pd_stats #(
   pd_subch_t                                       walk_subch;
 
   assign walk_entry = walk_q[EntryWidth-1:0];
-  assign walk_subch = pd_subch_t'(walk_q >> EntryWidth);
+  assign walk_subch = pd_subch_t'({pd_subch_t'(0), walk_q} >> EntryWidth);
 
   for (genvar subch = 0; subch < NumSubch; subch++) begin : g_hotrow
     pd_hotrow u_hotrow (
