@@ -32,6 +32,10 @@ foreach word $::env(SYNTH_SOURCES) {
     lappend files $word
   }
 }
+# modules that keep their place and ports in the netlist
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -in_place {*}$::env(SYNTH_KEEP)
+}
 read_rtl -top $top {*}$options {*}$files
 
 set_reset_inputs rst_ni
