@@ -21,6 +21,15 @@ BUILDS          += min_axi
 min_axi.top     := pd_top_min_axi
 min_axi.wrapper := syn/pd_top_min_axi.sv
 
+# minimum sizes with every unit built in, the whole top that is laid out and
+# run as a netlist
+BUILDS          += reduced
+reduced.top     := pd_top_reduced
+reduced.wrapper := syn/pd_top_reduced.sv
+# The packer stays a module of its own in the netlist, so that the netlist
+# test can watch its lines as the testbench does in the RTL.
+reduced.keep    := pd_packer
+
 # default build with one unit left out
 OMITTED_UNITS := codec checker stats axi
 BUILDS        += $(OMITTED_UNITS:%=no_%)
@@ -65,7 +74,7 @@ help:
 	@echo "make lint         Verilator and slang on every shipped build"
 	@echo "make elab         synthesis front end: latches, loops, drivers and memories"
 	@echo "make test         every test of dv/tests/*.list in the simulator and in Verilator"
-	@echo "make synth        default build at the ASAP7 slow corner into $(SYNTH_DIR)"
+	@echo "make synth        default build (or SYNTH_BUILD) at the ASAP7 slow corner into $(SYNTH_DIR)"
 	@echo "make topk-inexact busy and missed pairs of the top-k unit on its worst-case stream"
 	@echo "make synth-unit   one unit alone (UNIT_TOP, default pd_topk_k64, through its wrapper in syn/ if there is one)"
 	@echo "make trig-latency trigger-out latency of a command, a violation and trig_i"
@@ -75,7 +84,7 @@ help:
 	@echo "make mutants      mutants of the units in MUTANT_UNITS against their own tests"
 	@echo "make latency      violation-record latency at the top level against its 16-clock target"
 	@echo "make pnr          layout and equivalence of the units in UNITS, one after another, into $(BUILD)/pnr"
-	@echo "make pnr-xcheck   tb_fifo on synthesized FIFO netlists, every register starting unknown"
+	@echo "make pnr-xcheck   a random top-level test on the reduced build's netlist, every register starting unknown"
 
 # inputs
 check-rtl-list:
@@ -121,21 +130,27 @@ elab-%: check-rtl-list $(MACRO_PORTS)
 	( $(call elab_memory_command,$($*.top),-f $(RTL_FLIST) $($*.wrapper),$(RAM_WRAPPER),$(FLOW_DIR)/$*) ) || status=1; \
 	exit $$status
 
-# synthesis
+# synthesis of a shipped build, the default one unless SYNTH_BUILD names another
+SYNTH_BUILD ?= default
+synth_build_dir = $(if $(filter default,$(SYNTH_BUILD)),$(SYNTH_DIR),$(BUILD)/synth-$(SYNTH_BUILD))
+
 synth: check-rtl-list check-flow-home
-	@mkdir -p $(SYNTH_DIR)
-	@awk -f dv/flist.awk $(RTL_FLIST) > $(SYNTH_DIR)/sources.f
-	@echo "synth: default build (pd_top), macros: $(or $(SRAM_MACROS),none)"
-	@SYNTH_TOP=pd_top \
-	SYNTH_OUT=$(SYNTH_DIR) \
-	SYNTH_SOURCES="$$(cat $(SYNTH_DIR)/sources.f)" \
+	@test -n "$($(SYNTH_BUILD).top)" || { echo "synth: no build named $(SYNTH_BUILD) in BUILDS" >&2; exit 1; }
+	@mkdir -p $(synth_build_dir)
+	@{ awk -f dv/flist.awk $(RTL_FLIST); for file in $($(SYNTH_BUILD).wrapper); do echo $$file; done; } \
+	  > $(synth_build_dir)/sources.f
+	@echo "synth: $(SYNTH_BUILD) build ($($(SYNTH_BUILD).top)), macros: $(or $(SRAM_MACROS),none)"
+	@SYNTH_TOP=$($(SYNTH_BUILD).top) \
+	SYNTH_OUT=$(synth_build_dir) \
+	SYNTH_SOURCES="$$(cat $(synth_build_dir)/sources.f)" \
 	SYNTH_SDC=$(SDC_FILE) \
 	SYNTH_LIBS="$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)" \
 	SYNTH_LEFS="$(TECH_LEF) $(SC_LEF) $(ADDITIONAL_LEFS)" \
 	SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
+	SYNTH_KEEP="$($(SYNTH_BUILD).keep)" \
 	SYNTH_THREADS=$(SYNTH_THREADS) \
 	TMPDIR=/tmp \
-	$(synth_command) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	$(synth_command) 2>&1 | tee $(synth_build_dir)/synth.log
 
 # one unit alone, through a wrapper in syn/ where one fixes its parameters
 UNIT_TOP ?= pd_topk_k64

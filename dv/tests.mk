@@ -11,7 +11,7 @@ TEST_TOOLS    ?= verilator sim
 # Verilator models compiles the whole top-level testbench again, which takes
 # about half an hour, so they are left out of the default run; set
 # SIM_ONLY_TOPS empty to run them in Verilator too.
-SIM_ONLY_TOPS ?= tb_top_min tb_top_max tb_top_ts64 tb_top_axi128 \
+SIM_ONLY_TOPS ?= tb_top_min tb_top_max tb_top_ts64 tb_top_axi128 tb_top_reduced \
   tb_top_no_codec tb_top_no_checker tb_top_no_stats tb_top_no_axi tb_checker_max
 test_tools = $(if $(filter $($(1).top),$(SIM_ONLY_TOPS)),$(filter sim,$(TEST_TOOLS)),$(TEST_TOOLS))
 

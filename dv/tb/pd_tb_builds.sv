@@ -90,3 +90,20 @@ module tb_top_no_axi;
     .Cfg(build_cfg())
   ) tb ();
 endmodule
+
+// minimum sizes with every unit built in, the build whose netlist is run
+module tb_top_reduced;
+  function automatic pd_pkg::pd_cfg_t reduced_cfg();
+    pd_pkg::pd_cfg_t cfg;
+    cfg = pd_pkg::PdMinCfg;
+    cfg.HasCodec = 1'b1;
+    cfg.HasChecker = 1'b1;
+    cfg.HasStats = 1'b1;
+    cfg.HasAxiDrain = 1'b1;
+    return cfg;
+  endfunction
+
+  tb_top #(
+    .Cfg(reduced_cfg())
+  ) tb ();
+endmodule
