@@ -16,11 +16,25 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
+# A unit whose ports need more edge than the utilization floorplan gives
+# has a square die of its own, in um. The register block's 7,014 ports need
+# a perimeter of about 673 um, where 40 percent utilization gives 327 um.
+PNR_DIE_AREA_pd_regs  = 0 0 200 200
+PNR_CORE_AREA_pd_regs = 2 2 198 198
+
+ifneq ($(PNR_DIE_AREA_$(PNR_UNIT)),)
+export DIE_AREA  = $(PNR_DIE_AREA_$(PNR_UNIT))
+export CORE_AREA = $(PNR_CORE_AREA_$(PNR_UNIT))
+else
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
-export PLACE_DENSITY    ?= 0.60
+endif
+export PLACE_DENSITY ?= 0.60
 
-# macros, for a unit that holds the RAM wrapper
+# SRAM macros of the RAM wrapper, read by every unit and placed where the
+# netlist has them
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
