@@ -50,8 +50,8 @@ pnr-synth:
 	SYNTH_STAGES=$(UNIT_DIR)/synth/stages \
 	SYNTH_SOURCES="$$(cat $(UNIT_DIR)/sources.f)" \
 	SYNTH_SDC=$(PNR_SDC) \
-	SYNTH_LIBS="$(WC_NLDM_LIB_FILES)" \
-	SYNTH_LEFS="$(TECH_LEF) $(SC_LEF)" \
+	SYNTH_LIBS="$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)" \
+	SYNTH_LEFS="$(TECH_LEF) $(SC_LEF) $(ADDITIONAL_LEFS)" \
 	SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
 	SYNTH_THREADS=$(PNR_CORES) \
 	TMPDIR=/tmp \
@@ -78,11 +78,11 @@ PNR_RESULTS = $(UNIT_DIR)/flow/results/asap7/$(PNR_UNIT)/base
 BC_NLDM_LIB_FILES = $(subst _SS_,_FF_,$(WC_NLDM_LIB_FILES))
 
 pnr-report:
-	@PNR_RESULTS=$(PNR_RESULTS) PNR_SDC=$(PNR_SDC) PNR_CORNER=WC PNR_LIBS="$(WC_NLDM_LIB_FILES)" \
+	@PNR_RESULTS=$(PNR_RESULTS) PNR_SDC=$(PNR_SDC) PNR_CORNER=WC PNR_LIBS="$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)" \
 	PNR_LAYOUT_CHECKS=1 PNR_DRC_REPORT=$(UNIT_DIR)/drc.rpt \
 	  $(ROUTER_TOOL) -exit tools/pnr_report.tcl > $(UNIT_DIR)/report_wc.log 2>&1 || \
 	  { tail -n 20 $(UNIT_DIR)/report_wc.log >&2; echo "pnr: $(PNR_UNIT) report failed" >&2; exit 1; }
-	@PNR_RESULTS=$(PNR_RESULTS) PNR_SDC=$(PNR_SDC) PNR_CORNER=BC PNR_LIBS="$(BC_NLDM_LIB_FILES)" \
+	@PNR_RESULTS=$(PNR_RESULTS) PNR_SDC=$(PNR_SDC) PNR_CORNER=BC PNR_LIBS="$(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)" \
 	  $(ROUTER_TOOL) -exit tools/pnr_report.tcl > $(UNIT_DIR)/report_bc.log 2>&1 || \
 	  { tail -n 20 $(UNIT_DIR)/report_bc.log >&2; echo "pnr: $(PNR_UNIT) report failed" >&2; exit 1; }
 	@grep -h '^figure ' $(UNIT_DIR)/report_wc.log $(UNIT_DIR)/report_bc.log | cut -d' ' -f2- > $(UNIT_DIR)/figures.txt
@@ -101,13 +101,13 @@ comma := ,
 pnr-equiv:
 	@rm -rf $(UNIT_DIR)/equiv
 	@mkdir -p $(UNIT_DIR)/equiv/in
-	@$(SYNTH_TOOL) ref --top $(PNR_UNIT) $(addprefix --lib ,$(WC_NLDM_LIB_FILES)) \
+	@$(SYNTH_TOOL) ref --top $(PNR_UNIT) $(addprefix --lib ,$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)) \
 	  -o $(UNIT_DIR)/equiv/in/ref.v --findings $(UNIT_DIR)/equiv/in/ref.found \
 	  $$(cat $(UNIT_DIR)/sources.f) > $(UNIT_DIR)/equiv/ref.log 2>&1 || \
 	  { tail -n 20 $(UNIT_DIR)/equiv/ref.log >&2; echo "pnr: $(PNR_UNIT) reference failed" >&2; exit 1; }
 	@cp $(PNR_RESULTS)/6_final.v $(UNIT_DIR)/equiv/in/net.v
 	@cp -r $(UNIT_DIR)/synth/stages $(UNIT_DIR)/equiv/in/stages
-	@sed -e 's|@TOP@|$(PNR_UNIT)|' -e "s|@LIBS@|$(call pnr_quoted,$(abspath $(WC_NLDM_LIB_FILES)))|" \
+	@sed -e 's|@TOP@|$(PNR_UNIT)|' -e "s|@LIBS@|$(call pnr_quoted,$(abspath $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)))|" \
 	  -e 's|@BUDGET@|$(PNR_EQUIV_BUDGET)|' tools/pnr_equiv.yaml > $(UNIT_DIR)/equiv/job.yaml
 	@cd $$(realpath $(UNIT_DIR)/equiv) || exit 1; \
 	  status=0; \
@@ -118,44 +118,66 @@ pnr-equiv:
 	  tail -n 1 ../result.txt; \
 	  exit $$status
 
-# tb_fifo on the synthesized netlists of its three FIFOs, every register of
-# the cell models starting at x
-PNR_XCHECK_DIR    := $(PNR_DIR)/xcheck
-PNR_XCHECK_DEPTHS := 1 3 4
-PNR_CELL_MODELS    = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
+# The equivalence check must find a changed netlist different. A copy of
+# the routed netlist of PNR_UNIT gets one cell of another type (instance
+# PNR_CHANGE_CELL, which must have the pins of the new type PNR_CHANGE_TO),
+# and the job of pnr-equiv runs on it. Only exit 1, a difference, passes.
+PNR_CHANGE_BUDGET ?= 1800
+PNR_CHANGE_DIR     = $(UNIT_DIR)/change-$(PNR_CHANGE_CELL)
+
+pnr-equiv-change:
+	@test -n "$(PNR_UNIT)" -a -n "$(PNR_CHANGE_CELL)" -a -n "$(PNR_CHANGE_TO)" || \
+	  { echo "pnr-equiv-change: set PNR_UNIT, PNR_CHANGE_CELL and PNR_CHANGE_TO" >&2; exit 1; }
+	@test -f $(UNIT_DIR)/equiv/job.yaml || { echo "pnr-equiv-change: run make pnr UNITS=$(PNR_UNIT) first" >&2; exit 1; }
+	@rm -rf $(PNR_CHANGE_DIR)
+	@mkdir -p $(PNR_CHANGE_DIR)/in
+	@cp -r $(UNIT_DIR)/equiv/in/ref.v $(UNIT_DIR)/equiv/in/ref.v.boxes $(UNIT_DIR)/equiv/in/stages $(PNR_CHANGE_DIR)/in/
+	@awk -v cell='$(PNR_CHANGE_CELL)' -v to='$(PNR_CHANGE_TO)' \
+	  '$$2 == cell && $$3 ~ /^\(/ { from = $$1; $$1 = "  " to; changed++ } { print } \
+	   END { if (changed != 1) { print "pnr-equiv-change: " changed + 0 " instances named " cell > "/dev/stderr"; exit 1 } \
+	         print "changed " cell " from " from " to " to > "/dev/stderr" }' \
+	  $(UNIT_DIR)/equiv/in/net.v > $(PNR_CHANGE_DIR)/in/net.v
+	@sed -e 's|^budget_wall_s: .*|budget_wall_s: $(PNR_CHANGE_BUDGET)|' $(UNIT_DIR)/equiv/job.yaml > $(PNR_CHANGE_DIR)/job.yaml
+	@cd $$(realpath $(PNR_CHANGE_DIR)) || exit 1; \
+	  status=0; start=$$(date +%s); \
+	  $(EQUIV_TOOL) --config job.yaml > run.log 2>&1 || status=$$?; \
+	  verdict=$$(grep -o 'Verdict: .*' run.log | tail -n 1 || true); \
+	  echo "$(PNR_UNIT) $(PNR_CHANGE_CELL) as $(PNR_CHANGE_TO): exit $$status in $$(( $$(date +%s) - start )) s, $${verdict:-no verdict line}" | cut -c 1-240; \
+	  test $$status -eq 1
+
+# One top-level test on the synthesized netlist of the reduced build (make
+# synth SYNTH_BUILD=reduced), with the ASAP7 cell models of the flow's
+# platform, so that every register starts at x. pd_top is replaced by
+# dv/tb/pd_top_netlist.sv, which watches the lines of the kept packer and
+# checks the control outputs from the first clock edge in reset on.
+PNR_XCHECK_DIR     := $(PNR_DIR)/xcheck
+PNR_XCHECK_NETLIST  = $(BUILD)/synth-reduced/pd_top_reduced.v
+PNR_XCHECK_TEST    ?= +test=top_random +codec
+PNR_XCHECK_SEED    ?= 1
+PNR_CELL_MODELS     = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
-PNR_XCHECK_SEED   ?= 1
 
 pnr-xcheck: check-flow-home
+	@test -f $(PNR_XCHECK_NETLIST) || \
+	  { echo "pnr-xcheck: $(PNR_XCHECK_NETLIST) not found, make synth SYNTH_BUILD=reduced writes it" >&2; exit 1; }
 	@mkdir -p $(PNR_XCHECK_DIR)
-	@awk -f dv/flist.awk $(RTL_FLIST) > $(PNR_XCHECK_DIR)/sources.f
-	@for depth in $(PNR_XCHECK_DEPTHS); do \
-	  top=pd_fifo_d$$depth; mkdir -p $(PNR_XCHECK_DIR)/$$top; \
-	  SYNTH_TOP=$$top \
-	  SYNTH_OUT=$(PNR_XCHECK_DIR)/$$top \
-	  SYNTH_SOURCES="$$(cat $(PNR_XCHECK_DIR)/sources.f) syn/$$top.sv" \
-	  SYNTH_SDC=$(PNR_SDC) \
-	  SYNTH_LIBS="$(WC_NLDM_LIB_FILES)" \
-	  SYNTH_LEFS="$(TECH_LEF) $(SC_LEF)" \
-	  SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
-	  SYNTH_THREADS=1 \
-	  TMPDIR=/tmp \
-	  $(synth_command) > $(PNR_XCHECK_DIR)/$$top/synth.log 2>&1 || \
-	    { tail -n 20 $(PNR_XCHECK_DIR)/$$top/synth.log >&2; echo "pnr-xcheck: $$top synthesis failed" >&2; exit 1; }; \
-	  echo "pnr-xcheck: $$top $$(grep -E '^(cells|registers) ' $(PNR_XCHECK_DIR)/$$top/results.txt | tr '\n' ' ')"; \
-	done
-	@{ printf '%s\n' $(PNR_CELL_MODELS); \
-	  for depth in $(PNR_XCHECK_DEPTHS); do echo $(PNR_XCHECK_DIR)/pd_fifo_d$$depth/pd_fifo_d$$depth.v; done; \
-	  echo dv/tb/pd_fifo_netlist.sv; echo dv/tb/tb_fifo.sv; } > $(PNR_XCHECK_DIR)/netlist.f
+	@packer=$$(awk '$$1 ~ /^pd_packer/ && $$2 != "(" { print $$2; exit }' $(PNR_XCHECK_NETLIST)); \
+	test -n "$$packer" || { echo "pnr-xcheck: no kept pd_packer instance in the netlist" >&2; exit 1; }; \
+	{ printf '%s\n' $(PNR_CELL_MODELS) $(PNR_XCHECK_NETLIST); \
+	  echo "+define+PD_NETLIST_PACKER=$$packer"; \
+	  awk -f dv/flist.awk dv/tb/tb_top_netlist.f; } > $(PNR_XCHECK_DIR)/netlist.f; \
+	awk -v mode=c -f dv/flist.awk dv/tb/tb_top_netlist.f > $(PNR_XCHECK_DIR)/sources.c
+	@echo "pnr-xcheck: tb_top_reduced $(PNR_XCHECK_TEST) on $(PNR_XCHECK_NETLIST)"
 	@status=0; \
-	$(SIM_TOOL) sim --threads 1 -nospecify -f $(PNR_XCHECK_DIR)/netlist.f --top tb_fifo \
-	  --seed $(PNR_XCHECK_SEED) > $(PNR_XCHECK_DIR)/sim.log 2>&1 || status=$$?; \
+	$(SIM_TOOL) sim --threads 1 -nospecify -f $(PNR_XCHECK_DIR)/netlist.f $$(cat $(PNR_XCHECK_DIR)/sources.c) \
+	  --top tb_top_reduced --seed $(PNR_XCHECK_SEED) $(PNR_XCHECK_TEST) > $(PNR_XCHECK_DIR)/sim.log 2>&1 || status=$$?; \
 	if [ $$status -ne 0 ] || grep -qE '$(SIM_ERROR_LINES)' $(PNR_XCHECK_DIR)/sim.log || \
-	  ! grep -q '^tb_fifo: PASS' $(PNR_XCHECK_DIR)/sim.log; then \
+	  ! grep -q '^TEST PASSED' $(PNR_XCHECK_DIR)/sim.log || ! grep -q '^netlist: control outputs checked' $(PNR_XCHECK_DIR)/sim.log; then \
 	  grep -E '$(SIM_ERROR_LINES)' $(PNR_XCHECK_DIR)/sim.log | head -n 10 >&2 || true; \
-	  echo "pnr-xcheck: FAIL tb_fifo on the netlists (see $(PNR_XCHECK_DIR)/sim.log)"; exit 1; \
+	  tail -n 5 $(PNR_XCHECK_DIR)/sim.log >&2; \
+	  echo "pnr-xcheck: FAIL (exit $$status, see $(PNR_XCHECK_DIR)/sim.log)"; exit 1; \
 	fi; \
-	grep '^tb_fifo:' $(PNR_XCHECK_DIR)/sim.log; \
-	echo "pnr-xcheck: PASS tb_fifo on the netlists"
+	grep -E '^(netlist:|traffic:|TEST PASSED)' $(PNR_XCHECK_DIR)/sim.log; \
+	echo "pnr-xcheck: PASS"
 
-.PHONY: pnr-xcheck pnr pnr-unit pnr-synth pnr-flow pnr-report pnr-equiv
+.PHONY: pnr-xcheck pnr-equiv-change pnr pnr-unit pnr-synth pnr-flow pnr-report pnr-equiv
