@@ -163,8 +163,8 @@ pnr-xcheck: check-flow-home
 	@mkdir -p $(PNR_XCHECK_DIR)
 	@packer=$$(awk '$$1 ~ /^pd_packer/ && $$2 != "(" { print $$2; exit }' $(PNR_XCHECK_NETLIST)); \
 	test -n "$$packer" || { echo "pnr-xcheck: no kept pd_packer instance in the netlist" >&2; exit 1; }; \
-	{ printf '%s\n' $(PNR_CELL_MODELS) $(PNR_XCHECK_NETLIST); \
-	  echo "+define+PD_NETLIST_PACKER=$$packer"; \
+	printf '`define PD_NETLIST_PACKER %s \n' "$$packer" > $(PNR_XCHECK_DIR)/packer.svh; \
+	{ printf '%s\n' $(PNR_CELL_MODELS) $(PNR_XCHECK_NETLIST) $(PNR_XCHECK_DIR)/packer.svh; \
 	  awk -f dv/flist.awk dv/tb/tb_top_netlist.f; } > $(PNR_XCHECK_DIR)/netlist.f; \
 	awk -v mode=c -f dv/flist.awk dv/tb/tb_top_netlist.f > $(PNR_XCHECK_DIR)/sources.c
 	@echo "pnr-xcheck: tb_top_reduced $(PNR_XCHECK_TEST) on $(PNR_XCHECK_NETLIST)"
