@@ -44,11 +44,13 @@ module pd_top #(
   );
 
   // packer lines for the monitor
+  // The space after the macro ends the instance name, which the netlist
+  // writes as an escaped identifier.
   pd_line_t [LinesPerClock-1:0] packer_lines;
   pd_line_t                     packer_open_line;
 
-  assign packer_lines     = u_netlist.`PD_NETLIST_PACKER.lines_o;
-  assign packer_open_line = u_netlist.`PD_NETLIST_PACKER.open_line_o;
+  assign packer_lines     = u_netlist.`PD_NETLIST_PACKER .lines_o;
+  assign packer_open_line = u_netlist.`PD_NETLIST_PACKER .open_line_o;
 
   // control outputs known from the first clock edge in reset on
   logic reset_seen;
