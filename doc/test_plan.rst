@@ -310,6 +310,12 @@ The test names are those of the list files.
    * - 1,000,000 commands at minimum spacing and the sustained five-command peak with the codec on, no lost record
      - top_codec_stress_legal, top_codec_stress_peak
      - dv/tests/long, not run in CI
+   * - Reduced build (minimum sizes with the codec, checker, statistics and AXI drain) in RTL, random traffic with the codec on decoded from the monitor and from the buffer, and the register map
+     - top_reduced_random, top_reduced_registers
+     - CI, simulator alone
+   * - The same random test on the synthesized netlist of the reduced build, every register starting at x, with the control outputs checked at every clock edge from the first one in reset on
+     - top_random +codec on tb_top_reduced, ``make pnr-xcheck`` after ``make synth SYNTH_BUILD=reduced``
+     - passes, not run in CI
 
 Whether a test passes at a given revision is what ``make test`` prints. Tests
 that fail and are kept in the suite are listed in ``dv/tests/known_issues.list``.
