@@ -356,6 +356,12 @@ The test names are those of the list files.
    * - 1,000,000 commands at minimum spacing and the sustained five-command peak with the codec on, no lost record
      - top_codec_stress_legal, top_codec_stress_peak; top_codec_stress_legal_short, top_codec_stress_peak_short
      - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI
+   * - Reduced build (minimum sizes with the codec, checker, statistics and AXI drain) in RTL, random traffic with the codec on decoded from the monitor and from the buffer, and the register map
+     - top_reduced_random, top_reduced_registers
+     - CI, simulator alone
+   * - The same random test on the synthesized netlist of the reduced build, every register starting at x, with the control outputs checked at every clock edge from the first one in reset on
+     - top_random +codec on tb_top_reduced, ``make pnr-xcheck`` after ``make synth SYNTH_BUILD=reduced``
+     - passes, not run in CI
 
 Unit testbenches
 ----------------

@@ -17,7 +17,7 @@ TEST_BOTH     ?=
 # models compiles the whole top-level testbench again, which takes about
 # half an hour, and the maximum checker build's model took over 20 minutes
 # to verilate with line coverage. make test-both builds them too.
-SIM_ONLY_TOPS ?= tb_top_min tb_top_max tb_top_ts64 tb_top_axi128 tb_top_buf64 \
+SIM_ONLY_TOPS ?= tb_top_min tb_top_max tb_top_ts64 tb_top_axi128 tb_top_buf64 tb_top_reduced \
   tb_top_no_codec tb_top_no_checker tb_top_no_stats tb_top_no_axi tb_checker_max tb_trigger
 test_tools = $($(1).tools)
 

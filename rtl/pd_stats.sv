@@ -122,7 +122,7 @@ module pd_stats #(
   pd_subch_t                                       walk_subch;
 
   assign walk_entry = walk_q[EntryWidth-1:0];
-  assign walk_subch = pd_subch_t'(walk_q >> EntryWidth);
+  assign walk_subch = pd_subch_t'({pd_subch_t'(0), walk_q} >> EntryWidth);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
