@@ -1385,7 +1385,7 @@ start or stop.
 action is taken, so fires in consecutive steps hold it high for consecutive
 clocks. With the skid buffers empty, when the command at which a branch fires
 is sampled at the edge that ends clock ``c``, ``trig_o`` rises at the edge
-that ends clock ``c + 7`` and falls one clock later. The same holds for a
+that ends clock ``c + 10`` and falls one clock later. The same holds for a
 condition on a violation event (the event belongs to that command), and for a
 clock condition on ``trig_i`` sampled at the edge that ends clock ``c``. The
 requirement is at most 10 clocks.
@@ -1412,11 +1412,11 @@ the step, after its clock slot.
 
 The counter factor of a condition holds when the counter's value is at or
 above its ``COUNTER_THRESHOLD``. On the records and clock slot of step ``n``
-it uses the counter's value after step ``n - 3``, that is, the counts and
-actions of the three steps before it are not yet seen. Arming sets every
-counter to zero and stops it before the first armed step, so the counter
-factor of the first three armed steps still sees the values from before
-arming.
+it uses the counter's value after step ``n - 7``, that is, the counts and
+actions of the seven steps before it are not yet seen. Arming sets every
+counter to zero and stops it before the first armed step, and the counter
+factor of the first seven armed steps sees the value zero, not the values
+from before arming.
 
 Arming and programming
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -1484,11 +1484,11 @@ ACTION     3:0 target state, 4 fire, 5 record, 11:8 start counters, 15:12 stop
 
 The results of a step reach the registers with the sequencer's latency. For
 step ``n``, ``SEQ_STATUS`` holds the state after the step from clock
-``n + 6``, ``COUNTER0..3`` hold its counts from clock ``n + 7``, and
-``SEQ_FIRES`` and ``SEQ_RECORDS_LOST`` include it from clock ``n + 8``. A read
-while armed can therefore miss the last steps. A read whose first access clock
-is eight or more clocks after the clock of a disarming write shows every step
-that was taken.
+``n + 9``, ``COUNTER0..3`` hold its counts from clock ``n + 12``, and
+``SEQ_FIRES`` and ``SEQ_RECORDS_LOST`` include it from clock ``n + 13``. A
+read while armed can therefore miss the last steps. A read whose first access
+clock is thirteen or more clocks after the clock of a disarming write shows
+every step that was taken.
 
 Meeting cases
 ^^^^^^^^^^^^^
