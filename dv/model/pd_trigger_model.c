@@ -4,7 +4,7 @@
 #include <string.h>
 
 #define WINDOW_WORDS 1024
-#define HISTORY      3
+#define HISTORY      7
 #define SLOT_WHERE   0x80
 
 enum {
@@ -173,6 +173,7 @@ static void arm(pd_trig_t *trig)
   trig->steps_in_state = 0;
   trig->running = 0;
   memset(trig->counter, 0, sizeof(trig->counter));
+  memset(trig->history, 0, sizeof(trig->history));
 }
 
 int pd_trig_write(pd_trig_t *trig, uint32_t offset, uint32_t value)
@@ -528,7 +529,7 @@ void pd_trig_step_end(pd_trig_t *trig)
     }
   }
 
-  /* the counter factor of step n sees the values after step n - 3 */
+  /* the counter factor of step n sees the values after step n - 7 */
   memmove(trig->history[1], trig->history[0], sizeof(trig->history[0]) * (HISTORY - 1));
   memcpy(trig->history[0], trig->counter, sizeof(trig->counter));
 }
