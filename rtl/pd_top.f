@@ -47,6 +47,9 @@ rtl/pd_counters.sv
 rtl/pd_regs.sv
 rtl/pd_trig_regs.sv
 rtl/pd_trig_compare.sv
+rtl/pd_trig_table.sv
+rtl/pd_trig_loop.sv
+rtl/pd_trig_path.sv
 rtl/pd_trig_seq.sv
 rtl/pd_trigger.sv
 rtl/pd_top.sv

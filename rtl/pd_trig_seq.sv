@@ -45,11 +45,15 @@ module pd_trig_seq #(
   localparam int unsigned NumCmp = Cfg.TrigComparators;
   localparam int unsigned PosWidth = $clog2(NumPos + 1);
   localparam int unsigned ThrWidth = OccWidth + 1;
+  localparam int unsigned ResultWidth = 4 * PosWidth + StateWidth + 2;
+  localparam int unsigned ExitWidth = PosWidth + 2;
   localparam int unsigned TrigBytes = 16;
   localparam int unsigned NumEvents = NumLanes + 1;
   // An event and a lane of its subchannel that meet here lie far less than
   // 2^16 CK apart, so the low bits of internal time tell them apart.
   localparam int unsigned MatchWidth = 16;
+  // steps between the condition stage and the step's trigger record
+  localparam int unsigned Depth = 7;
 
   typedef logic [PosWidth-1:0] pos_count_t;
   typedef logic [ThrWidth-1:0] thr_t;
@@ -70,9 +74,12 @@ module pd_trig_seq #(
     return (count == '0) ? thr_t'(1) : thr_t'(count);
   endfunction
 
+  function automatic pos_count_t needed_of(thr_t count);
+    return (count > thr_t'(NumPos)) ? pos_count_t'(NumPos) : pos_count_t'(count);
+  endfunction
+
   // stage d: conditions of every state on every record and the clock slot
   logic       [     NumRec-1:0][  NumViolSel-1:0]                  viol_hit;
-  logic       [NumCounters-1:0]                                    counter_ge;
   logic       [     NumPos-1:0][   MaxStates-1:0][NumBranches-1:0] cond;
   pos_count_t [     NumPos-1:0][   MaxStates-1:0][NumBranches-1:0] prefix;
   logic       [     NumRec-1:0][ NumCounters-1:0]                  counter_hit;
@@ -116,12 +123,10 @@ module pd_trig_seq #(
             hit_of(MaxComparators'(pos_hits_i[pos]), common_i.counter[counter].cmp);
       end
     end
-    for (int counter = 0; counter < NumCounters; counter++) begin
-      counter_ge[counter] = counter_q[counter] >= common_i.counter[counter].threshold;
-    end
   end
 
-  // states the build lacks hold no condition, so any state index reads zero
+  // The counter factor is left out here and applied to the table's first
+  // exits, a clock later. States the build lacks hold no condition.
   always_comb begin
     cond   = '0;
     prefix = '0;
@@ -131,7 +136,7 @@ module pd_trig_seq #(
         logic          step_part;
         pos_count_t    running;
         term = state_cfg_i[state].branch[branch].cond;
-        step_part = (!term.use_cnt || counter_ge[term.cnt_sel]) && (!term.use_ext || step_ext_i);
+        step_part = !term.use_ext || step_ext_i;
         for (int pos = 0; pos < NumRec; pos++) begin
           cond[pos][state][branch] = is_record_cond(term) && pos_valid_i[pos] && step_part &&
               (!term.use_cmp || |(pos_hits_i[pos] & state_cfg_i[state].branch[branch].select[
@@ -148,315 +153,281 @@ module pd_trig_seq #(
     end
   end
 
-  logic       [NumPos-1:0][  MaxStates-1:0][NumBranches-1:0] e_cond_q;
-  pos_count_t [NumPos-1:0][  MaxStates-1:0][NumBranches-1:0] e_prefix_q;
-  logic                                                      e_arm_q;
-  pd_itime_t  [NumRec-1:0]                                   e_itime_q;
-  pd_ts_t     [NumRec-1:0]                                   e_ts_q;
-  pd_subch_t  [NumRec-1:0]                                   e_subch_q;
-  logic       [NumRec-1:0][NumCounters-1:0]                  e_counter_hit_q;
-  pd_itime_t                                                 e_slot_itime_q;
-  pd_ts_t                                                    e_slot_ts_q;
-  pd_itime_t                                                 e_lower_q;
+  // the step's arming and records on their way to the trigger record
+  typedef struct packed {
+    pd_itime_t [NumRec-1:0]             itime;
+    pd_ts_t [NumRec-1:0]                ts;
+    pd_subch_t [NumRec-1:0]             subch;
+    logic [NumRec-1:0][NumCounters-1:0] counter_hit;
+    pd_itime_t                          slot_itime;
+    pd_ts_t                             slot_ts;
+    pd_itime_t                          bound;
+  } side_t;
+
+  logic  [Depth:1] arm_q;
+  logic  [Depth:1] first_q;
+  side_t           side_in;
+  side_t [Depth:1] side_q;
+
+  always_comb begin
+    side_in.itime       = pos_itime_i;
+    side_in.ts          = pos_ts_i;
+    side_in.subch       = pos_subch_i;
+    side_in.counter_hit = counter_hit;
+    side_in.slot_itime  = slot_itime_i;
+    side_in.slot_ts     = slot_ts_i;
+    side_in.bound       = (slot_itime_i < lower_i) ? slot_itime_i : lower_i;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      e_arm_q   <= 1'b0;
-      e_lower_q <= '0;
+      arm_q   <= '0;
+      first_q <= '0;
     end else begin
-      e_arm_q   <= step_arm_i;
-      e_lower_q <= lower_i;
+      arm_q   <= {arm_q[Depth-1:1], step_arm_i};
+      first_q <= {first_q[Depth-1:1], step_arm_i && !arm_q[1]};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    e_cond_q        <= cond;
-    e_prefix_q      <= prefix;
-    e_itime_q       <= pos_itime_i;
-    e_ts_q          <= pos_ts_i;
-    e_subch_q       <= pos_subch_i;
-    e_counter_hit_q <= counter_hit;
-    e_slot_itime_q  <= slot_itime_i;
-    e_slot_ts_q     <= slot_ts_i;
+    side_q <= {side_q[Depth-1:1], side_in};
   end
 
-  // stage e: the loop, one state selection per record and then the clock slot
+  logic       [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] cond_q;
+  pos_count_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] prefix_q;
+
+  always_ff @(posedge clk_i) begin
+    cond_q   <= cond;
+    prefix_q <= prefix;
+  end
+
   // per-state tables, registered because the settings hold while armed
-  localparam int unsigned NarrowWidth = PosWidth + 1;
   localparam int unsigned NumTakes = NumBranches + 1;
 
-  typedef logic [NarrowWidth-1:0] narrow_t;
-
-  pd_trig_state_t  [MaxStates-1:0][    NumTakes-1:0] next_q;
-  pd_trig_action_t [MaxStates-1:0][    NumTakes-1:0] action_q;
-  thr_t            [MaxStates-1:0][ NumBranches-1:0] occ_q;
-  logic            [MaxStates-1:0][TimeoutWidth-1:0] timeout_q;
+  pd_trig_state_t  [  MaxStates-1:0][    NumTakes-1:0]             next_q;
+  pd_trig_action_t [  MaxStates-1:0][    NumTakes-1:0]             action_q;
+  logic            [  MaxStates-1:0][    NumTakes-1:0]             fire_q;
+  logic            [  MaxStates-1:0][    NumTakes-1:0]             write_q;
+  thr_t            [  MaxStates-1:0][ NumBranches-1:0]             occ_q;
+  logic            [  MaxStates-1:0][ NumBranches-1:0][PosWidth:0] occ_table_q;
+  pos_count_t      [NumBranches-1:0]                               load_needed_q;
+  pos_count_t      [  MaxStates-1:0][ NumBranches-1:0]             timeout_needed_q;
+  logic            [  MaxStates-1:0][TimeoutWidth-1:0]             timeout_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_q    <= '0;
-      action_q  <= '0;
-      occ_q     <= '0;
-      timeout_q <= '0;
+      next_q           <= '0;
+      action_q         <= '0;
+      fire_q           <= '0;
+      write_q          <= '0;
+      occ_q            <= '0;
+      occ_table_q      <= '0;
+      load_needed_q    <= '0;
+      timeout_needed_q <= '0;
+      timeout_q        <= '0;
     end else begin
       for (int state = 0; state < NumStates; state++) begin
+        for (int take = 0; take < NumTakes; take++) begin
+          pd_trig_action_t action;
+          action = (take < NumBranches) ? state_cfg_i[state].branch[take%NumBranches].action :
+              state_cfg_i[state].timeout_action;
+          next_q[state][take]   <= entered(action.target);
+          action_q[state][take] <= action;
+          fire_q[state][take]   <= action.fire;
+          write_q[state][take]  <= action.fire || action.record;
+        end
         for (int branch = 0; branch < NumBranches; branch++) begin
-          next_q[state][branch]   <= entered(state_cfg_i[state].branch[branch].action.target);
-          action_q[state][branch] <= state_cfg_i[state].branch[branch].action;
-          occ_q[state][branch]    <= occurrences(state_cfg_i[state].branch[branch].count);
-        end
-        next_q[state][NumBranches]   <= entered(state_cfg_i[state].timeout_action.target);
-        action_q[state][NumBranches] <= state_cfg_i[state].timeout_action;
-        timeout_q[state]             <= state_cfg_i[state].timeout;
-      end
-    end
-  end
-
-  // Thresholds in the chain are prefix counts of this step, saturated, so the
-  // loop compares a few bits. Remaining counts are rebuilt after the chain.
-  function automatic narrow_t narrow(thr_t value);
-    return (value > thr_t'(NumPos)) ? '1 : narrow_t'(value);
-  endfunction
-
-  narrow_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] thr_after;
-  thr_t    [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] remain_after;
-
-  always_comb begin
-    thr_after    = '0;
-    remain_after = '0;
-    for (int pos = 0; pos < NumPos; pos++) begin
-      for (int state = 0; state < NumStates; state++) begin
-        for (int branch = 0; branch < NumBranches; branch++) begin
-          thr_after[pos][state][branch] =
-              narrow(occ_q[state][branch] + thr_t'(e_prefix_q[pos][state][branch]));
-          remain_after[pos][state][branch] = occ_q[state][branch] -
-              thr_t'(e_prefix_q[Slot][state][branch]) + thr_t'(e_prefix_q[pos][state][branch]);
-        end
-      end
-    end
-  end
-
-  pd_trig_state_t                                                                 state_q;
-  thr_t           [ NumBranches-1:0]                                              remain_q;
-  logic           [TimeoutWidth-1:0]                                              timer_q;
-  logic                                                                           armed_q;
-
-  logic                                                                           first;
-  pd_trig_state_t                                                                 state_d;
-  thr_t           [ NumBranches-1:0]                                              remain_d;
-  logic           [TimeoutWidth-1:0]                                              timer_d;
-  logic                                                                           reload_q;
-  logic                                                                           reload_d;
-  logic           [      NumPos-1:0][          1:0]                               take_code;
-  pd_trig_state_t [      NumPos-1:0]                                              take_from;
-  logic                                                                           fire_any;
-
-  // Every state entered within the step has its threshold fixed by where it
-  // was entered, so the first exit of each such node is found before the
-  // walk. A node's exits are also composed with the exit of the node it
-  // enters at the next position, so the walk from the carried state reaches
-  // the end of the step in half as many levels as there are positions.
-  logic           [      NumPos-1:0][   NumPos-1:0][MaxStates-1:0]                node_exit;
-  logic           [      NumPos-1:0][   NumPos-1:0][MaxStates-1:0]                node_branch1;
-  pd_trig_state_t [      NumPos-1:0][   NumPos-1:0][MaxStates-1:0]                node_target;
-  logic           [      NumPos-1:0][   NumPos-1:0][MaxStates-1:0][MaxStates-1:0] node_go;
-  logic           [      NumPos-1:0][MaxStates-1:0]                               node_stays;
-
-  always_comb begin
-    node_exit    = '0;
-    node_branch1 = '0;
-    node_target  = '0;
-    node_stays   = '0;
-    for (int entry = 0; entry < NumPos; entry++) begin
-      for (int state = 0; state < NumStates; state++) begin
-        logic gone;
-        gone = 1'b0;
-        for (int pos = entry + 1; pos < NumPos; pos++) begin
-          logic [NumBranches-1:0] hit;
-          for (int branch = 0; branch < NumBranches; branch++) begin
-            hit[branch] = e_arm_q && e_cond_q[pos][state][branch] &&
-                thr_after[entry][state][branch] == narrow_t'(e_prefix_q[pos][state][branch]);
+          thr_t count;
+          thr_t timeout_count;
+          count = occurrences(state_cfg_i[state].branch[branch].count);
+          timeout_count = occurrences(
+              state_cfg_i[entered(state_cfg_i[state].timeout_action.target)].branch[branch].count);
+          occ_q[state][branch] <= count;
+          // saturated where a step can no longer tell the difference
+          occ_table_q[state][branch]    <= (count > thr_t'(2 * NumPos - 1)) ?
+              (PosWidth + 1)'(2 * NumPos - 1) : (PosWidth + 1)'(count);
+          if (state == 0) begin
+            load_needed_q[branch] <= needed_of(count);
           end
-          node_exit[pos][entry][state]    = !gone && |hit;
-          node_branch1[pos][entry][state] = !hit[0];
-          node_target[pos][entry][state]  = hit[0] ? next_q[state][0] : next_q[state][1];
-          gone                            = gone || |hit;
+          timeout_needed_q[state][branch] <= needed_of(timeout_count);
         end
-        node_stays[entry][state] = !gone;
+        timeout_q[state] <= state_cfg_i[state].timeout;
       end
     end
   end
 
-  always_comb begin
-    node_go = '0;
-    for (int pos = 1; pos < NumPos; pos++) begin
-      for (int entry = 0; entry < pos; entry++) begin
-        for (int state = 0; state < NumStates; state++) begin
-          pd_trig_state_t middle;
-          middle = node_target[pos-1][entry][state];
-          if (node_exit[pos][entry][state]) begin
-            node_go[pos][entry][state][node_target[pos][entry][state]] = 1'b1;
-          end
-          if (entry < pos - 1 && node_exit[pos-1][entry][state] && node_exit[pos][pos-1][middle])
-          begin
-            node_go[pos][entry][state][node_target[pos][pos-1][middle]] = 1'b1;
-          end
-        end
-      end
-    end
-  end
+  // stage t1: counter factor, from the counters after step n - 7
+  logic [NumCounters-1:0]                  counter_ge;
+  logic [  MaxStates-1:0][NumBranches-1:0] counter_ok;
+  logic                                    counter_fresh;
 
   always_comb begin
-    pd_trig_state_t                                                                 start;
-    thr_t           [ NumBranches-1:0]                                              start_remain;
-    logic           [TimeoutWidth-1:0]                                              timer;
-    logic           [      NumPos-1:0]                                              start_exit;
-    logic           [      NumPos-1:0]                                              start_branch1;
-    pd_trig_state_t [      NumPos-1:0]                                              start_target;
-    logic                                                                           start_gone;
-    logic           [      NumPos-1:0][MaxStates-1:0]                               start_two;
-    logic           [      NumPos-1:0][MaxStates-1:0]                               live;
-    logic           [  StateWidth-1:0][   NumPos-1:0][MaxStates-1:0]                state_bits;
-    logic           [ NumBranches-1:0][ ThrWidth-1:0][   NumPos-1:0][MaxStates-1:0] remain_bits;
-    logic                                                                           timed_out;
-    first        = e_arm_q && !armed_q;
-    start        = first ? '0 : state_q;
-    start_remain = first ? occ_q[0] : remain_q;
-    if (first) begin
-      timer = timeout_q[0];
-    end else if (reload_q) begin
-      timer = timeout_q[state_q];
-    end else begin
-      timer = timer_q;
+    // arming clears what the counter factor sees until the first armed step
+    // has been counted
+    counter_fresh = 1'b0;
+    for (int stage = 1; stage <= Depth; stage++) begin
+      counter_fresh |= first_q[stage];
     end
-
-    // first exit of the state carried in from the last step
-    start_gone = 1'b0;
-    for (int pos = 0; pos < NumPos; pos++) begin
-      logic [NumBranches-1:0] hit;
+    for (int counter = 0; counter < NumCounters; counter++) begin
+      counter_ge[counter] = (counter_fresh ? '0 : counter_q[counter]) >=
+          common_i.counter[counter].threshold;
+    end
+    counter_ok = '0;
+    for (int state = 0; state < NumStates; state++) begin
       for (int branch = 0; branch < NumBranches; branch++) begin
-        hit[branch] = e_arm_q && e_cond_q[pos][start][branch] &&
-            narrow(start_remain[branch]) == narrow_t'(e_prefix_q[pos][start][branch]);
+        counter_ok[state][branch] = !state_cfg_i[state].branch[branch].cond.use_cnt ||
+            counter_ge[state_cfg_i[state].branch[branch].cond.cnt_sel];
       end
-      start_exit[pos]    = !start_gone && |hit;
-      start_branch1[pos] = !hit[0];
-      start_target[pos]  = hit[0] ? next_q[start][0] : next_q[start][1];
-      start_gone         = start_gone || |hit;
-    end
-
-    // the carried state's exits composed with the next position's
-    start_two = '0;
-    for (int pos = 1; pos < NumPos; pos++) begin
-      pd_trig_state_t middle;
-      middle = start_target[pos-1];
-      if (start_exit[pos-1] && node_exit[pos][pos-1][middle]) begin
-        start_two[pos][node_target[pos][pos-1][middle]] = 1'b1;
-      end
-    end
-
-    // nodes entered after each position, from the nodes two or more positions back
-    live = '0;
-    for (int pos = 0; pos < NumPos; pos++) begin
-      logic [MaxStates-1:0][NumPos-1:0][MaxStates-1:0] go;
-      go = '0;
-      for (int entry = 0; entry + 1 < pos; entry++) begin
-        for (int state = 0; state < NumStates; state++) begin
-          for (int target = 0; target < NumStates; target++) begin
-            go[target][entry][state] = live[entry][state] && node_go[pos][entry][state][target];
-          end
-        end
-      end
-      for (int target = 0; target < NumStates; target++) begin
-        live[pos][target] = start_exit[pos] && start_target[pos] == pd_trig_state_t'(target) ||
-            start_two[pos][target] || |go[target];
-      end
-    end
-
-    // the node that takes each position, and the node left after the clock slot
-    take_code = '0;
-    take_from = '0;
-    for (int pos = 0; pos < NumPos; pos++) begin
-      logic [NumBranches-1:0][NumPos-1:0][MaxStates-1:0] leave;
-      logic [ StateWidth-1:0][NumPos-1:0][MaxStates-1:0] from_bits;
-      leave     = '0;
-      from_bits = '0;
-      for (int entry = 0; entry < pos; entry++) begin
-        for (int state = 0; state < NumStates; state++) begin
-          pd_trig_state_t code;
-          logic           leaves;
-          code                   = pd_trig_state_t'(state);
-          leaves                 = live[entry][state] && node_exit[pos][entry][state];
-          leave[0][entry][state] = leaves && !node_branch1[pos][entry][state];
-          leave[1][entry][state] = leaves && node_branch1[pos][entry][state];
-          for (int bit_index = 0; bit_index < StateWidth; bit_index++) begin
-            from_bits[bit_index][entry][state] = leaves && code[bit_index];
-          end
-        end
-      end
-      if (start_exit[pos] && !start_branch1[pos] || |leave[0]) begin
-        take_code[pos] = TakeBranch0;
-      end else if (start_exit[pos] && start_branch1[pos] || |leave[1]) begin
-        take_code[pos] = TakeBranch1;
-      end
-      for (int bit_index = 0; bit_index < StateWidth; bit_index++) begin
-        take_from[pos][bit_index] = start_exit[pos] && start[bit_index] || |from_bits[bit_index];
-      end
-    end
-
-    state_bits  = '0;
-    remain_bits = '0;
-    for (int entry = 0; entry < NumPos; entry++) begin
-      for (int state = 0; state < NumStates; state++) begin
-        pd_trig_state_t code;
-        logic           stays;
-        code  = pd_trig_state_t'(state);
-        stays = live[entry][state] && node_stays[entry][state];
-        for (int bit_index = 0; bit_index < StateWidth; bit_index++) begin
-          state_bits[bit_index][entry][state] = stays && code[bit_index];
-        end
-        for (int branch = 0; branch < NumBranches; branch++) begin
-          for (int bit_index = 0; bit_index < ThrWidth; bit_index++) begin
-            remain_bits[branch][bit_index][entry][state] =
-                stays && remain_after[entry][state][branch][bit_index];
-          end
-        end
-      end
-    end
-    for (int bit_index = 0; bit_index < StateWidth; bit_index++) begin
-      state_d[bit_index] = !start_gone && start[bit_index] || |state_bits[bit_index];
-    end
-    for (int branch = 0; branch < NumBranches; branch++) begin
-      thr_t rest;
-      rest = start_remain[branch] - thr_t'(e_prefix_q[Slot][start][branch]);
-      for (int bit_index = 0; bit_index < ThrWidth; bit_index++) begin
-        remain_d[branch][bit_index] = !start_gone && rest[bit_index] ||
-            |remain_bits[branch][bit_index];
-      end
-    end
-
-    // timeout after the clock slot's branches
-    timed_out = e_arm_q && !start_gone && timer == TimeoutWidth'(1);
-    if (timed_out) begin
-      take_code[Slot] = TakeTimeout;
-      take_from[Slot] = start;
-      state_d         = next_q[start][NumBranches];
-      remain_d        = occ_q[next_q[start][NumBranches]];
-    end
-    // A state entered in this step takes its timeout length at the start of
-    // the next one, which keeps the length table off the end of the chain.
-    reload_d = timed_out || start_gone;
-    if (reload_d || timer == '0) begin
-      timer_d = '0;
-    end else begin
-      timer_d = timer - 1'b1;
     end
   end
 
-  // actions of the taken branches
+  // stages t1 to t3: the end-of-step result of every entry
+  logic [NumPos-1:0][MaxStates-1:0][ResultWidth-1:0] result;
+  logic [NumPos-1:0][MaxStates-1:0][  ExitWidth-1:0] first_exit;
+
+  pd_trig_table #(
+      .Cfg(Cfg)
+  ) u_table (
+      .clk_i       (clk_i),
+      .cond_i      (cond_q),
+      .prefix_i    (prefix_q),
+      .counter_ok_i(counter_ok),
+      .occ_i       (occ_table_q),
+      .next_i      (next_q),
+      .fire_i      (fire_q),
+      .write_i     (write_q),
+      .result_o    (result),
+      .exit_o      (first_exit)
+  );
+
+  // the loop's own copy of the conditions, with the counter factor
+  localparam int unsigned TableStages = 3;
+
+  logic       [TableStages:1][NumPos-1:0][MaxStates-1:0][NumBranches-1:0] loop_cond_q;
+  pos_count_t [TableStages:1][NumPos-1:0][MaxStates-1:0][NumBranches-1:0] loop_prefix_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int pos = 0; pos < NumPos; pos++) begin
+      for (int state = 0; state < MaxStates; state++) begin
+        for (int branch = 0; branch < NumBranches; branch++) begin
+          loop_cond_q[1][pos][state][branch] <= cond_q[pos][state][branch] &&
+              counter_ok[state][branch];
+          loop_prefix_q[1][pos][state][branch] <= counter_ok[state][branch] ?
+              prefix_q[pos][state][branch] : '0;
+        end
+      end
+    end
+    for (int stage = 2; stage <= TableStages; stage++) begin
+      loop_cond_q[stage]   <= loop_cond_q[stage-1];
+      loop_prefix_q[stage] <= loop_prefix_q[stage-1];
+    end
+  end
+
+  // stage l: the loop
+  localparam int unsigned LoopStage = TableStages + 1;
+
+  logic                        loop_trig;
+  logic                        loop_armed;
+  logic                        loop_writes;
+  pd_trig_state_t              loop_start;
+  logic           [NumPos-1:0] loop_exit_at;
+  logic                        loop_exit_branch;
+  logic                        loop_timed_out;
+
+  pd_trig_loop #(
+      .Cfg(Cfg)
+  ) u_loop (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .arm_i           (arm_q[LoopStage]),
+      .load_i          (first_q[LoopStage-1]),
+      .cond_i          (loop_cond_q[TableStages]),
+      .prefix_i        (loop_prefix_q[TableStages]),
+      .result_i        (result),
+      .occ_i           (occ_q),
+      .load_needed_i   (load_needed_q),
+      .timeout_needed_i(timeout_needed_q),
+      .next_i          (next_q),
+      .fire_i          (fire_q),
+      .write_i         (write_q),
+      .timeout_i       (timeout_q),
+      .state_o         (state_o),
+      .trig_o          (loop_trig),
+      .armed_o         (loop_armed),
+      .writes_o        (loop_writes),
+      .start_o         (loop_start),
+      .exit_at_o       (loop_exit_at),
+      .exit_branch_o   (loop_exit_branch),
+      .timed_out_o     (loop_timed_out)
+  );
+
+  assign trig_o = loop_trig;
+
+  // stages p1 and p2: the branches taken at every position
+  logic           [NumPos-1:0][1:0] take_code;
+  pd_trig_state_t [NumPos-1:0]      take_from;
+
+  pd_trig_path #(
+      .Cfg(Cfg)
+  ) u_path (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .armed_i      (loop_armed),
+      .start_i      (loop_start),
+      .exit_at_i    (loop_exit_at),
+      .exit_branch_i(loop_exit_branch),
+      .timed_out_i  (loop_timed_out),
+      .exit_i       (first_exit),
+      .next_i       (next_q),
+      .take_code_o  (take_code),
+      .take_from_o  (take_from)
+  );
+
+  side_t last;
+
+  assign last = side_q[Depth];
+
+  // steps past the loop that write a trigger record
+  logic [Depth:LoopStage+2] writes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writes_q <= '0;
+    end else begin
+      writes_q[LoopStage+2] <= loop_writes;
+      for (int stage = LoopStage + 3; stage <= Depth; stage++) begin
+        writes_q[stage] <= writes_q[stage-1];
+      end
+    end
+  end
+
+  // Lower bound of later trigger records: the step nearest the record that
+  // may still write one, where steps up to the loop may if they are armed.
+  logic [Depth:1] may_write;
+
+  always_comb begin
+    for (int stage = 1; stage <= LoopStage; stage++) begin
+      may_write[stage] = arm_q[stage];
+    end
+    may_write[LoopStage+1] = loop_writes;
+    for (int stage = LoopStage + 2; stage <= Depth; stage++) begin
+      may_write[stage] = writes_q[stage];
+    end
+    bound_o = side_in.bound;
+    for (int stage = 1; stage < Depth; stage++) begin
+      if (may_write[stage]) begin
+        bound_o = side_q[stage].bound;
+      end
+    end
+    if (may_write[Depth]) begin
+      bound_o = last.bound;
+    end
+  end
+
+  // stage p3: actions of the taken branches, the step's trigger record
   pd_trig_action_t [NumPos-1:0] take_action;
 
   always_comb begin
-    fire_any = 1'b0;
     for (int pos = 0; pos < NumPos; pos++) begin
       case (take_code[pos])
         TakeBranch0: take_action[pos] = action_q[take_from[pos]][0];
@@ -464,64 +435,9 @@ module pd_trig_seq #(
         TakeTimeout: take_action[pos] = action_q[take_from[pos]][NumBranches];
         default: take_action[pos] = '0;
       endcase
-      fire_any |= take_action[pos].fire;
     end
   end
 
-  logic                                          trig_q;
-  logic                                          f_first_q;
-  logic                                          f_arm_q;
-  logic            [NumPos-1:0][            1:0] f_code_q;
-  pd_trig_state_t  [NumPos-1:0]                  f_from_q;
-  pd_trig_action_t [NumPos-1:0]                  f_action_q;
-  pd_itime_t       [NumRec-1:0]                  f_itime_q;
-  pd_ts_t          [NumRec-1:0]                  f_ts_q;
-  pd_subch_t       [NumRec-1:0]                  f_subch_q;
-  logic            [NumRec-1:0][NumCounters-1:0] f_counter_hit_q;
-  pd_itime_t                                     f_slot_itime_q;
-  pd_ts_t                                        f_slot_ts_q;
-  pd_itime_t                                     f_lower_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q   <= '0;
-      remain_q  <= '0;
-      timer_q   <= '0;
-      reload_q  <= 1'b0;
-      armed_q   <= 1'b0;
-      trig_q    <= 1'b0;
-      f_first_q <= 1'b0;
-      f_arm_q   <= 1'b0;
-      f_code_q  <= '0;
-      f_lower_q <= '0;
-    end else begin
-      armed_q   <= e_arm_q;
-      trig_q    <= fire_any;
-      f_first_q <= first;
-      f_arm_q   <= e_arm_q;
-      f_code_q  <= take_code;
-      f_lower_q <= e_lower_q;
-      if (e_arm_q) begin
-        state_q  <= state_d;
-        remain_q <= remain_d;
-        timer_q  <= timer_d;
-        reload_q <= reload_d;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    f_from_q        <= take_from;
-    f_action_q      <= take_action;
-    f_itime_q       <= e_itime_q;
-    f_ts_q          <= e_ts_q;
-    f_subch_q       <= e_subch_q;
-    f_counter_hit_q <= e_counter_hit_q;
-    f_slot_itime_q  <= e_slot_itime_q;
-    f_slot_ts_q     <= e_slot_ts_q;
-  end
-
-  // stage f: the step's trigger record
   logic    [NumPos-1:0] writes;
   logic    [NumPos-1:0] fires;
   logic    [NumPos-1:0] chosen;
@@ -536,8 +452,8 @@ module pd_trig_seq #(
     pd_ts_t                 ts;
     logic      [       7:0] where;
     for (int pos = 0; pos < NumPos; pos++) begin
-      fires[pos]  = f_code_q[pos] != TakeNone && f_action_q[pos].fire;
-      writes[pos] = f_code_q[pos] != TakeNone && (f_action_q[pos].fire || f_action_q[pos].record);
+      fires[pos] = take_code[pos] != TakeNone && take_action[pos].fire;
+      writes[pos] = take_code[pos] != TakeNone && (take_action[pos].fire || take_action[pos].record);
     end
     first_fire  = fires & ~(fires - 1'b1);
     first_write = writes & ~(writes - 1'b1);
@@ -557,13 +473,13 @@ module pd_trig_seq #(
     for (int pos = 0; pos < NumPos; pos++) begin
       if (chosen[pos]) begin
         if (pos == Slot) begin
-          itime = f_slot_itime_q;
-          ts    = f_slot_ts_q;
+          itime = last.slot_itime;
+          ts    = last.slot_ts;
           where = 8'h80;
         end else begin
-          itime = f_itime_q[pos%NumRec];
-          ts    = f_ts_q[pos%NumRec];
-          where = {5'd0, f_subch_q[pos%NumRec]};
+          itime = last.itime[pos%NumRec];
+          ts    = last.ts[pos%NumRec];
+          where = {5'd0, last.subch[pos%NumRec]};
         end
         rec_d.valid       = 1'b1;
         rec_d.itime       = itime;
@@ -571,11 +487,11 @@ module pd_trig_seq #(
         rec_d.cls         = CLS_TRIGGER;
         rec_d.len         = 6'(TrigBytes);
         rec_d.data[7:0]   = KIND_TRIGGER;
-        rec_d.data[15:8]  = f_action_q[pos].fire ? SourceFire : SourceRecord;
-        rec_d.data[23:16] = 8'(f_from_q[pos]);
-        rec_d.data[31:24] = 8'(f_code_q[pos] - 2'd1);
+        rec_d.data[15:8]  = take_action[pos].fire ? SourceFire : SourceRecord;
+        rec_d.data[23:16] = 8'(take_from[pos]);
+        rec_d.data[31:24] = 8'(take_code[pos] - 2'd1);
         rec_d.data[79:32] = ts[RawTsWidth-1:0];
-        rec_d.data[87:80] = 8'(entered(f_action_q[pos].target));
+        rec_d.data[87:80] = 8'(entered(take_action[pos].target));
         rec_d.data[95:88] = where;
       end
     end
@@ -592,22 +508,22 @@ module pd_trig_seq #(
       logic                  cleared;
       logic [  PosWidth-1:0] added;
       logic [CounterWidth:0] sum;
-      run     = f_first_q ? 1'b0 : run_q[counter];
-      cleared = f_first_q;
+      run     = first_q[Depth] ? 1'b0 : run_q[counter];
+      cleared = first_q[Depth];
       added   = '0;
       for (int pos = 0; pos < NumPos; pos++) begin
         if (pos < NumRec && run && !common_i.counter[counter].clocks &&
-            f_counter_hit_q[pos%NumRec][counter]) begin
+            last.counter_hit[pos%NumRec][counter]) begin
           added = added + 1'b1;
         end
-        if (f_code_q[pos] != TakeNone) begin
-          if (f_action_q[pos].clear[counter]) begin
+        if (take_code[pos] != TakeNone) begin
+          if (take_action[pos].clear[counter]) begin
             cleared = 1'b1;
             added   = '0;
           end
-          if (f_action_q[pos].stop[counter]) begin
+          if (take_action[pos].stop[counter]) begin
             run = 1'b0;
-          end else if (f_action_q[pos].start[counter]) begin
+          end else if (take_action[pos].start[counter]) begin
             run = 1'b1;
           end
         end
@@ -634,7 +550,7 @@ module pd_trig_seq #(
       rec_q       <= rec_d;
       fires_inc_o <= fire_count;
       lost_inc_o  <= write_count - 8'(writes != '0);
-      if (f_arm_q) begin
+      if (arm_q[Depth]) begin
         run_q     <= run_d;
         counter_q <= counter_d;
       end
@@ -645,10 +561,7 @@ module pd_trig_seq #(
   logic unused_cross;
   assign unused_cross = ^common_i.cross_terms;
 
-  assign trig_o       = trig_q;
   assign rec_o        = rec_q;
-  assign bound_o      = (f_slot_itime_q < f_lower_q) ? f_slot_itime_q : f_lower_q;
-  assign state_o      = state_q;
   assign counter_o    = counter_q;
 
 `ifndef SYNTHESIS
@@ -712,9 +625,6 @@ module pd_trig_seq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_q.valid |-> rec_q.itime >= $past(
       bound_o
   ));
-
-  ap_state_built :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(state_q) < NumStates);
 `endif
 
 endmodule

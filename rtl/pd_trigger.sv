@@ -203,10 +203,11 @@ module pd_trigger #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lanes_i[0][0].valid |-> lanes_i[0][0].itime <= step[0].slot_itime);
 
+  // the record of a fire leaves three clocks after trig_o rises
   ap_fire_follows_trig :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rec_o.valid && rec_o.data[15:8] == SourceFire |-> $past(
-      trig_o
+      trig_o, 3
   ));
 `endif
 

@@ -68,6 +68,9 @@ UNIT_TESTS = {
     "pd_axi_drain_regs.sv": "top_axi_drain",
     "pd_trigger.sv": "top_trig_directed",
     "pd_trig_seq.sv": "top_trig_directed",
+    "pd_trig_table.sv": "top_trig_random_1",
+    "pd_trig_loop.sv": "top_trig_random_1",
+    "pd_trig_path.sv": "top_trig_random_1",
     "pd_trig_compare.sv": "top_trig_random_1",
     "pd_trig_regs.sv": "top_trig_random_1",
 }

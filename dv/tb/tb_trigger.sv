@@ -249,6 +249,8 @@ module tb_trigger;
     bundle[0][4] = slot(Act, 0, 0, 0, 7);
     send(bundle, sample_edge);
     expect_fire(sample_edge, "one-clock sequence", cmd_latency);
+    // SEQ_FIRES counts the step five clocks after trig_o rises
+    repeat (5) @(posedge clk);
     apb_read(SeqFires, value);
     check(value == 32'd1, $sformatf("SEQ_FIRES reads %0d, expected 1", value));
     check(last_rec.valid && last_rec.cls == CLS_TRIGGER && last_rec.data[15:8] == 8'd1 &&
@@ -360,8 +362,8 @@ module tb_trigger;
     for (int group = 0; group < 4; group++) bundle[0][2*group+1] = slot(Rd, 0, group, 1, 3);
     send(bundle, sample_edge);
     expect_fire(sample_edge, "third of four tRCD violations in one clock", burst_latency);
-    // the record reaches the trace path a clock after trig_o rises
-    repeat (3) @(posedge clk);
+    // the record reaches the trace path three clocks after trig_o rises
+    repeat (5) @(posedge clk);
     check(last_rec.valid && last_rec.cls == CLS_TRIGGER && last_rec.itime[2:0] == 3'd5,
           $sformatf("violation burst: trigger record at phase %0d, expected the RD at phase 5", last_rec.itime[2:0]));
     disarm();

@@ -38,10 +38,10 @@
   localparam int ActionFire = 'h10;
   localparam int ActionRecord = 'h20;
   // With the skid buffers empty a step holds the commands of the tap clock two before it. A fire in step n
-  // raises trig_o at the edge that ends clock n + 5, so the testbench, which reads trig_o at each edge before
-  // the design updates it, sees it high at the edge that ends clock n + 6.
+  // raises trig_o at the edge that ends clock n + 8, so the testbench, which reads trig_o at each edge before
+  // the design updates it, sees it high at the edge that ends clock n + 9.
   localparam int StepLag = 2;
-  localparam int TrigOutLag = 6;
+  localparam int TrigOutLag = 9;
   localparam int TrigOutSpec = StepLag + TrigOutLag - 1;
 
   typedef struct {
@@ -580,7 +580,7 @@
     repeat (12) @(posedge clk);
     trig_disarm();
 
-    // the counter factor of the first three armed steps sees the count from before the arming
+    // the counter factor of the first armed steps sees zero, not the count from before the arming
     trig_program_clear();
     trig_write(CounterCfg0, 'h100);
     trig_write(CounterThreshold0, 5);

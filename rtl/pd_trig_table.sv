@@ -1,0 +1,206 @@
+module pd_trig_table #(
+    parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg,
+    localparam int unsigned NumPos = Cfg.NumSubch * pd_pkg::NumLanes + 1,
+    localparam int unsigned PosWidth = $clog2(NumPos + 1),
+    localparam int unsigned ResultWidth = 4 * PosWidth + pd_trig_pkg::StateWidth + 2
+) (
+    input logic clk_i,
+    // conditions of the step, and the counter factor of each branch
+    input logic [NumPos-1:0][pd_trig_pkg::MaxStates-1:0][pd_trig_pkg::NumBranches-1:0] cond_i,
+    input logic [NumPos-1:0][pd_trig_pkg::MaxStates-1:0][pd_trig_pkg::NumBranches-1:0][PosWidth-1:0] prefix_i,
+    input logic [pd_trig_pkg::MaxStates-1:0][pd_trig_pkg::NumBranches-1:0] counter_ok_i,
+    // settings
+    input logic [pd_trig_pkg::MaxStates-1:0][pd_trig_pkg::NumBranches-1:0][PosWidth:0] occ_i,
+    input pd_trig_pkg::pd_trig_state_t [pd_trig_pkg::MaxStates-1:0][pd_trig_pkg::NumBranches:0] next_i,
+    input logic [pd_trig_pkg::MaxStates-1:0][pd_trig_pkg::NumBranches:0] fire_i,
+    input logic [pd_trig_pkg::MaxStates-1:0][pd_trig_pkg::NumBranches:0] write_i,
+    // end-of-step result of every state entered after every position
+    output logic [NumPos-1:0][pd_trig_pkg::MaxStates-1:0][ResultWidth-1:0] result_o,
+    // first exit of every such entry
+    output logic [NumPos-1:0][pd_trig_pkg::MaxStates-1:0][PosWidth+1:0] exit_o
+);
+
+  import pd_pkg::*;
+  import pd_trig_pkg::*;
+
+  localparam int unsigned Last = NumPos - 1;
+  localparam int unsigned NumStates = Cfg.TrigStates;
+  // The composition is split over two clocks, the later positions first.
+  localparam int unsigned Split = NumPos / 2;
+
+  typedef logic [PosWidth-1:0] pos_t;
+  typedef logic [PosWidth+1:0] wide_t;
+
+  typedef struct packed {
+    logic                   fire;
+    logic                   write;
+    pd_trig_state_t         state;
+    pos_t [NumBranches-1:0] needed;
+    pos_t [NumBranches-1:0] used;
+  } result_t;
+
+  typedef struct packed {
+    logic stays;
+    logic branch;
+    pos_t at;
+  } exit_t;
+
+  function automatic pos_t saturate(wide_t value);
+    return (value > wide_t'(NumPos)) ? pos_t'(NumPos) : pos_t'(value);
+  endfunction
+
+  // first exits
+  // An entry is a state entered after position a, which counts from zero at
+  // position a + 1. Each branch reaches its count at one position at most,
+  // because the running count rises by one at every position that holds.
+  exit_t   [NumPos-1:0][MaxStates-1:0] first_exit;
+  result_t [NumPos-1:0][MaxStates-1:0] stay;
+
+  always_comb begin
+    first_exit = '0;
+    stay       = '0;
+    for (int after = 0; after < NumPos; after++) begin
+      for (int state = 0; state < NumStates; state++) begin
+        logic [NumBranches-1:0][NumPos-1:0] hit;
+        logic [     NumPos-1:0]             take0;
+        logic [     NumPos-1:0]             take1;
+        logic                               seen0;
+        logic                               seen1;
+        hit = '0;
+        for (int branch = 0; branch < NumBranches; branch++) begin
+          wide_t need;
+          need = wide_t'(occ_i[state][branch]) + wide_t'(prefix_i[after][state][branch]);
+          for (int pos = after + 1; pos < NumPos; pos++) begin
+            hit[branch][pos] = cond_i[pos][state][branch] && counter_ok_i[state][branch] &&
+                wide_t'(prefix_i[pos][state][branch]) == need;
+          end
+        end
+        seen0 = 1'b0;
+        seen1 = 1'b0;
+        for (int pos = 0; pos < NumPos; pos++) begin
+          seen0      = seen0 || hit[0][pos];
+          take0[pos] = hit[0][pos] && !seen1;
+          take1[pos] = hit[1][pos] && !seen0;
+          seen1      = seen1 || hit[1][pos];
+        end
+        first_exit[after][state].stays = !(|take0) && !(|take1);
+        for (int pos = 0; pos < NumPos; pos++) begin
+          if (take0[pos] || take1[pos]) begin
+            first_exit[after][state].at |= pos_t'(pos);
+          end
+        end
+        first_exit[after][state].branch = |take1;
+
+        stay[after][state].state = pd_trig_state_t'(state);
+        for (int branch = 0; branch < NumBranches; branch++) begin
+          pos_t used;
+          used = counter_ok_i[state][branch] ?
+              prefix_i[Last][state][branch] - prefix_i[after][state][branch] : '0;
+          stay[after][state].used[branch] = used;
+          stay[after][state].needed[branch] =
+              saturate(wide_t'(occ_i[state][branch]) - wide_t'(used));
+        end
+      end
+    end
+  end
+
+  exit_t   [NumPos-1:0][MaxStates-1:0] exit_q;
+  result_t [NumPos-1:0][MaxStates-1:0] stay_q;
+
+  always_ff @(posedge clk_i) begin
+    exit_q <= first_exit;
+    stay_q <= stay;
+  end
+
+  // Composition of the exits, from the last position back. The landing of a
+  // state's branch after a position is the result of its target entered
+  // there, with the branch's own actions added.
+  function automatic result_t follow(result_t landing, logic fire, logic write);
+    result_t result;
+    result       = landing;
+    result.fire  = landing.fire || fire;
+    result.write = landing.write || write;
+    return result;
+  endfunction
+
+  function automatic result_t compose(result_t own, exit_t first,
+                                      result_t [NumPos-1:0][NumBranches-1:0] landing);
+    result_t result;
+    result = first.stays ? own : '0;
+    for (int pos = 0; pos < NumPos; pos++) begin
+      if (!first.stays && int'(first.at) == pos) begin
+        result |= landing[pos][first.branch];
+      end
+    end
+    return result;
+  endfunction
+
+  result_t [NumPos-1:0][MaxStates-1:0]                  late;
+  result_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] late_landing;
+
+  always_comb begin
+    result_t [NumPos-1:0][NumBranches-1:0] landing;
+    late         = '0;
+    late_landing = '0;
+    landing      = '0;
+    for (int after = Last; after >= Split; after--) begin
+      for (int state = 0; state < NumStates; state++) begin
+        for (int pos = 0; pos < NumPos; pos++) begin
+          landing[pos] = late_landing[pos][state];
+        end
+        late[after][state] = compose(stay_q[after][state], exit_q[after][state], landing);
+      end
+      for (int state = 0; state < NumStates; state++) begin
+        for (int branch = 0; branch < NumBranches; branch++) begin
+          late_landing[after][state][branch] = follow(
+              late[after][next_i[state][branch]], fire_i[state][branch], write_i[state][branch]);
+        end
+      end
+    end
+  end
+
+  exit_t   [ Split-1:0][MaxStates-1:0] exit_late_q;
+  result_t [ Split-1:0][MaxStates-1:0] stay_late_q;
+  result_t [NumPos-1:0][MaxStates-1:0] late_q;
+  exit_t   [NumPos-1:0][MaxStates-1:0] exit_out_q;
+
+  always_ff @(posedge clk_i) begin
+    exit_late_q <= exit_q[Split-1:0];
+    stay_late_q <= stay_q[Split-1:0];
+    late_q      <= late;
+    exit_out_q  <= exit_q;
+  end
+
+  result_t [NumPos-1:0][MaxStates-1:0]                  early;
+  result_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] early_landing;
+
+  always_comb begin
+    result_t [NumPos-1:0][NumBranches-1:0] landing;
+    early         = late_q;
+    early_landing = '0;
+    landing       = '0;
+    for (int after = Last; after >= 0; after--) begin
+      if (after < Split) begin
+        for (int state = 0; state < NumStates; state++) begin
+          for (int pos = 0; pos < NumPos; pos++) begin
+            landing[pos] = early_landing[pos][state];
+          end
+          early[after][state] =
+              compose(stay_late_q[after][state], exit_late_q[after][state], landing);
+        end
+      end
+      for (int state = 0; state < NumStates; state++) begin
+        for (int branch = 0; branch < NumBranches; branch++) begin
+          early_landing[after][state][branch] = follow(
+              early[after][next_i[state][branch]], fire_i[state][branch], write_i[state][branch]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    result_o <= early;
+    exit_o   <= exit_out_q;
+  end
+
+endmodule
