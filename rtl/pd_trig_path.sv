@@ -12,7 +12,7 @@ module pd_trig_path #(
     input logic exit_branch_i,
     input logic timed_out_i,
     input logic [NumPos-1:0][pd_trig_pkg::MaxStates-1:0][PosWidth+1:0] exit_i,
-    input pd_trig_pkg::pd_trig_state_t [pd_trig_pkg::MaxStates-1:0][pd_trig_pkg::NumBranches:0] next_i,
+    input logic [pd_trig_pkg::MaxStates-1:0][pd_trig_pkg::NumBranches:0][pd_trig_pkg::MaxStates-1:0] next_i,
     // the branch taken at every position and the state it was taken from
     output logic [NumPos-1:0][1:0] take_code_o,
     output pd_trig_pkg::pd_trig_state_t [NumPos-1:0] take_from_o
@@ -64,12 +64,10 @@ module pd_trig_path #(
         end
       end
       for (int target = 0; target < NumStates; target++) begin
-        on_early[pos][target] = exit_at_i[pos] &&
-            next_i[start_i][{1'b0, exit_branch_i}] == pd_trig_state_t'(target);
+        on_early[pos][target] = exit_at_i[pos] && next_i[start_i][{1'b0, exit_branch_i}][target];
         for (int state = 0; state < NumStates; state++) begin
           for (int branch = 0; branch < NumBranches; branch++) begin
-            if (leave_early[pos][state][branch] && next_i[state][branch] == pd_trig_state_t'(target))
-            begin
+            if (leave_early[pos][state][branch] && next_i[state][branch][target]) begin
               on_early[pos][target] = 1'b1;
             end
           end
@@ -125,11 +123,10 @@ module pd_trig_path #(
       end
       for (int target = 0; target < NumStates; target++) begin
         on_late[pos][target] = exit_at_late_q[pos] &&
-            next_i[start_late_q][{1'b0, exit_branch_late_q}] == pd_trig_state_t'(target);
+            next_i[start_late_q][{1'b0, exit_branch_late_q}][target];
         for (int state = 0; state < NumStates; state++) begin
           for (int branch = 0; branch < NumBranches; branch++) begin
-            if (leave_late[pos][state][branch] && next_i[state][branch] == pd_trig_state_t'(target))
-            begin
+            if (leave_late[pos][state][branch] && next_i[state][branch][target]) begin
               on_late[pos][target] = 1'b1;
             end
           end

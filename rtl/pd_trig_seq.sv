@@ -79,15 +79,14 @@ module pd_trig_seq #(
   endfunction
 
   // stage d: conditions of every state on every record and the clock slot
-  logic       [     NumRec-1:0][  NumViolSel-1:0]                  viol_hit;
-  logic       [     NumPos-1:0][   MaxStates-1:0][NumBranches-1:0] cond;
-  pos_count_t [     NumPos-1:0][   MaxStates-1:0][NumBranches-1:0] prefix;
-  logic       [     NumRec-1:0][ NumCounters-1:0]                  counter_hit;
-  logic       [NumCounters-1:0][CounterWidth-1:0]                  counter_q;
+  logic [     NumRec-1:0][  NumViolSel-1:0]                  viol_hit;
+  logic [     NumPos-1:0][   MaxStates-1:0][NumBranches-1:0] cond;
+  logic [     NumRec-1:0][ NumCounters-1:0]                  counter_hit;
+  logic [NumCounters-1:0][CounterWidth-1:0]                  counter_q;
 
   // violation events met with the lanes of their subchannel
-  logic       [     NumRec-1:0][   NumEvents-1:0]                  viol_match;
-  logic       [     NumRec-1:0][  NumViolSel-1:0]                  lane_viol;
+  logic [     NumRec-1:0][   NumEvents-1:0]                  viol_match;
+  logic [     NumRec-1:0][  NumViolSel-1:0]                  lane_viol;
 
   always_comb begin
     for (int rec = 0; rec < NumRec; rec++) begin
@@ -128,13 +127,11 @@ module pd_trig_seq #(
   // The counter factor is left out here and applied to the table's first
   // exits, a clock later. States the build lacks hold no condition.
   always_comb begin
-    cond   = '0;
-    prefix = '0;
+    cond = '0;
     for (int state = 0; state < NumStates; state++) begin
       for (int branch = 0; branch < NumBranches; branch++) begin
         pd_trig_cond_t term;
         logic          step_part;
-        pos_count_t    running;
         term = state_cfg_i[state].branch[branch].cond;
         step_part = !term.use_ext || step_ext_i;
         for (int pos = 0; pos < NumRec; pos++) begin
@@ -144,11 +141,6 @@ module pd_trig_seq #(
               && (!term.use_cross || pos_cross_i[pos][term.cross_sel]);
         end
         cond[Slot][state][branch] = !is_record_cond(term) && is_enabled(term) && step_part;
-        running = '0;
-        for (int pos = 0; pos < NumPos; pos++) begin
-          running = running + pos_count_t'(cond[pos][state][branch]);
-          prefix[pos][state][branch] = running;
-        end
       end
     end
   end
@@ -193,30 +185,53 @@ module pd_trig_seq #(
     side_q <= {side_q[Depth-1:1], side_in};
   end
 
-  logic       [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] cond_q;
-  pos_count_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] prefix_q;
+  logic [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] cond_q;
 
   always_ff @(posedge clk_i) begin
-    cond_q   <= cond;
-    prefix_q <= prefix;
+    cond_q <= cond;
+  end
+
+  // stage t1: running counts of the conditions, by a prefix sum of
+  // log2(NumPos) levels
+  pos_count_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] prefix;
+
+  always_comb begin
+    for (int state = 0; state < MaxStates; state++) begin
+      for (int branch = 0; branch < NumBranches; branch++) begin
+        pos_count_t [NumPos-1:0] sum;
+        for (int pos = 0; pos < NumPos; pos++) begin
+          sum[pos] = pos_count_t'(cond_q[pos][state][branch]);
+        end
+        for (int span = 1; span < NumPos; span = 2 * span) begin
+          for (int pos = NumPos - 1; pos >= span; pos--) begin
+            sum[pos] = sum[pos] + sum[pos-span];
+          end
+        end
+        for (int pos = 0; pos < NumPos; pos++) begin
+          prefix[pos][state][branch] = sum[pos];
+        end
+      end
+    end
   end
 
   // per-state tables, registered because the settings hold while armed
   localparam int unsigned NumTakes = NumBranches + 1;
 
-  pd_trig_state_t  [  MaxStates-1:0][    NumTakes-1:0]             next_q;
-  pd_trig_action_t [  MaxStates-1:0][    NumTakes-1:0]             action_q;
-  logic            [  MaxStates-1:0][    NumTakes-1:0]             fire_q;
-  logic            [  MaxStates-1:0][    NumTakes-1:0]             write_q;
-  thr_t            [  MaxStates-1:0][ NumBranches-1:0]             occ_q;
-  logic            [  MaxStates-1:0][ NumBranches-1:0][PosWidth:0] occ_table_q;
-  pos_count_t      [NumBranches-1:0]                               load_needed_q;
-  pos_count_t      [  MaxStates-1:0][ NumBranches-1:0]             timeout_needed_q;
-  logic            [  MaxStates-1:0][TimeoutWidth-1:0]             timeout_q;
+  pd_trig_state_t  [  MaxStates-1:0][    NumTakes-1:0]                next_q;
+  logic            [  MaxStates-1:0][    NumTakes-1:0][MaxStates-1:0] next_hot_q;
+  pd_trig_action_t [  MaxStates-1:0][    NumTakes-1:0]                action_q;
+  logic            [  MaxStates-1:0][    NumTakes-1:0]                fire_q;
+  logic            [  MaxStates-1:0][    NumTakes-1:0]                write_q;
+  thr_t            [  MaxStates-1:0][ NumBranches-1:0]                occ_q;
+  logic            [  MaxStates-1:0][ NumBranches-1:0][   PosWidth:0] occ_table_q;
+  pos_count_t      [NumBranches-1:0]                                  load_needed_q;
+  pos_count_t      [  MaxStates-1:0][ NumBranches-1:0]                timeout_needed_q;
+  logic            [  MaxStates-1:0][TimeoutWidth-1:0]                timeout_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_q           <= '0;
+      next_hot_q       <= '0;
       action_q         <= '0;
       fire_q           <= '0;
       write_q          <= '0;
@@ -231,10 +246,11 @@ module pd_trig_seq #(
           pd_trig_action_t action;
           action = (take < NumBranches) ? state_cfg_i[state].branch[take%NumBranches].action :
               state_cfg_i[state].timeout_action;
-          next_q[state][take]   <= entered(action.target);
+          next_q[state][take] <= entered(action.target);
+          next_hot_q[state][take] <= MaxStates'(1) << entered(action.target);
           action_q[state][take] <= action;
-          fire_q[state][take]   <= action.fire;
-          write_q[state][take]  <= action.fire || action.record;
+          fire_q[state][take] <= action.fire;
+          write_q[state][take] <= action.fire || action.record;
         end
         for (int branch = 0; branch < NumBranches; branch++) begin
           thr_t count;
@@ -290,10 +306,10 @@ module pd_trig_seq #(
   ) u_table (
       .clk_i       (clk_i),
       .cond_i      (cond_q),
-      .prefix_i    (prefix_q),
+      .prefix_i    (prefix),
       .counter_ok_i(counter_ok),
       .occ_i       (occ_table_q),
-      .next_i      (next_q),
+      .next_i      (next_hot_q),
       .fire_i      (fire_q),
       .write_i     (write_q),
       .result_o    (result),
@@ -313,7 +329,7 @@ module pd_trig_seq #(
           loop_cond_q[1][pos][state][branch] <= cond_q[pos][state][branch] &&
               counter_ok[state][branch];
           loop_prefix_q[1][pos][state][branch] <= counter_ok[state][branch] ?
-              prefix_q[pos][state][branch] : '0;
+              prefix[pos][state][branch] : '0;
         end
       end
     end
@@ -378,7 +394,7 @@ module pd_trig_seq #(
       .exit_branch_i(loop_exit_branch),
       .timed_out_i  (loop_timed_out),
       .exit_i       (first_exit),
-      .next_i       (next_q),
+      .next_i       (next_hot_q),
       .take_code_o  (take_code),
       .take_from_o  (take_from)
   );

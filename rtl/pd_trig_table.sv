@@ -11,7 +11,7 @@ module pd_trig_table #(
     input logic [pd_trig_pkg::MaxStates-1:0][pd_trig_pkg::NumBranches-1:0] counter_ok_i,
     // settings
     input logic [pd_trig_pkg::MaxStates-1:0][pd_trig_pkg::NumBranches-1:0][PosWidth:0] occ_i,
-    input pd_trig_pkg::pd_trig_state_t [pd_trig_pkg::MaxStates-1:0][pd_trig_pkg::NumBranches:0] next_i,
+    input logic [pd_trig_pkg::MaxStates-1:0][pd_trig_pkg::NumBranches:0][pd_trig_pkg::MaxStates-1:0] next_i,
     input logic [pd_trig_pkg::MaxStates-1:0][pd_trig_pkg::NumBranches:0] fire_i,
     input logic [pd_trig_pkg::MaxStates-1:0][pd_trig_pkg::NumBranches:0] write_i,
     // end-of-step result of every state entered after every position
@@ -115,11 +115,18 @@ module pd_trig_table #(
   // Composition of the exits, from the last position back. The landing of a
   // state's branch after a position is the result of its target entered
   // there, with the branch's own actions added.
-  function automatic result_t follow(result_t landing, logic fire, logic write);
+  // the target is one-hot, so the selection is an AND-OR
+  function automatic result_t follow(result_t [MaxStates-1:0] entered, logic [MaxStates-1:0] target,
+                                     logic fire, logic write);
     result_t result;
-    result       = landing;
-    result.fire  = landing.fire || fire;
-    result.write = landing.write || write;
+    result = '0;
+    for (int state = 0; state < MaxStates; state++) begin
+      if (target[state]) begin
+        result |= entered[state];
+      end
+    end
+    result.fire  = result.fire || fire;
+    result.write = result.write || write;
     return result;
   endfunction
 
@@ -153,7 +160,7 @@ module pd_trig_table #(
       for (int state = 0; state < NumStates; state++) begin
         for (int branch = 0; branch < NumBranches; branch++) begin
           late_landing[after][state][branch] = follow(
-              late[after][next_i[state][branch]], fire_i[state][branch], write_i[state][branch]);
+              late[after], next_i[state][branch], fire_i[state][branch], write_i[state][branch]);
         end
       end
     end
@@ -192,7 +199,7 @@ module pd_trig_table #(
       for (int state = 0; state < NumStates; state++) begin
         for (int branch = 0; branch < NumBranches; branch++) begin
           early_landing[after][state][branch] = follow(
-              early[after][next_i[state][branch]], fire_i[state][branch], write_i[state][branch]);
+              early[after], next_i[state][branch], fire_i[state][branch], write_i[state][branch]);
         end
       end
     end
