@@ -472,7 +472,7 @@ clock ``c`` is reflected in them from clock ``c + 1``, and a victim from the
 clock after its insertion.
 
 pd_trigger
-  The trigger sequencer, in four files. ``pd_trig_regs`` holds the register
+  The trigger sequencer, in seven files. ``pd_trig_regs`` holds the register
   window. Its arm bit is registered once more before it joins the lanes,
   because the lanes seen in the clock after an arming write belong to the
   step of the write's own clock. ``pd_trig_compare`` takes the ingress lanes
@@ -480,63 +480,112 @@ pd_trigger
   the order of the step's records by internal time and subchannel together
   with the cross terms (clock 3), and the records placed in that order
   (clock 4). The lanes' internal times are also passed on in lane order.
+  ``pd_trig_seq`` holds the stages from clock 5 on, with ``pd_trig_table``
+  ahead of the loop, the loop itself in ``pd_trig_loop`` and ``pd_trig_path``
+  after it.
 
-  ``pd_trig_seq`` meets the checker's violation events at clock 5. An event
-  belongs to the lane of its own subchannel whose internal time equals the
-  event's later-command time. Only the low 16 bits are compared, which is
-  exact because an event and the lanes it meets lie far less than 2^16 CK
-  apart, and an assertion compares the full times. An event that the checker
-  passed to a later clock meets no lane of its command's step and is not
-  used. The stage then forms, for every position of the step (the records
-  and the clock slot), every state and both branches, the condition and the
-  running count of positions on which it has held.
+  ========= ===================================================================
+  Clock     Stage
+  ========= ===================================================================
+  5         violation events met with the records, condition of every state
+            and branch on every position
+  6         running counts of those conditions, counter factor, first exit
+            of every entry (``pd_trig_table``)
+  7         end-of-step results of the entries after the later half of the
+            positions
+  8         end-of-step results of the entries after the earlier half
+  9         the loop (``pd_trig_loop``), fire actions registered into
+            ``trig_o``
+  10, 11    the branches taken at every position (``pd_trig_path``), the
+            earlier half of the positions in clock 10
+  12        actions of the taken branches, the step's trigger record and the
+            counters
+  ========= ===================================================================
 
-  At clock 6 the loop walks the positions in order. A node is either the
-  state carried in from the previous step or a state entered after a given
-  position. A state entered within the step has its threshold fixed by the
-  position where it was entered, so the first exit of every such node (its
-  position, branch and target) is found before the walk, from the conditions
-  and running counts alone. Each exit is also composed with the exit that
-  the entered node takes at the very next position. A node entered after
-  position ``p`` is then reached from the nodes entered two or more positions
-  earlier and from the carried state, and the walk over eleven positions is
-  six levels deep. Only the carried state's exits, which need the state and
-  remaining counts of the previous step, are formed inside the loop. The
-  taken branches, the state after the step and its remaining occurrence
-  counts are read from the nodes that were reached. A state entered during
-  the step loads its timeout length at the start of the next step, which
-  keeps that table off the end of the chain. ``trig_o`` is the registered OR
-  of the fire actions and is high in clock 7. At clock 7 the step's trigger
-  record is chosen and the counters are updated, and the record reaches the
-  trace path at clock 8 with a bound equal to the lower of the next step's
-  clock slot and the ingress release time.
+  ``trig_o`` is high in clock 10 and the trigger record reaches the trace
+  path in clock 13. A position is one of the step's records or its clock
+  slot, ``NumPos`` in all (11 in the default build, 41 in the maximum).
 
-  The loop still misses the clock period. ``make synth-unit
-  UNIT_TOP=pd_trigger`` gives a worst slack of -1091 ps (ideal clocks, before
-  repair) with 22,638 flip-flops and 286,271 cells. The worst paths run from
-  the step's arming flag, which gates every condition, through the walk to
-  ``trig_o`` and the actions of the taken branches. The worst path into the
-  state and counts carried to the next step has -1018 ps. The walk that
-  passed a token through the positions one after another gave -1653 ps with
-  198,931 cells, and its worst path ran through the carried state into the
-  remaining counts. With the timeout length loaded at the end of that chain
-  the slack was -1952 ps, and a walk with one state selection per position
-  gave -6727 ps. Small changes move a run by about 130 ps. The following variants
-  of the one-after-another walk stayed within that spread and were not kept:
-  finding the first exit of every node before the chain (-1575 ps), loading
-  state 0 and the first counts in the clock before the first armed step with
-  the carried counts held saturated to a few bits (-1578 ps), and holding the
-  carried state and its counts one-hot (-1659 ps).
+  At clock 5 an event belongs to the lane of its own subchannel whose internal
+  time equals the event's later-command time. Only the low 16 bits are
+  compared, which is exact because an event and the lanes it meets lie far
+  less than 2^16 CK apart, and an assertion compares the full times. An event
+  that the checker passed to a later clock meets no lane of its command's step
+  and is not used. The running counts are a prefix sum of ``log2(NumPos)``
+  levels, formed at clock 6 so that the violation events, which reach the
+  unit late in clock 5, only pass the condition terms in their own clock.
+  The counter factor is left out of the conditions and applied at clock 6,
+  where it gates the exits and the running counts of the branch as a whole,
+  so its lag is seven steps (``n - 7``). From the first armed step's clock 6
+  until its counter update, the counter factor compares zero with the
+  thresholds, so that the first armed steps never see counts from before
+  arming.
 
-  The end-of-step result of entering each state at each position is not
-  computed in stages ahead of the loop, because it depends on the violation
-  and counter factors at every position. Violation events leave the checker
-  at clock 5. The factor of step ``n`` uses the counters after step
-  ``n - 3``, and the loop of step ``n - 3``, the counter update and the
-  condition stage of step ``n`` already fill those three clocks. Nothing that
-  depends on these factors can therefore be placed earlier than the clock
-  before the loop, and a table built there would need a clock of its own,
-  which the trigger-out latency of seven clocks leaves no room for.
+  An entry is a state entered after a given position of the step. It counts
+  from zero at the next position, both of its occurrence counts start at
+  zero, and its timeout cannot expire in that step, because the step in
+  which a state is entered does not count. The first exit of an entry and
+  everything after it therefore depend on the step's conditions alone, so the
+  table holds exactly ``NumPos * TrigStates`` entries (176 in the default
+  build). The carried counts and the timer matter only to the state carried
+  in from the previous step, and only until its first exit, which the loop
+  resolves itself. At clock 6 each entry finds its first exit. A branch
+  reaches its count at one position at most, the one whose running count
+  equals the count at the entry plus the occurrence count, so each branch
+  needs one compare per position and no search. Branch 0 wins a tie.
+
+  The end-of-step result of an entry is the result of the entry it exits to.
+  That entry lies at a later position and is entered in one of the two
+  targets of the exiting state, which the registered settings name (held
+  one-hot, so that each selection is an AND-OR), so the results are composed
+  from the last position back, reading for each entry the result of its
+  target after its exit position. Clock 7 composes the entries after the
+  later half of the positions and clock 8 the rest, so the longest chain in a
+  clock is half the positions. A result holds the state at
+  the end of the step, the remaining count of each branch saturated at
+  ``NumPos`` (no step holds that many conditions of one branch), the count
+  the state has reached since its entry, and whether a fire or a
+  record-writing branch lies on the way. Pointer doubling over the positions
+  was not used, because each of its rounds reads the result of any entry from
+  every entry, which is ``(NumPos * TrigStates)^2`` selections a round
+  against ``2 * NumPos`` candidates an entry here.
+
+  The loop at clock 9 carries the state, each branch's remaining count in
+  full and saturated, and the timer. It compares the saturated counts with
+  the carried state's running counts to find its first exit, and reads the
+  result of the entry it lands on, which gives the next state, its counts and
+  ``trig_o``. When the state stays, its remaining counts are lowered by the
+  step's occurrences. A state entered in the last step has its full count
+  formed here from the occurrence count and the count it reached, and loads
+  its timeout length at the start of the step, which keeps both tables off
+  the exit search. The step before the first armed step loads state 0 and
+  its counts, so arming is not on the loop's path either.
+
+  The stages after the loop carry no state from step to step. Clocks 10
+  and 11 walk the step forwards from the entry that the carried state landed
+  on and mark, at each position, the state that left there and its branch.
+  Clock 12 selects the actions, counts the fires and lost records, chooses
+  the trigger record and updates the counters, as the specification orders
+  them within the step. The record's bound to the merger is that of the
+  oldest step in flight that may still write one: an armed step up to the
+  loop, or a step after it with a record-writing branch on its way. A
+  disarmed sequencer therefore holds no other source back.
+
+  ``make synth-unit UNIT_TOP=pd_trigger`` gives 362,161 cells and 47,733
+  flip-flops. By ideal clocks before repair the sequencer's worst path misses
+  the period by 239 ps. It runs from the one-hot targets through a chain of
+  compositions at clock 8 into the results. The report names the worst path
+  of each unit and the twenty worst paths of the run, so the slack of the
+  loop and of the path walk, which is no worse than this, was not read
+  separately. Outside the sequencer the register block's write path from the
+  APB request into the comparator settings misses by 298 ps and the
+  comparators by 31 ps, both under the 30 percent input delay of the unit's
+  ports. The synthesis estimate of the
+  layout meets the clock with 32 ps to spare. The first form of this table,
+  which decoded the target index in every composition and formed the running
+  counts at clock 5, gave -426 ps in the composition and -400 ps from the
+  violation events through the running counts. The earlier loop, which
+  walked the positions in its own clock, gave -1091 ps.
 
 Compression budget
 ------------------

@@ -193,7 +193,7 @@ The test names are those of the list files.
    * - Timeouts at their exact count, from arming and from a state entered by a record
      - top_trig_directed, top_trig_meeting
      - CI
-   * - Counter thresholds, and the counter factor of the first three armed steps
+   * - Counter thresholds, and the counter factor of the first seven armed steps, which sees zero and not the count from before arming
      - top_trig_directed
      - CI
    * - COUNTER0..3, SEQ_FIRES, SEQ_RECORDS_LOST and the state against the model, read after the disarm that ends each program
@@ -210,7 +210,7 @@ The test names are those of the list files.
      - CI
    * - Trigger-out latency of a comparator, a violation condition and trig_i, target 10 clocks
      - top_trig_latency, make trig-latency (trig_bringup)
-     - CI for top_trig_latency, make trig-latency measures 7 clocks for each
+     - CI for top_trig_latency, make trig-latency measures 10 clocks for each
    * - Random sequencer programs on random traffic against the model, with violation conditions on the timing model's events
      - top_trig_random_1, top_trig_random_2
      - CI
@@ -241,7 +241,7 @@ The test names are those of the list files.
    * - Fires with capture off and on a frozen ring: trig_o and SEQ_FIRES count, no record reaches the buffer
      - top_trig_meeting, top_trig_ring_wrap
      - CI
-   * - Disarm with records in flight, and a configuration write within five clocks of a disarm
+   * - Disarm with records in flight, and a configuration write within twelve clocks of a disarm
      - none
      - not tested (trigger:disarm-in-flight, trigger:reprogram-in-flight)
    * - Violation events passed to a later clock by the checker
@@ -508,11 +508,11 @@ Rules, of the specification): legality 0 to 6, refresh 7 to 14, bank 15 to
      - a sequencer trigger record at phase 7 (a command of the last CK or the clock slot)
      - top_trig_directed, top_trig_ring_wrap
    * - cp_trig_both_branches
-     - pd_trig_seq
-     - branch 0 taken on a record on which the condition of branch 1 also holds
+     - pd_trig_loop
+     - the carried state leaves by branch 0 at a position on which the condition of branch 1 also holds
      - top_trig_directed
    * - cp_trig_timeout_branch
-     - pd_trig_seq
+     - pd_trig_loop
      - a branch taken in the step in which the timeout would expire
      - top_trig_random_1
    * - cp_viol_late
