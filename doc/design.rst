@@ -585,7 +585,10 @@ pd_trigger
   which decoded the target index in every composition and formed the running
   counts at clock 5, gave -426 ps in the composition and -400 ps from the
   violation events through the running counts. The earlier loop, which
-  walked the positions in its own clock, gave -1091 ps.
+  walked the positions in its own clock, gave -1091 ps. The maximum build's
+  sequencer (``make synth-unit UNIT_TOP=pd_trigger_max``) has no figure,
+  because its one run was stopped unfinished. Its table and path walk grow
+  with the square of its 41 positions.
 
 Compression budget
 ------------------
