@@ -142,6 +142,45 @@ pd_bank_tracker and pd_timing_checker
   by several clocks, so ``pd_checker`` raises a nonzero tREFI below 128 CK to
   128 before the tracker sees it.
 
+  The tracker does not walk the lanes with the bounds. A run of refreshes
+  with at most one rise among them has a closed form, because ``n``
+  refreshes take a low bound ``L`` to ``L - n`` when ``L`` is at least ``n``
+  and to zero with skip otherwise, and raise the high bound by ``n`` less
+  one for a held bound. The stored bounds are compared with every count that
+  a clock can bring, straight from the registers. Every stored bound plus
+  every delta that a clock can bring (-5 to +1 for the low bound, -1 to +5
+  for the high bound) is also summed from the registers, with the limits of
+  the next clock taken in the last add. Per rank the clock then reduces to
+  three results that are formed side by side:
+
+  * Bounds from the stored ones. The rank's refreshes of the clock are
+    counted ahead of and behind the rise position, and the counts pick the
+    clamp tests and then one of the sums. This applies only when no drop of
+    the rank falls in the clock, so the rise here is the due deadline alone
+    and no drop position enters.
+  * Bounds from a restart. Both count up from zero, and the low bound is at
+    its floor with skip once a refresh follows the restart.
+  * No bounds, for a rank that ends the clock unstarted.
+
+  Prefix terms over the lane positions give whether the rank is started
+  ahead of each lane, the lanes at which a refresh restarts it and the last
+  of these, and only this choice depends on the drops. The deadline of a
+  restart is chosen by the last restart lane directly. The same counts taken
+  up to each lane give the high bound that the lane's REF_PULLIN check
+  measures, and the rise's debt is the stored low bound plus one less the
+  refreshes ahead of the rise, again a choice among sums. The previous
+  refresh of a lane is the newest earlier lane of its rank with a refresh,
+  or the stored last refresh. None of the per-lane outputs feeds the stored
+  state.
+
+  The rank table builds each rank's REFsb set from the lanes whether or not
+  the set is known, so a drop reaches a refresh completion only through the
+  known bit. A set is read only while it is known, and the REFab that makes
+  it known clears it, so the set that is read is the same. The drop queue
+  takes a queued drop when ``released`` has reached it and every older
+  entry, and places it at the first lane that is not older, each as one
+  flat term per entry.
+
   The checker builds a postponement event for every rank whose rise breaks the
   limit, with the rank's last refresh (kept by the checker from the lanes) as
   reference, and merges these events with the lanes' events by internal time

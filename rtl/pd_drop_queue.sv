@@ -47,17 +47,18 @@ module pd_drop_queue #(
 
   // position of the first lane younger than a drop; no lane shares its CK
   function automatic pd_hit_t place(order_t itime);
-    pd_hit_t result;
-    logic    found;
-    result = '0;
-    found  = 1'b0;
+    pd_hit_t          result;
+    logic [Lanes-1:0] younger;
     for (int unsigned j = 0; j < Lanes; j++) begin
-      if (!found && lanes_i[j].valid && not_before(order_t'(lanes_i[j].itime), itime)) begin
-        result[j] = 1'b1;
-        found     = 1'b1;
+      younger[j] = lanes_i[j].valid && not_before(order_t'(lanes_i[j].itime), itime);
+    end
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      result[j] = younger[j];
+      for (int unsigned i = 0; i < j; i++) begin
+        result[j] = result[j] && !younger[i];
       end
     end
-    result[Lanes] = !found;
+    result[Lanes] = younger == '0;
     return result;
   endfunction
 
@@ -85,13 +86,19 @@ module pd_drop_queue #(
   logic [Depth-1:0]            apply;
   pd_hit_t [Depth-1:0]         entry_pos;
   logic [Depth-1:0][Ranks-1:0] entry_late;
+  logic [Depth-1:0]            reached;
 
   always_comb begin
-    logic earlier;
-    earlier = 1'b1;
     for (int unsigned d = 0; d < Depth; d++) begin
-      apply[d]     = earlier && count_q > FillWidth'(d) && not_before(released, entry_q[d].first);
-      earlier      = apply[d];
+      reached[d] = count_q > FillWidth'(d) && not_before(released, entry_q[d].first);
+    end
+    for (int unsigned d = 0; d < Depth; d++) begin
+      apply[d] = 1'b1;
+      for (int unsigned i = 0; i <= d; i++) begin
+        apply[d] = apply[d] && reached[i];
+      end
+    end
+    for (int unsigned d = 0; d < Depth; d++) begin
       entry_pos[d] = place(entry_q[d].first);
       for (int unsigned r = 0; r < Ranks; r++) begin
         order_t rank_time;

@@ -216,7 +216,7 @@ module pd_rank_table #(
   /* verilator lint_on VARHIDDEN */
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // refresh set seen by each lane
+  // refresh set seen by each lane, which drops reach only through known
   logic [Lanes:0][Ranks-1:0]              set_known_v;
   logic [Lanes:0][Ranks-1:0][Indexes-1:0] set_v;
 
@@ -232,7 +232,7 @@ module pd_rank_table #(
             if (dec_i[j-1].refab) begin
               known[r] = 1'b1;
               set[r]   = '0;
-            end else if (dec_i[j-1].refsb && known[r]) begin
+            end else if (dec_i[j-1].refsb) begin
               set[r][index_of(j-1)] = 1'b1;
               if (&set[r]) begin
                 set[r] = '0;

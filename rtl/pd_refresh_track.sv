@@ -32,6 +32,7 @@ module pd_refresh_track #(
   localparam int unsigned Ranks = Cfg.NumRanks;
 
   typedef logic signed [CountWidth-1:0] count_t;
+  typedef logic [LaneSrcWidth-1:0]      lanes_t;
 
   // The low bound is kept as its height above minus REF_PULLIN and the high
   // bound as its depth below REF_POSTPONE, so that the clamps of both bounds
@@ -63,49 +64,130 @@ module pd_refresh_track #(
     end
   end
 
-  // Bounds as each lane sees them. Within a clock a bound moves by a few
-  // steps, so the walk over the lanes carries small deltas on top of the
-  // stored values (or on zero after a start) and tests for zero with compares
-  // of the stored values made ahead of it.
-  localparam int unsigned DeltaWidth = 4;
-  localparam int unsigned ZeroTests  = Lanes + 1;
+  // Clamp tests of the stored bounds, against every count of refreshes that
+  // one clock can bring. After a limit write an offset can lie below zero, so
+  // the tests are for that count or less.
+  localparam int unsigned Tests = 2 ** LaneSrcWidth;
 
-  typedef logic signed [DeltaWidth-1:0] delta_t;
-
-  logic   [Ranks-1:0]                   started_end;
-  logic   [Ranks-1:0]                   low_table_end;
-  delta_t [Ranks-1:0]                   low_delta_end;
-  logic   [Ranks-1:0]                   skip_end;
-  logic   [Ranks-1:0]                   high_table_end;
-  delta_t [Ranks-1:0]                   high_delta_end;
-  logic   [Ranks-1:0]                   held_end;
-  logic   [Ranks-1:0][LaneSrcWidth-1:0] last_src_end;
-  logic   [Ranks-1:0]                   rise;
-  logic   [Ranks-1:0]                   debt_rise;
-  logic   [Ranks-1:0]                   rise_table;
-  delta_t [Ranks-1:0]                   rise_delta;
-  logic   [Ranks-1:0]                   restart;
-  logic   [Ranks-1:0][LaneSrcWidth-1:0] restart_lane;
-  logic   [Lanes-1:0]                   lane_started;
-  logic   [Lanes-1:0]                   lane_high_table;
-  delta_t [Lanes-1:0]                   lane_high_delta;
-  logic   [Lanes-1:0][LaneSrcWidth-1:0] lane_src;
-
-  // Stored bounds at or below small counts. After a limit write an offset
-  // can lie below zero, so the clamps test for zero or less.
-  logic [Ranks-1:0][ZeroTests:0]   low_le;
-  logic [Ranks-1:0][ZeroTests-1:0] high_le;
+  logic [Ranks-1:0][Tests-1:0] low_le;
+  logic [Ranks-1:0][Tests-1:0] high_le;
 
   always_comb begin
     for (int unsigned r = 0; r < Ranks; r++) begin
-      for (int v = -1; v < int'(ZeroTests); v++) begin
-        low_le[r][v+1] = low_q[r] <= count_t'(v);
-      end
-      for (int unsigned v = 0; v < ZeroTests; v++) begin
+      for (int unsigned v = 0; v < Tests; v++) begin
+        low_le[r][v]  = low_q[r] <= count_t'(v) - count_t'(1);
         high_le[r][v] = high_q[r] <= -count_t'(v);
       end
     end
   end
+
+  // Both bounds after one clock's refreshes of a started rank, as the stored
+  // bound (table) or zero plus a small delta. The rank's refreshes are
+  // counted ahead of the rise and behind it, so the clamps only pick among
+  // the tests above and nothing is carried from lane to lane.
+  localparam int unsigned DeltaWidth = 4;
+
+  typedef logic signed [DeltaWidth-1:0] delta_t;
+
+  typedef struct packed {
+    logic   low_table;
+    delta_t low_delta;
+    logic   skip;
+    logic   high_table;
+    delta_t high_delta;
+    logic   held;
+  } bounds_t;
+
+  function automatic bounds_t settle(logic [Tests-1:0] low_tests, logic [Tests-1:0] high_tests,
+                                     logic skip, logic held, lanes_t total,
+                                     lanes_t leading, lanes_t trailing, logic rising);
+    bounds_t result;
+    lanes_t  first;
+    lanes_t  rest;
+    logic    raise;
+    logic    absorbed;
+    delta_t  high_delta;
+    logic    high_held;
+
+    raise = !skip;
+
+    result.low_table  = 1'b1;
+    result.high_table = 1'b1;
+
+    // low bound
+    if (!rising) begin
+      if (total != '0 && low_tests[total]) begin
+        result.low_table = 1'b0;
+        result.low_delta = '0;
+        result.skip      = 1'b1;
+      end else begin
+        result.low_delta = -delta_t'(total);
+        result.skip      = skip;
+      end
+    end else if (leading != '0 && low_tests[leading]) begin
+      result.low_table = 1'b0;
+      result.low_delta = '0;
+      result.skip      = trailing != '0;
+    end else if (trailing != '0 && low_tests[total-lanes_t'(raise)]) begin
+      result.low_table = 1'b0;
+      result.low_delta = '0;
+      result.skip      = 1'b1;
+    end else begin
+      result.low_delta = delta_t'(raise) - delta_t'(total);
+      result.skip      = 1'b0;
+    end
+
+    // high bound
+    rest = total;
+    if (!rising) begin
+      high_delta = '0;
+      high_held  = held;
+    end else begin
+      first      = leading != '0 ? leading - lanes_t'(held) : '0;
+      high_held  = leading == '0 && held;
+      absorbed   = high_tests[first] || high_held;
+      high_delta = absorbed ? delta_t'(first) : delta_t'(first) - delta_t'(1);
+      high_held  = absorbed;
+      rest       = trailing;
+    end
+    if (rest != '0) begin
+      result.high_delta = high_delta + delta_t'(rest) - delta_t'(high_held);
+      result.held       = 1'b0;
+    end else begin
+      result.high_delta = high_delta;
+      result.held       = high_held;
+    end
+
+    return result;
+  endfunction
+
+  // count of set lanes, summed in pairs
+  function automatic lanes_t count_lanes(logic [Lanes-1:0] mask);
+    lanes_t [Lanes-1:0] part;
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      part[j] = lanes_t'(mask[j]);
+    end
+    for (int unsigned step = 1; step < Lanes; step = step * 2) begin
+      for (int unsigned j = 0; j + step < Lanes; j += 2 * step) begin
+        part[j] = part[j] + part[j+step];
+      end
+    end
+    return part[0];
+  endfunction
+
+  // events of each rank by lane position
+  logic    [Ranks-1:0]                   started_end;
+  bounds_t [Ranks-1:0]                   bounds_end;
+  logic    [Ranks-1:0]                   rise;
+  logic    [Ranks-1:0]                   debt_rise;
+  lanes_t  [Ranks-1:0]                   rise_count;
+  logic    [Ranks-1:0]                   restart;
+  logic    [Ranks-1:0][Lanes-1:0]        restart_last;
+  logic    [Ranks-1:0][LaneSrcWidth-1:0] last_src_end;
+  logic    [Lanes-1:0]                   lane_started;
+  logic    [Lanes-1:0]                   lane_high_table;
+  delta_t  [Lanes-1:0]                   lane_high_delta;
+  logic    [Lanes-1:0][LaneSrcWidth-1:0] lane_src;
 
   always_comb begin
     lane_started    = '0;
@@ -113,155 +195,188 @@ module pd_refresh_track #(
     lane_high_delta = '0;
     lane_src        = '0;
     for (int unsigned r = 0; r < Ranks; r++) begin
-      logic started;
-      logic low_table;
-      delta_t low_delta;
-      logic skip;
-      logic high_table;
-      delta_t high_delta;
-      logic held;
-      logic low_floor;
-      logic high_floor;
-      logic [LaneSrcWidth-1:0] src;
-      logic [LaneSrcWidth-1:0] rise_pos;
-      logic [LaneSrcWidth:0] first_after;
+      logic                  start;
+      pd_hit_t               kill;
+      logic [Lanes-1:0]      done;
+      logic [Lanes-1:0]      ahead_of_rise;
+      logic                  open;
+      logic                  killed;
+      logic                  live;
+      logic [Lanes:0]        started;
+      logic [Lanes-1:0]      restart_at;
+      logic [LaneSrcWidth:0] newest_done;
 
-      first_after = '0;
-      for (int j = Lanes - 1; j >= 0; j--) begin
-        if (after_i[r][j]) begin
-          first_after = {1'b1, LaneSrcWidth'(j)};
+      start = started_q[r] && !barrier_i.clear;
+      kill  = drop_hit(barrier_i, r);
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        done[j] = done_i[j] && int'(lanes_i[j].rank) == int'(r);
+      end
+
+      // lanes ahead of the rise position
+      open = 1'b1;
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        open             = open && !after_i[r][j];
+        ahead_of_rise[j] = open;
+      end
+
+      // A drop before the rise position, or an early one at it, comes first.
+      killed = barrier_i.early[r][0];
+      for (int unsigned p = 0; p < Lanes; p++) begin
+        killed = killed || (ahead_of_rise[p] && (barrier_i.late[r][p] || barrier_i.early[r][p+1]));
+      end
+      rise[r] = due[r] && start && !killed;
+
+      // started ahead of each position: by the stored state or by a refresh
+      // of the rank, with no drop of the rank since
+      for (int unsigned p = 0; p <= Lanes; p++) begin
+        live = start;
+        for (int unsigned i = 0; i <= p; i++) begin
+          live = live && !kill[i];
+        end
+        for (int unsigned i = 0; i < p; i++) begin
+          logic kept;
+          kept = done[i];
+          for (int unsigned q = i + 1; q <= p; q++) begin
+            kept = kept && !kill[q];
+          end
+          live = live || kept;
+        end
+        started[p] = live;
+      end
+      started_end[r] = started[Lanes];
+      restart_at = done & ~started[Lanes-1:0];
+      restart[r] = |restart_at;
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        restart_last[r][j] = restart_at[j];
+        for (int unsigned i = j + 1; i < Lanes; i++) begin
+          restart_last[r][j] = restart_last[r][j] && !restart_at[i];
         end
       end
-      rise_pos = first_after[LaneSrcWidth] ? first_after[LaneSrcWidth-1:0] : LaneSrcWidth'(Lanes);
 
-      started         = started_q[r] && !barrier_i.clear;
-      low_floor       = 1'b0;
-      high_floor      = 1'b0;
-      low_table       = 1'b1;
-      low_delta       = '0;
-      skip            = skip_q[r];
-      high_table      = 1'b1;
-      high_delta      = '0;
-      held            = held_q[r];
-      src             = '0;
-      rise[r]         = 1'b0;
-      debt_rise[r]    = 1'b0;
-      rise_table[r]   = 1'b0;
-      rise_delta[r]   = '0;
-      restart[r]      = 1'b0;
-      restart_lane[r] = '0;
-      for (int unsigned j = 0; j <= Lanes; j++) begin
-        if (drop_at_order(barrier_i, r, j, 1'b0)) begin
-          started = 1'b0;
+      // rise of the low bound
+      rise_count[r] = count_lanes(done & ahead_of_rise);
+      debt_rise[r]  = rise[r] && !skip_q[r] &&
+                      !(rise_count[r] != '0 && low_le[r][rise_count[r]]);
+
+      // Bounds at each lane of the rank and at the end of the clock. Without
+      // a restart the rank saw no drop up to there, so the rise is the due
+      // deadline alone. After a restart both bounds count up from zero.
+      for (int unsigned t = 0; t <= Lanes; t++) begin
+        logic [Lanes-1:0] upto;
+        logic [Lanes-1:0] newer;
+        logic             restarted;
+        logic             later;
+        lanes_t           since;
+        bounds_t          bounds;
+        for (int unsigned j = 0; j < Lanes; j++) begin
+          upto[j] = j <= t;
         end
-
-        // rise of both bounds
-        if (rise_pos == LaneSrcWidth'(j) && due[r] && started && !restart[r]) begin
-          rise[r] = 1'b1;
-          // the high bound at or above REF_POSTPONE
-          high_floor = !high_table && high_delta <= delta_t'(0);
-          for (int unsigned v = 0; v < ZeroTests; v++) begin
-            high_floor = high_floor ||
-                         (high_table && high_delta == delta_t'(v) && high_le[r][v]);
-          end
-          if (high_floor) begin
-            held = 1'b1;
-          end else if (!held) begin
-            high_delta = high_delta - delta_t'(1);
-          end
-          if (skip) begin
-            skip = 1'b0;
-          end else begin
-            low_delta     = low_delta + delta_t'(1);
-            debt_rise[r]  = 1'b1;
-            rise_table[r] = low_table;
-            rise_delta[r] = low_delta;
-          end
-        end
-
-        if (drop_at_order(barrier_i, r, j, 1'b1)) begin
-          started = 1'b0;
-        end
-
-        // refresh
-        if (j < Lanes && int'(lanes_i[j].rank) == int'(r)) begin
-          lane_started[j] = started;
-          lane_src[j]     = src;
-          if (done_i[j]) begin
-            if (started) begin
-              if (held) begin
-                held = 1'b0;
-              end else begin
-                high_delta = high_delta + delta_t'(1);
-              end
-              // the low bound would fall below minus REF_PULLIN
-              low_floor = !low_table && low_delta <= delta_t'(0);
-              for (int v = -1; v < int'(ZeroTests); v++) begin
-                low_floor = low_floor ||
-                            (low_table && low_delta == -delta_t'(v) && low_le[r][v+1]);
-              end
-              if (low_floor) begin
-                skip      = 1'b1;
-                low_table = 1'b0;
-                low_delta = '0;
-              end else begin
-                low_delta = low_delta - delta_t'(1);
-              end
-            end else begin
-              started         = 1'b1;
-              low_table       = 1'b0;
-              low_delta       = '0;
-              skip            = 1'b0;
-              high_table      = 1'b0;
-              high_delta      = '0;
-              held            = 1'b0;
-              restart[r]      = 1'b1;
-              restart_lane[r] = LaneSrcWidth'(j);
+        later  = t == Lanes || !ahead_of_rise[t%Lanes];
+        bounds = settle(low_le[r], high_le[r], skip_q[r], held_q[r], count_lanes(done & upto),
+                        count_lanes(done & upto & ahead_of_rise),
+                        count_lanes(done & upto & ~ahead_of_rise), due[r] && later);
+        restarted = 1'b0;
+        since     = '0;
+        newer     = '0;
+        for (int j = Lanes - 1; j >= 0; j--) begin
+          if (upto[j]) begin
+            if (restart_at[j] && !restarted) begin
+              since = count_lanes(done & upto & newer);
             end
-            src = LaneSrcWidth'(j + 1);
+            restarted = restarted || restart_at[j];
+            newer[j]  = 1'b1;
           end
-          lane_high_table[j] = high_table;
-          lane_high_delta[j] = high_delta;
+        end
+        if (restarted) begin
+          bounds.low_table  = 1'b0;
+          bounds.low_delta  = '0;
+          bounds.skip       = since != '0;
+          bounds.high_table = 1'b0;
+          bounds.high_delta = delta_t'(since);
+          bounds.held       = 1'b0;
+        end
+        if (t == Lanes) begin
+          bounds_end[r] = bounds;
+        end else if (int'(lanes_i[t].rank) == int'(r)) begin
+          lane_started[t]    = started[t];
+          lane_high_table[t] = bounds.high_table;
+          lane_high_delta[t] = bounds.high_delta;
         end
       end
 
-      started_end[r]    = started;
-      low_table_end[r]  = low_table;
-      low_delta_end[r]  = low_delta;
-      skip_end[r]       = skip;
-      high_table_end[r] = high_table;
-      high_delta_end[r] = high_delta;
-      held_end[r]       = held;
-      last_src_end[r]   = src;
+      // previous refresh of the rank ahead of each lane
+      for (int unsigned k = 0; k < Lanes; k++) begin
+        logic [Lanes-1:0] earlier;
+        for (int unsigned j = 0; j < Lanes; j++) begin
+          earlier[j] = j < k;
+        end
+        if (int'(lanes_i[k].rank) == int'(r)) begin
+          newest_done = newest(done & earlier);
+          lane_src[k] = newest_done[LaneSrcWidth] ? newest_done[LaneSrcWidth-1:0] + 1'b1 : '0;
+        end
+      end
+      newest_done     = newest(done);
+      last_src_end[r] = newest_done[LaneSrcWidth] ? newest_done[LaneSrcWidth-1:0] + 1'b1 : '0;
     end
   end
 
-  // whole bounds, off the walk
-  count_t             low_shift;
-  count_t             high_shift;
-  count_t [Ranks-1:0] low_end;
-  count_t [Ranks-1:0] high_end;
-  count_t [Ranks-1:0] rise_low;
-  count_t [Lanes-1:0] lane_high;
+  // Whole bounds. Every stored bound plus each delta that a clock can bring
+  // is summed from the registers, so only a select follows the clamps. The
+  // limits of the next clock come straight from the register block, so each
+  // sum takes them in its last add.
+  localparam int unsigned LowSteps  = Lanes + 2;
+  localparam int unsigned HighSteps = Lanes + 2;
+  localparam int unsigned RiseSteps = Lanes + 1;
+
+  count_t                            low_shift;
+  count_t [HighSteps-1:0]            high_zero_sum;
+  count_t [Ranks-1:0][LowSteps-1:0]  low_sum;
+  count_t [Ranks-1:0][HighSteps-1:0] high_sum;
+  count_t [Ranks-1:0][RiseSteps-1:0] rise_sum;
+  count_t [Ranks-1:0]                low_end;
+  count_t [Ranks-1:0]                high_end;
+  count_t [Ranks-1:0]                rise_low;
 
   always_comb begin
-    // the shift is added to the stored bounds beside the walk, not after it
-    low_shift  = count_t'(pullin_next_i) - count_t'(pullin_i);
-    high_shift = count_t'(postpone_next_i) - count_t'(postpone_i);
-    for (int unsigned r = 0; r < Ranks; r++) begin
-      count_t low_base;
-      count_t high_base;
-      low_base    = low_q[r] + low_shift;
-      high_base   = high_q[r] + high_shift;
-      low_end[r]  = (low_table_end[r] ? low_base : low_shift) + count_t'(low_delta_end[r]);
-      high_end[r] = (high_table_end[r] ? high_base : high_shift) + count_t'(high_delta_end[r]);
-      rise_low[r] = (rise_table[r] ? low_q[r] : count_t'(0)) + count_t'(rise_delta[r]);
+    low_shift = count_t'(pullin_next_i) - count_t'(pullin_i);
+    for (int unsigned d = 0; d < HighSteps; d++) begin
+      high_zero_sum[d] = count_t'(postpone_next_i) +
+                         (count_t'(d) - count_t'(1) - count_t'(postpone_i));
     end
-    for (int unsigned k = 0; k < Lanes; k++) begin
-      int unsigned rank;
-      rank         = int'(lanes_i[k].rank) < Ranks ? int'(lanes_i[k].rank) : 0;
-      lane_high[k] = (lane_high_table[k] ? high_q[rank] : count_t'(0)) +
-                     count_t'(lane_high_delta[k]);
+    for (int unsigned r = 0; r < Ranks; r++) begin
+      for (int unsigned d = 0; d < LowSteps; d++) begin
+        low_sum[r][d] = count_t'(pullin_next_i) +
+                        (low_q[r] + count_t'(d) - count_t'(Lanes) - count_t'(pullin_i));
+      end
+      for (int unsigned d = 0; d < HighSteps; d++) begin
+        high_sum[r][d] = count_t'(postpone_next_i) +
+                         (high_q[r] + count_t'(d) - count_t'(1) - count_t'(postpone_i));
+      end
+      for (int unsigned d = 0; d < RiseSteps; d++) begin
+        rise_sum[r][d] = low_q[r] + count_t'(1) - count_t'(d);
+      end
+    end
+
+    // delta d of the low bound is entry d + Lanes, of the high bound d + 1
+    for (int unsigned r = 0; r < Ranks; r++) begin
+      low_end[r]  = low_shift;
+      high_end[r] = '0;
+      rise_low[r] = '0;
+      for (int unsigned d = 0; d < LowSteps; d++) begin
+        if (bounds_end[r].low_table && bounds_end[r].low_delta == delta_t'(int'(d) - int'(Lanes))) begin
+          low_end[r] = low_sum[r][d];
+        end
+      end
+      for (int unsigned d = 0; d < HighSteps; d++) begin
+        if (bounds_end[r].high_delta == delta_t'(int'(d) - 1)) begin
+          high_end[r] = bounds_end[r].high_table ? high_sum[r][d] : high_zero_sum[d];
+        end
+      end
+      for (int unsigned d = 0; d < RiseSteps; d++) begin
+        if (rise_count[r] == lanes_t'(d)) begin
+          rise_low[r] = rise_sum[r][d];
+        end
+      end
     end
   end
 
@@ -274,7 +389,8 @@ module pd_refresh_track #(
       prev_o[k].bg   = lanes_i[k].bg;
       prev_o[k].bank = lanes_i[k].bank;
       pullin_o[k]    = CHK_NONE;
-      ahead_o[k]     = CountWidth'(lane_high[k]);
+      ahead_o[k]     = CountWidth'((lane_high_table[k] ? high_q[rank] : count_t'(0)) +
+                                   count_t'(lane_high_delta[k]));
       if (lane_src[k] == '0) begin
         prev_itime_o[k] = last_itime_q[rank];
         prev_o[k].cmd   = last_cmd_q[rank];
@@ -322,15 +438,15 @@ module pd_refresh_track #(
         // a rank that is not started waits with the bounds of the point
         started_q[r]       <= started_end[r];
         low_q[r]           <= started_end[r] ? low_end[r] : count_t'(0);
-        skip_q[r]          <= started_end[r] && skip_end[r];
+        skip_q[r]          <= started_end[r] && bounds_end[r].skip;
         high_q[r]          <= started_end[r] ? high_end[r] : count_t'(0);
-        held_q[r]          <= !started_end[r] || held_end[r];
+        held_q[r]          <= !started_end[r] || bounds_end[r].held;
         // the next deadline is summed a clock ahead, which holds because a
         // rank's deadlines are at least two clocks apart
         next_deadline_q[r] <= deadline_q[r] + pd_pkg::pd_itime_t'(refi_i);
         moved_q[r]         <= restart[r] || rise[r];
         for (int unsigned j = 0; j < Lanes; j++) begin
-          if (restart[r] && int'(restart_lane[r]) == int'(j)) begin
+          if (restart_last[r][j]) begin
             deadline_q[r] <= restart_i[j];
           end
         end
@@ -344,5 +460,27 @@ module pd_refresh_track #(
       end
     end
   end
+
+`ifndef SYNTHESIS
+  for (genvar r = 0; r < Ranks; r++) begin : g_rank
+    // a rank that has not started holds its bounds at the point
+    ap_idle_bounds: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !started_q[r] |-> low_q[r] == '0 && high_q[r] == '0 && held_q[r] && !skip_q[r]);
+
+    // every delta of the clock has its sum
+    ap_low_step: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      started_end[r] && bounds_end[r].low_table |->
+      bounds_end[r].low_delta >= -delta_t'(Lanes) && bounds_end[r].low_delta <= delta_t'(1));
+
+    ap_high_step: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      started_end[r] |-> bounds_end[r].high_delta >= -delta_t'(1) &&
+                         bounds_end[r].high_delta <= delta_t'(Lanes) &&
+                         (bounds_end[r].high_table || !bounds_end[r].high_delta[DeltaWidth-1]));
+
+    // a restart leaves nothing owed
+    ap_restart_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restart[r] && started_end[r] |-> !bounds_end[r].held && !bounds_end[r].low_table);
+  end
+`endif
 
 endmodule
