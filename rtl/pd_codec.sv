@@ -393,7 +393,11 @@ module pd_codec #(
 
   assign cap        = due_valid_q ? due_q : held_q.last_itime;
   assign due_passed = due_valid_q && behind_q > due_q;
-  assign held_itime = due_passed ? due_q : (due_valid_q ? behind_q : held_q.last_itime);
+  // The watermark of the clock before can still lie below the last member
+  // when the run closes in the clock after it was formed, so the record never
+  // takes a time ahead of its own members.
+  assign held_itime = due_passed ? due_q :
+                      (due_valid_q && behind_q > held_q.last_itime ? behind_q : held_q.last_itime);
   assign alone      = !a_valid_q && held_q.valid && (due_passed || flush_q);
 
   pd_codec_format #(
@@ -607,6 +611,10 @@ module pd_codec #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     held_q.valid |-> held_q.count != '0 && held_q.count < 5'(RunMembers) &&
       (!due_valid_q || due_q >= held_q.last_itime));
+
+  ap_held_after_members :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_q.valid |-> held_itime >= held_q.last_itime);
 
   // A load's time is in use three clocks after its record passes the codec,
   // and until then no command stamped after the load may have reached it.
