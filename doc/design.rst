@@ -350,7 +350,10 @@ pd_merger
   Keys are 18 bits, 12 bits of time relative to a merge base counted in
   1024-CK blocks, then class and subchannel. A record enters the tree only
   when its time lies in the base block or the next, and the base moves only
-  as records leave, so the reduced keys never alias. The root passes up to
+  as records leave, so the reduced keys never alias. When the tree and the
+  leaves are empty and the lowest bound has passed the base block, the base
+  jumps to that bound's block, so a pause of the tap longer than a block
+  never leaves a record outside the window. The root passes up to
   twelve records per clock with two subchannels or more and eight with one
   (``merge_out`` in ``pd_pkg``). Two subchannels at five commands per clock
   give ten records per clock, and the two spare places let the tree catch up
@@ -370,6 +373,11 @@ pd_packer
   record. A bundle that crosses a block end still takes two clocks, which the
   merger's spare places make up. The sync record is formed in one place in
   the packer, where the codec context is appended.
+
+  The packer takes from a bundle only the records whose ends fit the clock's
+  chunk (three lines, two with one subchannel, less the sync record at a
+  block start) and keeps the rest for the next clock, so a bundle of long
+  records, such as raw violation records, takes more than one clock.
 
   The packer has three register stages: the bundle, the placement, and the
   closed and open lines. The merger holds a bundle until the packer's loop

@@ -22,7 +22,7 @@ Plan review
      - Two ranks, PREpb alternating ranks in phases 0 to 5 of one clock is six one-CK commands. Four lanes dropped two, the tracker kept two banks open and a later legal ACT was reported.
      - High
      - A skid buffer between the eight slots and the record lanes. A drop is a counted gap and makes the rank unknown.
-     - ingress_default_1 to 3, top_bursts, checker_skid_drop
+     - top_bursts, top_same_phase, checker_skid_drop
    * - 2
      - AXI stalled, the codec queue of subchannel 0 was full and its trace FIFO held older records. The merger emitted a newer violation of subchannel 1 first.
      - High
@@ -95,12 +95,12 @@ Second review
      - ACT and PREpb on each of two ranks plus one column command fill 8 CK, five commands per clock, indefinitely. Four lanes drop legal traffic.
      - High
      - Five record lanes per subchannel, and the merger releases ten records per clock.
-     - ingress_default_1 to 3 (five lanes), merger_sustain (ten records per clock); top_stress_peak in dv/tests/long is not run in CI
+     - top_bursts, merger_sustain (ten records per clock), top_stress_peak_short in CI and top_stress_peak in dv/tests/long
    * - 14
      - A burst in subchannel 0's skid buffer delays its ACT past a later RD of subchannel 1, and the sequencer sees them in the wrong order.
      - High
      - The skid buffers release in step, and "same clock" means the tap clock.
-     - ingress_default_1 to 3 (in-step release with one subchannel held); trig_bringup in dv/tests/long (subchannel order at one phase); top_trig_random_1 and 2 (see the test plan)
+     - tb_fv_ingress (``make formal``, two subchannels under overload), trig_bringup (subchannel order at one phase), top_trig_random_1 and 2 (see the test plan)
    * - 15
      - A legal REF issued at the postponement deadline waited in the skid buffer while the deadline passed, and was reported.
      - High
@@ -110,7 +110,7 @@ Second review
      - Eight dependent sequencer steps in one 1818 ps clock leave 227 ps per step.
      - High
      - Earlier stages compute the end-of-clock result for entering each state at each lane. The loop resolves only the current state's first exit.
-     - Not closed. As built the loop passes a token over the step's positions one after another, and ``make synth-unit UNIT_TOP=pd_trigger`` gives a worst slack of -1653 ps (known issue target:trigger-timing)
+     - Built as stated: clocks 6 to 8 form every entry's end-of-step result, the loop at clock 9 resolves the carried state's first exit and reads the entry it lands on, and the branches, actions, counters and record follow the loop, with trig_o at 10 clocks. ``make synth-unit UNIT_TOP=pd_trigger`` gives -239 ps in the sequencer (known issue target:trigger-timing); top_trig_* and trig_bringup against the model
    * - 17
      - An ACT to a bank opened 75,000 CK earlier, after the sweep marked the opening ACT stale, had no first timestamp.
      - High
@@ -184,3 +184,90 @@ Code review
      - Medium
      - Every queued drop that the released time has reached is applied in the same clock, where two were before, and a drop that finds the queue full is merged per rank into a span from the rank's first to its last such drop. The specification states the span (Timing checker, Bank state).
      - checker_drop_overflow, checker_drop_overflow_all, checker_drop_overflow_late
+
+Review of the closure changes
+-----------------------------
+
+The rebuilt sequencer, the merger and packer of the 16-clock latency, and the
+codec's refresh runs across clocks were each reviewed by a reviewer who had
+only the requirements, the specification and the design description.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 36 16
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 29
+     - The maximum build's sequencer has 41 positions and 16 states, so the composition chain at clock 8 grows about four times and each link from a 22-way to an 82-way selection, where the default build already misses by 239 ps.
+     - High
+     - None yet. More clocks before the loop would break the 10-clock trig_o target. Listed.
+     - Known issue target:max-trigger-timing (``make synth-unit UNIT_TOP=pd_trigger_max`` not finished)
+   * - 30
+     - A disarm lets a configuration write through while the steps taken before it are still in the pipeline, so a fire of such a step is lost or the table and the action stage see different programs.
+     - Medium
+     - None yet. Writes should wait until the armed steps have left the sequencer. Listed.
+     - top_trig_reprogram (fails, known issue), top_trig_in_flight (a disarm alone, passes)
+   * - 31
+     - The trigger register block's write path into the comparator settings misses by 298 ps and the comparators by 31 ps in the unit's synthesis.
+     - Low
+     - None. Listed with the sequencer's timing.
+     - ``make synth-unit UNIT_TOP=pd_trigger`` (known issue target:trigger-timing)
+   * - 32
+     - Six one-CK commands of one subchannel in one clock put the sixth record into the next step, so trig_o for it rises at 11 clocks.
+     - Low
+     - None. The 10-clock target holds with the skid buffers empty, as the specification states.
+     - top_trig_latency, ``make trig-latency`` (empty skid buffers)
+   * - 33
+     - Eight subchannels' skid gaps and a sequencer record reach the merger's side leaf in one clock, and the side leaf carries one record a clock.
+     - Medium
+     - None in the merger. Gaps merge their counts in their queue, statistics wait, and a trigger record that finds its queue full is counted in a gap record. Sustained overload of two subchannels is listed (merger:gap-rate).
+     - merger_max_overflow, merger_sources_overflow
+   * - 34
+     - A trigger record of a subchannel's later record, released a step after a record of another subchannel with a later time, can follow records with later times.
+     - Medium
+     - None yet. Listed.
+     - Known issue trigger:step-order; no test
+   * - 35
+     - Commands, then no traffic for 300 clocks, then a command: a merge base that moves only as records leave would never admit the new record.
+     - High as described
+     - The merger moves its base to the lowest bound when the tree and the leaves are empty (the jump of ``pd_merger``), which the description now states.
+     - No directed test of a pause longer than a block. The merger's assertions on the base and on the records' window run in every test
+   * - 36
+     - A root bundle of five raw violation records and seven commands needs four lines with a full open line, and the packer closes three.
+     - High as described
+     - The packer takes only the records that fit its chunk of three lines (two with one subchannel) and keeps the rest for the next clock, which the description now states.
+     - top_stress_peak_short, top_checker_parse, merger_sustain
+   * - 37
+     - The violation-record latency with the codec on was not measured.
+     - Medium
+     - None. Listed (codec:run-latency).
+     - top_viol_latency, codec off only
+   * - 38
+     - Three or more subchannels at minimum spacing give more records per clock than the merger's twelve, where the specification said the on-chip mode has no such limit.
+     - Medium
+     - The specification gives the twelve records per clock (eight with one subchannel) as the limit of the trace path, with the excess lost at the trace FIFOs and reported by gap records.
+     - top_max_overload (losses counted in gap records)
+   * - 39
+     - A gap of the trace FIFO and a gap of the violation queue with one time, one class and one subchannel have equal keys.
+     - Low
+     - The specification states that the order of records with equal keys is free.
+     - none
+   * - 40
+     - A refresh run held when capture ends is lost with no gap record, and the full ring and the freeze end capture in hardware, where software cannot wait.
+     - High
+     - None yet. The run should be closed and packed before the end of capture. Listed (codec:run-capture-end).
+     - top_codec_runs_end (shows the loss)
+   * - 41
+     - A run closed by the first command of the next bundle took the trace FIFO's watermark of the clock before, below its own last member, and left ahead of a record of another subchannel between the two.
+     - Medium
+     - The record takes the later of that watermark and its last member, and an assertion (ap_held_after_members) checks it.
+     - top_codec_runs_*, codec_random_1 to 3 (assertion on in every run)
+   * - 42
+     - A run closed by an idle timeout reaches the packer after the flush's padding and waits for the next timeout.
+     - Low
+     - None. Latency only. Listed (codec:run-gap-flush).
+     - tb_codec

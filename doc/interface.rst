@@ -523,7 +523,9 @@ time-load, the moment of a software trigger, and for a sequencer trigger
 record the record or clock slot at which its branch was taken. Records are
 written in order of internal time, then class (time-load, command, violation,
 trigger, gap, statistics), then subchannel. Two subchannels issuing in the
-same phase are therefore written in subchannel order. Sync and padding records
+same phase are therefore written in subchannel order. The order of two records
+that agree in all three (for example gaps of the trace FIFO and of the
+violation queue for the same lost command) is free. Sync and padding records
 are placed by the packer and carry no internal time. A coded refresh run has
 the internal time of its close (section Refresh runs), so its members can
 follow records of other sources whose internal time is later than theirs.
@@ -559,7 +561,9 @@ closes up to three lines per clock. Five raw command records per clock on each
 of two subchannels therefore fit with the sync record of a new block in the
 same clock, and the two spare records per clock make up the clock that a block
 end costs. A build with one subchannel passes up to eight records and closes
-up to two lines per clock.
+up to two lines per clock. Three or more subchannels at minimum spacing can
+offer more records per clock than that, and the excess is lost at the trace
+FIFOs and reported by gap records, as under AXI backpressure.
 
 Capture starts when ``CTRL.capture`` goes from 0 to 1. The write pointer, the
 block sequence number and the record count restart at zero and the first block
