@@ -128,7 +128,7 @@ $(VERILATOR_DIR)/%/build.result: FORCE
 	awk -v mode=c -f dv/flist.awk $(build.$*.flist) > $(@D)/sources.c 2>> $(@D)/build.log || status=$$?; \
 	objects=; \
 	for source in $$(cat $(@D)/sources.c); do \
-	  object=$(CURDIR)/$(@D)/c/$$(echo $$source | tr / _).o; \
+	  object=$(abspath $(@D))/c/$$(echo $$source | tr / _).o; \
 	  $(CC) $(C_FLAGS) -c $$source -o $$object >> $(@D)/build.log 2>&1 || status=$$?; \
 	  objects="$$objects $$object"; \
 	done; \
