@@ -159,124 +159,182 @@ module tb_buffer #(
     end
   endfunction
 
-  // reference trace, built from the records the packer accepted
+  // expected trace and ring
 
-  byte unsigned stream[$];
-  int unsigned block_fill;
-  longint unsigned model_records;
-  int unsigned model_seq;
-  longint unsigned model_last_ts;
-  int unsigned rec_block[$];
-  longint unsigned rec_end[$];
-  longint unsigned rec_line[$];
-  longint unsigned rec_cycle[$];
-  longint unsigned block_first_count[$];
-  longint trigger_index;
-  int unsigned depth;
-  bit trigger_mode;
-  bit codec_bit;
-  logic [CodecCtxBytes*8-1:0] model_context[MaxSubch];
-  longint unsigned protect_block;
-  longint unsigned freeze_block;
+  typedef enum int {
+    EndNone,
+    EndFull,
+    EndFreeze,
+    EndSoftware
+  } end_e;
 
-  function automatic void model_reset();
-    stream.delete();
-    rec_block.delete();
-    rec_end.delete();
-    rec_line.delete();
-    rec_cycle.delete();
-    block_first_count.delete();
-    block_fill    = 0;
-    model_records = 0;
-    model_seq     = 0;
-    model_last_ts = 0;
-    trigger_index = -1;
-    protect_block = 0;
-    freeze_block  = 0;
-    foreach (model_context[subch]) model_context[subch] = '0;
-  endfunction
+  localparam logic [7:0] SyncFlags = 8'((Cfg.NumSubch - 1) << 1) | 8'(Cfg.TsWidth > 48) << 4;
 
-  // With the codec on, the sync record carries every subchannel's codec
-  // context, the bytes past each command record's length, in packed order.
-  function automatic int unsigned sync_bytes();
-    return SyncBytes + (codec_bit ? ContextBytes : 0);
-  endfunction
+  class ring_model;
+    bit              trigger_mode;
+    int unsigned     depth;
+    bit              codec;
+    byte unsigned    bytes[$];
+    int unsigned     fill;
+    longint unsigned count;
+    longint unsigned blocks;
+    longint unsigned last_ts;
+    logic [CodecCtxBytes*8-1:0] codec_state[MaxSubch];
+    longint unsigned rec_block[$];
+    longint unsigned rec_line[$];
+    longint unsigned rec_end[$];
+    longint unsigned rec_cycle[$];
+    longint unsigned block_count[$];
+    longint          trigger_index;
+    longint unsigned keep_block;
+    end_e            ended;
+    bit              soft_cleared;
 
-  function automatic void push_le(longint unsigned value, int unsigned bytes);
-    for (int unsigned index = 0; index < bytes; index++) begin
-      stream.push_back(8'(value >> (8 * index)));
-    end
-  endfunction
+    function new(bit mode, int unsigned pretrig, bit codec_on);
+      trigger_mode  = mode;
+      depth         = pretrig;
+      codec         = codec_on;
+      fill          = 0;
+      count         = 0;
+      blocks        = 0;
+      last_ts       = 0;
+      trigger_index = -1;
+      keep_block    = 0;
+      ended         = EndNone;
+      soft_cleared  = 1'b0;
+      foreach (codec_state[subch]) codec_state[subch] = '0;
+    endfunction
 
-  function automatic void model_sync();
-    stream.push_back(8'h11);
-    stream.push_back(8'h02 | 8'(codec_bit));
-    push_le(sync_bytes() - SyncBytes, 2);
-    push_le(model_seq, 4);
-    push_le(model_last_ts, 8);
-    push_le(model_records, 8);
-    if (codec_bit) begin
-      for (int unsigned subch = 0; subch < Cfg.NumSubch; subch++) begin
-        for (int unsigned index = 0; index < CodecCtxBytes; index++) begin
-          stream.push_back(model_context[subch][8*index+:8]);
+    // The end of capture is decided here alone: the first block that capture
+    // may not open, or -1 while no end is due.
+    function automatic longint block_limit();
+      if (!trigger_mode) return NumBlocks;
+      if (trigger_index < 0) return -1;
+      return keep_block + NumBlocks;
+    endfunction
+
+    function automatic end_e limit_end();
+      return trigger_mode ? EndFreeze : EndFull;
+    endfunction
+
+    function automatic bit running();
+      return ended == EndNone && !soft_cleared;
+    endfunction
+
+    function automatic int unsigned sync_length();
+      return SyncBytes + (codec ? ContextBytes : 0);
+    endfunction
+
+    function automatic void put(longint unsigned value, int unsigned length);
+      for (int unsigned index = 0; index < length; index++) bytes.push_back(8'(value >> (8 * index)));
+    endfunction
+
+    function automatic void open_block();
+      block_count.push_back(count);
+      bytes.push_back(8'h11);
+      bytes.push_back(SyncFlags | 8'(codec));
+      put(sync_length() - SyncBytes, 2);
+      put(blocks, 4);
+      put(last_ts, 8);
+      put(count, 8);
+      if (codec) begin
+        for (int unsigned subch = 0; subch < Cfg.NumSubch; subch++) begin
+          for (int unsigned index = 0; index < CodecCtxBytes; index++) begin
+            bytes.push_back(codec_state[subch][8*index+:8]);
+          end
         end
       end
-    end
-    block_first_count.push_back(model_records);
-    model_seq++;
-    block_fill = sync_bytes();
-  endfunction
+      blocks++;
+      fill = sync_length();
+    endfunction
 
-  function automatic void model_add(pd_rec_t rec);
-    int unsigned length = rec.len;
-    if (block_fill != 0 && block_fill + length > BlockBytes) begin
-      repeat (BlockBytes - block_fill) stream.push_back(8'h00);
-      block_fill = 0;
-    end
-    if (block_fill == 0) begin
-      model_sync();
-    end
-    rec_block.push_back(model_seq - 1);
-    rec_line.push_back(stream.size() / LineBytes);
-    rec_cycle.push_back(cycle);
-    for (int unsigned index = 0; index < length; index++) begin
-      stream.push_back(rec.data[8*index+:8]);
-    end
-    block_fill += length;
-    if (block_fill == BlockBytes) begin
-      block_fill = 0;
-    end
-    rec_end.push_back(stream.size());
-    if (codec_bit && rec.cls == CLS_COMMAND && rec.subch < Cfg.NumSubch) begin
-      model_context[rec.subch] = rec.data[CmdRecBytes*8+:CodecCtxBytes*8];
-    end
-    if (rec.cls == CLS_TRIGGER && rec.data[15:8] <= 8'd1 && trigger_index < 0) begin
-      longint unsigned trigger_block = model_seq - 1;
-      longint unsigned oldest = (trigger_block >= NumBlocks) ? trigger_block - NumBlocks + 1 : 0;
-      longint unsigned kept_block;
-      trigger_index = model_records;
-      if (longint'(model_records) - longint'(depth) < 0) begin
-        kept_block = 0;
-      end else begin
-        kept_block = rec_block[model_records-depth];
+    // one record packed, or the end of capture if it would open a block
+    // past the limit
+    function automatic void add(pd_rec_t rec, longint unsigned now);
+      int unsigned length = rec.len;
+      bit opens = fill == 0 || fill + length > BlockBytes;
+      longint limit = block_limit();
+      if (!running()) return;
+      if (opens && limit >= 0 && blocks >= limit) begin
+        ended = limit_end();
+        return;
       end
-      protect_block = (kept_block > oldest) ? kept_block : oldest;
-      freeze_block  = protect_block + NumBlocks;
-    end
-    model_records++;
-    model_last_ts = rec.ts & TsMask;
-  endfunction
+      if (opens) begin
+        while (fill != 0 && fill < BlockBytes) begin
+          bytes.push_back(8'h00);
+          fill++;
+        end
+        open_block();
+      end
+      rec_block.push_back(blocks - 1);
+      rec_line.push_back(bytes.size() / LineBytes);
+      rec_cycle.push_back(now);
+      for (int unsigned index = 0; index < length; index++) bytes.push_back(rec.data[8*index+:8]);
+      fill += length;
+      rec_end.push_back(bytes.size());
+      if (codec && rec.cls == CLS_COMMAND && rec.subch < Cfg.NumSubch) begin
+        codec_state[rec.subch] = rec.data[CmdRecBytes*8+:CodecCtxBytes*8];
+      end
+      if (rec.cls == CLS_TRIGGER && rec.data[15:8] <= 8'd1 && trigger_index < 0) begin
+        take_trigger();
+      end
+      count++;
+      last_ts = rec.ts & TsMask;
+      if (fill == BlockBytes) begin
+        fill = 0;
+        limit = block_limit();
+        if (limit >= 0 && blocks >= limit) ended = limit_end();
+      end
+    endfunction
 
-  function automatic logic [511:0] model_line(longint unsigned line, longint unsigned written);
-    logic [511:0] data = '0;
-    for (int unsigned index = 0; index < LineBytes; index++) begin
-      longint unsigned offset = line * LineBytes + index;
-      if (offset < written && offset < stream.size()) begin
-        data[8*index+:8] = stream[offset];
+    // The ring keeps the block of the record depth records before the
+    // trigger, or the oldest block left if that record is gone.
+    function automatic void take_trigger();
+      longint unsigned trigger_block = blocks - 1;
+      longint unsigned oldest = trigger_block >= NumBlocks ? trigger_block - NumBlocks + 1 : 0;
+      trigger_index = count;
+      keep_block    = oldest;
+      if (count >= depth && rec_block[count-depth] > oldest) keep_block = rec_block[count-depth];
+    endfunction
+
+    // records kept once capture has ended; a software stop keeps those that
+    // the packer had taken, which the count of the design tells
+    function automatic longint unsigned kept(longint unsigned packed_count);
+      return ended == EndSoftware ? packed_count : count;
+    endfunction
+
+    // first byte that capture did not write, the block tail being padding
+    // after a stop or a freeze
+    function automatic longint unsigned end_byte(longint unsigned records_kept);
+      if (ended == EndFull || ended == EndFreeze) return longint'(block_limit()) * BlockBytes;
+      return records_kept == 0 ? 0 : rec_end[records_kept-1];
+    endfunction
+
+    function automatic bit triggered(longint unsigned records_kept);
+      return trigger_index >= 0 && trigger_index < records_kept;
+    endfunction
+
+    function automatic longint unsigned oldest_line();
+      return (trigger_mode && trigger_index >= 0 ? keep_block : 0) * LinesPerBlock;
+    endfunction
+
+    // lines past the limit are never written
+    function automatic bit writes(longint unsigned line);
+      longint limit = block_limit();
+      return !soft_cleared && (limit < 0 || line < longint'(limit) * LinesPerBlock);
+    endfunction
+
+    function automatic logic [511:0] line(longint unsigned index, longint unsigned written);
+      logic [511:0] data = '0;
+      for (int unsigned offset = 0; offset < LineBytes; offset++) begin
+        longint unsigned position = index * LineBytes + offset;
+        if (position < written && position < bytes.size()) data[8*offset+:8] = bytes[position];
       end
-    end
-    return data;
-  endfunction
+      return data;
+    endfunction
+  endclass
+
+  ring_model model;
 
   // stimulus
 
@@ -315,26 +373,26 @@ module tb_buffer #(
 
   function automatic bit trigger_here(longint unsigned index, int unsigned fill,
                                       bit last_in_bundle);
-    if (trigger_index >= 0 || trigger_in_bundle || index < trigger_plan) begin
+    if (model.trigger_index >= 0 || trigger_in_bundle || index < trigger_plan) begin
       return index == second_trigger_plan;
     end
     unique case (trigger_aim)
       AimBlockEnd: return fill > BlockBytes - 160;
       AimDepthEdge: begin
-        if (last_in_bundle || index < depth + 1 || index - depth + 1 >= model_records) begin
+        if (last_in_bundle || index < model.depth + 1 || index - model.depth + 1 >= model.count) begin
           return 1'b0;
         end
-        return rec_block[index-depth+1] != rec_block[index-depth];
+        return model.rec_block[index-model.depth+1] != model.rec_block[index-model.depth];
       end
       // the pre-trigger record opens a block, packed just before the trigger
       AimDepthStart: begin
-        if (depth == 0 || index < depth + 1) begin
+        if (model.depth == 0 || index < model.depth + 1) begin
           return 1'b0;
         end
-        if (index - depth < model_records) begin
-          return rec_block[index-depth] != rec_block[index-depth-1];
+        if (index - model.depth < model.count) begin
+          return model.rec_block[index-model.depth] != model.rec_block[index-model.depth-1];
         end
-        return bundle_opens[index-depth-model_records];
+        return bundle_opens[index-model.depth-model.count];
       end
       default: return index == trigger_plan;
     endcase
@@ -422,17 +480,17 @@ module tb_buffer #(
       bundle[rec].len  = 6'($urandom());
     end
     trigger_in_bundle = 1'b0;
-    fill = block_fill;
-    plan_fill = block_fill;
+    fill = model.fill;
+    plan_fill = model.fill;
     for (int unsigned rec = 0; rec < count; rec++) begin
-      bundle[rec] = make_record(model_records + rec, fill, rec == count - 1);
+      bundle[rec] = make_record(model.count + rec, fill, rec == count - 1);
       fill += bundle[rec].len;
       if (plan_fill != 0 && plan_fill + bundle[rec].len > BlockBytes) begin
         plan_fill = 0;
       end
       bundle_opens[rec] = plan_fill == 0;
       if (plan_fill == 0) begin
-        plan_fill = sync_bytes();
+        plan_fill = model.sync_length();
       end
       plan_fill += bundle[rec].len;
       if (plan_fill == BlockBytes) begin
@@ -461,22 +519,23 @@ module tb_buffer #(
 
   longint unsigned closed_lines;
   longint unsigned line_writes;
-  longint unsigned last_written_line;
   longint unsigned offered_clocks;
   longint unsigned accepted_clocks;
-  longint unsigned lines_closed_total;
   int unsigned trigger_outputs;
   int unsigned trigger_events;
   int unsigned done_events;
   int unsigned block_starts_seen;
-  logic [511:0] ring_model[longint unsigned];
+  logic [511:0] ring_image[longint unsigned];
   longint unsigned last_open_line;
   bit capturing_before;
+  bit watch_end;
+  bit settled;
 
   // read checks
   bit read_waiting;
   longint unsigned read_cycle;
   bit read_conflict;
+  bit read_loose;
   bit read_known;
   logic [511:0] read_expect;
   longint unsigned read_ring_line;
@@ -486,34 +545,40 @@ module tb_buffer #(
   int unsigned read_defers;
 
   function automatic void check_open_line(logic [511:0] data, longint unsigned line);
-    logic [511:0] expect_data = model_line(line, stream.size());
+    logic [511:0] expect_data = model.line(line, model.bytes.size());
     int last_nonzero = -1;
     for (int index = 0; index < LineBytes; index++) begin
-      if (data[8*index+:8] != 8'h00) begin
-        last_nonzero = index;
-      end
+      if (data[8*index+:8] != 8'h00) last_nonzero = index;
     end
     for (int index = 0; index <= last_nonzero; index++) begin
       if (data[8*index+:8] != expect_data[8*index+:8]) begin
-        fail($sformatf(
-             "open line %0d byte %0d is %02x, expected %02x",
-             line,
-             index,
-             data[8*index+:8],
-             expect_data[8*index+:8]
-             ));
+        fail($sformatf("open line %0d byte %0d is %02x, expected %02x", line, index,
+                       data[8*index+:8], expect_data[8*index+:8]));
         break;
       end
     end
-    if (longint'(line * LineBytes) + longint'(last_nonzero) + 1 > longint'(stream.size())) begin
-      fail($sformatf(
-           "open line %0d holds bytes beyond the accepted records (%0d bytes accepted)\n  got    %h\n  expect %h",
-           line,
-           stream.size(),
-           data,
-           expect_data
-           ));
+    if (longint'(line * LineBytes) + longint'(last_nonzero) + 1 > longint'(model.bytes.size())) begin
+      fail($sformatf("open line %0d holds bytes beyond the accepted records (%0d bytes accepted)\n  got    %h\n  expect %h",
+                     line, model.bytes.size(), data, expect_data));
     end
+  endfunction
+
+  // a line of the packer, written to the ring unless the model says capture
+  // has passed it
+  function automatic bit ring_write(logic [511:0] data, longint unsigned line, bit closed);
+    if (!model.writes(line)) return 1'b0;
+    if (closed) begin
+      if ((line + 1) * LineBytes > model.bytes.size() && model.running()) begin
+        fail($sformatf("line %0d closed before its bytes were accepted", line));
+      end else if (data != model.line(line, model.bytes.size())) begin
+        fail($sformatf("line %0d differs from the reference\n  got    %h\n  expect %h", line, data,
+                       model.line(line, model.bytes.size())));
+      end
+    end else begin
+      check_open_line(data, line);
+    end
+    ring_image[line%NumLines] = data;
+    return 1'b1;
   endfunction
 
   always @(posedge clk) begin
@@ -533,83 +598,67 @@ module tb_buffer #(
       bundle_taken = in_valid && in_ready;
       if (in_valid && in_ready && capturing) begin
         for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-          if (in_recs[rec].valid) begin
-            model_add(in_recs[rec]);
-          end
+          if (in_recs[rec].valid) model.add(in_recs[rec], cycle);
         end
       end
+      if (watch_end && !capturing && model.running()) begin
+        fail($sformatf("capture ended after %0d records, with room for more", model.count));
+        watch_end = 1'b0;
+      end
 
-      // closed lines and the open line against the reference
+      // closed lines and the open line
       line_index = longint'(block_seq) * LinesPerBlock + line_pos;
-      if ((lines[0].valid || open_line.valid) && line_index != closed_lines) begin
+      if ((lines[0].valid || open_line.valid) && line_index != closed_lines &&
+          model.writes(closed_lines)) begin
         fail($sformatf(
              "lines of block %0d line %0d, expected line %0d", block_seq, line_pos, closed_lines));
       end
       for (int unsigned line = 0; line < LinesPerClock; line++) begin
         if (lines[line].valid) begin
-          logic [511:0] expect_data;
-          expect_data = model_line(closed_lines, stream.size());
-          if ((closed_lines + 1) * LineBytes > stream.size()) begin
-            fail($sformatf("line %0d closed before its bytes were accepted", closed_lines));
-          end else if (lines[line].data != expect_data) begin
-            fail($sformatf(
-                 "line %0d differs from the reference\n  got    %h\n  expect %h",
-                 closed_lines,
-                 lines[line].data,
-                 expect_data
-                 ));
-          end
-          if (capturing && !discard) begin
-            ring_model[closed_lines%NumLines] = lines[line].data;
+          if (ring_write(lines[line].data, closed_lines, 1'b1)) begin
             banks_written[closed_lines%BufferBanks] = 1'b1;
-            last_written_line = closed_lines;
             line_writes++;
           end
           closed_lines++;
-          lines_closed_total++;
         end
       end
-      if (open_line.valid) begin
-        check_open_line(open_line.data, closed_lines);
-        if (capturing && !discard) begin
-          ring_model[closed_lines%NumLines] = open_line.data;
-          banks_written[closed_lines%BufferBanks] = 1'b1;
-          last_open_line = closed_lines % NumLines;
-        end
+      if (open_line.valid && ring_write(open_line.data, closed_lines, 1'b0)) begin
+        banks_written[closed_lines%BufferBanks] = 1'b1;
+        last_open_line = closed_lines % NumLines;
       end
-      // the count restarts one clock after capture does
-      if (capturing && capturing_before && records > model_records) begin
-        fail($sformatf("%0d records packed, %0d accepted", records, model_records));
+
+      // the count restarts one clock after capture does, and records packed
+      // after the end of capture are discarded at the ring
+      if (capturing && capturing_before && model.running() && records > model.count) begin
+        fail($sformatf("%0d records packed, %0d accepted", records, model.count));
       end
-      if (block_start) begin
+      if (block_start && model.running()) begin
         block_starts_seen++;
-        if (block_seq >= block_first_count.size() || block_count != 32'(block_first_count[block_seq])) begin
+        if (block_seq >= model.block_count.size() || block_count != 32'(model.block_count[block_seq])) begin
           fail($sformatf("block %0d starts at record %0d", block_seq, block_count));
         end
       end
       if (trigger) begin
         trigger_outputs++;
-        if (trigger_index < 0 || trigger_count != 32'(trigger_index)) begin
-          fail($sformatf("trigger at record %0d, expected %0d", trigger_count, trigger_index));
-        end else if (longint'(block_seq) * LinesPerBlock + trigger_pos != rec_line[trigger_index]) begin
-          fail($sformatf(
-               "trigger record placed in line %0d, expected %0d",
-               longint'(block_seq) * LinesPerBlock + trigger_pos,
-               rec_line[trigger_index]
-               ));
+        if (model.trigger_index < 0 || trigger_count != 32'(model.trigger_index)) begin
+          fail($sformatf("trigger at record %0d, expected %0d", trigger_count, model.trigger_index));
+        end else if (longint'(block_seq) * LinesPerBlock + trigger_pos != model.rec_line[model.trigger_index]) begin
+          fail($sformatf("trigger record placed in line %0d, expected %0d",
+                         longint'(block_seq) * LinesPerBlock + trigger_pos,
+                         model.rec_line[model.trigger_index]));
         end
       end
       capturing_before = capturing;
       trigger_events += trigger_event;
       done_events += done_event;
 
-      // line readout
+      // line copies: one clock, or two when the bank is written in the
+      // request clock, the copy then holding the new data
       if (read_compare) begin
         read_compare = 1'b0;
         if (read_known && rd_data != read_expect) begin
-          fail($sformatf(
-               "line %0d read back\n  got    %h\n  expect %h", read_ring_line, rd_data, read_expect
-               ));
+          fail($sformatf("line %0d read back\n  got    %h\n  expect %h", read_ring_line, rd_data,
+                         read_expect));
         end
       end
       if (read_waiting && read_conflict && cycle == read_cycle + 1 &&
@@ -619,14 +668,10 @@ module tb_buffer #(
       if (rd_ack) begin
         if (!read_waiting) begin
           fail("line copy acknowledged without a request");
-        end else if (cycle - read_cycle != (read_conflict ? 2 : 1)) begin
-          fail($sformatf(
-               "line %0d copied after %0d clocks, expected %0d (bank conflict %0d)",
-               read_ring_line,
-               cycle - read_cycle,
-               read_conflict ? 2 : 1,
-               read_conflict
-               ));
+        end else if (read_loose ? cycle - read_cycle > 2 :
+                     cycle - read_cycle != (read_conflict ? 2 : 1)) begin
+          fail($sformatf("line %0d copied after %0d clocks, expected %0d (bank conflict %0d)",
+                         read_ring_line, cycle - read_cycle, read_conflict ? 2 : 1, read_conflict));
         end
         read_waiting = 1'b0;
         read_compare = 1'b1;
@@ -636,11 +681,12 @@ module tb_buffer #(
         read_cycle     = cycle;
         read_ring_line = rd_line % NumLines;
         read_conflict  = banks_written[read_ring_line%BufferBanks];
-        read_known     = ring_model.exists(read_ring_line);
-        if (read_known) begin
-          read_expect = ring_model[read_ring_line];
-        end
-        read_conflicts += read_conflict;
+        // Writes after a software stop are not modelled clock by clock, so a
+        // copy requested then is checked only for its latency.
+        read_loose     = model.soft_cleared && !settled;
+        read_known     = ring_image.exists(read_ring_line) && !read_loose;
+        if (read_known) read_expect = ring_image[read_ring_line];
+        read_conflicts += read_conflict && !read_loose;
       end
     end
   end
@@ -688,20 +734,18 @@ module tb_buffer #(
 
   task automatic start_capture(bit mode, int unsigned pretrig, profile_e stimulus,
                                bit immediate = 1'b0);
+    bit codec_on = $urandom_range(0, 1);
     if (!immediate) begin
       @(negedge clk);
       ctrl.capture = 1'b0;
       @(negedge clk);
     end
-    phase_start = cycle;
-    model_reset();
-    depth             = pretrig;
-    trigger_mode      = mode;
-    codec_bit         = $urandom_range(0, 1);
+    phase_start       = cycle;
+    model             = new(mode, pretrig, codec_on);
+    settled           = 1'b0;
     profile           = stimulus;
     closed_lines      = 0;
     line_writes       = 0;
-    last_written_line = 0;
     offered_clocks    = 0;
     accepted_clocks   = 0;
     trigger_outputs   = 0;
@@ -710,83 +754,108 @@ module tb_buffer #(
     block_starts_seen = 0;
     pretrig_depth     = 24'(pretrig);
     ctrl.mode         = mode;
-    ctrl.codec        = codec_bit;
+    ctrl.codec        = codec_on;
     ctrl.capture      = 1'b1;
     stimulus_on       = 1'b1;
     @(posedge clk);
     @(posedge clk);
-    if (!capturing) begin
-      fail("capture did not start");
-    end
+    if (!capturing) fail("capture did not start");
+    watch_end = 1'b1;
+  endtask
+
+  task automatic stop_by_software();
+    @(negedge clk);
+    ctrl.capture = 1'b0;
+    model.soft_cleared = 1'b1;
+    if (model.ended == EndNone) model.ended = EndSoftware;
   endtask
 
   task automatic wait_capture_end();
-    while (capturing) begin
-      @(posedge clk);
-    end
-    stimulus_on = 1'b0;
+    while (capturing) @(posedge clk);
+    watch_end        = 1'b0;
+    stimulus_on      = 1'b0;
     background_reads = 1'b0;
     repeat (8) @(posedge clk);
-    while (reader_busy) begin
-      @(posedge clk);
-    end
+    while (reader_busy) @(posedge clk);
+    settled = 1'b1;
   endtask
 
-  // every line of the buffer against the reference
+  // every line of the buffer; lines past the end keep what was there
   task automatic check_buffer(longint unsigned end_byte, string name);
     longint unsigned lines_written = (end_byte + LineBytes - 1) / LineBytes;
     int unsigned mismatches = 0;
     for (longint unsigned ring = 0; ring < NumLines; ring++) begin
-      longint unsigned absolute;
-      logic [511:0] expect_data;
-      bit known;
       if (lines_written > ring) begin
-        absolute    = ring + ((lines_written - 1 - ring) / NumLines) * NumLines;
-        expect_data = model_line(absolute, end_byte);
-        known       = 1'b1;
-      end else begin
-        known = ring_model.exists(ring);
-        if (known) begin
-          expect_data = ring_model[ring];
-        end
+        longint unsigned absolute = ring + ((lines_written - 1 - ring) / NumLines) * NumLines;
+        ring_image[ring] = model.line(absolute, end_byte);
       end
+    end
+    for (longint unsigned ring = 0; ring < NumLines; ring++) begin
       read_line(ring);
       @(posedge clk);
-      if (known && rd_data != expect_data && mismatches < 4) begin
+      if (ring_image.exists(ring) && rd_data != ring_image[ring] && mismatches < 4) begin
         mismatches++;
-        fail($sformatf(
-             "%s: buffer line %0d\n  got    %h\n  expect %h", name, ring, rd_data, expect_data));
+        fail($sformatf("%s: buffer line %0d\n  got    %h\n  expect %h", name, ring, rd_data,
+                       ring_image[ring]));
       end
+      if (mismatches >= 4) ring_image[ring] = rd_data;
     end
   endtask
 
-  function automatic void check_status(
-    string name, bit expect_triggered, bit expect_frozen, longint unsigned expect_records,
-    longint unsigned expect_write_line, longint unsigned expect_oldest);
-    longint unsigned expect_block = (expect_records == 0) ? 0 : rec_block[expect_records-1];
-    if (block_seq != 32'(expect_block)) begin
-      fail($sformatf("%s: block %0d, expected %0d", name, block_seq, expect_block));
+  // state once capture has ended, and the buffer's contents
+  task automatic check_end(string name, end_e expect_end);
+    longint unsigned kept;
+    longint unsigned end_byte;
+    longint unsigned last_block;
+    bit expect_trigger;
+    if (model.ended != expect_end) begin
+      fail($sformatf("%s: capture ended as %s, expected %s", name, model.ended.name(),
+                     expect_end.name()));
     end
+    if (model.ended == EndSoftware && records > model.count) begin
+      fail($sformatf("%s: %0d records kept, %0d accepted", name, records, model.count));
+    end
+    kept           = model.kept(records);
+    end_byte       = model.end_byte(kept);
+    last_block     = kept == 0 ? 0 : model.rec_block[kept-1];
+    expect_trigger = model.triggered(kept);
     if (!done) fail($sformatf("%s: done not set", name));
     if (capturing) fail($sformatf("%s: still capturing", name));
-    if (triggered != expect_triggered) fail($sformatf("%s: triggered %0d", name, triggered));
-    if (frozen != expect_frozen) fail($sformatf("%s: frozen %0d", name, frozen));
-    if (records != 32'(expect_records)) begin
-      fail($sformatf("%s: %0d records, expected %0d", name, records, expect_records));
+    if (records != 32'(kept)) fail($sformatf("%s: %0d records, expected %0d", name, records, kept));
+    if (block_seq != 32'(last_block)) begin
+      fail($sformatf("%s: block %0d, expected %0d", name, block_seq, last_block));
     end
-    if (write_line != 20'(expect_write_line % NumLines)) begin
-      fail($sformatf(
-           "%s: write line %0d, expected %0d", name, write_line, expect_write_line % NumLines));
+    if (triggered != expect_trigger) fail($sformatf("%s: triggered %0d", name, triggered));
+    if (frozen != (model.ended == EndFreeze)) fail($sformatf("%s: frozen %0d", name, frozen));
+    if (wrapped != (model.blocks > NumBlocks)) begin
+      fail($sformatf("%s: wrapped %0d after %0d blocks", name, wrapped, model.blocks));
     end
-    if (oldest_line != 20'(expect_oldest % NumLines)) begin
-      fail($sformatf(
-           "%s: oldest line %0d, expected %0d", name, oldest_line, expect_oldest % NumLines));
+    if (write_line != 20'(((end_byte + LineBytes - 1) / LineBytes) % NumLines)) begin
+      fail($sformatf("%s: write line %0d, expected %0d", name, write_line,
+                     ((end_byte + LineBytes - 1) / LineBytes) % NumLines));
     end
-  endfunction
-
-  function automatic longint unsigned records_before_block(longint unsigned block);
-    return (block < block_first_count.size()) ? block_first_count[block] : model_records;
-  endfunction
+    if (oldest_line != 20'(model.oldest_line() % NumLines)) begin
+      fail($sformatf("%s: oldest line %0d, expected %0d", name, oldest_line,
+                     model.oldest_line() % NumLines));
+    end
+    if (expect_trigger) begin
+      if (trig_count != 32'(model.trigger_index)) begin
+        fail($sformatf("%s: trigger count %0d, expected %0d", name, trig_count,
+                       model.trigger_index));
+      end
+      if (trig_line != 20'(model.rec_line[model.trigger_index] % NumLines)) begin
+        fail($sformatf("%s: trigger line %0d, expected %0d", name, trig_line,
+                       model.rec_line[model.trigger_index] % NumLines));
+      end
+    end
+    if (trigger_events != 32'(expect_trigger)) begin
+      fail($sformatf("%s: %0d trigger events", name, trigger_events));
+    end
+    if (done_events != 32'(model.ended != EndSoftware)) begin
+      fail($sformatf("%s: %0d done events", name, done_events));
+    end
+    check_buffer(end_byte, name);
+  endtask
 
   // stop mode: the ring fills once
   task automatic run_stop(profile_e stimulus, bit reads);
@@ -797,17 +866,7 @@ module tb_buffer #(
     background_reads    = reads;
     start_capture(1'b0, 0, stimulus);
     wait_capture_end();
-    if (model_seq < NumBlocks + 1) begin
-      fail($sformatf("%s: capture ended in block %0d", name, model_seq));
-    end
-    check_status(name, trigger_index >= 0 && trigger_index < records_before_block(NumBlocks), 1'b0,
-                 records_before_block(NumBlocks), 0, 0);
-    if (wrapped) fail($sformatf("%s: wrapped in stop mode", name));
-    if (done_events != 1) fail($sformatf("%s: %0d done events", name, done_events));
-    if (last_written_line != NumLines - 1) begin
-      fail($sformatf("%s: last line written %0d", name, last_written_line));
-    end
-    check_buffer(longint'(NumBlocks) * BlockBytes, name);
+    check_end(name, EndFull);
     $display("%s: %0d records, %0d lines, bundles accepted in %0d of %0d offered clocks (%0.3f)",
              name, records, line_writes, accepted_clocks, offered_clocks,
              real'(accepted_clocks) / real'(offered_clocks));
@@ -817,95 +876,48 @@ module tb_buffer #(
   task automatic run_trigger(int unsigned pretrig, longint unsigned trigger_at, profile_e stimulus,
                              bit reads, aim_e aim = AimIndex);
     string name = $sformatf("trigger/%0d/%0d/%s", pretrig, trigger_at, aim.name());
-    longint unsigned trigger_ring_line;
+    longint index;
     trigger_aim         = aim;
     trigger_plan        = trigger_at;
     second_trigger_plan = trigger_at + $urandom_range(1, 200);
     background_reads    = reads;
     start_capture(1'b1, pretrig, stimulus);
     wait_capture_end();
-    if (trigger_index < 0) begin
+    index = model.trigger_index;
+    if (index < 0) begin
       fail($sformatf("%s: no trigger record was accepted", name));
       return;
     end
-    if (model_seq < freeze_block + 1) begin
-      fail($sformatf(
-           "%s: froze in block %0d, expected before block %0d", name, model_seq - 1, freeze_block));
-    end
-    check_status(name, 1'b1, 1'b1, records_before_block(freeze_block), freeze_block * LinesPerBlock,
-                 protect_block * LinesPerBlock);
-    if (wrapped != (freeze_block - 1 >= NumBlocks)) begin
-      fail($sformatf("%s: wrapped %0d", name, wrapped));
-    end
-    if (trig_count != 32'(trigger_index)) begin
-      fail($sformatf("%s: trigger count %0d, expected %0d", name, trig_count, trigger_index));
-    end
+    check_end(name, EndFreeze);
+    if (trigger_outputs != 1) fail($sformatf("%s: %0d trigger outputs", name, trigger_outputs));
     // the pre-trigger record opens its block, accepted just before the trigger
     if (aim == AimDepthStart) begin
-      if (trigger_index <= pretrig || pretrig == 0) begin
-        fail($sformatf("%s: trigger record %0d has no pre-trigger record", name, trigger_index));
-      end else if (rec_block[trigger_index-pretrig] == rec_block[trigger_index-pretrig-1]) begin
-        fail($sformatf("%s: record %0d does not open a block", name, trigger_index - pretrig));
-      end else if (rec_cycle[trigger_index] - rec_cycle[trigger_index-pretrig] > 4) begin
+      if (index <= pretrig || pretrig == 0) begin
+        fail($sformatf("%s: trigger record %0d has no pre-trigger record", name, index));
+      end else if (model.rec_block[index-pretrig] == model.rec_block[index-pretrig-1]) begin
+        fail($sformatf("%s: record %0d does not open a block", name, index - pretrig));
+      end else if (model.rec_cycle[index] - model.rec_cycle[index-pretrig] > 4) begin
         fail($sformatf("%s: trigger accepted %0d clocks after record %0d", name,
-                       rec_cycle[trigger_index] - rec_cycle[trigger_index-pretrig],
-                       trigger_index - pretrig));
+                       model.rec_cycle[index] - model.rec_cycle[index-pretrig], index - pretrig));
       end
     end
-    trigger_ring_line = rec_line[trigger_index] % NumLines;
-    if (trig_line != 20'(trigger_ring_line)) begin
-      fail($sformatf("%s: trigger line %0d, expected %0d", name, trig_line, trigger_ring_line));
-    end
-    if (trigger_events != 1 || done_events != 1 || trigger_outputs != 1) begin
-      fail($sformatf(
-           "%s: %0d trigger events, %0d trigger outputs, %0d done events",
-           name,
-           trigger_events,
-           trigger_outputs,
-           done_events
-           ));
-    end
-    if (last_written_line != freeze_block * LinesPerBlock - 1) begin
-      fail($sformatf(
-           "%s: last line written %0d, expected %0d",
-           name,
-           last_written_line,
-           freeze_block * LinesPerBlock - 1
-           ));
-    end
-    // the pre-trigger records are still in the buffer unless the ring had lost them already
-    if (pretrig != 0 && trigger_index >= pretrig) begin
-      longint unsigned first_kept = trigger_index - pretrig;
-      longint unsigned trigger_block = rec_block[trigger_index];
-      longint unsigned oldest = (trigger_block >= NumBlocks) ? trigger_block - NumBlocks + 1 : 0;
-      if (rec_block[first_kept] >= oldest && rec_block[first_kept] < protect_block) begin
-        fail($sformatf("%s: record %0d in block %0d lost", name, first_kept, rec_block[first_kept]
-             ));
-      end
-    end
-    check_buffer(freeze_block * BlockBytes, name);
     $display("%s: trigger record %0d in block %0d, kept from block %0d, froze before block %0d",
-             name, trigger_index, rec_block[trigger_index], protect_block, freeze_block);
+             name, index, model.rec_block[index], model.keep_block, model.block_limit());
   endtask
 
   // software stop part way through
   task automatic run_soft_stop(profile_e stimulus, longint unsigned clocks, bit reads,
                                int unsigned read_percent);
     string name = $sformatf("soft/%s/%0d", stimulus.name(), clocks);
-    longint unsigned end_byte;
     trigger_plan        = '1;
     second_trigger_plan = '1;
     background_reads    = reads;
     background_percent  = read_percent;
     start_capture(1'b0, 0, stimulus);
     repeat (clocks) @(posedge clk);
-    @(negedge clk);
-    ctrl.capture = 1'b0;
+    stop_by_software();
     wait_capture_end();
-    end_byte = (records == 0) ? 0 : rec_end[records-1];
-    check_status(name, 1'b0, 1'b0, records, (end_byte + LineBytes - 1) / LineBytes, 0);
-    if (done_events != 0) fail($sformatf("%s: done event on a software stop", name));
-    check_buffer(end_byte, name);
+    check_end(name, EndSoftware);
     $display("%s: %0d records, %0d reads, %0d with a bank conflict, %0d writes deferred", name,
              records, reads_done, read_conflicts, read_defers);
   endtask
@@ -919,6 +931,7 @@ module tb_buffer #(
     start_capture(1'b0, 0, stimulus);
     repeat ($urandom_range(50, 400)) @(posedge clk);
     #2;
+    watch_end   = 1'b0;
     rst_n       = 1'b0;
     stimulus_on = 1'b0;
     #1;
@@ -931,8 +944,7 @@ module tb_buffer #(
     rst_n = 1'b1;
     start_capture(1'b0, 0, stimulus, 1'b1);
     wait_capture_end();
-    check_status(name, 1'b0, 1'b0, records_before_block(NumBlocks), 0, 0);
-    check_buffer(longint'(NumBlocks) * BlockBytes, name);
+    check_end(name, EndFull);
     $display("%s: capture after reset filled the buffer with %0d records", name, records);
   endtask
 
@@ -944,6 +956,8 @@ module tb_buffer #(
     ctrl                = '0;
     pretrig_depth       = '0;
     stimulus_on         = 1'b0;
+    watch_end           = 1'b0;
+    settled             = 1'b0;
     background_reads    = 1'b0;
     background_percent  = 20;
     reads_done          = 0;
@@ -957,7 +971,7 @@ module tb_buffer #(
     second_trigger_plan = '1;
     trigger_aim         = AimIndex;
     trigger_in_bundle   = 1'b0;
-    model_reset();
+    model = new(1'b0, 0, 1'b0);
     if (!$value$plusargs("scenario=%s", scenario)) begin
       scenario = "mixed";
     end
