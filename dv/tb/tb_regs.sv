@@ -167,14 +167,17 @@ module tb_regs;
   );
 
   // Each unit window holds UnitStandIns registers of this stand-in unit,
-  // which answers from its address alone and takes the write strobe.
+  // which answers from its address alone and takes the write strobe. A unit
+  // left out of the build answers every word with zero, as the top ties it.
   localparam int unsigned UnitStandIns = 8;
+  localparam logic [NumUnitWindows-1:0] UnitsBuilt = NumUnitWindows'(
+      {Cfg.HasAxiDrain, Cfg.HasStats, 2'b11});
   logic [NumUnitWindows-1:0][UnitStandIns-1:0][31:0] unit_regs;
 
   always_comb begin
     for (int unit = 0; unit < NumUnitWindows; unit++) begin
-      unit_rsp[unit].hit   = unit_req[unit].addr < UnitAddrWidth'(UnitStandIns);
-      unit_rsp[unit].rdata = unit_rsp[unit].hit ?
+      unit_rsp[unit].hit   = unit_req[unit].addr < UnitAddrWidth'(UnitStandIns) || !UnitsBuilt[unit];
+      unit_rsp[unit].rdata = !UnitsBuilt[unit] ? '0 : unit_rsp[unit].hit ?
           unit_regs[unit][unit_req[unit].addr[2:0]] : 32'hdead_beef;
     end
   end
@@ -199,9 +202,33 @@ module tb_regs;
   );
 
   // register map
+
+  typedef enum int {
+    AccHole,
+    AccRO,
+    AccRW,
+    AccRC,
+    AccW1C,
+    AccWO,
+    AccUnit
+  } access_e;
+
+  localparam int unsigned MapTimingRegs = 38;
+  localparam int unsigned MapRules = 43;
+  localparam int unsigned WindowBase = 'h1000;
+  localparam int unsigned WindowBytes = 'h1000;
+
+  function automatic bit unit_built(int unsigned unit);
+    return UnitsBuilt[unit];
+  endfunction
+
+  function automatic bit in_window(logic [15:0] addr);
+    return addr >= WindowBase && addr < WindowBase + NumUnitWindows * WindowBytes;
+  endfunction
+
   function automatic target_t decode(logic [15:0] addr);
-    target_t target;
-    target = '{kind: KHole, index: 0, word: 0};
+    target_t target = '{kind: KHole, index: 0, word: 0};
+    int unsigned offset;
     if (addr[1:0] != 2'b00) return target;
     case (addr)
       16'h0000: target.kind = KId;
@@ -210,13 +237,13 @@ module tb_regs;
       16'h0010: target.kind = KCtrl;
       16'h0014: target.kind = KStatus;
       16'h0018: target.kind = KIrqStatus;
-      16'h001c: target.kind = KIrqEnable;
+      16'h001C: target.kind = KIrqEnable;
       16'h0020: target.kind = KSwTrigger;
       16'h0024: target.kind = KPretrigDepth;
       16'h0030: target.kind = KWriteLine;
       16'h0034: target.kind = KOldestLine;
       16'h0038: target.kind = KTrigLine;
-      16'h003c: target.kind = KTrigCount;
+      16'h003C: target.kind = KTrigCount;
       16'h0040: target.kind = KReadLine;
       16'h0044: target.kind = KRecords;
       16'h0048: target.kind = KBlockSeq;
@@ -226,43 +253,93 @@ module tb_regs;
       16'h0300: target.kind = KRuleEnableLo;
       16'h0304: target.kind = KRuleEnableHi;
       16'h0308: target.kind = KMarginMaskLo;
-      16'h030c: target.kind = KMarginMaskHi;
+      16'h030C: target.kind = KMarginMaskHi;
       16'h0310: target.kind = KSkippedChecks;
-      default: begin
-        if (addr >= 16'h0080 && addr <= 16'h00bc) begin
-          target.kind  = KLineData;
-          target.index = (addr - 16'h0080) / 4;
-        end else if (addr >= 16'h0100 && addr <= 16'h011c) begin
-          target.kind  = KSkidDrops;
-          target.index = (addr - 16'h0100) / 4;
-        end else if (addr >= 16'h0120 && addr <= 16'h013c) begin
-          target.kind  = KTraceDrops;
-          target.index = (addr - 16'h0120) / 4;
-        end else if (addr >= 16'h0200 && addr < 16'h0200 + 4 * NumTimingRegs) begin
-          target.kind  = KTiming;
-          target.index = (addr - 16'h0200) / 4;
-        end else if (addr >= 16'h0400 && addr < 16'h0400 + 4 * NumRules) begin
-          target.kind  = KViolCount;
-          target.index = (addr - 16'h0400) / 4;
-        end else if (addr >= 16'h0600 && addr < 16'h0600 + 16 * NumRules) begin
-          target.kind  = KMinMargin;
-          target.index = (addr - 16'h0600) / 16;
-          target.word  = ((addr - 16'h0600) / 4) % 4;
-        end else if (addr >= UnitRegBase && addr < UnitRegBase + 4 * UnitRegWords * NumUnitWindows &&
-                     (addr - UnitRegBase) % (4 * UnitRegWords) < 4 * UnitStandIns) begin
-          target.kind  = KUnit;
-          target.index = (addr - UnitRegBase) / (4 * UnitRegWords);
-          target.word  = ((addr - UnitRegBase) % (4 * UnitRegWords)) / 4;
-        end
-      end
+      default:  ;
     endcase
+    if (target.kind != KHole) return target;
+
+    // register arrays
+    if (addr >= 16'h0080 && addr < 16'h0080 + 4 * 16) begin
+      target.kind  = KLineData;
+      target.index = (addr - 16'h0080) / 4;
+    end else if (addr >= 16'h0100 && addr < 16'h0100 + 4 * MaxSubch) begin
+      target.kind  = KSkidDrops;
+      target.index = (addr - 16'h0100) / 4;
+    end else if (addr >= 16'h0120 && addr < 16'h0120 + 4 * MaxSubch) begin
+      target.kind  = KTraceDrops;
+      target.index = (addr - 16'h0120) / 4;
+    end else if (addr >= 16'h0200 && addr < 16'h0200 + 4 * MapTimingRegs) begin
+      target.kind  = KTiming;
+      target.index = (addr - 16'h0200) / 4;
+    end else if (addr >= 16'h0400 && addr < 16'h0400 + 4 * MapRules) begin
+      target.kind  = KViolCount;
+      target.index = (addr - 16'h0400) / 4;
+    end else if (addr >= 16'h0600 && addr < 16'h0600 + 16 * MapRules) begin
+      target.kind  = KMinMargin;
+      target.index = (addr - 16'h0600) / 16;
+      target.word  = (addr / 4) % 4;
+    end
+
+    // A window of a unit left out reads zero throughout, and the stand-in
+    // unit of a built one decodes its first UnitStandIns words.
+    if (in_window(addr)) begin
+      offset = addr - WindowBase;
+      if (!unit_built(offset / WindowBytes) || (offset % WindowBytes) / 4 < UnitStandIns) begin
+        target.kind  = KUnit;
+        target.index = offset / WindowBytes;
+        target.word  = (offset % WindowBytes) / 4;
+      end
+    end
     return target;
   endfunction
 
   function automatic kind_e kind_of(logic [15:0] addr);
-    target_t target;
-    target = decode(addr);
+    target_t target = decode(addr);
     return target.kind;
+  endfunction
+
+  function automatic access_e access_of(kind_e kind);
+    case (kind)
+      KHole: return AccHole;
+      KCtrl, KIrqEnable, KPretrigDepth, KReadLine, KTiming, KRuleEnableLo, KRuleEnableHi,
+          KMarginMaskLo, KMarginMaskHi:
+      return AccRW;
+      KIrqStatus: return AccW1C;
+      KSwTrigger: return AccWO;
+      KSkidDrops, KTraceDrops, KSideDrops, KSkippedChecks, KViolCount: return AccRC;
+      KUnit: return AccUnit;
+      default: return AccRO;
+    endcase
+  endfunction
+
+  // the timing checker's registers read zero in a build without it
+  function automatic bit checker_register(kind_e kind);
+    return kind inside {KTiming, KRuleEnableLo, KRuleEnableHi, KMarginMaskLo, KMarginMaskHi,
+                        KSkippedChecks, KViolCount, KMinMargin};
+  endfunction
+
+  // Writable bits of a RW register. CTRL bits of units left out of the build
+  // are taken as reserved.
+  function automatic logic [31:0] write_mask(kind_e kind);
+    if (checker_register(kind) && !Cfg.HasChecker) return '0;
+    case (kind)
+      KCtrl:
+      return 32'h11 | 32'(Cfg.HasCodec) << 1 | 32'(Cfg.HasChecker) << 2 |
+          32'(Cfg.HasStats) << 3 | 32'(Cfg.HasAxiDrain) << 5;
+      KIrqEnable: return 32'h7F;
+      KPretrigDepth: return 32'hFF_FFFF;
+      KReadLine: return NumLines - 1;
+      KTiming: return 32'hFFFF;
+      KRuleEnableLo, KMarginMaskLo: return 32'hFFFF_FFFF;
+      KRuleEnableHi, KMarginMaskHi: return 32'h7FF;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] reset_value(kind_e kind);
+    return kind inside {KRuleEnableLo, KRuleEnableHi, KMarginMaskLo, KMarginMaskHi} ?
+        write_mask(kind) : '0;
   endfunction
 
   logic [15:0] register_addrs[$];
@@ -271,15 +348,14 @@ module tb_regs;
   function automatic void build_address_lists();
     register_addrs.delete();
     hole_addrs.delete();
-    for (int addr = 0; addr < 16'h1000; addr += 4) begin
+    for (int addr = 0; addr < WindowBase; addr += 4) begin
       if (kind_of(16'(addr)) == KHole) hole_addrs.push_back(16'(addr));
       else register_addrs.push_back(16'(addr));
     end
     // the stand-in registers of every unit window and the word after them
     for (int unit = 0; unit < NumUnitWindows; unit++) begin
       for (int word = 0; word <= UnitStandIns; word++) begin
-        logic [15:0] addr;
-        addr = 16'(UnitRegBase + unit * 4 * UnitRegWords + 4 * word);
+        logic [15:0] addr = 16'(WindowBase + unit * WindowBytes + 4 * word);
         if (kind_of(addr) == KHole) hole_addrs.push_back(addr);
         else register_addrs.push_back(addr);
       end
@@ -287,135 +363,119 @@ module tb_regs;
   endfunction
 
   // register model
-  logic            [         5:0] m_ctrl;
-  logic            [ NumIrqs-1:0] m_irq_status;
-  logic            [ NumIrqs-1:0] m_irq_enable;
-  logic            [31:0]         m_unit          [NumUnitWindows][UnitStandIns];
-  logic            [        23:0] m_pretrig;
-  int unsigned                    m_read_line;
-  logic            [        15:0] m_timing      [NumTimingRegs];
-  logic            [NumRules-1:0] m_rule_enable;
-  logic            [NumRules-1:0] m_margin_mask;
-  longint unsigned                m_skid        [     MaxSubch];
-  longint unsigned                m_trace       [     MaxSubch];
-  longint unsigned                m_side;
-  longint unsigned                m_skipped;
-  longint unsigned                m_viol        [     NumRules];
 
-  // increments and violations of the clock before
-  longint unsigned                p_skid        [     MaxSubch];
-  longint unsigned                p_trace       [     MaxSubch];
-  longint unsigned                p_side;
-  longint unsigned                p_skipped;
-  longint unsigned                p_viol        [     NumRules];
-  logic                           p_viol_any;
-
-  localparam logic [5:0] CtrlWritable = 6'b01_0001 | (6'(Cfg.HasCodec) << 1) |
-      (6'(Cfg.HasChecker) << 2) | (6'(Cfg.HasStats) << 3) | (6'(Cfg.HasAxiDrain) << 5);
+  logic [31:0] stored[int];
+  longint unsigned counts[int];
+  longint unsigned added[int];
+  bit cleared[int];
+  logic [NumIrqs-1:0] irq_status;
+  logic [31:0] unit_value[NumUnitWindows][UnitStandIns];
+  logic [511:0] held_line;
 
   function automatic logic [31:0] feature0_value();
-    logic [31:0] value;
-    value = Cfg.NumSubch - 1;
-    value |= (Cfg.NumRanks - 1) << 4;
-    value |= (Cfg.NumBankGroups - 1) << 8;
-    value |= 32'(Cfg.NumBanksPerGroup == 4) << 11;
-    value |= Cfg.TsWidth << 12;
-    value |= (Cfg.TrigStates - 1) << 19;
-    value |= (Cfg.TrigComparators - 1) << 23;
-    value |= 32'(Cfg.HasCodec) << 28;
-    value |= 32'(Cfg.HasChecker) << 29;
-    value |= 32'(Cfg.HasStats) << 30;
-    value |= 32'(Cfg.HasAxiDrain) << 31;
-    return value;
+    return 32'(Cfg.NumSubch - 1) | 32'(Cfg.NumRanks - 1) << 4 | 32'(Cfg.NumBankGroups - 1) << 8 |
+        32'(Cfg.NumBanksPerGroup == 4) << 11 | 32'(Cfg.TsWidth) << 12 |
+        32'(Cfg.TrigStates - 1) << 19 | 32'(Cfg.TrigComparators - 1) << 23 |
+        32'(Cfg.HasCodec) << 28 | 32'(Cfg.HasChecker) << 29 | 32'(Cfg.HasStats) << 30 |
+        32'(Cfg.HasAxiDrain) << 31;
   endfunction
 
   function automatic logic [31:0] feature1_value();
-    logic [31:0] value;
-    int unsigned code;
-    code  = Cfg.AxiDataWidth == 128 ? 0 : Cfg.AxiDataWidth == 256 ? 1 : 2;
-    value = Cfg.TopK;
-    value |= Cfg.VictimDepth << 7;
-    value |= Cfg.BufferKiB << 11;
-    value |= code << 22;
-    value |= RecordLanes << 24;
-    return value;
+    int unsigned width = Cfg.AxiDataWidth == 128 ? 0 : Cfg.AxiDataWidth == 256 ? 1 : 2;
+    return 32'(Cfg.TopK) | 32'(Cfg.VictimDepth) << 7 | 32'(Cfg.BufferKiB) << 11 |
+        32'(width) << 22 | 32'(RecordLanes) << 24;
+  endfunction
+
+  // counters by address
+  int counter_list[$];
+
+  function automatic void list_counters();
+    int addrs[$];
+    for (int s = 0; s < Cfg.NumSubch; s++) begin
+      addrs.push_back('h100 + 4 * s);
+      addrs.push_back('h120 + 4 * s);
+    end
+    addrs.push_back('h140);
+    if (Cfg.HasChecker) begin
+      addrs.push_back('h310);
+      for (int rule = 0; rule < MapRules; rule++) addrs.push_back('h400 + 4 * rule);
+    end
+    counter_list = addrs;
+  endfunction
+
+  function automatic longint unsigned increment_of(int addr);
+    if (addr >= 'h100 && addr < 'h120) return skid_drop_inc[(addr-'h100)/4];
+    if (addr >= 'h120 && addr < 'h140) return trace_drop_inc[(addr-'h120)/4];
+    if (addr == 'h140) return side_drop_inc;
+    if (addr == 'h310) return skipped_inc;
+    return viol_inc[(addr-'h400)/4];
   endfunction
 
   function automatic void model_reset();
-    m_ctrl        = '0;
-    m_irq_status  = '0;
-    m_irq_enable  = '0;
-    m_pretrig     = '0;
-    m_read_line   = 0;
-    m_rule_enable = Cfg.HasChecker ? '1 : '0;
-    m_margin_mask = Cfg.HasChecker ? '1 : '0;
-    m_side        = 0;
-    m_skipped     = 0;
-    foreach (m_timing[n]) m_timing[n] = '0;
-    foreach (m_unit[unit, word]) m_unit[unit][word] = '0;
-    foreach (m_skid[n]) m_skid[n] = 0;
-    foreach (m_trace[n]) m_trace[n] = 0;
-    foreach (m_viol[n]) m_viol[n] = 0;
-    foreach (p_skid[n]) p_skid[n] = 0;
-    foreach (p_trace[n]) p_trace[n] = 0;
-    foreach (p_viol[n]) p_viol[n] = 0;
-    p_side     = 0;
-    p_skipped  = 0;
-    p_viol_any = 1'b0;
+    stored.delete();
+    counts.delete();
+    added.delete();
+    cleared.delete();
+    for (int addr = 0; addr < WindowBase; addr += 4) begin
+      target_t target = decode(16'(addr));
+      if (access_of(target.kind) == AccRW) stored[addr] = reset_value(target.kind);
+    end
+    list_counters();
+    foreach (counter_list[n]) begin
+      counts[counter_list[n]]  = 0;
+      added[counter_list[n]]   = 0;
+      cleared[counter_list[n]] = 1'b0;
+    end
+    irq_status = '0;
+    foreach (unit_value[unit, word]) unit_value[unit][word] = '0;
+    held_line = '0;
   endfunction
 
-  function automatic logic [31:0] margin_word(int rule, int word);
-    pd_margin_t entry;
-    entry = min_margin[rule];
+  function automatic logic [31:0] margin_word(int rule, int word, output bit unspecified);
+    pd_margin_t entry = min_margin[rule];
+    unspecified = 1'b0;
     if (!Cfg.HasChecker) return '0;
-    if (!entry.valid) return word == 0 ? NoMargin : '0;
+    if (!entry.valid) begin
+      // only the margin word is given before a pair is checked
+      unspecified = word != 0;
+      return word == 0 ? NoMargin : '0;
+    end
     case (word)
       0: return 32'(signed'(entry.margin));
-      1:
-      return 32'(entry.subch) | (32'(entry.rank) << 3) | (32'(entry.bg) << 7) |
-                (32'(entry.bank) << 10);
+      1: return 32'(entry.subch) | 32'(entry.rank) << 3 | 32'(entry.bg) << 7 | 32'(entry.bank) << 10;
       2: return entry.ts[31:0];
       default: return entry.ts[63:32];
     endcase
   endfunction
 
-  // value of a register from the model and the inputs of this clock
-  function automatic logic [31:0] model_read(logic [15:0] addr);
-    target_t target;
-    target = decode(addr);
+  // value of a register in this clock
+  function automatic logic [31:0] register_value(logic [15:0] addr, output bit unspecified);
+    target_t target = decode(addr);
+    unspecified = 1'b0;
+    case (access_of(target.kind))
+      AccHole, AccWO: return '0;
+      AccRW: return stored[addr];
+      AccRC: return counts.exists(addr) ? 32'(counts[addr]) : '0;
+      AccW1C: return 32'(irq_status);
+      AccUnit: return unit_built(target.index) ? unit_value[target.index][target.word] : '0;
+      default: ;
+    endcase
     case (target.kind)
-      KId:            return IdValue;
-      KFeature0:      return feature0_value();
-      KFeature1:      return feature1_value();
-      KCtrl:          return 32'(m_ctrl);
-      KStatus:        return {27'd0, frozen, wrapped, done, triggered, capturing};
-      KIrqStatus:     return 32'(m_irq_status);
-      KIrqEnable:     return 32'(m_irq_enable);
-      KSwTrigger:     return '0;
-      KPretrigDepth:  return 32'(m_pretrig);
-      KWriteLine:     return 32'(write_line);
-      KOldestLine:    return 32'(oldest_line);
-      KTrigLine:      return 32'(trig_line);
-      KTrigCount:     return trig_count;
-      KReadLine:      return m_read_line;
-      KRecords:       return records;
-      KBlockSeq:      return block_seq;
-      KOffsetLo:      return offset[31:0];
-      KOffsetHi:      return offset[63:32];
-      KLineData:      return rd_data[32*target.index+:32];
-      KSkidDrops:     return target.index < Cfg.NumSubch ? 32'(m_skid[target.index]) : '0;
-      KTraceDrops:    return target.index < Cfg.NumSubch ? 32'(m_trace[target.index]) : '0;
-      KSideDrops:     return 32'(m_side);
-      KTiming:        return 32'(m_timing[target.index]);
-      KRuleEnableLo:  return m_rule_enable[31:0];
-      KRuleEnableHi:  return 32'(m_rule_enable[NumRules-1:32]);
-      KMarginMaskLo:  return m_margin_mask[31:0];
-      KMarginMaskHi:  return 32'(m_margin_mask[NumRules-1:32]);
-      KSkippedChecks: return 32'(m_skipped);
-      KViolCount:     return 32'(m_viol[target.index]);
-      KMinMargin:     return margin_word(target.index, target.word);
-      KUnit:          return m_unit[target.index][target.word];
-      default:        return '0;
+      KId:         return IdValue;
+      KFeature0:   return feature0_value();
+      KFeature1:   return feature1_value();
+      KStatus:     return {27'd0, frozen, wrapped, done, triggered, capturing};
+      KWriteLine:  return 32'(write_line);
+      KOldestLine: return 32'(oldest_line);
+      KTrigLine:   return 32'(trig_line);
+      KTrigCount:  return trig_count;
+      KRecords:    return records;
+      KBlockSeq:   return block_seq;
+      KOffsetLo:   return offset[31:0];
+      KOffsetHi:   return offset[63:32];
+      KLineData:   return held_line[32*target.index+:32];
+      KMinMargin:  return margin_word(target.index, target.word, unspecified);
+      default:     return '0;
     endcase
   endfunction
 
@@ -423,18 +483,45 @@ module tb_regs;
     return value > CounterMax ? CounterMax : value;
   endfunction
 
-  // transfer tracking, as the specification times it
-  typedef enum int {
-    TrIdle,
-    TrSample,
-    TrLineWait,
-    TrRespond
-  } transfer_e;
+  // a write in its completing clock, taking effect at the end of it
+  logic [NumIrqs-1:0] irq_clear;
 
-  transfer_e                      tr_state;
-  logic            [        15:0] tr_addr;
-  logic                           tr_write;
-  logic            [        31:0] tr_expected;
+  function automatic void apply_write(logic [15:0] addr, logic [31:0] data);
+    target_t target = decode(addr);
+    case (access_of(target.kind))
+      AccRW: begin
+        logic [31:0] value = data & write_mask(target.kind);
+        // the codec bit holds while capture is on
+        if (target.kind == KCtrl && stored[addr][0]) begin
+          if ((data[1] && Cfg.HasCodec) != stored[addr][1]) cov_codec_locked++;
+          value[1] = stored[addr][1];
+        end
+        stored[addr] = value;
+      end
+      AccRC:   if (cleared.exists(addr)) cleared[addr] = 1'b1;
+      AccW1C:  irq_clear = data[NumIrqs-1:0];
+      AccUnit: if (unit_built(target.index)) unit_value[target.index][target.word] = data;
+      default: ;
+    endcase
+  endfunction
+
+  // transfers
+
+  typedef enum int {
+    BusIdle,
+    BusCopy,
+    BusWait,
+    BusLast
+  } bus_e;
+
+  bus_e                           bus;
+  logic            [        15:0] bus_addr;
+  logic                           bus_write;
+  logic            [        31:0] bus_value;
+  bit                             bus_unspecified;
+  bit                             trigger_write;
+  bit                             trigger_either;
+  bit                             capturing_setup;
   logic                           exp_pready;
   logic                           exp_rd_req;
   logic                           exp_sw_trigger;
@@ -467,45 +554,12 @@ module tb_regs;
     end
   endtask
 
-  // clears requested by the write of this clock
-  logic               clear_skid    [MaxSubch];
-  logic               clear_trace   [MaxSubch];
-  logic               clear_side;
-  logic               clear_skipped;
-  logic               clear_viol    [NumRules];
-  logic [NumIrqs-1:0] irq_clear;
-
-  function automatic void apply_write(logic [15:0] addr, logic [31:0] data);
-    target_t target;
-    target = decode(addr);
-    case (target.kind)
-      KUnit: m_unit[target.index][target.word] = data;
-      KCtrl: begin
-        logic [5:0] next;
-        next = data[5:0] & CtrlWritable;
-        if (m_ctrl[0]) next[1] = m_ctrl[1];
-        if (m_ctrl[0] && (data[1] & Cfg.HasCodec) != m_ctrl[1]) cov_codec_locked++;
-        m_ctrl = next;
-      end
-      KIrqStatus:     irq_clear = data[NumIrqs-1:0];
-      KIrqEnable:     m_irq_enable = data[NumIrqs-1:0];
-      KPretrigDepth:  m_pretrig = data[23:0];
-      KReadLine:      m_read_line = data % NumLines;
-      KSkidDrops:     if (target.index < Cfg.NumSubch) clear_skid[target.index] = 1'b1;
-      KTraceDrops:    if (target.index < Cfg.NumSubch) clear_trace[target.index] = 1'b1;
-      KSideDrops:     clear_side = 1'b1;
-      KTiming:        if (Cfg.HasChecker) m_timing[target.index] = data[15:0];
-      KRuleEnableLo:  if (Cfg.HasChecker) m_rule_enable[31:0] = data;
-      KRuleEnableHi:  if (Cfg.HasChecker) m_rule_enable[NumRules-1:32] = data[NumRules-33:0];
-      KMarginMaskLo:  if (Cfg.HasChecker) m_margin_mask[31:0] = data;
-      KMarginMaskHi:  if (Cfg.HasChecker) m_margin_mask[NumRules-1:32] = data[NumRules-33:0];
-      KSkippedChecks: if (Cfg.HasChecker) clear_skipped = 1'b1;
-      KViolCount:     if (Cfg.HasChecker) clear_viol[target.index] = 1'b1;
-      default:        ;
-    endcase
+  function automatic logic [5:0] ctrl_bits();
+    logic [5:0] value = stored['h10][5:0];
+    return {value[0], value[1], value[2], value[3], value[4], value[5]};
   endfunction
 
-  // the monitor: one step of the model per clock
+  // one step of the model per clock
   always @(posedge clk) begin
     logic    [ NumIrqs-1:0] irq_event;
     logic                   next_pready;
@@ -513,16 +567,19 @@ module tb_regs;
     logic                   next_sw_trigger;
     logic    [NumRules-1:0] next_min_clear;
     target_t                target;
+    bit                     viol_added;
 
     cycle++;
     if (cycle > CycleLimit) $fatal(1, "watchdog: %0d clocks", cycle);
 
     if (!rst_n) begin
       model_reset();
-      tr_state       = TrIdle;
+      bus            = BusIdle;
       exp_pready     = 1'b0;
       exp_rd_req     = 1'b0;
       exp_sw_trigger = 1'b0;
+      trigger_write  = 1'b0;
+      trigger_either = 1'b0;
       exp_min_clear  = '0;
       exp_irq        = 1'b0;
       check("pready in reset", 64'(rsp.pready), 0);
@@ -536,140 +593,129 @@ module tb_regs;
       check("pready", 64'(rsp.pready), 64'(exp_pready));
       check("irq_o", 64'(irq), 64'(exp_irq));
       check("rd_req_o", 64'(rd_req), 64'(exp_rd_req));
-      check("sw_trigger_o", 64'(sw_trigger), 64'(exp_sw_trigger));
+      // A software trigger at the edge of capture may be passed or dropped:
+      // the trace buffer discards a trigger record after the end of capture.
+      if (!trigger_write || !trigger_either && capturing == capturing_setup) begin
+        check("sw_trigger_o", 64'(sw_trigger), 64'(exp_sw_trigger));
+      end
       check("min_clear_o", 64'(min_clear), 64'(exp_min_clear));
-      if (rd_req) check("rd_line_o", 64'(rd_line), 64'(m_read_line));
-      // pd_ctrl_t holds capture in its top bit and axi_mode in bit 0
-      check("ctrl_o", 64'(ctrl), 64'({
-            m_ctrl[0], m_ctrl[1], m_ctrl[2], m_ctrl[3], m_ctrl[4], m_ctrl[5]}));
-      check("pretrig_depth_o", 64'(pretrig_depth), 64'(m_pretrig));
-      check("rule_enable_o", rule_enable, 64'(m_rule_enable));
-      check("margin_mask_o", margin_mask, 64'(m_margin_mask));
-      for (int n = 0; n < NumTimingRegs; n++) begin
-        if (timing[n] !== m_timing[n])
-          check($sformatf("timing_o[%0d]", n), 64'(timing[n]), 64'(m_timing[n]));
+      if (rd_req) check("rd_line_o", 64'(rd_line), 64'(stored['h40]));
+      check("ctrl_o", 64'(ctrl), 64'(ctrl_bits()));
+      check("pretrig_depth_o", 64'(pretrig_depth), 64'(stored['h24]));
+      check("rule_enable_o", rule_enable, {stored['h304], stored['h300]});
+      check("margin_mask_o", margin_mask, {stored['h30C], stored['h308]});
+      for (int n = 0; n < MapTimingRegs; n++) begin
+        if (timing[n] !== stored['h200+4*n][15:0]) begin
+          check($sformatf("timing_o[%0d]", n), 64'(timing[n]), 64'(stored['h200+4*n]));
+        end
       end
       if (irq) cov_irq_high++;
       if (sw_trigger) cov_sw_trigger++;
       if (min_clear != 0) cov_min_clear++;
 
-      foreach (clear_skid[n]) clear_skid[n] = 1'b0;
-      foreach (clear_trace[n]) clear_trace[n] = 1'b0;
-      foreach (clear_viol[n]) clear_viol[n] = 1'b0;
-      clear_side      = 1'b0;
-      clear_skipped   = 1'b0;
       irq_clear       = '0;
       next_pready     = 1'b0;
       next_rd_req     = 1'b0;
       next_sw_trigger = 1'b0;
       next_min_clear  = '0;
+      trigger_write   = 1'b0;
+      trigger_either  = 1'b0;
 
-      // a unit write strobe only in the completing clock of a write to its window
-      begin
-        target_t current;
-        bit expected_strobe;
-        current = decode(tr_addr);
-        expected_strobe = tr_state == TrRespond && tr_write && current.kind == KUnit;
-        for (int unit = 0; unit < NumUnitWindows; unit++) begin
-          check($sformatf("unit %0d write strobe", unit), 64'(unit_req[unit].write),
-                64'(expected_strobe && current.index == unit));
-          if (unit_req[unit].write) begin
-            check("unit write address", 64'(unit_req[unit].addr), 64'(current.word));
-            check("unit write data", 64'(unit_req[unit].wdata), 64'(req.pwdata));
-            cov_unit_writes++;
-          end
+      // a unit write strobe only in the completing clock of a write to a
+      // built unit's window
+      target = decode(bus_addr);
+      for (int unit = 0; unit < NumUnitWindows; unit++) begin
+        bit expect_strobe = bus == BusLast && bus_write && target.kind == KUnit &&
+            target.index == unit;
+        if (!unit_built(unit)) continue;
+        check($sformatf("unit %0d write strobe", unit), 64'(unit_req[unit].write),
+              64'(expect_strobe));
+        if (unit_req[unit].write) begin
+          check("unit write address", 64'(unit_req[unit].addr), 64'(target.word));
+          check("unit write data", 64'(unit_req[unit].wdata), 64'(req.pwdata));
+          cov_unit_writes++;
         end
       end
 
-      // transfer steps
-      case (tr_state)
-        TrIdle: begin
+      // transfer steps: a write completes in its first access clock, a read
+      // and every window access one clock later, and LINE_DATA0 first waits
+      // for the line copy
+      case (bus)
+        BusIdle: begin
           if (req.psel) begin
-            tr_addr  = req.paddr;
-            tr_write = req.pwrite;
-            target   = decode(req.paddr);
-            if (req.pwrite && req.paddr[1:0] == 2'b00 && req.paddr >= UnitRegBase &&
-                req.paddr < UnitRegBase + 4 * UnitRegWords * NumUnitWindows) begin
-              tr_state = TrSample;
+            bus_addr  = req.paddr;
+            bus_write = req.pwrite;
+            target    = decode(req.paddr);
+            if (in_window(req.paddr) && req.paddr[1:0] == 2'b00) begin
+              bus = BusWait;
             end else if (req.pwrite) begin
-              tr_state    = TrRespond;
+              bus         = BusLast;
               next_pready = 1'b1;
-              if (target.kind == KSwTrigger && req.pwdata[0] && m_ctrl[0] && capturing)
-                next_sw_trigger = 1'b1;
-              if (target.kind == KMinMargin && target.word == 0 && Cfg.HasChecker)
+              if (target.kind == KSwTrigger && req.pwdata[0]) begin
+                trigger_write   = 1'b1;
+                next_sw_trigger = stored['h10][0] && capturing;
+                trigger_either  = stored['h10][0] != capturing;
+                capturing_setup = capturing;
+              end
+              if (target.kind == KMinMargin && target.word == 0 && Cfg.HasChecker) begin
                 next_min_clear[target.index] = 1'b1;
+              end
             end else if (target.kind == KLineData && target.index == 0) begin
-              tr_state    = TrLineWait;
+              bus         = BusCopy;
               next_rd_req = 1'b1;
             end else begin
-              tr_state = TrSample;
+              bus = BusWait;
             end
           end
         end
-        TrLineWait: begin
-          if (rd_ack) begin
-            tr_state = TrSample;
-          end else begin
-            next_rd_req = 1'b1;
-          end
+        BusCopy: begin
+          if (rd_ack) bus = BusWait;
+          else next_rd_req = 1'b1;
         end
-        TrSample: begin
-          tr_expected = model_read(tr_addr);
-          tr_state    = TrRespond;
+        BusWait: begin
+          bus_value   = register_value(bus_addr, bus_unspecified);
+          bus         = BusLast;
           next_pready = 1'b1;
         end
-        TrRespond: begin
-          target = decode(tr_addr);
-          check($sformatf("pslverr of %s %h", tr_write ? "write" : "read", tr_addr),
+        BusLast: begin
+          target = decode(bus_addr);
+          check($sformatf("pslverr of %s %h", bus_write ? "write" : "read", bus_addr),
                 64'(rsp.pslverr), 64'(target.kind == KHole));
           if (target.kind == KHole) cov_hole_errors++;
-          if (tr_write) begin
-            apply_write(tr_addr, req.pwdata);
+          if (bus_write) begin
+            apply_write(bus_addr, req.pwdata);
           end else begin
-            check($sformatf("read of %h", tr_addr), 64'(rsp.prdata), 64'(tr_expected));
+            if (!bus_unspecified) check($sformatf("read of %h", bus_addr), 64'(rsp.prdata), 64'(bus_value));
             if (target.kind == KLineData && target.index == 15) begin
-              if (m_read_line == NumLines - 1) cov_line_wrap++;
-              m_read_line = (m_read_line + 1) % NumLines;
+              if (stored['h40] == NumLines - 1) cov_line_wrap++;
+              stored['h40] = (stored['h40] + 1) % NumLines;
             end
           end
-          tr_state = TrIdle;
+          bus = BusIdle;
         end
-        default: tr_state = TrIdle;
+        default: bus = BusIdle;
       endcase
 
-      // counters take the increments of the clock before, and a clearing write
-      // keeps them
-      for (int s = 0; s < Cfg.NumSubch; s++) begin
-        if (clear_skid[s] && p_skid[s] != 0) cov_counter_meet++;
-        if (clear_trace[s] && p_trace[s] != 0) cov_counter_meet++;
-        m_skid[s]  = saturate((clear_skid[s] ? 0 : m_skid[s]) + p_skid[s]);
-        m_trace[s] = saturate((clear_trace[s] ? 0 : m_trace[s]) + p_trace[s]);
-        if (m_skid[s] == CounterMax || m_trace[s] == CounterMax) cov_saturated++;
-        p_skid[s]  = skid_drop_inc[s];
-        p_trace[s] = trace_drop_inc[s];
-      end
-      if (clear_side && p_side != 0) cov_counter_meet++;
-      m_side = saturate((clear_side ? 0 : m_side) + p_side);
-      p_side = side_drop_inc;
-      if (Cfg.HasChecker) begin
-        if (clear_skipped && p_skipped != 0) cov_counter_meet++;
-        m_skipped = saturate((clear_skipped ? 0 : m_skipped) + p_skipped);
-        p_skipped = skipped_inc;
-        for (int rule = 0; rule < NumRules; rule++) begin
-          if (clear_viol[rule] && p_viol[rule] != 0) cov_counter_meet++;
-          m_viol[rule] = saturate((clear_viol[rule] ? 0 : m_viol[rule]) + p_viol[rule]);
-          p_viol[rule] = viol_inc[rule];
-        end
+      // Counters add the increments of the clock before. A clearing write
+      // keeps the increment added with it.
+      viol_added = 1'b0;
+      foreach (counter_list[n]) begin
+        int addr = counter_list[n];
+        if (cleared[addr] && added[addr] != 0) cov_counter_meet++;
+        if (addr >= 'h400 && added[addr] != 0) viol_added = 1'b1;
+        counts[addr]  = saturate((cleared[addr] ? 0 : counts[addr]) + added[addr]);
+        if (counts[addr] == CounterMax) cov_saturated++;
+        added[addr]   = increment_of(addr);
+        cleared[addr] = 1'b0;
       end
 
-      // interrupts, the event wins over a clearing write; the violation bit
-      // follows the violation counters
-      irq_event  = NumIrqs'({ring_threshold, drain_error, window_event, p_viol_any, gap_event,
-                             done_event, trigger_event});
-      p_viol_any = Cfg.HasChecker && viol_inc != 0;
+      // interrupts: an event wins over a clearing write, and the violation
+      // bit is set when a violation is counted
+      irq_event = NumIrqs'({ring_threshold, drain_error, window_event, viol_added, gap_event,
+                            done_event, trigger_event});
       if ((irq_clear & irq_event) != 0) cov_irq_meet++;
-      m_irq_status   = (m_irq_status & ~irq_clear) | irq_event;
-      exp_irq        = |(m_irq_status & m_irq_enable);
+      irq_status     = (irq_status & ~irq_clear) | irq_event;
+      exp_irq        = |(irq_status & stored['h1C][NumIrqs-1:0]);
 
       exp_pready     = next_pready;
       exp_rd_req     = next_rd_req;
@@ -697,12 +743,16 @@ module tb_regs;
   always @(negedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_ack    <= 1'b0;
+      rd_data   <= '0;
       copy_busy <= 1'b0;
     end else if (rd_ack) begin
-      // the holding register takes the line at the end of the acknowledge clock
+      // the copied line follows the acknowledge and holds until the next copy
+      logic [511:0] line;
+      for (int word = 0; word < 16; word++) line[32*word+:32] = $urandom;
       rd_ack    <= 1'b0;
       copy_busy <= 1'b0;
-      for (int word = 0; word < 16; word++) rd_data[32*word+:32] <= $urandom;
+      rd_data   <= line;
+      held_line = line;
       copies++;
     end else if (rd_req) begin
       if (!copy_busy) begin
@@ -909,11 +959,11 @@ module tb_regs;
     // let the depositing processes run before the next preload
     #0.001;
     case (kind)
-      PreSkid:    m_skid[index] = value;
-      PreTrace:   m_trace[index] = value;
-      PreSide:    m_side = value;
-      PreSkipped: m_skipped = value;
-      PreViol:    m_viol[index] = value;
+      PreSkid:    counts['h100+4*index] = value;
+      PreTrace:   counts['h120+4*index] = value;
+      PreSide:    counts['h140] = value;
+      PreSkipped: counts['h310] = value;
+      PreViol:    counts['h400+4*index] = value;
       default: ;
     endcase
   endtask
@@ -1229,7 +1279,7 @@ module tb_regs;
     block_seq                                                                        = '0;
     offset                                                                           = '0;
     min_margin                                                                       = '0;
-    tr_state                                                                         = TrIdle;
+    bus                                                                              = BusIdle;
     exp_pready                                                                       = 1'b0;
     exp_rd_req                                                                       = 1'b0;
     exp_irq                                                                          = 1'b0;
