@@ -188,6 +188,7 @@ module tb_buffer #(
     longint          trigger_index;
     longint unsigned keep_block;
     end_e            ended;
+    longint unsigned ended_at;
     bit              soft_cleared;
 
     function new(bit mode, int unsigned pretrig, bit codec_on);
@@ -256,7 +257,8 @@ module tb_buffer #(
       longint limit = block_limit();
       if (!running()) return;
       if (opens && limit >= 0 && blocks >= limit) begin
-        ended = limit_end();
+        ended    = limit_end();
+        ended_at = now;
         return;
       end
       if (opens) begin
@@ -283,7 +285,10 @@ module tb_buffer #(
       if (fill == BlockBytes) begin
         fill = 0;
         limit = block_limit();
-        if (limit >= 0 && blocks >= limit) ended = limit_end();
+        if (limit >= 0 && blocks >= limit) begin
+          ended    = limit_end();
+          ended_at = now;
+        end
       end
     endfunction
 
@@ -529,6 +534,7 @@ module tb_buffer #(
   longint unsigned last_open_line;
   bit capturing_before;
   bit watch_end;
+  bit strict_records = $test$plusargs("records_strict");
   bit settled;
 
   // read checks
@@ -627,10 +633,14 @@ module tb_buffer #(
         last_open_line = closed_lines % NumLines;
       end
 
-      // the count restarts one clock after capture does, and records packed
-      // after the end of capture are discarded at the ring
-      if (capturing && capturing_before && model.running() && records > model.count) begin
-        fail($sformatf("%0d records packed, %0d accepted", records, model.count));
+      // The count restarts one clock after capture does. Without
+      // +records_strict the clocks between the end of capture and the fall of
+      // capturing are not checked, because the count runs ahead there.
+      if (capturing && capturing_before && (model.running() || strict_records) &&
+          records > model.count) begin
+        fail($sformatf("%0d records packed, %0d accepted%s", records, model.count,
+                       model.running() ? "" :
+                       $sformatf(", %0d clocks after the end of capture", cycle - model.ended_at)));
       end
       if (block_start && model.running()) begin
         block_starts_seen++;
