@@ -374,15 +374,32 @@ proof harness (``tb_fv_ingress``) checks the in-step release of the skid
 buffers across two subchannels under overload.
 
 The trace buffer (``tb_buffer``) and register block (``tb_regs``) testbenches
-still take their expected values from models that were written together with
-those units' RTL. Both stay, because each catches what no top-level test has
-been shown to catch. The buffer tests are the only runs with the SRAM macro
-models and the named tests of six mutants of the packer and the trace ring.
-The top-level tests reach the buffer's cover points too (cp_freeze_clamped in
-top_axi_clamped, counted in the simulator), but those mutants have not been
-run against them. ``tb_regs`` alone kills mutant m027 (the drop counters' word
-index), which top_overload and top_max_overload let pass, and it compares
-``sw/pd_regs.h`` with the register map.
+take their expected values from models in the testbenches that were written
+from the specification (Trace format, Trace buffer, Reset and Registers)
+without the RTL of those units. The buffer model builds the expected trace
+from the records that the packer accepts and decides the end of capture in
+one place. It gives the kept block, the line registers, ``RECORDS``,
+``BLOCK_SEQ``, the status bits, the trigger and done events, every line of the
+buffer and the data and latency of every line copy. The register model gives
+the map with its reset values, writable bits and access types, the error on
+reserved addresses, the wait states, the counters and the interrupts. The
+values that the specification does not give at a unit's ports, and the
+questions it leaves open, are listed under ``check:model-independence`` in
+``dv/tests/known_issues.list``. ``buffer_records_end_1`` also compares
+``RECORDS`` with the records kept in the clocks between the end of capture
+and the fall of ``capturing``, and fails (known issue).
+
+Both testbenches stay, because each catches what no top-level test has been
+shown to catch. The buffer tests are the only runs with the SRAM macro models.
+``make mutants MUTANT_UNITS='buffer regs'`` kills all nine mutants that name
+these tests (m002, m003, m014 and m027 of the register block, m004, m010 and
+m015 of the trace ring, m007 and m016 of the packer). m010 is caught only by
+the trace ring's own assertions, and m007 and m016 by the testbench's cycle
+watchdog. The top-level tests reach the buffer's cover points too
+(cp_freeze_clamped in top_axi_clamped, counted in the simulator), but those
+mutants have not been run against them. ``tb_regs`` alone kills mutant m027
+(the drop counters' word index), which top_overload and top_max_overload let
+pass, and it compares ``sw/pd_regs.h`` with the register map.
 
 Long runs
 ---------
