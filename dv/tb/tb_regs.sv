@@ -593,8 +593,9 @@ module tb_regs;
       check("pready", 64'(rsp.pready), 64'(exp_pready));
       check("irq_o", 64'(irq), 64'(exp_irq));
       check("rd_req_o", 64'(rd_req), 64'(exp_rd_req));
-      // A software trigger at the edge of capture may be passed or dropped:
-      // the trace buffer discards a trigger record after the end of capture.
+      // The trigger pulse is left unchecked when CTRL.capture and capturing
+      // differ or capturing changes during the write, because either may be
+      // read as capture being on.
       if (!trigger_write || !trigger_either && capturing == capturing_setup) begin
         check("sw_trigger_o", 64'(sw_trigger), 64'(exp_sw_trigger));
       end
