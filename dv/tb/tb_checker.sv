@@ -108,7 +108,15 @@ module tb_checker #(
     int     bank;
     longint measured;
     longint programmed;
+    int     rank;
+    longint first;
   } script_expect_t;
+
+  typedef struct {
+    longint tap;
+    int     register_index;
+    int     value;
+  } script_write_t;
 
   expect_t        expected_lane[NumSubch][$];
   expect_t        expected_time[NumSubch][$];
@@ -122,6 +130,8 @@ module tb_checker #(
   longint         drop_first[NumSubch][MaxRanks];
   longint         drop_last[NumSubch][MaxRanks];
   script_expect_t script_expected[$];
+  script_write_t  script_writes[$];
+  int             script_caps[longint];
   pd_viol_t       model_events[$];
 
   // testbench state
@@ -911,7 +921,7 @@ module tb_checker #(
   endfunction
 
   function automatic void want(longint ck, int rule, int group, int bank, longint measured,
-                     longint programmed, int subch = 0);
+                     longint programmed, int subch = 0, int rank = -1, longint first = -1);
     script_expect_t e;
     e.ck = ck;
     e.subch = subch;
@@ -920,8 +930,30 @@ module tb_checker #(
     e.bank = bank;
     e.measured = measured;
     e.programmed = programmed;
+    e.rank = rank;
+    e.first = first;
     script_expected.push_back(e);
   endfunction
+
+  // A timing register that the model applies from the lanes of tap clock `tap` on. The
+  // checker's timing_i changes a clock ahead of those lanes, with the lanes before them.
+  function automatic void write_at(longint tap, int register_index, int value);
+    script_write_t w;
+    w.tap = tap;
+    w.register_index = register_index;
+    w.value = value;
+    script_writes.push_back(w);
+  endfunction
+
+  task automatic apply_writes();
+    while (script_writes.size() > 0 && script_writes[0].tap <= tap_clock) begin
+      script_write_t w = script_writes.pop_front();
+      pd_timing_t values = timing;
+      if (w.tap < tap_clock) fail($sformatf("register write for tap clock %0d came too late", w.tap));
+      values[w.register_index] = 16'(w.value);
+      set_timing_all(values);
+    end
+  endtask
 
   function automatic void sort_script();
     script.sort() with (item.ck * MaxSubch + item.subch);
@@ -932,31 +964,40 @@ module tb_checker #(
   task automatic run_script(string where, longint hold_from = -1, longint hold_to = -1, longint open_at = -1,
                             int open_count = 0);
     sort_script();
+    script_writes.sort() with (item.tap);
     model_events.delete();
     while (script.size() > 0) begin
       release_cap = tap_clock >= hold_from && tap_clock < hold_to ? 0 : NumLanes;
       if (tap_clock == open_at) release_cap = open_count;
+      if (script_caps.exists(tap_clock)) release_cap = script_caps[tap_clock];
+      apply_writes();
       step();
     end
     release_cap = NumLanes;
+    script_caps.delete();
     drain();
     // the model must agree with the hand-worked expectation
     foreach (script_expected[i]) begin
       int found = 0;
       foreach (model_events[k]) begin
         if (longint'(model_events[k].second_itime) == script_expected[i].ck &&
-            model_events[k].subch == script_expected[i].subch) begin
+            model_events[k].subch == script_expected[i].subch &&
+            (script_expected[i].rank < 0 || model_events[k].rank == script_expected[i].rank)) begin
           found = 1;
           if (model_events[k].rule != pd_rule_e'(script_expected[i].rule) ||
               model_events[k].bg != script_expected[i].group ||
               model_events[k].bank != script_expected[i].bank ||
               longint'(model_events[k].measured) != script_expected[i].measured ||
-              longint'(model_events[k].programmed) != script_expected[i].programmed) begin
-            fail($sformatf("%s: at CK %0d the model gave %s, the case expects rule %0d bg %0d bank %0d measured %0d programmed %0d",
+              longint'(model_events[k].programmed) != script_expected[i].programmed ||
+              (script_expected[i].rank >= 0 && model_events[k].rank != script_expected[i].rank) ||
+              (script_expected[i].first >= 0 &&
+               longint'(model_events[k].first_itime) != script_expected[i].first)) begin
+            fail($sformatf("%s: at CK %0d the model gave %s, the case expects rule %0d bg %0d bank %0d measured %0d programmed %0d rank %0d first %0d",
                            where, script_expected[i].ck, viol_text(model_events[k]),
                            script_expected[i].rule, script_expected[i].group,
                            script_expected[i].bank, script_expected[i].measured,
-                           script_expected[i].programmed));
+                           script_expected[i].programmed, script_expected[i].rank,
+                           script_expected[i].first));
           end
         end
       end
@@ -1861,6 +1902,442 @@ module tb_checker #(
     compare_totals("drop around a rise");
   endtask
 
+  // refresh rules alone, every timing register but the refresh interval and limits at zero
+  task automatic refresh_only(int interval, int postpone, int pullin);
+    pd_timing_t values = '0;
+    values[T_REFI] = 16'(interval);
+    values[T_REF_POSTPONE] = 16'(postpone);
+    values[T_REF_PULLIN] = 16'(pullin);
+    set_timing_all(values);
+    set_rule_enable((64'd1 << R_REF_POSTPONE) | (64'd1 << R_REF_PULLIN));
+  endtask
+
+  // Totals and minima once the last rise before the end of the drain is 11 clocks old, so
+  // that its margin has reached MIN_MARGIN. `phase` is the latest CK of the ranks' rises.
+  task automatic ref_totals(string where, longint phase, longint interval);
+    if (interval > 0) begin
+      while (((((tap_clock + 24) * PhasesPerClock - phase) % interval) + interval) % interval < 88) begin
+        step();
+      end
+    end
+    compare_totals(where);
+  endtask
+
+  // Five REFab of rank 0 in one clock on each subchannel, held in the skid buffer over the
+  // rise of the rank, which falls behind lane 3 on subchannel 0 and behind lane 2 on
+  // subchannel 1. The refreshes ahead count against the high bound one by one, the rise
+  // lifts it between two lanes and each pull-in report pairs with the lane just ahead.
+  task automatic test_ref_lanes();
+    refresh_only(128, 1, 2);
+    apply_reset(4);
+    put(16, CMD_REFAB, 0, 0, 0, 0, 0, 0);
+    put(17, CMD_REFAB, 0, 0, 0, 0, 0, 1);
+    for (int i = 0; i < 5; i++) begin
+      put(141 + i, CMD_REFAB, 0, 0, 0, 0, 0, 0);
+      put(143 + i, CMD_REFAB, 0, 0, 0, 0, 0, 1);
+    end
+    want(144, R_REF_PULLIN, 0, 0, 3, 2, 0, 0, 143);
+    want(145, R_REF_PULLIN, 0, 0, 3, 2, 0, 0, 144);
+    want(147, R_REF_PULLIN, 0, 0, 3, 2, 1, 0, 146);
+    // the low bound sits at its floor with skip after the clock, so it passes the limit
+    // only at the fifth rise
+    want(784, R_REF_POSTPONE, 0, 0, 2, 1, 0, 0, 145);
+    want(785, R_REF_POSTPONE, 0, 0, 2, 1, 1, 0, 147);
+    put(1000, CMD_MRR, 1, 0, 0, 0, 0, 0);
+    run_script("five refreshes a clock across a rise", 17, 19);
+    begin
+      int margin, subch, rank, group, bank;
+      longint ts;
+      if (!pdtm_min_margin(model, R_REF_PULLIN, margin, subch, rank, group, bank, ts) ||
+          margin != -1 || subch != 0 || ts != 144) begin
+        fail($sformatf("pull-in minimum %0d on sub %0d at %0d, -1 on sub 0 at 144 expected",
+                       margin, subch, ts));
+      end
+    end
+    ref_totals("five refreshes a clock across a rise", 17, 128);
+  endtask
+
+  // REFsb and REFab mixed in one clock. The REFab empties the set, so the REFsb behind it
+  // starts a new set and the set completes only in a later clock. A later clock completes
+  // a set and then takes a REFab.
+  task automatic test_ref_mix();
+    refresh_only(0, 0, 1);
+    apply_reset(4);
+    put(16, CMD_REFAB);
+    put(200, CMD_REFSB, 0, 0, 0);
+    put(201, CMD_REFSB, 0, 0, 1);
+    put(202, CMD_REFSB, 0, 0, 2);
+    put(203, CMD_REFAB);
+    put(204, CMD_REFSB, 0, 0, 3);
+    put(304, CMD_REFSB, 0, 0, 0);
+    put(305, CMD_REFSB, 0, 0, 1);
+    put(306, CMD_REFSB, 0, 0, 2);
+    want(306, R_REF_PULLIN, 0, 2, 2, 1, 0, 0, 203);
+    for (int b = 0; b < 4; b++) put(400 + b, CMD_REFSB, 0, 0, b);
+    put(404, CMD_REFAB);
+    want(403, R_REF_PULLIN, 0, 3, 3, 1, 0, 0, 306);
+    want(404, R_REF_PULLIN, 0, 0, 4, 1, 0, 0, 403);
+    run_script("REFab and REFsb in one clock");
+    compare_totals("REFab and REFsb in one clock");
+  endtask
+
+  // Both ranks sit at the postponement limit before their rises at 400 and 401, in one
+  // clock. Rank 0 refreshes at its rise's own CK and is not reported. Rank 1 refreshes one
+  // CK after its rise and is reported there.
+  task automatic test_ref_limit_lanes();
+    refresh_only(128, 2, 0);
+    apply_reset(4);
+    put(16, CMD_REFAB, 0);
+    put(17, CMD_REFAB, 1);
+    put(400, CMD_REFAB, 0);
+    put(402, CMD_REFAB, 1);
+    put(403, CMD_REFAB, 0);
+    put(404, CMD_REFAB, 1);
+    want(401, R_REF_POSTPONE, 0, 0, 3, 2, 0, 1, 17);
+    put(450, CMD_MRR, 0);
+    run_script("refreshes at and after the rise in one clock");
+    begin
+      int margin, subch, rank, group, bank;
+      longint ts;
+      if (!pdtm_min_margin(model, R_REF_POSTPONE, margin, subch, rank, group, bank, ts) ||
+          margin != -1 || rank != 1 || ts != 401) begin
+        fail($sformatf("postponement minimum %0d on rank %0d at %0d, -1 on rank 1 at 401 expected",
+                       margin, rank, ts));
+      end
+    end
+    ref_totals("refreshes at and after the rise in one clock", 17, 128);
+  endtask
+
+  // A REFsb set that completes at the rise's CK counts before the rise (subchannel 0), one
+  // that completes a CK later counts after it (subchannel 1). All four REFsb of each
+  // subchannel leave in the clock that passes the rise.
+  task automatic test_ref_set_rise();
+    refresh_only(128, 1, 0);
+    apply_reset(4);
+    put(16, CMD_REFAB, 0, 0, 0, 0, 0, 0);
+    put(16, CMD_REFAB, 0, 0, 0, 0, 0, 1);
+    for (int b = 0; b < 4; b++) begin
+      put(269 + b, CMD_REFSB, 0, 0, b, 0, 0, 0);
+      put(270 + b, CMD_REFSB, 0, 0, b, 0, 0, 1);
+    end
+    want(272, R_REF_POSTPONE, 0, 0, 2, 1, 1, 0, 16);
+    want(400, R_REF_POSTPONE, 0, 0, 2, 1, 0, 0, 272);
+    want(400, R_REF_POSTPONE, 0, 0, 2, 1, 1, 0, 273);
+    put(300, CMD_MRR, 1);
+    run_script("REFsb set completed at the rise", 33, 34);
+    ref_totals("REFsb set completed at the rise", 16, 128);
+  endtask
+
+  // A held high bound meets three REFab in the clock that also takes the rise. The first
+  // REFab only releases it, so the third is the first beyond the pull-in limit. The low
+  // bound ends the clock at its floor with skip, which delays the postponement report to
+  // the fourth rise.
+  task automatic test_ref_held();
+    refresh_only(128, 1, 0);
+    apply_reset(4);
+    put(16, CMD_REFAB);
+    for (int i = 0; i < 3; i++) put(148 + i, CMD_REFAB);
+    want(150, R_REF_PULLIN, 0, 0, 1, 0, 0, 0, 149);
+    want(528, R_REF_POSTPONE, 0, 0, 2, 1, 0, 0, 150);
+    put(400, CMD_MRR, 1);
+    run_script("held high bound and three refreshes");
+    ref_totals("held high bound and three refreshes", 16, 128);
+  endtask
+
+  // Limits written for the lanes of a refresh or of a rise. Each step reads the registers
+  // of its own clock.
+  task automatic test_ref_write();
+    // the pull-in limit raised with a REFab, then lowered with another
+    refresh_only(0, 0, 0);
+    apply_reset(4);
+    put(16, CMD_REFAB);
+    write_at(40, T_REF_PULLIN, 1);
+    put(320, CMD_REFAB);
+    put(480, CMD_REFAB);
+    want(480, R_REF_PULLIN, 0, 0, 2, 1, 0, 0, 320);
+    write_at(80, T_REF_PULLIN, 0);
+    put(640, CMD_REFAB);
+    want(640, R_REF_PULLIN, 0, 0, 3, 0, 0, 0, 480);
+    run_script("pull-in limit written with a refresh");
+
+    // the postponement limit lowered to the low bound in the clock of its rise
+    refresh_only(128, 3, 0);
+    apply_reset(4);
+    put(16, CMD_REFAB);
+    write_at(50, T_REF_POSTPONE, 2);
+    put(403, CMD_REFAB);
+    want(400, R_REF_POSTPONE, 0, 0, 3, 2, 0, 0, 16);
+    want(528, R_REF_POSTPONE, 0, 0, 3, 2, 0, 0, 403);
+    run_script("postponement limit written at a rise");
+
+    // the pull-in limit raised with two REFab at the floor: neither reaches the new floor,
+    // so the low bound falls to -2 without skip and passes the limit only at 528
+    refresh_only(128, 1, 0);
+    apply_reset(4);
+    put(16, CMD_REFAB);
+    write_at(10, T_REF_PULLIN, 2);
+    put(80, CMD_REFAB);
+    put(81, CMD_REFAB);
+    want(528, R_REF_POSTPONE, 0, 0, 2, 1, 0, 0, 81);
+    put(400, CMD_MRR, 1);
+    run_script("pull-in limit written with refreshes at the floor");
+    ref_totals("limits written with refreshes", 16, 128);
+  endtask
+
+  // Two REFab of rank 0 leave the skid buffer inside a drop span of the rank (as in
+  // test_drop_span). They find the rank unknown and leave it so: the REFab after the span
+  // starts the rank again, and only the one after it is checked.
+  task automatic test_ref_span();
+    localparam longint Fill = 20;
+    localparam longint Open = Fill + 4 + 9;
+    localparam longint Inside = 8 * (Open + 1);
+    localparam longint Later = 8 * (Open + 12);
+    refresh_only(0, 0, 0);
+    apply_reset(4);
+    drop_count = 0;
+    put(8, CMD_REFAB, 0);
+    for (longint ck = Fill * PhasesPerClock; ck < (Fill + 4) * PhasesPerClock; ck++) begin
+      put(ck, CMD_PREPB, 1, int'(ck % 8), int'((ck / 8) % 4));
+    end
+    for (int i = 0; i < 9; i++) put((Fill + 4 + i) * PhasesPerClock, CMD_PREPB, 0, 3, 0);
+    put(Inside, CMD_REFAB, 0);
+    put(Inside + 2, CMD_REFAB, 0);
+    put(Inside + 8, CMD_PREPB, 0, 3, 1);
+    put(Inside + 16, CMD_PREPB, 0, 3, 2);
+    put(Later, CMD_REFAB, 0);
+    put(Later + 8, CMD_REFAB, 0);
+    want(Later + 8, R_REF_PULLIN, 0, 0, 1, 0, 0, 0, Later);
+    run_script("refreshes inside a drop span", Fill, Open + 3, Open, 2);
+    if (drop_count != 11) fail($sformatf("%0d commands dropped, 11 expected", drop_count));
+    compare_totals("refreshes inside a drop span");
+  endtask
+
+  // A drop of the refreshing rank one CK from its rise, while rank 1 holds the skid buffer
+  // full, with the two CK on either side of a multiple of 2^16 at the default base (at
+  // 1535 and 1536 with a base of 1000). With `drop_first` the drop
+  // falls at 65535 and the rise at 65536, so the rank restarts and nothing is reported.
+  // Otherwise the rise at 65535 goes first and passes the limit.
+  task automatic test_ref_drop_wrap(bit drop_first, longint base = 65000);
+    longint Base = base;
+    longint Fill = 58 + Base / 8;
+    longint refresh = drop_first ? Base + 24 : Base + 23;
+    longint rise;
+    longint dropped;
+    longint gap = 1;
+    void'($value$plusargs("refresh_at=%d", refresh));
+    void'($value$plusargs("drop_gap=%d", gap));
+    rise = refresh + 512;
+    dropped = drop_first ? rise - gap : rise + gap;
+    refresh_only(256, 1, 0);
+    apply_reset(4);
+    drop_count = 0;
+    put(refresh, CMD_REFAB, 0);
+    for (longint ck = Fill * PhasesPerClock; ck < (Fill + 4) * PhasesPerClock; ck++) begin
+      put(ck, CMD_PREPB, 1, int'(ck % 8), int'((ck / 8) % 4));
+    end
+    put(dropped, CMD_PREPB, 0, 3, 0);
+    if (!drop_first) want(rise, R_REF_POSTPONE, 0, 0, 2, 1, 0, 0, refresh);
+    put(rise + 64, CMD_MRR, 1);
+    run_script("drop beside a rise at a 2^16 boundary", Fill, Fill + 10);
+    if (drop_count != 1) fail($sformatf("%0d commands dropped, 1 expected", drop_count));
+    ref_totals("drop beside a rise at a 2^16 boundary", refresh, 256);
+  endtask
+
+  // tREFI written between two rises. The next rise is kept, and the one after it moves on
+  // by the new interval.
+  task automatic test_ref_interval();
+    refresh_only(128, 1, 0);
+    apply_reset(4);
+    put(16, CMD_REFAB);
+    write_at(20, T_REFI, 256);
+    want(272, R_REF_POSTPONE, 0, 0, 2, 1, 0, 0, 16);
+    put(300, CMD_REFAB);
+    put(301, CMD_REFAB);
+    want(784, R_REF_POSTPONE, 0, 0, 2, 1, 0, 0, 301);
+    put(600, CMD_MRR, 1);
+    run_script("interval written between rises");
+    ref_totals("interval written between rises", 16, 256);
+  endtask
+
+  // tREFI written to zero after a rise, over the stored next rise, and back to 128
+  task automatic test_ref_interval_zero();
+    refresh_only(128, 1, 0);
+    apply_reset(4);
+    put(16, CMD_REFAB);
+    write_at(20, T_REFI, 0);
+    write_at(60, T_REFI, 128);
+    put(600, CMD_MRR, 1);
+    sort_script();
+    script_writes.sort() with (item.tap);
+    while (script.size() > 0) begin
+      apply_writes();
+      step();
+    end
+    run(60);
+    begin
+      longint debt;
+      int known = pdtm_debt(model, 0, 0, debt);
+      $display("after the pause: debt %0d (known %0d), %0d model events", debt, known,
+               model_events.size());
+      foreach (model_events[k]) $display("   model event %s", viol_text(model_events[k]));
+    end
+    ref_totals("interval written to zero and back", 16, 128);
+  endtask
+
+  // Limits lowered below a bound. The bounds are counts, so the held high bound stays at 3
+  // when REF_POSTPONE goes to 1, and the low bound stays at -2 when REF_PULLIN goes to 0.
+  task automatic test_ref_write_bounds();
+    refresh_only(128, 3, 0);
+    apply_reset(4);
+    put(16, CMD_REFAB);
+    write_at(20, T_REF_POSTPONE, 1);
+    want(272, R_REF_POSTPONE, 0, 0, 2, 1, 0, 0, 16);
+    for (int i = 0; i < 5; i++) put(300 + i, CMD_REFAB);
+    want(304, R_REF_PULLIN, 0, 0, 1, 0, 0, 0, 303);
+    put(320, CMD_MRR, 1);
+    run_script("postponement limit lowered below a held high bound");
+
+    refresh_only(128, 1, 2);
+    apply_reset(4);
+    put(16, CMD_REFAB);
+    write_at(10, T_REF_PULLIN, 0);
+    want(528, R_REF_POSTPONE, 0, 0, 2, 1, 0, 0, 16);
+    put(400, CMD_MRR, 1);
+    run_script("pull-in limit lowered below the low bound");
+    ref_totals("limits lowered below the bounds", 16, 128);
+  endtask
+
+  // The pull-in report of a REFsb that completes a set, with a bank group field of 5 in
+  // every REFsb
+  task automatic test_ref_set_location();
+    refresh_only(0, 0, 0);
+    apply_reset(4);
+    put(16, CMD_REFAB);
+    for (int b = 0; b < 4; b++) put(100 + b, CMD_REFSB, 0, 5, b);
+    want(103, R_REF_PULLIN, 5, 3, 1, 0, 0, 0, 16);
+    run_script("location of a REFsb set's pull-in report");
+    compare_totals("location of a REFsb set's pull-in report");
+  endtask
+
+  // Limits written in three clocks running, each with a REFab. The pull-in check of each
+  // REFab and the low bound's clamp read the limit of their own clock.
+  task automatic test_ref_write_burst();
+    refresh_only(0, 0, 0);
+    apply_reset(4);
+    put(16, CMD_REFAB);
+    write_at(40, T_REF_PULLIN, 1);
+    write_at(41, T_REF_PULLIN, 0);
+    write_at(42, T_REF_PULLIN, 2);
+    put(320, CMD_REFAB);
+    put(328, CMD_REFAB);
+    put(336, CMD_REFAB);
+    want(328, R_REF_PULLIN, 0, 0, 2, 0, 0, 0, 320);
+    want(336, R_REF_PULLIN, 0, 0, 3, 2, 0, 0, 328);
+    run_script("pull-in limit written in three clocks running");
+
+    // -2 without skip at 80, then clamped to 0 with skip at 88 under the lowered limit
+    refresh_only(128, 1, 0);
+    apply_reset(4);
+    put(16, CMD_REFAB);
+    write_at(10, T_REF_PULLIN, 2);
+    write_at(11, T_REF_PULLIN, 0);
+    put(80, CMD_REFAB);
+    put(88, CMD_REFAB);
+    want(88, R_REF_PULLIN, 0, 0, 1, 0, 0, 0, 80);
+    want(400, R_REF_POSTPONE, 0, 0, 2, 1, 0, 0, 88);
+    put(300, CMD_MRR, 1);
+    run_script("pull-in limit raised and lowered over two refreshes");
+    ref_totals("limits written in clocks running", 16, 128);
+  endtask
+
+  // A drop of rank 0 between its lanes in one clock. Rank 1 holds the skid buffer full, and
+  // the releases are timed so that one clock carries REFab 200 and 201, an MRR of rank 1,
+  // then REFab 208 and 209, with the dropped PREpb at 203 between the MRR and REFab 208. The
+  // REFab at 208 starts the rank again, so 209 pairs with it.
+  task automatic test_ref_drop_restart();
+    localparam longint Fill = 20;
+    refresh_only(0, 0, 0);
+    apply_reset(4);
+    drop_count = 0;
+    put(16, CMD_REFAB, 0);
+    for (longint ck = Fill * PhasesPerClock; ck < (Fill + 4) * PhasesPerClock; ck++) begin
+      put(ck, CMD_PREPB, 1, int'(ck % 8), int'((ck / 8) % 4));
+    end
+    put(200, CMD_REFAB, 0);
+    put(201, CMD_REFAB, 0);
+    put(202, CMD_MRR, 1);
+    put(203, CMD_PREPB, 0, 3, 0);
+    put(208, CMD_REFAB, 0);
+    put(209, CMD_REFAB, 0);
+    want(200, R_REF_PULLIN, 0, 0, 1, 0, 0, 0, 16);
+    want(201, R_REF_PULLIN, 0, 0, 2, 0, 0, 0, 200);
+    want(209, R_REF_PULLIN, 0, 0, 1, 0, 0, 0, 208);
+    put(400, CMD_MRR, 1);
+    script_caps[24] = 3;
+    script_caps[25] = 2;
+    script_caps[27] = 2;
+    skip_watch_itime = 208;
+    skip_watch_before = -1;
+    run_script("drop between the refreshes of one clock", Fill, Fill + 7);
+    if (drop_count != 1) fail($sformatf("%0d commands dropped, 1 expected", drop_count));
+    if (skip_watch_before != 202) begin
+      fail($sformatf("REFab 208 left behind CK %0d, not in the clock of REFab 200 to 202",
+                     skip_watch_before));
+    end
+    skip_watch_itime = -1;
+    compare_totals("drop between the refreshes of one clock");
+  endtask
+
+  // A REFab still in the checker's pipeline when reset is asserted leaves no event and no
+  // state. After the reset the first REFab starts the rank again.
+  task automatic test_ref_reset();
+    refresh_only(128, 0, 0);
+    apply_reset(4);
+    put(16, CMD_REFAB);
+    put(24, CMD_REFAB);
+    want(24, R_REF_PULLIN, 0, 0, 1, 0, 0, 0, 16);
+    run_script("refreshes before the reset");
+    begin
+      longint at = (tap_clock + 2) * PhasesPerClock;
+      put(at, CMD_REFAB);
+      while (script.size() > 0) step();
+      run(2);
+      // the REFab at 24 and the one in flight, one beyond the limit since the rise at 144
+      if (model_events.size() != 2 || longint'(model_events[1].second_itime) != at ||
+          model_events[1].rule != R_REF_PULLIN || model_events[1].measured != 1) begin
+        fail($sformatf("the model gave %0d events before the reset, the pull-in at 24 and at %0d expected",
+                       model_events.size(), at));
+      end
+    end
+    apply_reset(4);
+    put(100, CMD_REFAB);
+    put(104, CMD_REFAB);
+    want(104, R_REF_PULLIN, 0, 0, 1, 0, 0, 0, 100);
+    want(356, R_REF_POSTPONE, 0, 0, 1, 0, 0, 0, 104);
+    put(200, CMD_MRR, 1);
+    run_script("refreshes after the reset");
+    ref_totals("refresh across a reset in flight", 100, 128);
+  endtask
+
+  // The postponement report at the 257th rise after the only REFab, 2^24 CK and more
+  // later. The record keeps the REFab's own time.
+  task automatic test_ref_horizon();
+    localparam longint Interval = 65535;
+    localparam longint Report = 16 + 257 * Interval;
+    refresh_only(int'(Interval), 256, 0);
+    apply_reset(4);
+    put(16, CMD_REFAB);
+    want(Report, R_REF_POSTPONE, 0, 0, 257, 256, 0, 0, 16);
+    put(Report + 40, CMD_MRR, 1);
+    run_script("postponement past the horizon");
+    foreach (model_events[k]) begin
+      if (model_events[k].first_ts != 16 || model_events[k].second_ts != Report) begin
+        fail($sformatf("postponement record times %s", viol_text(model_events[k])));
+      end
+    end
+    compare_totals("postponement past the horizon");
+  endtask
+
   task automatic test_margins();
     apply_reset(4);
     use_sched = 1;
@@ -2011,6 +2488,24 @@ module tb_checker #(
       "margins": test_margins();
       "random_init": test_random_init();
       "stale_refs": test_stale_refs();
+      "ref_lanes": test_ref_lanes();
+      "ref_mix": test_ref_mix();
+      "ref_limit_lanes": test_ref_limit_lanes();
+      "ref_set_rise": test_ref_set_rise();
+      "ref_held": test_ref_held();
+      "ref_write": test_ref_write();
+      "ref_span": test_ref_span();
+      "ref_drop_wrap": test_ref_drop_wrap(0);
+      "ref_drop_wrap_first": test_ref_drop_wrap(1);
+      "ref_drop_before": test_ref_drop_wrap(1, 1000);
+      "ref_interval": test_ref_interval();
+      "ref_write_burst": test_ref_write_burst();
+      "ref_drop_restart": test_ref_drop_restart();
+      "ref_write_bounds": test_ref_write_bounds();
+      "ref_set_location": test_ref_set_location();
+      "ref_interval_zero": test_ref_interval_zero();
+      "ref_reset": test_ref_reset();
+      "ref_horizon": test_ref_horizon();
       "soak": begin
         if (!$value$plusargs("commands=%d", commands)) commands = 20000;
         sched.slack_percent = 0;
