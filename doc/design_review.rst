@@ -271,3 +271,106 @@ only the requirements, the specification and the design description.
      - Low
      - None. Latency only. Listed (codec:run-gap-flush).
      - tb_codec
+
+Review of the refresh tracker
+-----------------------------
+
+The refresh tracker of ``pd_bank_tracker``, rebuilt with prefix counts over the
+lanes, clamp tests a clock ahead and per-lane pull-in outputs off the carried
+path, was reviewed from the requirements, the specification (Timing checker)
+and the design description alone, without its RTL. Every case has a
+``tb_checker`` test that compares each event, count, margin sample and
+minimum with the reference model in every clock, and also checks the
+hand-worked records of the case (rule, location, measured and programmed
+values, and the reference's time). The tests were run with ``make test
+TEST_TOOLS=sim``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 36 16
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 43
+     - Five REFab of one rank in one clock on each subchannel, held in the skid buffer over the rank's rise, which falls behind lane 3 on one subchannel and behind lane 2 on the other. The refreshes ahead of the rise and behind it, the pull-in measured at each lane and each report's previous refresh (the lane just ahead) all come from the prefix counts.
+     - High as described
+     - None needed. Holds.
+     - checker_ref_lanes
+   * - 44
+     - A REFab among REFsb in one clock empties the part set, so the REFsb behind it begins a new set. A later clock completes a set and then takes a REFab.
+     - Medium as described
+     - None needed. Holds.
+     - checker_ref_mix
+   * - 45
+     - Two ranks at the postponement limit with their rises in one clock. One refreshes at its rise's own CK, the other a CK after its rise and is reported.
+     - High as described
+     - None needed. Holds.
+     - checker_ref_limit_lanes
+   * - 46
+     - A REFsb set that completes at the rise's CK counts before the rise, and one that completes a CK later counts after it, with all four REFsb in the clock that passes the rise. The record of a set's last REFsb carries the REFsb's own bank group and bank.
+     - Medium as described
+     - None needed. Holds.
+     - checker_ref_set_rise, checker_ref_set_location
+   * - 47
+     - A held high bound meets three REFab in the clock that also takes the rise. The first REFab only releases the bound, and the low bound ends at its floor with skip.
+     - Medium as described
+     - None needed. Holds.
+     - checker_ref_held
+   * - 48
+     - A limit written in the clock of a refresh or of a rise, and limits lowered below a held high bound or below the low bound, where the stored offsets turn negative.
+     - Medium as described
+     - None needed. Holds.
+     - checker_ref_write, checker_ref_write_bounds
+   * - 49
+     - REF_PULLIN written in clocks running, each with a REFab. The check uses the limit of the REFab's own clock, but the margin and the record's programmed value use the next clock's limit. A record therefore reads measured 2 and programmed 2, and the minimum margin is wrong.
+     - Medium
+     - None yet. The margin and the programmed value should take the limit that the check used. Fails, listed.
+     - checker_ref_write_burst (known issue)
+   * - 50
+     - Two REFab inside a drop span of their rank, then two after it. The REFab inside the span leave the rank unknown, so the first one after the span starts the rank.
+     - Medium as described
+     - None needed. Holds.
+     - checker_ref_span
+   * - 51
+     - A drop of the rank between its refreshes in one clock. The REFab behind the drop starts the rank, and the next one is paired with it.
+     - Medium as described
+     - None needed. Holds.
+     - checker_ref_drop_restart
+   * - 52
+     - A drop of the rank one to nine CK before its rise, in an earlier tap clock, with both behind a skid backlog. The checker takes the rise first and reports REF_POSTPONE, but the drop leaves the rank unstarted, so nothing is due.
+     - High
+     - None yet. The drop must be placed ahead of every later rise of its rank, whatever the tap clock. Fails, listed.
+     - checker_ref_drop_before, checker_ref_drop_wrap_first (known issues)
+   * - 53
+     - A drop and a rise on either side of a multiple of 2^16 CK, because queued drops keep only the low 16 bits of their times. The drop after the rise holds. The drop before the rise fails only by row 52.
+     - Medium as described
+     - None needed for the boundary.
+     - checker_ref_drop_wrap, checker_ref_drop_wrap_first
+   * - 54
+     - A REFab inside the checker's pipeline when reset is asserted. The checker leaves no event and no state from it, and the first REFab after the reset starts the rank.
+     - Medium as described
+     - None needed. Holds.
+     - checker_ref_reset
+   * - 55
+     - A postponement report 16.8 million CK after the rank's only REFab, well past the 2^24 CK stamp horizon. The record keeps the REFab's full time.
+     - Medium as described
+     - None needed. Holds.
+     - checker_ref_horizon (dv/tests/long, 86 CPU seconds in the simulator)
+   * - 56
+     - tREFI written between two rises. The stored next rise is kept, and the rise after it moves on by the new interval.
+     - Low
+     - None needed. Holds.
+     - checker_ref_interval
+   * - 57
+     - The specification states that a tREFI of zero stops the rises. It does not say whether a rise stored before the write is still taken, or when the next rise falls once tREFI is nonzero again. The checker takes no rise while tREFI is zero and then takes every missed rise, one a clock, so a record leaves out of time order (assertion ap_viol_order). The model takes the stored rise at zero and no rise after it.
+     - Medium
+     - Specification unchanged, because the requirements do not settle it. The rule that each step reads the registers of its own time rules out the model's rise at zero. The record out of time order is a fault in any reading. Fails, listed.
+     - checker_ref_interval_zero (known issue)
+   * - 58
+     - The specification has each refresh step read the registers as they are at the step's time. A command's CK comes before the clock in which the checker takes it from the skid buffer, while a register write takes effect at the end of its access clock. Which value a command sees when the two meet is therefore not defined at the ports of the block.
+     - Low
+     - Specification unchanged, because the requirements do not settle it. In the unit tests the model applies a write from a chosen clock's lanes on, and the checker's ``timing_i`` changes a clock before those lanes arrive. The checker's decisions follow the same clock (row 48), and its margins do not (row 49). No top-level test writes a limit in the clock of a refresh.
+     - checker_ref_write, checker_ref_write_burst
