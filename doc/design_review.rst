@@ -374,3 +374,8 @@ TEST_TOOLS=sim``.
      - Low
      - Specification unchanged, because the requirements do not settle it. In the unit tests the model applies a write from a chosen clock's lanes on, and the checker's ``timing_i`` changes a clock before those lanes arrive. The checker's decisions follow the same clock (row 48), and its margins do not (row 49). No top-level test writes a limit in the clock of a refresh.
      - checker_ref_write, checker_ref_write_burst
+   * - 59
+     - A clock whose refreshes take the low bound exactly to its floor, which must leave skip clear, beside one that takes it one below, which sets skip (the closed form's L at least n). A tREFI of 5 is taken as 128.
+     - Medium as described
+     - None needed. Holds.
+     - checker_ref_clamp_edge

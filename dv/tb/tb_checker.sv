@@ -2288,6 +2288,32 @@ module tb_checker #(
     compare_totals("drop between the refreshes of one clock");
   endtask
 
+  // The low bound exactly as far above its floor as the clock's refreshes. Rank 0's two
+  // REFab take it to the floor without skip, rank 1's three to the floor with skip, so rank
+  // 1 passes the postponement limit one rise later than rank 0.
+  task automatic test_ref_clamp_edge();
+    refresh_only(128, 2, 2);
+    apply_reset(4);
+    put(16, CMD_REFAB, 0);
+    put(17, CMD_REFAB, 1);
+    put(280, CMD_REFAB, 0);
+    put(281, CMD_REFAB, 0);
+    for (int i = 0; i < 3; i++) put(284 + i, CMD_REFAB, 1);
+    want(912, R_REF_POSTPONE, 0, 0, 3, 2, 0, 0, 281);
+    want(1041, R_REF_POSTPONE, 0, 0, 3, 2, 0, 1, 286);
+    put(900, CMD_MRR, 0);
+    run_script("refreshes down to the floor of the low bound");
+
+    // a tREFI below 128 is taken as 128
+    refresh_only(5, 0, 0);
+    apply_reset(4);
+    put(16, CMD_REFAB, 0);
+    want(144, R_REF_POSTPONE, 0, 0, 1, 0, 0, 0, 16);
+    put(150, CMD_MRR, 1);
+    run_script("tREFI of 5");
+    ref_totals("refreshes down to the floor of the low bound", 17, 128);
+  endtask
+
   // A REFab still in the checker's pipeline when reset is asserted leaves no event and no
   // state. After the reset the first REFab starts the rank again.
   task automatic test_ref_reset();
@@ -2499,6 +2525,7 @@ module tb_checker #(
       "ref_drop_wrap_first": test_ref_drop_wrap(1);
       "ref_drop_before": test_ref_drop_wrap(1, 1000);
       "ref_interval": test_ref_interval();
+      "ref_clamp_edge": test_ref_clamp_edge();
       "ref_write_burst": test_ref_write_burst();
       "ref_drop_restart": test_ref_drop_restart();
       "ref_write_bounds": test_ref_write_bounds();
