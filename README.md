@@ -76,8 +76,9 @@ follows the twelve-record merger output of `pd_pkg`, which no configuration
 reduces. A unit fails on an unrouted net, a DRC violation of the router,
 negative setup or hold slack at either corner, a missing figure, or any
 answer of the equivalence checker but a proof. `make pnr-xcheck` runs
-`tb_fifo` on the synthesized netlists of its three FIFOs with the kit's cell
-models, every register starting unknown.
+`top_random` with the codec on, on the synthesized netlist of the reduced
+build (`make synth SYNTH_BUILD=reduced`) with the kit's cell models, every
+register starting unknown.
 
 `make test` starts the Verilator builds first, the one with the most tests
 first, and its summary gives the wall and CPU seconds of each build and of
@@ -128,7 +129,8 @@ The unit testbenches add their own extremes: `tb_checker_min`/`_max`,
 | Layout of pd_topk alone, k = 64, 550 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 35,450 cells (29,493 after synthesis), 35,510 nets all routed, 0 DRC; worst setup slack +231.8 ps (WC) and +1,004.6 ps (BC), worst hold slack +70.5 ps and +30.0 ps | `make pnr UNITS=pd_topk_k64` |
 | Layout of pd_ingress alone (both subchannels), default build, 550 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 75,171 cells (62,839 after synthesis, worst slack -141 ps by ideal clocks before repair), 75,853 nets all routed, 0 DRC; worst setup slack +339.6 ps (WC) and +819.5 ps (BC), worst hold slack +56.1 ps and +37.4 ps | `make pnr UNITS=pd_ingress` |
 | Routed netlist against its RTL, each unit laid out | proved equal | pd_timebase, pd_axi_drain_default, pd_codec, pd_topk_k64, pd_packer_default and pd_ingress proved equal (from one clock of reset, registers not paired one to one) | `make pnr` |
-| Synthesized netlist from unknown values | every control output known after reset, one test passing | tb_fifo passes on the netlists of its FIFOs of depth 1, 3 and 4 (103, 354 and 516 cells), with the reset checks of push_ready_o, pop_valid_o and count_o from the first clock edge | `make pnr-xcheck` |
+| Timing of the reduced build at 550 MHz, ASAP7 slow corner | no negative slack | 982,583 cells and 177,689 flip-flops on the RTL of the netlist test, against 1,596,410 cells on the earlier revision. Worst slack -1,191 ps by ideal clocks before repair, in the codec from the held-run register to the head records, and -1,138 ps in the refresh tracker from the skid buffer's lanes to its deadlines. The clock is missed by 839 ps by the synthesis estimate of the layout, on the same codec path. 560 CPU seconds and 3.2 GB at the peak with two threads | `make synth SYNTH_BUILD=reduced` |
+| Synthesized netlist of the reduced build from unknown values | every control output known after reset, one test passing | top_random with the codec on passes on the netlist of the reduced build in the simulator, every register starting unknown: 4,605 of 4,605 commands decoded from the monitor and from the buffer, and trig_o, irq_o, the APB response and the AXI valid and ready lines known at every clock edge from the first one in reset. The RTL was that of the merged sequencer, tracker, merger, hot-row and codec changes (refresh runs across clocks), before any later codec or trigger change. An earlier revision passed the same test | `make pnr-xcheck` after `make synth SYNTH_BUILD=reduced` |
 | Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,330,194 cells and 417,774 flip-flops (the AXI drain and the faster tracker included); the clock is missed by 1,165 ps by the synthesis estimate of the layout, on the sequencer loop. Worst path into each unit by ideal clocks before repair: sequencer -2,196 ps, tracker -1,187 ps (refresh bounds), codec -1,086 ps, hot-row table -1,071 ps, trace buffer -823 ps and AXI drain -802 ps (both from the packer's line position), packer -611 ps, ingress -282 ps, registers -263 ps, time base +52 ps. The first run, without the drain, missed by 1,143 ps (tracker -1,398 ps) | `make synth` |
 | Formal proofs at small sizes (`doc/test_plan.rst`, Formal proofs) | every proof complete or to its stated depth | 12 checks pass: pd_fifo, the merge pair and the AXI drain's limits proved complete, the AXI W beats to 20 clocks and the ingress to 5 clocks, with random runs of each harness in the simulator | `make formal` |
 | Lines and branch points of `rtl/` hit by the Verilator tests of `make test`, and hits on every cover point | 90%, 90%, every point hit | 5,660 of 5,775 lines (98.0%) and 1,764 of 1,839 branch points (95.9%) over 172 Verilator runs, no exclusion; 40 of 41 cover points hit, cp_viol_late not (known issue), in a clean-clone CI run of an earlier revision in which the maximum checker build still ran in Verilator | `make coverage` |
