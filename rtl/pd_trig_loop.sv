@@ -78,27 +78,22 @@ module pd_trig_loop #(
   logic                              timed_out;
 
   always_comb begin
-    logic    [ NumBranches-1:0][NumPos-1:0] hit;
-    logic                                   seen0;
-    logic                                   seen1;
-    result_t                                landing;
-    logic    [TimeoutWidth-1:0]             timer;
+    pd_trig_pos_mask_t [ NumBranches-1:0] hit;
+    pd_trig_pos_mask_t [ NumBranches-1:0] take;
+    result_t                              landing;
+    logic              [TimeoutWidth-1:0] timer;
 
     // first exit of the carried state
+    hit = '0;
     for (int branch = 0; branch < NumBranches; branch++) begin
       for (int pos = 0; pos < NumPos; pos++) begin
         hit[branch][pos] = cond_i[pos][state_q][branch] &&
             prefix_i[pos][state_q][branch] == needed_q[branch];
       end
     end
-    seen0 = 1'b0;
-    seen1 = 1'b0;
-    for (int pos = 0; pos < NumPos; pos++) begin
-      seen0      = seen0 || hit[0][pos];
-      take0[pos] = hit[0][pos] && !seen1;
-      take1[pos] = hit[1][pos] && !seen0;
-      seen1      = seen1 || hit[1][pos];
-    end
+    take     = exit_scan(hit);
+    take0    = take[0][NumPos-1:0];
+    take1    = take[1][NumPos-1:0];
     exit_any = |take0 || |take1;
 
     // the entry it lands on

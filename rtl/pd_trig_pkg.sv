@@ -13,6 +13,7 @@ package pd_trig_pkg;
   localparam int unsigned OccWidth = 16;
   localparam int unsigned TimeoutWidth = 24;
   localparam int unsigned CounterWidth = 32;
+  localparam int unsigned MaxPositions = pd_pkg::MaxSubch * pd_pkg::NumLanes + 1;
 
   // branch codes in trigger records and the taken-branch vectors
   localparam logic [1:0] TakeNone = 2'd0;
@@ -152,6 +153,26 @@ package pd_trig_pkg;
   // one comparator's hit by index, none for a comparator the build lacks
   function automatic logic hit_of(logic [MaxComparators-1:0] hits, logic [CmpIndexWidth-1:0] index);
     return hits[index];
+  endfunction
+
+  // Each branch hits at one position at most. The branch whose hit comes
+  // first is taken, and branch 0 where both hit at one position.
+  typedef logic [MaxPositions-1:0] pd_trig_pos_mask_t;
+
+  function automatic pd_trig_pos_mask_t [NumBranches-1:0] exit_scan(
+      pd_trig_pos_mask_t [NumBranches-1:0] hit);
+    pd_trig_pos_mask_t [NumBranches-1:0] take;
+    logic                                seen0;
+    logic                                seen1;
+    seen0 = 1'b0;
+    seen1 = 1'b0;
+    for (int pos = 0; pos < MaxPositions; pos++) begin
+      seen0        = seen0 || hit[0][pos];
+      take[0][pos] = hit[0][pos] && !seen1;
+      take[1][pos] = hit[1][pos] && !seen0;
+      seen1        = seen1 || hit[1][pos];
+    end
+    return take;
   endfunction
 
 endpackage

@@ -61,11 +61,10 @@ module pd_trig_table #(
     stay       = '0;
     for (int after = 0; after < NumPos; after++) begin
       for (int state = 0; state < NumStates; state++) begin
-        logic [NumBranches-1:0][NumPos-1:0] hit;
-        logic [     NumPos-1:0]             take0;
-        logic [     NumPos-1:0]             take1;
-        logic                               seen0;
-        logic                               seen1;
+        pd_trig_pos_mask_t [NumBranches-1:0] hit;
+        pd_trig_pos_mask_t [NumBranches-1:0] take;
+        logic              [     NumPos-1:0] take0;
+        logic              [     NumPos-1:0] take1;
         hit = '0;
         for (int branch = 0; branch < NumBranches; branch++) begin
           wide_t need;
@@ -75,14 +74,9 @@ module pd_trig_table #(
                 wide_t'(prefix_i[pos][state][branch]) == need;
           end
         end
-        seen0 = 1'b0;
-        seen1 = 1'b0;
-        for (int pos = 0; pos < NumPos; pos++) begin
-          seen0      = seen0 || hit[0][pos];
-          take0[pos] = hit[0][pos] && !seen1;
-          take1[pos] = hit[1][pos] && !seen0;
-          seen1      = seen1 || hit[1][pos];
-        end
+        take  = exit_scan(hit);
+        take0 = take[0][NumPos-1:0];
+        take1 = take[1][NumPos-1:0];
         first_exit[after][state].stays = !(|take0) && !(|take1);
         for (int pos = 0; pos < NumPos; pos++) begin
           if (take0[pos] || take1[pos]) begin
