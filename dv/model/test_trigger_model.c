@@ -231,13 +231,13 @@ static void test_counter(void)
   branch(trig, 1, 0, 0, COND_COUNTER | (0u << 8), 0, ACT_FIRE | 2);
   arm(trig);
   run_step(trig, act, 1, 0);
-  /* counted at the end of the start step: 4 after step s + 3, seen from step s + 6 */
-  for (int i = 1; i <= 8 && fired_at < 0; i++) {
+  /* counted at the end of the start step: 4 after step s + 3, seen from step s + 10 */
+  for (int i = 1; i <= 12 && fired_at < 0; i++) {
     if (run_step(trig, NULL, 0, 0)) {
       fired_at = i;
     }
   }
-  CHECK(fired_at == 6, "counter threshold fired %d steps after the start, expected 6", fired_at);
+  CHECK(fired_at == 10, "counter threshold fired %d steps after the start, expected 10", fired_at);
 
   /* record mode counts records after the starting one */
   trig = fresh();
@@ -252,12 +252,13 @@ static void test_counter(void)
   CHECK(pd_trig_counter(trig, 1) == 2, "record counter %u, expected 2", pd_trig_counter(trig, 1));
 }
 
-/* the counter factor of the first three armed steps sees the counts from before the arming */
+/* arming clears the counters, and the counter factor of the first seven armed steps sees zero rather than the
+   counts from before the arming */
 static void test_counter_lag_at_arming(void)
 {
   pd_trig_t *trig = fresh();
   uint32_t value;
-  int fired[6];
+  int fired[8];
 
   pd_trig_write(trig, PD_TRIG_COUNTER_CFG0, 0x100);
   pd_trig_write(trig, PD_TRIG_COUNTER_THRESHOLD, 5);
@@ -274,12 +275,12 @@ static void test_counter_lag_at_arming(void)
   arm(trig);
   pd_trig_read(trig, PD_TRIG_COUNTER0, &value);
   CHECK(value == 0, "COUNTER0 %u after arming, expected 0", value);
-  for (int i = 0; i < 6; i++) {
+  for (int i = 0; i < 8; i++) {
     fired[i] = run_step(trig, NULL, 0, 0);
   }
-  CHECK(fired[0] && fired[1] && fired[2] && !fired[3] && !fired[4] && !fired[5],
-        "counter factor fired in armed steps %d%d%d%d%d%d, expected 111000", fired[0], fired[1], fired[2], fired[3],
-        fired[4], fired[5]);
+  CHECK(!fired[0] && !fired[1] && !fired[2] && !fired[3] && !fired[4] && !fired[5] && !fired[6] && !fired[7],
+        "counter factor fired in armed steps %d%d%d%d%d%d%d%d, expected none", fired[0], fired[1], fired[2],
+        fired[3], fired[4], fired[5], fired[6], fired[7]);
 }
 
 static void test_records_lost(void)
