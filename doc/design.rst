@@ -636,6 +636,21 @@ pd_trigger
   ahead of the loop, the loop itself in ``pd_trig_loop`` and ``pd_trig_path``
   after it.
 
+  The comparators read the register block's settings directly, in clocks 2
+  and 3. The stages from clock 5 on read a copy of the state and shared
+  settings that is loaded at the end of clock 4 whenever the step about to
+  enter clock 5 is armed, and the tables inside ``pd_trig_seq`` are
+  registered from that copy. Settings cannot change while the sequencer is
+  armed, and a window write takes three clocks, so a write after a disarm
+  takes effect no earlier than the end of clock 4 of the last armed step and
+  the copy still holds the armed settings for it. The first step of the next
+  arming comes at least seven steps after the last armed step, so it reaches
+  clock 5 no earlier than the last armed step reaches clock 12. Clock 12
+  reads only registered tables, which lag the copy by a clock and so still
+  hold the earlier settings. The counter mode is registered for clock 12 for
+  that reason. An assertion in ``pd_trigger`` checks that no setting changes
+  while an armed step is in clocks 2 to 4.
+
   ========= ===================================================================
   Clock     Stage
   ========= ===================================================================

@@ -209,8 +209,8 @@ only the requirements, the specification and the design description.
    * - 30
      - A disarm lets a configuration write through while the steps taken before it are still in the pipeline, so a fire of such a step is lost or the table and the action stage see different programs.
      - Medium
-     - None yet. Writes should wait until the armed steps have left the sequencer. Listed.
-     - top_trig_reprogram (fails, known issue), top_trig_in_flight (a disarm alone, passes)
+     - The stages from clock 5 on read a copy of the settings that is loaded only for an armed step, so the steps from before the disarm keep the armed program and the next arming's steps take the new one.
+     - top_trig_reprogram, top_trig_in_flight (a disarm alone)
    * - 31
      - The trigger register block's write path into the comparator settings misses by 298 ps and the comparators by 31 ps in the unit's synthesis.
      - Low

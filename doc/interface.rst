@@ -1484,7 +1484,10 @@ the clock after the write is the first armed step, taken from state 0 with
 every occurrence count and timeout count at zero and the counters cleared.
 Writing 1 while armed changes nothing. Writing 0 disarms it: steps from the
 clock after the write are not taken, the state is kept, and records already
-formed are still written.
+formed are still written. Every step is taken with the settings that held in
+its own clock, so a write after a disarm changes only the steps of a later
+arming, even while the steps taken before the disarm are still in the
+sequencer.
 
 Writes to every other read-write register of the window are ignored while
 the sequencer is armed. Such a write completes without an error, changes
@@ -1573,6 +1576,7 @@ Several record-writing branches in one step                 one record (the firs
                                                             first recording one) and ``SEQ_RECORDS_LOST`` counts
                                                             the rest
 Disarm while records are in flight                          records of steps taken before the disarm are written
+Disarm, then writes and an arming within the latency        the steps taken before the disarm keep their settings
 =========================================================== =====================================================
 
 AXI drain

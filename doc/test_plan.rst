@@ -283,7 +283,7 @@ The test names are those of the list files.
      - CI
    * - The same disarm followed at once by configuration writes, or by two writes and a new arming, while the steps from before the disarm are in flight
      - top_trig_reprogram
-     - CI, listed as a known issue (a write that lands within the sequencer's latency changes the steps in flight)
+     - CI
    * - Arming at random points of dense traffic, most arming writes with a command at phase 7 in their own step
      - top_trig_in_flight
      - CI

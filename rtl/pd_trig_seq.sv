@@ -227,6 +227,7 @@ module pd_trig_seq #(
   pos_count_t      [NumBranches-1:0]                                  load_needed_q;
   pos_count_t      [  MaxStates-1:0][ NumBranches-1:0]                timeout_needed_q;
   logic            [  MaxStates-1:0][TimeoutWidth-1:0]                timeout_q;
+  logic            [NumCounters-1:0]                                  clocks_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,7 +241,11 @@ module pd_trig_seq #(
       load_needed_q    <= '0;
       timeout_needed_q <= '0;
       timeout_q        <= '0;
+      clocks_q         <= '0;
     end else begin
+      for (int counter = 0; counter < NumCounters; counter++) begin
+        clocks_q[counter] <= common_i.counter[counter].clocks;
+      end
       for (int state = 0; state < NumStates; state++) begin
         for (int take = 0; take < NumTakes; take++) begin
           pd_trig_action_t action;
@@ -528,7 +533,7 @@ module pd_trig_seq #(
       cleared = first_q[Depth];
       added   = '0;
       for (int pos = 0; pos < NumPos; pos++) begin
-        if (pos < NumRec && run && !common_i.counter[counter].clocks &&
+        if (pos < NumRec && run && !clocks_q[counter] &&
             last.counter_hit[pos%NumRec][counter]) begin
           added = added + 1'b1;
         end
@@ -544,7 +549,7 @@ module pd_trig_seq #(
           end
         end
       end
-      if (run && common_i.counter[counter].clocks) begin
+      if (run && clocks_q[counter]) begin
         added = added + 1'b1;
       end
       sum = (cleared ? '0 : {1'b0, counter_q[counter]}) + (CounterWidth + 1)'(added);

@@ -160,6 +160,23 @@ module pd_trigger #(
       .lane_itime_o(lane_itime)
   );
 
+  // The sequencer takes its settings from a copy that follows the step about
+  // to enter it, and only while that step is armed. A write after a disarm
+  // then reaches the steps of the next arming and never those still in
+  // flight, because it lands at least three clocks after the disarm.
+  pd_trig_state_cfg_t [NumStates-1:0] step_state_cfg;
+  pd_trig_common_t                    step_common_cfg;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_state_cfg  <= '0;
+      step_common_cfg <= '0;
+    end else if (step[CompareStages-1].arm) begin
+      step_state_cfg  <= state_cfg;
+      step_common_cfg <= common_cfg;
+    end
+  end
+
   // sequencer
   pd_trig_seq #(
       .Cfg(Cfg)
@@ -181,8 +198,8 @@ module pd_trigger #(
       .slot_itime_i(step[CompareStages].slot_itime),
       .slot_ts_i   (step[CompareStages].slot_ts),
       .lower_i     (step[CompareStages].lower),
-      .state_cfg_i (state_cfg),
-      .common_i    (common_cfg),
+      .state_cfg_i (step_state_cfg),
+      .common_i    (step_common_cfg),
       .trig_o      (trig_o),
       .rec_o       (rec_o),
       .bound_o     (bound_o),
@@ -202,6 +219,12 @@ module pd_trigger #(
   ap_slot_after_records :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lanes_i[0][0].valid |-> lanes_i[0][0].itime <= step[0].slot_itime);
+
+  // no setting changes while an armed step is in the comparators or waits for its copy
+  ap_settings_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step[0].arm || step[1].arm || step[2].arm |-> $stable(cmp_cfg) && $stable(state_cfg) &&
+      $stable(common_cfg));
 
   // the record of a fire leaves three clocks after trig_o rises
   ap_fire_follows_trig :
