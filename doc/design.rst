@@ -738,6 +738,16 @@ pd_trigger
   loop, or a step after it with a record-writing branch on its way. A
   disarmed sequencer therefore holds no other source back.
 
+  The trigger queue is merged as a sorted source, but a step can hold a
+  record that left its skid buffer a clock late, with an internal time below
+  that of a record of the step before. Clock 12 therefore gives each trigger
+  record the later of its own internal time and that of the previous trigger
+  record, held in a register, and leaves the timestamp field as it is. The
+  comparison for every position is formed from registers beside the action
+  selection, so only the final selection lies on the record's path. The bound
+  is unchanged, because the time only rises. An assertion in
+  ``pd_side_queue`` checks that the queue's input is sorted.
+
   ``make synth-unit UNIT_TOP=pd_trigger`` gives 362,161 cells and 47,733
   flip-flops. By ideal clocks before repair the sequencer's worst path misses
   the period by 239 ps. It runs from the one-hot targets through a chain of

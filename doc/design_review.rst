@@ -229,8 +229,8 @@ only the requirements, the specification and the design description.
    * - 34
      - A trigger record of a subchannel's later record, released a step after a record of another subchannel with a later time, can follow records with later times.
      - Medium
-     - None yet. Listed.
-     - Known issue trigger:step-order; no test
+     - Each trigger record takes the later of its own internal time and that of the previous trigger record, so the queue stays sorted, and keeps its own timestamp. The specification states the rule (Trigger sequencer, Actions).
+     - top_trig_step_order
    * - 35
      - Commands, then no traffic for 300 clocks, then a command: a merge base that moves only as records leave would never admit the new record.
      - High as described

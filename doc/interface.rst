@@ -520,7 +520,7 @@ Order
 Every record has an internal time: a command's own, the later command's for a
 violation, the first lost record's for a gap, the load clock's phase 0 for a
 time-load, the moment of a software trigger, and for a sequencer trigger
-record the record or clock slot at which its branch was taken. Records are
+record the time given in section Trigger sequencer, Actions. Records are
 written in order of internal time, then class (time-load, command, violation,
 trigger, gap, statistics), then subchannel. Two subchannels issuing in the
 same phase are therefore written in subchannel order. The order of two records
@@ -537,11 +537,12 @@ those of phases 1 to 7.
 The trigger sequencer and the statistics units hand their records to the
 trace path ready-made, and both sort as subchannel 0.
 
-* A sequencer trigger record has class trigger and the internal time of the
-  moment of the trigger. It reaches the trace path later than a software
-  trigger of the same moment would, by the sequencer's latency, and is still
-  written in order. A sequencer trigger record that finds its queue full is
-  lost, counted in ``SIDE_DROPS`` and reported by a gap record of source 3.
+* A sequencer trigger record has class trigger. It reaches the trace path
+  later than a software trigger of the same moment would, by the sequencer's
+  latency, and is still written in order. A sequencer trigger record that
+  finds its queue full is lost, counted in ``SIDE_DROPS`` and reported by a
+  gap record of source 3, which takes the lost record's internal time and
+  timestamp.
 * A statistics record has class statistics and the internal time that its
   unit gives it. Statistics records are never lost, because their units wait
   until the trace path accepts them.
@@ -1453,9 +1454,15 @@ action. Every other record-writing branch of the step is counted in
 ``SEQ_RECORDS_LOST`` and writes nothing. The record carries the state that
 the branch was taken from, the branch, the target (as entered, after the rule
 above) and the trace timestamp of the record at which it was taken, or of the
-clock slot. Its internal time is that of the record or clock slot, so the
-trace holds it in order with the commands. A record of source 1 counts as a
-trigger for the capture modes. A record of source 2 does not.
+clock slot. Its internal time is the later of the internal time of that
+record or clock slot and the internal time of the sequencer's previous
+trigger record, and the trace orders it by that time (section Order). The two
+differ only when a step holds a record that left its skid buffer late
+(section Steps and order) and the step before wrote a trigger record at a
+later time. The record is then written after commands whose timestamps are
+later than its own, and its timestamp stays that of the record at which the
+branch was taken. A record of source 1 counts as a trigger for the capture
+modes. A record of source 2 does not.
 
 Counters
 ^^^^^^^^

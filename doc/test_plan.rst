@@ -293,6 +293,9 @@ The test names are those of the list files.
    * - Four tRCD violations of one subchannel in one clock on subchannel 0 and the last subchannel, the third firing and the fourth recording
      - top_trig_viol_late, top_max_trig_viol_late
      - CI, the maximum build in the simulator alone
+   * - Six to eight PREpbs of subchannel 0 in one clock and a PREpb of the last subchannel at phase 5, 6 or 7: a trigger record at the last subchannel's PREpb, then a fire at a PREpb of subchannel 0 that leaves the skid buffer a clock late with a lower internal time. The sequencer's model is fed the skid buffers' release, and the trace is checked for the order of commands and trigger records by the model's times and for the records' content
+     - top_trig_step_order
+     - CI
    * - Random comparators on one to three bits of one field of the raw record
      - top_min_trig_fields_2, top_min_trig_fields_3, top_max_trig_random
      - CI, in the simulator alone (trigger:compare-fields). top_min_trig_fields_2 fails its stimulus check (one firing step)

@@ -451,6 +451,21 @@ module pd_side_queue #(
     seq_trig_bound_i
   ));
 
+  // the queue is taken as sorted
+  pd_itime_t seq_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_last_q <= '0;
+    end else if (seq_trig_rec_i.valid) begin
+      seq_last_q <= seq_trig_rec_i.itime;
+    end
+  end
+
+  ap_seq_ordered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_trig_rec_i.valid |-> seq_trig_rec_i.itime >= seq_last_q);
+
   ap_seq_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_trig_rec_i.valid |-> seq_trig_rec_i.cls == CLS_TRIGGER);

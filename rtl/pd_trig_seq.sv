@@ -459,6 +459,20 @@ module pd_trig_seq #(
     end
   end
 
+  // A step can hold a record older than one of the step before, so a trigger
+  // record is queued at the later of its own time and the last record's.
+  // Its timestamp stays its own.
+  pd_itime_t              key_q;
+  pd_itime_t [NumPos-1:0] key;
+
+  always_comb begin
+    for (int pos = 0; pos < NumPos; pos++) begin
+      pd_itime_t own;
+      own = (pos == Slot) ? last.slot_itime : last.itime[pos%NumRec];
+      key[pos] = (own < key_q) ? key_q : own;
+    end
+  end
+
   logic    [NumPos-1:0] writes;
   logic    [NumPos-1:0] fires;
   logic    [NumPos-1:0] chosen;
@@ -493,12 +507,11 @@ module pd_trig_seq #(
     where = '0;
     for (int pos = 0; pos < NumPos; pos++) begin
       if (chosen[pos]) begin
+        itime = key[pos];
         if (pos == Slot) begin
-          itime = last.slot_itime;
           ts    = last.slot_ts;
           where = 8'h80;
         end else begin
-          itime = last.itime[pos%NumRec];
           ts    = last.ts[pos%NumRec];
           where = {5'd0, last.subch[pos%NumRec]};
         end
@@ -563,12 +576,16 @@ module pd_trig_seq #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_q       <= '0;
+      key_q       <= '0;
       run_q       <= '0;
       counter_q   <= '0;
       fires_inc_o <= '0;
       lost_inc_o  <= '0;
     end else begin
       rec_q       <= rec_d;
+      if (rec_d.valid) begin
+        key_q <= rec_d.itime;
+      end
       fires_inc_o <= fire_count;
       lost_inc_o  <= write_count - 8'(writes != '0);
       if (arm_q[Depth]) begin

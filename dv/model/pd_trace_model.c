@@ -278,6 +278,9 @@ struct pd_dec {
   uint64_t order_itime;
   int order_cls;
   int order_subch;
+  int seq_placed;
+  int seq_unsure;
+  uint64_t seq_place;
 
   /* scoreboard matching */
   size_t next_cmd[PD_MAX_SUBCH];
@@ -509,6 +512,24 @@ static void check_order(pd_dec_t *dec, uint64_t itime, int cls, int subch, const
   dec->order_itime = itime;
   dec->order_cls = cls;
   dec->order_subch = subch;
+}
+
+/* A sequencer trigger record is placed at the later of its own time and the place of the one before. For the
+   first one decoded, and after a trigger gap, the place before is not known, so a record that trails the order
+   there is taken at the order's time. */
+static uint64_t seq_trigger_place(pd_dec_t *dec, uint64_t itime)
+{
+  uint64_t place = itime;
+  if (dec->seq_placed && time_before(dec, place, dec->seq_place)) {
+    place = dec->seq_place;
+  }
+  if ((!dec->seq_placed || dec->seq_unsure) && dec->have_order && time_before(dec, place, dec->order_itime)) {
+    place = dec->order_itime;
+  }
+  dec->seq_placed = 1;
+  dec->seq_unsure = 0;
+  dec->seq_place = place;
+  return place;
 }
 
 /* a run's record lies after its last member and no later than its due time */
@@ -835,7 +856,17 @@ static void handle_gap(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *rec)
     dec_error(dec, "gap of one record with first 0x%llx and last 0x%llx", (unsigned long long)rec->first_ts,
               (unsigned long long)rec->last_ts);
   }
-  check_order(dec, rec->itime, PD_CLS_GAP, rec->subch, "gap");
+  if (rec->source == 3) {
+    /* A lost sequencer trigger record is reported at its place, which its timestamp does not give. */
+    uint64_t place = rec->itime;
+    if (dec->have_order && time_before(dec, place, dec->order_itime)) {
+      place = dec->order_itime;
+    }
+    dec->seq_unsure = 1;
+    check_order(dec, place, PD_CLS_GAP, rec->subch, "gap");
+  } else {
+    check_order(dec, rec->itime, PD_CLS_GAP, rec->subch, "gap");
+  }
   dec->counts[PD_COUNT_GAPS]++;
   if (dec->verbose > 0) {
     printf("[%s] gap s%d src%d count %u first 0x%llx last 0x%llx\n", dec->name, rec->subch, rec->source,
@@ -1018,7 +1049,8 @@ static void handle_trigger(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *rec
       break;
     }
   }
-  check_order(dec, rec->itime, PD_CLS_TRIGGER, 0, "trigger");
+  check_order(dec, rec->source == 0 ? rec->itime : seq_trigger_place(dec, rec->itime), PD_CLS_TRIGGER, 0,
+              "trigger");
   dec->counts[PD_COUNT_TRIGGERS]++;
   if (dec->verbose > 0) {
     printf("[%s] trigger src%d state %d branch %d target %d where 0x%02x ts 0x%llx index %llu\n", dec->name,

@@ -57,6 +57,7 @@ struct pd_trig {
   int out_fires;
   int writers;
   pd_trig_record_t out;
+  uint64_t last_key;
 };
 
 pd_trig_t *pd_trig_create(int num_states, int num_comparators)
@@ -527,6 +528,10 @@ void pd_trig_step_end(pd_trig_t *trig)
     if (trig->writers > 1) {
       trig->records_lost += (uint64_t)(trig->writers - 1);
     }
+    if (trig->have_out) {
+      trig->out.key = trig->out.itime > trig->last_key ? trig->out.itime : trig->last_key;
+      trig->last_key = trig->out.key;
+    }
   }
 
   /* the counter factor of step n sees the values after step n - 7 */
@@ -635,6 +640,15 @@ int pd_dpi_trig_record(void *trig, int *source, int *state, int *branch, int *ta
   *where = record.where;
   *ts = record.ts;
   return 1;
+}
+
+uint64_t pd_dpi_trig_record_key(void *trig)
+{
+  pd_trig_record_t record;
+  if (!pd_trig_record_out(trig, &record)) {
+    return 0;
+  }
+  return record.key;
 }
 
 int pd_dpi_trig_state(void *trig)

@@ -33,6 +33,8 @@ typedef struct pd_trig_record {
   int target;
   int where;
   uint64_t itime;
+  /* the internal time by which the trace orders it: the later of itime and the key of the record before */
+  uint64_t key;
   uint64_t ts;
   uint64_t step;
 } pd_trig_record_t;
@@ -73,6 +75,7 @@ void pd_dpi_trig_command(void *trig, int subch, int cmd, int ap, int rank, int b
 void pd_dpi_trig_step_end(void *trig);
 int pd_dpi_trig_fired(void *trig);
 int pd_dpi_trig_record(void *trig, int *source, int *state, int *branch, int *target, int *where, uint64_t *ts);
+uint64_t pd_dpi_trig_record_key(void *trig);
 int pd_dpi_trig_state(void *trig);
 int pd_dpi_trig_taken(void *trig);
 

@@ -379,6 +379,45 @@ static void test_programming_while_armed(void)
   CHECK(!pd_trig_write(trig, state_reg(16, 0), 1), "state 16 exists");
 }
 
+/* A subchannel's leftover of a tap clock is taken a step later, behind a record of another subchannel with a
+   later internal time. Its trigger record keeps its own time and timestamp and is keyed at the one before. */
+static void test_record_key(void)
+{
+  pd_trig_t *trig = fresh();
+  pd_trig_record_t record;
+  uint64_t tap;
+
+  comparator(trig, 0, CMD_PREPB, 0);
+  comparator(trig, 1, CMD_ACT, 0);
+  branch(trig, 0, 0, 1u << 0, COND_COMPARATOR, 0, ACT_RECORD | 1);
+  branch(trig, 1, 0, 1u << 1, COND_COMPARATOR, 0, ACT_FIRE | 0);
+  arm(trig);
+
+  tap = step_number;
+  pd_trig_step_begin(trig, tap + 2, 0, 8 * tap + 7, 1000 + 8 * tap + 7);
+  pd_trig_command(trig, 1, CMD_PREPB, 0, 0, 0, 0, 0, 8 * tap + 6, 1000 + 8 * tap + 6, 0);
+  pd_trig_step_end(trig);
+  CHECK(pd_trig_record_out(trig, &record) && record.itime == 8 * tap + 6 && record.key == 8 * tap + 6,
+        "first record itime %llu key %llu", (unsigned long long)record.itime, (unsigned long long)record.key);
+
+  pd_trig_step_begin(trig, tap + 3, 0, 8 * tap + 15, 1000 + 8 * tap + 15);
+  pd_trig_command(trig, 0, CMD_ACT, 0, 0, 0, 0, 0, 8 * tap + 5, 1000 + 8 * tap + 5, 0);
+  pd_trig_step_end(trig);
+  CHECK(pd_trig_fired(trig), "the leftover ACT did not fire");
+  CHECK(pd_trig_record_out(trig, &record) && record.itime == 8 * tap + 5 && record.ts == 1000 + 8 * tap + 5 &&
+          record.key == 8 * tap + 6,
+        "leftover record itime %llu ts %llu key %llu", (unsigned long long)record.itime,
+        (unsigned long long)record.ts, (unsigned long long)record.key);
+  step_number += 2;
+
+  /* a later record takes its own time again */
+  pd_trig_step_begin(trig, step_number + 2, 0, 8 * step_number + 7, 1000 + 8 * step_number + 7);
+  pd_trig_command(trig, 1, CMD_PREPB, 0, 0, 0, 0, 0, 8 * step_number + 1, 1000 + 8 * step_number + 1, 0);
+  pd_trig_step_end(trig);
+  CHECK(pd_trig_record_out(trig, &record) && record.key == record.itime, "later record itime %llu key %llu",
+        (unsigned long long)record.itime, (unsigned long long)record.key);
+}
+
 int main(void)
 {
   test_two_step_one_clock();
@@ -393,6 +432,7 @@ int main(void)
   test_violation_burst();
   test_target_range();
   test_programming_while_armed();
+  test_record_key();
   printf("%d checks, %d failures\n", checks, failures);
   return failures != 0;
 }

@@ -842,6 +842,7 @@ module tb_top #(
       "top_trig_timeout_branch": run_trig_timeout_branch();
       "top_trig_soft_seq": run_trig_soft_seq();
       "top_trig_viol_late": run_trig_viol_late();
+      "top_trig_step_order": run_trig_step_order();
       "top_viol_latency": run_viol_latency();
       "top_stats_windows": run_stats_windows();
       "top_stats_hammer": run_stats_hammer();

@@ -16,6 +16,7 @@
   import "DPI-C" function int pd_dpi_trig_record(input chandle trig, output int source, output int state,
                                                  output int branch, output int target, output int where,
                                                  output longint unsigned ts);
+  import "DPI-C" function longint unsigned pd_dpi_trig_record_key(input chandle trig);
   import "DPI-C" function int pd_dpi_trig_state(input chandle trig);
 
   localparam logic [15:0] TrigBase = 16'h1000;
@@ -51,6 +52,7 @@
     int target;
     int where;
     longint unsigned ts;
+    longint unsigned key_ts;
     longint unsigned tap_clock;
   } trig_rec_t;
 
@@ -78,9 +80,19 @@
   } pending_step_t;
   pending_step_t trig_pending [StepLag + 1];
 
+  // commands still in the skid buffers, oldest first
+  typedef struct {
+    pd_slot_t slot;
+    longint unsigned itime;
+    longint unsigned ts;
+  } trig_held_t;
+  trig_held_t trig_held [NumSubch][$];
+  longint unsigned trig_late_records;
+
   always @(posedge clk) begin
     if (!rst_ni) begin
       for (int i = 0; i <= StepLag; i++) trig_pending[i].valid = 1'b0;
+      for (int s = 0; s < NumSubch; s++) trig_held[s].delete();
     end else if (trig_model != null) begin
       pending_step_t now;
       now.valid = 1'b1;
@@ -122,19 +134,50 @@
     int target;
     int where;
     longint unsigned ts;
+    int lanes [NumSubch];
+    bit blocked;
     slot_itime = 8 * tap_clock + 7;
     pd_dpi_trig_step_begin(trig_model, step, int'(pending.trig_in), slot_itime, (slot_itime + pending.offset) & TsMask);
     for (int s = 0; s < NumSubch; s++) begin
+      lanes[s] = int'(pd_pkg::NumLanes);
       for (int p = 0; p < 8; p++) begin
         if (pending.tap[s][p].valid) begin
-          longint unsigned itime;
-          longint unsigned violations;
-          itime = 8 * tap_clock + longint'(p);
-          violations = trig_violations.exists(8 * itime + s) ? trig_violations[8*itime+s] : 0;
-          pd_dpi_trig_command(trig_model, s, int'(pending.tap[s][p].cmd), int'(pending.tap[s][p].ap),
-                              int'(pending.tap[s][p].rank), int'(pending.tap[s][p].bg), int'(pending.tap[s][p].bank),
-                              int'(pending.tap[s][p].addr), itime, (itime + pending.offset) & TsMask, violations);
+          trig_held_t held;
+          held.slot = pending.tap[s][p];
+          held.itime = 8 * tap_clock + longint'(p);
+          held.ts = (held.itime + pending.offset) & TsMask;
+          trig_held[s].push_back(held);
         end
+      end
+    end
+    // Release in step: the oldest tap clock first, five lanes a subchannel, and no later tap clock while a
+    // subchannel still holds the earlier one.
+    blocked = 1'b0;
+    while (!blocked) begin
+      longint unsigned oldest;
+      bit any;
+      any = 1'b0;
+      oldest = '1;
+      for (int s = 0; s < NumSubch; s++) begin
+        if (trig_held[s].size() > 0 && trig_held[s][0].itime / 8 < oldest) begin
+          oldest = trig_held[s][0].itime / 8;
+          any = 1'b1;
+        end
+      end
+      if (!any) break;
+      for (int s = 0; s < NumSubch; s++) begin
+        while (trig_held[s].size() > 0 && trig_held[s][0].itime / 8 == oldest && lanes[s] > 0) begin
+          trig_held_t held;
+          longint unsigned violations;
+          held = trig_held[s].pop_front();
+          lanes[s]--;
+          if (oldest != tap_clock) trig_late_records++;
+          violations = trig_violations.exists(8 * held.itime + s) ? trig_violations[8*held.itime+s] : 0;
+          pd_dpi_trig_command(trig_model, s, int'(held.slot.cmd), int'(held.slot.ap), int'(held.slot.rank),
+                              int'(held.slot.bg), int'(held.slot.bank), int'(held.slot.addr), held.itime, held.ts,
+                              violations);
+        end
+        if (trig_held[s].size() > 0 && trig_held[s][0].itime / 8 == oldest) blocked = 1'b1;
       end
     end
     pd_dpi_trig_step_end(trig_model);
@@ -145,7 +188,8 @@
     end
     if (pd_dpi_trig_record(trig_model, source, state, branch, target, where, ts) != 0) begin
       trig_expected.push_back('{source: source, state: state, branch: branch, target: target, where: where,
-                                ts: ts, tap_clock: tap_clock});
+                                ts: ts, key_ts: (pd_dpi_trig_record_key(trig_model) + pending.offset) & TsMask,
+                                tap_clock: tap_clock});
     end
   endfunction
 
@@ -314,6 +358,29 @@
     matched++;
   endtask
 
+  // With trig_order_check set, commands and sequencer records must follow each other in the order of the
+  // commands' timestamps and the timestamps of the records' model keys. That holds only while no time load
+  // moves the offset.
+  bit trig_order_check;
+  int trig_order_errors;
+
+  task automatic trig_check_order(input int kind, input longint unsigned ts, inout longint unsigned last_ts,
+                                  inout bit seen);
+    longint unsigned place;
+    place = ts;
+    if (kind == KindTrigger) begin
+      if (trig_expected.size() == 0) return;
+      place = trig_expected[0].key_ts;
+    end
+    if (seen && ((place - last_ts) & TsMask) > (TsMask >> 1)) begin
+      trig_order_errors++;
+      check(1'b0, $sformatf("%s at 0x%0h follows a record at 0x%0h", (kind == KindTrigger) ? "trigger record" :
+                            "command", place, last_ts));
+    end
+    last_ts = place;
+    seen = 1'b1;
+  endtask
+
   // sequencer records of the monitored trace against the model's, in order
   task automatic trig_compare_records();
     int kind;
@@ -324,9 +391,16 @@
     longint unsigned field_a;
     longint unsigned field_b;
     longint unsigned field_c;
+    longint unsigned last_ts;
+    bit seen;
     int matched;
     matched = 0;
+    seen = 1'b0;
+    trig_order_errors = 0;
     while (pd_dpi_dec_pop(mon_dec, kind, subch, index, line, ts, field_a, field_b, field_c) != 0) begin
+      if (trig_order_check && (kind == KindCommand || kind == KindTrigger && field_a[7:0] != 0)) begin
+        trig_check_order(kind, ts, last_ts, seen);
+      end
       if (kind == KindTrigger && field_a[7:0] != 0) trig_match_record(field_a, ts, matched);
     end
     check(trig_expected.size() == 0, $sformatf("%0d trigger records of the model missing from the trace",

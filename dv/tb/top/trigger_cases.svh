@@ -509,3 +509,53 @@
     end_capture();
     trig_compare_records();
   endtask
+
+  // A subchannel's commands of one tap clock leave the skid buffer over two clocks: six to eight PREpbs of
+  // subchannel 0 at phases 0 up, and a PREpb of the last subchannel at phase 5, 6 or 7. State 0 records at the
+  // last subchannel's PREpb, which is taken in the first step, and state 1 fires at the next PREpb of
+  // subchannel 0, the first of those taken in the step after, whose internal time is lower. ACTs of the next
+  // tap clock leave in that second step behind the late PREpbs.
+  task automatic run_trig_step_order();
+    bundle_t burst;
+    bundle_t next;
+    int keyed;
+    traffic = TrafficIdle;
+    trig_begin();
+    trig_order_check = 1'b1;
+    trig_late_records = 0;
+    begin_capture(32'h0);
+    trig_program_clear();
+    trig_comparator(0, CmdPrePb, -1, NumSubch - 1);
+    trig_comparator(1, CmdPrePb, -1, 0);
+    trig_branch(0, 0, 1, CondComparator, 0, ActionRecord | 1);
+    trig_branch(1, 0, 2, CondComparator, 0, ActionFire | ActionRecord | 0);
+    trig_arm();
+    for (int round = 0; round < 9; round++) begin
+      burst = '0;
+      for (int p = 0; p < 6 + round % 3; p++) burst[0][p] = make_slot(CmdPrePb);
+      burst[NumSubch-1][5+round/3] = make_slot(CmdPrePb);
+      next = '0;
+      next[0][2] = make_slot(CmdAct);
+      next[NumSubch-1][0] = make_slot(CmdAct);
+      @(negedge clk);
+      bundle_queue.push_back(burst);
+      bundle_queue.push_back(next);
+      repeat (20) bundle_queue.push_back('0);
+      while (bundle_queue.size() > 0) @(posedge clk);
+    end
+    trig_finish();
+    keyed = 0;
+    foreach (trig_expected[i]) begin
+      if (trig_expected[i].key_ts != trig_expected[i].ts) keyed++;
+    end
+    $display("step order: %0d commands taken a step after their tap clock, %0d of %0d trigger records keyed above their own time",
+             trig_late_records, keyed, trig_expected.size());
+    check(trig_late_records >= 18, $sformatf("only %0d commands left the skid buffer a clock late",
+                                             trig_late_records));
+    check(keyed >= 6, $sformatf("only %0d trigger records keyed above their own time, expected 6", keyed));
+    check(trig_expected.size() == 18, $sformatf("%0d trigger records in the model, expected 18",
+                                                trig_expected.size()));
+    end_capture();
+    trig_compare_records();
+    trig_order_check = 1'b0;
+  endtask
