@@ -852,6 +852,39 @@ static void test_side_records(void)
   stream_free(&stream);
 }
 
+/* A sequencer trigger record is placed at the later of its own time and the place of the one before it. */
+static void test_trigger_place(void)
+{
+  /* records by source (-1 for a command) and timestamp */
+  const int sources[3][4] = {{-1, 2, 1, -1}, {-1, 0, 0, -1}, {-1, 2, -1, 1}};
+  const uint64_t times[3][4] = {{800, 806, 803, 807}, {800, 806, 803, 807}, {800, 806, 807, 803}};
+  const char *names[3] = {"seq place", "soft place", "seq behind"};
+  const int errors[3] = {0, 1, 1};
+  pd_tap_cmd_t pre0 = {0, PD_CMD_PREPB, 0, 0, 1, 1, 0};
+  uint8_t record[PD_TRIGGER_BYTES];
+
+  for (int form = 0; form < 3; form++) {
+    stream_t stream;
+    pd_dec_t *dec;
+    stream_init(&stream, 2, 0);
+    for (int i = 0; i < 4; i++) {
+      if (sources[form][i] < 0) {
+        stream_raw(&stream, &pre0, times[form][i]);
+      } else {
+        pd_enc_trigger(record, sources[form][i], sources[form][i] ? 1 : 0, 0, times[form][i]);
+        stream_put(&stream, record, PD_TRIGGER_BYTES, times[form][i]);
+      }
+    }
+    dec = pd_dec_create(NULL, 2, 48, names[form]);
+    pd_dec_set_verbose(dec, -1);
+    feed(dec, &stream, 0, 1);
+    CHECK(pd_dec_errors(dec) == errors[form], "%s: %d errors, expected %d", names[form], pd_dec_errors(dec),
+          errors[form]);
+    pd_dec_destroy(dec);
+    stream_free(&stream);
+  }
+}
+
 static void test_open_ends(void)
 {
   /* a window cut out of the middle: earlier and later commands are not in it */
@@ -897,6 +930,7 @@ int main(void)
   test_gaps();
   test_sync_and_padding();
   test_side_records();
+  test_trigger_place();
   test_open_ends();
   printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
