@@ -1456,10 +1456,10 @@ the branch was taken from, the branch, the target (as entered, after the rule
 above) and the trace timestamp of the record at which it was taken, or of the
 clock slot. Its internal time is the later of the internal time of that
 record or clock slot and the internal time of the sequencer's previous
-trigger record, and the trace orders it by that time (section Order). The two
-differ only when a step holds a record that left its skid buffer late
-(section Steps and order) and the step before wrote a trigger record at a
-later time. The record is then written after commands whose timestamps are
+trigger record, whether or not that one reached the trace. The trace orders
+it by that time (section Order). The two differ only when a step holds a
+record that left its skid buffer late (section Steps and order) and an
+earlier step wrote a trigger record at a later time. The record is then written after commands whose timestamps are
 later than its own, and its timestamp stays that of the record at which the
 branch was taken. A record of source 1 counts as a trigger for the capture
 modes. A record of source 2 does not.
