@@ -748,17 +748,20 @@ pd_trigger
   is unchanged, because the time only rises. An assertion in
   ``pd_side_queue`` checks that the queue's input is sorted.
 
-  ``make synth-unit UNIT_TOP=pd_trigger`` gives 362,161 cells and 47,733
-  flip-flops. By ideal clocks before repair the sequencer's worst path misses
-  the period by 239 ps. It runs from the one-hot targets through a chain of
+  ``make synth-unit UNIT_TOP=pd_trigger`` gives 380,694 cells and 51,261
+  flip-flops, of which about 3,500 hold the copy of the settings. By ideal
+  clocks before repair the sequencer's worst path misses the period by
+  214 ps. It runs from the one-hot targets through a chain of
   compositions at clock 8 into the results. The report names the worst path
   of each unit and the twenty worst paths of the run, so the slack of the
   loop and of the path walk, which is no worse than this, was not read
   separately. Outside the sequencer the register block's write path from the
-  APB request into the comparator settings misses by 298 ps and the
-  comparators by 31 ps, both under the 30 percent input delay of the unit's
-  ports. The synthesis estimate of the
-  layout meets the clock with 32 ps to spare. The first form of this table,
+  APB request into the comparator settings misses by 306 ps and the
+  comparators by 64 ps, both under the 30 percent input delay of the unit's
+  ports. The synthesis estimate of the layout meets the clock with 9 ps to
+  spare, on the register read path. Before the copy of the settings the same
+  run gave 362,161 cells, -239 ps in the sequencer, -298 ps and -31 ps
+  outside it and 32 ps to spare by the estimate. The first form of this table,
   which decoded the target index in every composition and formed the running
   counts at clock 5, gave -426 ps in the composition and -400 ps from the
   violation events through the running counts. The earlier loop, which

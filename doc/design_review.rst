@@ -110,7 +110,7 @@ Second review
      - Eight dependent sequencer steps in one 1818 ps clock leave 227 ps per step.
      - High
      - Earlier stages compute the end-of-clock result for entering each state at each lane. The loop resolves only the current state's first exit.
-     - Built as stated: clocks 6 to 8 form every entry's end-of-step result, the loop at clock 9 resolves the carried state's first exit and reads the entry it lands on, and the branches, actions, counters and record follow the loop, with trig_o at 10 clocks. ``make synth-unit UNIT_TOP=pd_trigger`` gives -239 ps in the sequencer (known issue target:trigger-timing); top_trig_* and trig_bringup against the model
+     - Built as stated: clocks 6 to 8 form every entry's end-of-step result, the loop at clock 9 resolves the carried state's first exit and reads the entry it lands on, and the branches, actions, counters and record follow the loop, with trig_o at 10 clocks. ``make synth-unit UNIT_TOP=pd_trigger`` gives -214 ps in the sequencer (known issue target:trigger-timing); top_trig_* and trig_bringup against the model
    * - 17
      - An ACT to a bank opened 75,000 CK earlier, after the sweep marked the opening ACT stale, had no first timestamp.
      - High
@@ -202,7 +202,7 @@ only the requirements, the specification and the design description.
      - Fix
      - Covering test or run
    * - 29
-     - The maximum build's sequencer has 41 positions and 16 states, so the composition chain at clock 8 grows about four times and each link from a 22-way to an 82-way selection, where the default build already misses by 239 ps.
+     - The maximum build's sequencer has 41 positions and 16 states, so the composition chain at clock 8 grows about four times and each link from a 22-way to an 82-way selection, where the default build already misses by 214 ps.
      - High
      - None yet. More clocks before the loop would break the 10-clock trig_o target. Listed.
      - Known issue target:max-trigger-timing (``make synth-unit UNIT_TOP=pd_trigger_max`` not finished)
@@ -212,7 +212,7 @@ only the requirements, the specification and the design description.
      - The stages from clock 5 on read a copy of the settings that is loaded only for an armed step, so the steps from before the disarm keep the armed program and the next arming's steps take the new one.
      - top_trig_reprogram, top_trig_in_flight (a disarm alone)
    * - 31
-     - The trigger register block's write path into the comparator settings misses by 298 ps and the comparators by 31 ps in the unit's synthesis.
+     - The trigger register block's write path into the comparator settings misses by 306 ps and the comparators by 64 ps in the unit's synthesis.
      - Low
      - None. Listed with the sequencer's timing.
      - ``make synth-unit UNIT_TOP=pd_trigger`` (known issue target:trigger-timing)
