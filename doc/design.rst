@@ -636,6 +636,21 @@ pd_trigger
   ahead of the loop, the loop itself in ``pd_trig_loop`` and ``pd_trig_path``
   after it.
 
+  The comparators read the register block's settings directly, in clocks 2
+  and 3. The stages from clock 5 on read a copy of the state and shared
+  settings that is loaded at the end of clock 4 whenever the step about to
+  enter clock 5 is armed, and the tables inside ``pd_trig_seq`` are
+  registered from that copy. Settings cannot change while the sequencer is
+  armed, and a window write takes three clocks, so a write after a disarm
+  takes effect no earlier than the end of clock 4 of the last armed step and
+  the copy still holds the armed settings for it. The first step of the next
+  arming comes at least seven steps after the last armed step, so it reaches
+  clock 5 no earlier than the last armed step reaches clock 12. Clock 12
+  reads only registered tables, which lag the copy by a clock and so still
+  hold the earlier settings. The counter mode is registered for clock 12 for
+  that reason. An assertion in ``pd_trigger`` checks that no setting changes
+  while an armed step is in clocks 2 to 4.
+
   ========= ===================================================================
   Clock     Stage
   ========= ===================================================================
@@ -723,17 +738,30 @@ pd_trigger
   loop, or a step after it with a record-writing branch on its way. A
   disarmed sequencer therefore holds no other source back.
 
-  ``make synth-unit UNIT_TOP=pd_trigger`` gives 362,161 cells and 47,733
-  flip-flops. By ideal clocks before repair the sequencer's worst path misses
-  the period by 239 ps. It runs from the one-hot targets through a chain of
+  The trigger queue is merged as a sorted source, but a step can hold a
+  record that left its skid buffer a clock late, with an internal time below
+  that of a record of the step before. Clock 12 therefore gives each trigger
+  record the later of its own internal time and that of the previous trigger
+  record, held in a register, and leaves the timestamp field as it is. The
+  comparison for every position is formed from registers beside the action
+  selection, so only the final selection lies on the record's path. The bound
+  is unchanged, because the time only rises. An assertion in
+  ``pd_side_queue`` checks that the queue's input is sorted.
+
+  ``make synth-unit UNIT_TOP=pd_trigger`` gives 380,694 cells and 51,261
+  flip-flops, of which about 3,500 hold the copy of the settings. By ideal
+  clocks before repair the sequencer's worst path misses the period by
+  214 ps. It runs from the one-hot targets through a chain of
   compositions at clock 8 into the results. The report names the worst path
   of each unit and the twenty worst paths of the run, so the slack of the
   loop and of the path walk, which is no worse than this, was not read
   separately. Outside the sequencer the register block's write path from the
-  APB request into the comparator settings misses by 298 ps and the
-  comparators by 31 ps, both under the 30 percent input delay of the unit's
-  ports. The synthesis estimate of the
-  layout meets the clock with 32 ps to spare. The first form of this table,
+  APB request into the comparator settings misses by 306 ps and the
+  comparators by 64 ps, both under the 30 percent input delay of the unit's
+  ports. The synthesis estimate of the layout meets the clock with 9 ps to
+  spare, on the register read path. Before the copy of the settings the same
+  run gave 362,161 cells, -239 ps in the sequencer, -298 ps and -31 ps
+  outside it and 32 ps to spare by the estimate. The first form of this table,
   which decoded the target index in every composition and formed the running
   counts at clock 5, gave -426 ps in the composition and -400 ps from the
   violation events through the running counts. The earlier loop, which

@@ -227,6 +227,7 @@ module pd_trig_seq #(
   pos_count_t      [NumBranches-1:0]                                  load_needed_q;
   pos_count_t      [  MaxStates-1:0][ NumBranches-1:0]                timeout_needed_q;
   logic            [  MaxStates-1:0][TimeoutWidth-1:0]                timeout_q;
+  logic            [NumCounters-1:0]                                  clocks_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,7 +241,11 @@ module pd_trig_seq #(
       load_needed_q    <= '0;
       timeout_needed_q <= '0;
       timeout_q        <= '0;
+      clocks_q         <= '0;
     end else begin
+      for (int counter = 0; counter < NumCounters; counter++) begin
+        clocks_q[counter] <= common_i.counter[counter].clocks;
+      end
       for (int state = 0; state < NumStates; state++) begin
         for (int take = 0; take < NumTakes; take++) begin
           pd_trig_action_t action;
@@ -454,6 +459,20 @@ module pd_trig_seq #(
     end
   end
 
+  // A step can hold a record older than one of the step before, so a trigger
+  // record is queued at the later of its own time and the last record's.
+  // Its timestamp stays its own.
+  pd_itime_t              key_q;
+  pd_itime_t [NumPos-1:0] key;
+
+  always_comb begin
+    for (int pos = 0; pos < NumPos; pos++) begin
+      pd_itime_t own;
+      own = (pos == Slot) ? last.slot_itime : last.itime[pos%NumRec];
+      key[pos] = (own < key_q) ? key_q : own;
+    end
+  end
+
   logic    [NumPos-1:0] writes;
   logic    [NumPos-1:0] fires;
   logic    [NumPos-1:0] chosen;
@@ -488,12 +507,11 @@ module pd_trig_seq #(
     where = '0;
     for (int pos = 0; pos < NumPos; pos++) begin
       if (chosen[pos]) begin
+        itime = key[pos];
         if (pos == Slot) begin
-          itime = last.slot_itime;
           ts    = last.slot_ts;
           where = 8'h80;
         end else begin
-          itime = last.itime[pos%NumRec];
           ts    = last.ts[pos%NumRec];
           where = {5'd0, last.subch[pos%NumRec]};
         end
@@ -528,7 +546,7 @@ module pd_trig_seq #(
       cleared = first_q[Depth];
       added   = '0;
       for (int pos = 0; pos < NumPos; pos++) begin
-        if (pos < NumRec && run && !common_i.counter[counter].clocks &&
+        if (pos < NumRec && run && !clocks_q[counter] &&
             last.counter_hit[pos%NumRec][counter]) begin
           added = added + 1'b1;
         end
@@ -544,7 +562,7 @@ module pd_trig_seq #(
           end
         end
       end
-      if (run && common_i.counter[counter].clocks) begin
+      if (run && clocks_q[counter]) begin
         added = added + 1'b1;
       end
       sum = (cleared ? '0 : {1'b0, counter_q[counter]}) + (CounterWidth + 1)'(added);
@@ -558,12 +576,16 @@ module pd_trig_seq #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_q       <= '0;
+      key_q       <= '0;
       run_q       <= '0;
       counter_q   <= '0;
       fires_inc_o <= '0;
       lost_inc_o  <= '0;
     end else begin
       rec_q       <= rec_d;
+      if (rec_d.valid) begin
+        key_q <= rec_d.itime;
+      end
       fires_inc_o <= fire_count;
       lost_inc_o  <= write_count - 8'(writes != '0);
       if (arm_q[Depth]) begin

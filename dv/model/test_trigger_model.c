@@ -231,13 +231,13 @@ static void test_counter(void)
   branch(trig, 1, 0, 0, COND_COUNTER | (0u << 8), 0, ACT_FIRE | 2);
   arm(trig);
   run_step(trig, act, 1, 0);
-  /* counted at the end of the start step: 4 after step s + 3, seen from step s + 6 */
-  for (int i = 1; i <= 8 && fired_at < 0; i++) {
+  /* counted at the end of the start step: 4 after step s + 3, seen from step s + 10 */
+  for (int i = 1; i <= 12 && fired_at < 0; i++) {
     if (run_step(trig, NULL, 0, 0)) {
       fired_at = i;
     }
   }
-  CHECK(fired_at == 6, "counter threshold fired %d steps after the start, expected 6", fired_at);
+  CHECK(fired_at == 10, "counter threshold fired %d steps after the start, expected 10", fired_at);
 
   /* record mode counts records after the starting one */
   trig = fresh();
@@ -252,12 +252,13 @@ static void test_counter(void)
   CHECK(pd_trig_counter(trig, 1) == 2, "record counter %u, expected 2", pd_trig_counter(trig, 1));
 }
 
-/* the counter factor of the first three armed steps sees the counts from before the arming */
+/* arming clears the counters, and the counter factor of the first seven armed steps sees zero rather than the
+   counts from before the arming */
 static void test_counter_lag_at_arming(void)
 {
   pd_trig_t *trig = fresh();
   uint32_t value;
-  int fired[6];
+  int fired[8];
 
   pd_trig_write(trig, PD_TRIG_COUNTER_CFG0, 0x100);
   pd_trig_write(trig, PD_TRIG_COUNTER_THRESHOLD, 5);
@@ -274,12 +275,12 @@ static void test_counter_lag_at_arming(void)
   arm(trig);
   pd_trig_read(trig, PD_TRIG_COUNTER0, &value);
   CHECK(value == 0, "COUNTER0 %u after arming, expected 0", value);
-  for (int i = 0; i < 6; i++) {
+  for (int i = 0; i < 8; i++) {
     fired[i] = run_step(trig, NULL, 0, 0);
   }
-  CHECK(fired[0] && fired[1] && fired[2] && !fired[3] && !fired[4] && !fired[5],
-        "counter factor fired in armed steps %d%d%d%d%d%d, expected 111000", fired[0], fired[1], fired[2], fired[3],
-        fired[4], fired[5]);
+  CHECK(!fired[0] && !fired[1] && !fired[2] && !fired[3] && !fired[4] && !fired[5] && !fired[6] && !fired[7],
+        "counter factor fired in armed steps %d%d%d%d%d%d%d%d, expected none", fired[0], fired[1], fired[2],
+        fired[3], fired[4], fired[5], fired[6], fired[7]);
 }
 
 static void test_records_lost(void)
@@ -378,6 +379,45 @@ static void test_programming_while_armed(void)
   CHECK(!pd_trig_write(trig, state_reg(16, 0), 1), "state 16 exists");
 }
 
+/* A subchannel's leftover of a tap clock is taken a step later, behind a record of another subchannel with a
+   later internal time. Its trigger record keeps its own time and timestamp and is keyed at the one before. */
+static void test_record_key(void)
+{
+  pd_trig_t *trig = fresh();
+  pd_trig_record_t record;
+  uint64_t tap;
+
+  comparator(trig, 0, CMD_PREPB, 0);
+  comparator(trig, 1, CMD_ACT, 0);
+  branch(trig, 0, 0, 1u << 0, COND_COMPARATOR, 0, ACT_RECORD | 1);
+  branch(trig, 1, 0, 1u << 1, COND_COMPARATOR, 0, ACT_FIRE | 0);
+  arm(trig);
+
+  tap = step_number;
+  pd_trig_step_begin(trig, tap + 2, 0, 8 * tap + 7, 1000 + 8 * tap + 7);
+  pd_trig_command(trig, 1, CMD_PREPB, 0, 0, 0, 0, 0, 8 * tap + 6, 1000 + 8 * tap + 6, 0);
+  pd_trig_step_end(trig);
+  CHECK(pd_trig_record_out(trig, &record) && record.itime == 8 * tap + 6 && record.key == 8 * tap + 6,
+        "first record itime %llu key %llu", (unsigned long long)record.itime, (unsigned long long)record.key);
+
+  pd_trig_step_begin(trig, tap + 3, 0, 8 * tap + 15, 1000 + 8 * tap + 15);
+  pd_trig_command(trig, 0, CMD_ACT, 0, 0, 0, 0, 0, 8 * tap + 5, 1000 + 8 * tap + 5, 0);
+  pd_trig_step_end(trig);
+  CHECK(pd_trig_fired(trig), "the leftover ACT did not fire");
+  CHECK(pd_trig_record_out(trig, &record) && record.itime == 8 * tap + 5 && record.ts == 1000 + 8 * tap + 5 &&
+          record.key == 8 * tap + 6,
+        "leftover record itime %llu ts %llu key %llu", (unsigned long long)record.itime,
+        (unsigned long long)record.ts, (unsigned long long)record.key);
+  step_number += 2;
+
+  /* a later record takes its own time again */
+  pd_trig_step_begin(trig, step_number + 2, 0, 8 * step_number + 7, 1000 + 8 * step_number + 7);
+  pd_trig_command(trig, 1, CMD_PREPB, 0, 0, 0, 0, 0, 8 * step_number + 1, 1000 + 8 * step_number + 1, 0);
+  pd_trig_step_end(trig);
+  CHECK(pd_trig_record_out(trig, &record) && record.key == record.itime, "later record itime %llu key %llu",
+        (unsigned long long)record.itime, (unsigned long long)record.key);
+}
+
 int main(void)
 {
   test_two_step_one_clock();
@@ -392,6 +432,7 @@ int main(void)
   test_violation_burst();
   test_target_range();
   test_programming_while_armed();
+  test_record_key();
   printf("%d checks, %d failures\n", checks, failures);
   return failures != 0;
 }
