@@ -63,7 +63,9 @@ module pd_lane_prep #(
   // Refresh deadlines against this clock's lanes and released time. With
   // InputStage the tracker judges them a clock later and ignores them for a
   // rank whose deadline moved in between. The lanes of one clock lie within a
-  // few clocks of `released`, so the order compare is narrow.
+  // few clocks of `released`, so the order compare is narrow. The rise sits
+  // before the first valid lane after it, and an empty lane does not move it
+  // ahead of a drop that the drop queue places at the end of the clock.
   logic [Ranks-1:0]            due_d;
   logic [Ranks-1:0][Lanes-1:0] after_d;
 
@@ -73,7 +75,7 @@ module pd_lane_prep #(
       for (int unsigned j = 0; j < Lanes; j++) begin
         logic [OrderWidth-1:0] diff;
         diff = lanes_i[j].itime[OrderWidth-1:0] - deadline_i[r][OrderWidth-1:0];
-        after_d[r][j] = !lanes_i[j].valid || (!diff[OrderWidth-1] && diff != '0);
+        after_d[r][j] = lanes_i[j].valid && !diff[OrderWidth-1] && diff != '0;
       end
     end
   end
