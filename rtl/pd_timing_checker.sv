@@ -66,6 +66,23 @@ module pd_timing_checker #(
     .rise_o       (rise)
   );
 
+  // The refresh limits that the rule evaluation judged against, a clock later,
+  // so that the margins and the records of its checks take the same values.
+  pd_pkg::pd_timing_t judged_timing;
+  pd_pkg::pd_treg_t   postpone_q;
+  pd_pkg::pd_treg_t   pullin_q;
+
+  always_ff @(posedge clk_i) begin
+    postpone_q <= timing_i[pd_pkg::T_REF_POSTPONE];
+    pullin_q   <= timing_i[pd_pkg::T_REF_PULLIN];
+  end
+
+  always_comb begin
+    judged_timing                         = timing_i;
+    judged_timing[pd_pkg::T_REF_POSTPONE] = postpone_q;
+    judged_timing[pd_pkg::T_REF_PULLIN]   = pullin_q;
+  end
+
   // Postponement reference: the rank's last refresh up to the rise. A REFsb
   // whose pull-in check is made completes a set, because a set is known only
   // after a REFab, which also starts the debt.
@@ -202,7 +219,7 @@ module pd_timing_checker #(
           viol_d[k].programmed = SpWidth'(timing_i[pd_pkg::T_RAAMMT]);
         end else if (winner == pd_pkg::R_REF_PULLIN) begin
           viol_d[k].measured   = saturate_count(eval[k].ahead);
-          viol_d[k].programmed = SpWidth'(timing_i[pd_pkg::T_REF_PULLIN]);
+          viol_d[k].programmed = SpWidth'(pullin_q);
         end else begin
           viol_d[k].measured   = eval[k].full_spacing;
           viol_d[k].programmed = '0;
@@ -240,7 +257,7 @@ module pd_timing_checker #(
       post_viol[r].second_ts    = rise[r].ts;
       post_viol[r].straddle     = ref_straddle_q[r];
       post_viol[r].measured     = saturate_count(rise[r].debt);
-      post_viol[r].programmed   = SpWidth'(timing_i[pd_pkg::T_REF_POSTPONE]);
+      post_viol[r].programmed   = SpWidth'(postpone_q);
     end
   end
 
@@ -373,7 +390,7 @@ module pd_timing_checker #(
   ) u_margin_lanes (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .timing_i     (timing_i),
+    .timing_i     (judged_timing),
     .margin_mask_i(margin_mask_i),
     .eval_i       (eval),
     .raa_count_i  (raa_count_i),
