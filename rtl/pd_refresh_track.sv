@@ -50,7 +50,15 @@ module pd_refresh_track #(
   pd_pkg::pd_itime_t [Ranks-1:0] next_deadline_q;
   logic              [Ranks-1:0] moved_q;
 
-  assign known_o    = started_q;
+  // While tREFI is zero no rise is taken and the stored rise times are void.
+  // The first lane that reads a nonzero tREFI again sets every rank's next
+  // rise tREFI after its own time. A rank that is paused is not known to the
+  // deadline compare, so no rise can be due.
+  logic paused_q;
+  logic resume;
+
+  assign resume     = paused_q && refi_i != '0 && lanes_i[0].valid;
+  assign known_o    = paused_q ? '0 : started_q;
   assign deadline_o = deadline_q;
 
   // The deadline compares were made a clock earlier against the deadline of
@@ -433,7 +441,9 @@ module pd_refresh_track #(
       last_cmd_q      <= '{default: pd_pkg::CMD_NONE};
       next_deadline_q <= '0;
       moved_q         <= '0;
+      paused_q        <= 1'b1;
     end else begin
+      paused_q <= refi_i == '0 || (paused_q && !lanes_i[0].valid);
       for (int unsigned r = 0; r < Ranks; r++) begin
         // a rank that is not started waits with the bounds of the point
         started_q[r]       <= started_end[r];
@@ -444,13 +454,15 @@ module pd_refresh_track #(
         // the next deadline is summed a clock ahead, which holds because a
         // rank's deadlines are at least two clocks apart
         next_deadline_q[r] <= deadline_q[r] + pd_pkg::pd_itime_t'(refi_i);
-        moved_q[r]         <= restart[r] || rise[r];
+        moved_q[r]         <= restart[r] || rise[r] || resume;
         for (int unsigned j = 0; j < Lanes; j++) begin
           if (restart_last[r][j]) begin
             deadline_q[r] <= restart_i[j];
           end
         end
-        if (!restart[r] && rise[r]) begin
+        if (!restart[r] && resume) begin
+          deadline_q[r] <= restart_i[0];
+        end else if (!restart[r] && rise[r]) begin
           deadline_q[r] <= next_deadline_q[r];
         end
         if (last_src_end[r] != '0) begin

@@ -78,6 +78,7 @@ typedef struct {
   int pending_count;
   uint64_t span_last[PDTM_MAX_RANKS];
   int span_active[PDTM_MAX_RANKS];
+  int paused;
   int64_t last_seen;
   int64_t last_lane;
   uint64_t offset;
@@ -239,6 +240,7 @@ static void model_init_state(model_t *m)
     memset(sc, 0, sizeof(*sc));
     sc->last_seen = -1;
     sc->last_lane = -1;
+    sc->paused = 1;
     for (r = 0; r < PDTM_MAX_RANKS; r++) {
       sc->rank[r].unknown_since = -1;
       rank_unknown(m, &sc->rank[r], -1);
@@ -1093,8 +1095,20 @@ void pdtm_reset(int handle)
 void pdtm_set_timing(int handle, int reg, int value)
 {
   model_t *m = get(handle);
-  if (m != NULL && reg >= 0 && reg < PDTM_NUM_REGS) {
-    m->reg[reg] = value & 0xFFFF;
+  int s, r;
+  if (m == NULL || reg < 0 || reg >= PDTM_NUM_REGS) {
+    return;
+  }
+  m->reg[reg] = value & 0xFFFF;
+
+  /* a tREFI of zero voids every stored rise until a command reads a nonzero one */
+  if (reg == PDTM_T_REFI && m->reg[reg] == 0) {
+    for (s = 0; s < m->num_subch; s++) {
+      m->subch[s].paused = 1;
+      for (r = 0; r < PDTM_MAX_RANKS; r++) {
+        m->subch[s].rank[r].next_rise = NO_TIME;
+      }
+    }
   }
 }
 
@@ -1256,6 +1270,15 @@ int pdtm_command(int handle, int subch, int lane, int cmd, int ap, int rank, int
   }
 
   advance(m, subch, now, now);
+
+  if (sc->paused && refresh_interval(m) > 0) {
+    for (i = 0; i < m->num_ranks; i++) {
+      if (sc->rank[i].started) {
+        sc->rank[i].next_rise = now + (uint64_t)refresh_interval(m);
+      }
+    }
+    sc->paused = 0;
+  }
 
   rk = &sc->rank[rank];
   bk = &rk->bank[group][bank];

@@ -440,6 +440,41 @@ static void test_short_interval(void)
   pdtm_free(h);
 }
 
+/* A tREFI of zero voids the stored rise. Rises come back tREFI after the first command that
+   reads a nonzero value, for a rank started before the pause and for one started in it. */
+static void test_interval_pause(void)
+{
+  int h = setup(1, 0);
+  pdtm_set_timing(h, PDTM_T_REFI, 128);
+  command(h, PDTM_CMD_PREAB, 0, 0, 0, 50);
+  command(h, PDTM_CMD_REFAB, 0, 0, 0, 100);
+  rises_to(h, 230);
+  CHECK(pdtm_checked_total(h, PDTM_R_REF_POSTPONE) == 1, "no rise at 228");
+  pdtm_set_timing(h, PDTM_T_REFI, 0);
+  command(h, PDTM_CMD_PREAB, 1, 0, 0, 300);
+  command(h, PDTM_CMD_REFAB, 1, 0, 0, 310);
+  rises_to(h, 1000);
+  CHECK(pdtm_checked_total(h, PDTM_R_REF_POSTPONE) == 1, "a rise while tREFI is zero");
+  pdtm_set_timing(h, PDTM_T_REFI, 128);
+  rises_to(h, 2000);
+  CHECK(pdtm_checked_total(h, PDTM_R_REF_POSTPONE) == 1, "a rise before a command read tREFI");
+  command(h, PDTM_CMD_MRR, 0, 0, 0, 2000);
+  rises_to(h, 2127);
+  CHECK(seen_count == 0 && pdtm_checked_total(h, PDTM_R_REF_POSTPONE) == 1,
+        "a rise before 128 CK after the command");
+  rises_to(h, 2128);
+  CHECK(pdtm_checked_total(h, PDTM_R_REF_POSTPONE) == 3, "%lld rises up to 2128, 3 expected",
+        pdtm_checked_total(h, PDTM_R_REF_POSTPONE));
+  CHECK(seen_count == 1 && seen[0].second_itime == 2128 && seen[0].first_itime == 100 &&
+            seen[0].measured == 2 && seen[0].programmed == 1,
+        "rank 0 after the pause: %d reports", seen_count);
+  rises_to(h, 2256);
+  CHECK(seen_count == 2 && seen[1].second_itime == 2256 && seen[1].first_itime == 310 &&
+            seen[1].measured == 2,
+        "rank 1 after the pause: %d reports", seen_count);
+  pdtm_free(h);
+}
+
 /* references 2^24 - 1 CK or more back are replaced by the time that far back */
 static void test_horizon(void)
 {
@@ -516,6 +551,7 @@ int main(void)
   test_refsb_set();
   test_zero_limits();
   test_short_interval();
+  test_interval_pause();
   test_horizon();
   printf("%d checks, %d failures\n", checks, failures);
   return failures != 0;

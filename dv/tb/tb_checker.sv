@@ -2159,7 +2159,10 @@ module tb_checker #(
     ref_totals("interval written between rises", 16, 256);
   endtask
 
-  // tREFI written to zero after a rise, over the stored next rise, and back to 128
+  // tREFI written to zero after a rise, over the stored next rise at 272, and back to 128.
+  // The rise at 272 is void, and the MRR at 600 is the first command to read 128, so the
+  // rank rises at 728 and reports there. In the second part rank 0 starts while tREFI is
+  // zero and rises first 128 CK after the MRR at 100.
   task automatic test_ref_interval_zero();
     refresh_only(128, 1, 0);
     apply_reset(4);
@@ -2167,21 +2170,20 @@ module tb_checker #(
     write_at(20, T_REFI, 0);
     write_at(60, T_REFI, 128);
     put(600, CMD_MRR, 1);
-    sort_script();
-    script_writes.sort() with (item.tap);
-    while (script.size() > 0) begin
-      apply_writes();
-      step();
-    end
-    run(60);
-    begin
-      longint debt;
-      int known = pdtm_debt(model, 0, 0, debt);
-      $display("after the pause: debt %0d (known %0d), %0d model events", debt, known,
-               model_events.size());
-      foreach (model_events[k]) $display("   model event %s", viol_text(model_events[k]));
-    end
-    ref_totals("interval written to zero and back", 16, 128);
+    want(728, R_REF_POSTPONE, 0, 0, 2, 1, 0, 0, 16);
+    put(800, CMD_MRR, 1);
+    run_script("interval written to zero and back");
+    ref_totals("interval written to zero and back", 600, 128);
+
+    refresh_only(0, 1, 0);
+    apply_reset(4);
+    put(16, CMD_REFAB);
+    write_at(10, T_REFI, 128);
+    put(100, CMD_MRR, 1);
+    want(356, R_REF_POSTPONE, 0, 0, 2, 1, 0, 0, 16);
+    put(400, CMD_MRR, 1);
+    run_script("rank started while tREFI is zero");
+    ref_totals("rank started while tREFI is zero", 100, 128);
   endtask
 
   // Limits lowered below a bound. The bounds are counts, so the held high bound stays at 3
