@@ -143,12 +143,25 @@ pd_bank_tracker and pd_timing_checker
   back into the debt and the refreshes ahead. The bounds are counts, so when
   either limit is written the offsets are moved by the change as they are
   written back, and the rule evaluation takes the limits one clock late, as
-  the tracker saw them. Both bounds rise at the single
+  the tracker saw them. The margins and records of both refresh rules are
+  formed a clock after the rule evaluation, so the timing checker delays
+  the two limits once more, and a check, its margin and its programmed value
+  read the same limit. Both bounds rise at the single
   deadline per rank that the lane preparation compares, which is why the low
   bound skips a rise instead of restarting its phase. The tracker takes at most
   one rise per rank in a clock, and after a skid backlog ``released`` can jump
   by several clocks, so ``pd_checker`` raises a nonzero tREFI below 128 CK to
-  128 before the tracker sees it.
+  128 before the tracker sees it. The rise sits before the first valid lane
+  that is later than the deadline. Empty lanes do not count as later, because
+  the drop queue places a drop that no lane follows at the end of the clock,
+  and an earlier drop there must still come ahead of the rise.
+
+  A pause bit per subchannel is set in every clock in which tREFI is zero and
+  held until a lane arrives. While it is set the deadline compare sees no
+  started rank. In the first clock with a nonzero tREFI and a lane, every
+  rank's deadline is loaded with lane 0's time plus tREFI, the sum that a
+  restart at lane 0 would take, unless the rank restarts in that clock.
+  Neither the pause nor the load touches the sums and clamps of the bounds.
 
   The tracker does not walk the lanes with the bounds. A run of refreshes
   with at most one rise among them has a closed form, because ``n``

@@ -327,8 +327,8 @@ TEST_TOOLS=sim``.
    * - 49
      - REF_PULLIN written in clocks running, each with a REFab. The check uses the limit of the REFab's own clock, but the margin and the record's programmed value use the next clock's limit. A record therefore reads measured 2 and programmed 2, and the minimum margin is wrong.
      - Medium
-     - None yet. The margin and the programmed value should take the limit that the check used. Fails, listed.
-     - checker_ref_write_burst (known issue)
+     - Fixed. The timing checker delays ``REF_POSTPONE`` and ``REF_PULLIN`` once more for the stage that forms margins and records, so the margin and the programmed value of both refresh rules read the limit that the rule evaluation judged against. Holds.
+     - checker_ref_write_burst
    * - 50
      - Two REFab inside a drop span of their rank, then two after it. The REFab inside the span leave the rank unknown, so the first one after the span starts the rank.
      - Medium as described
@@ -342,12 +342,12 @@ TEST_TOOLS=sim``.
    * - 52
      - A drop of the rank one to nine CK before its rise, in an earlier tap clock, with both behind a skid backlog. The checker takes the rise first and reports REF_POSTPONE, but the drop leaves the rank unstarted, so nothing is due.
      - High
-     - None yet. The drop must be placed ahead of every later rise of its rank, whatever the tap clock. Fails, listed.
-     - checker_ref_drop_before, checker_ref_drop_wrap_first (known issues)
+     - Fixed. The backlog left empty lanes at the end of the clock, and the lane preparation counted an empty lane as later than the deadline, so the rise sat ahead of them while the drop queue placed the drop at the end of the clock. Only a valid lane now counts as later. Holds, also with drops 2, 5 and 9 CK before the rise.
+     - checker_ref_drop_before, checker_ref_drop_wrap_first
    * - 53
-     - A drop and a rise on either side of a multiple of 2^16 CK, because queued drops keep only the low 16 bits of their times. The drop after the rise holds. The drop before the rise fails only by row 52.
+     - A drop and a rise on either side of a multiple of 2^16 CK, because queued drops keep only the low 16 bits of their times. The drop after the rise holds. The drop before the rise failed only by row 52.
      - Medium as described
-     - None needed for the boundary.
+     - None needed for the boundary. Holds.
      - checker_ref_drop_wrap, checker_ref_drop_wrap_first
    * - 54
      - A REFab inside the checker's pipeline when reset is asserted. The checker leaves no event and no state from it, and the first REFab after the reset starts the rank.
@@ -367,12 +367,12 @@ TEST_TOOLS=sim``.
    * - 57
      - The specification states that a tREFI of zero stops the rises. It does not say whether a rise stored before the write is still taken, or when the next rise falls once tREFI is nonzero again. The checker takes no rise while tREFI is zero and then takes every missed rise, one a clock, so a record leaves out of time order (assertion ap_viol_order). The model takes the stored rise at zero and no rise after it.
      - Medium
-     - Specification unchanged, because the requirements do not settle it. The rule that each step reads the registers of its own time rules out the model's rise at zero. The record out of time order is a fault in any reading. Fails, listed.
-     - checker_ref_interval_zero (known issue)
+     - Fixed. The specification (Timing checker, Refresh debt) now voids every stored rise while tREFI is zero and sets the next rise of each started rank tREFI after the first command that reads a nonzero value, which the tracker does with a pause bit per subchannel and lane 0's restart sum. The model follows the same rule and no longer rises at 272. The test expects the report at 728, 128 CK after the MRR at 600, and in a second part a rank started while tREFI is zero. Holds.
+     - checker_ref_interval_zero
    * - 58
      - The specification has each refresh step read the registers as they are at the step's time. A command's CK comes before the clock in which the checker takes it from the skid buffer, while a register write takes effect at the end of its access clock. Which value a command sees when the two meet is therefore not defined at the ports of the block.
      - Low
-     - Specification unchanged, because the requirements do not settle it. In the unit tests the model applies a write from a chosen clock's lanes on, and the checker's ``timing_i`` changes a clock before those lanes arrive. The checker's decisions follow the same clock (row 48), and its margins do not (row 49). No top-level test writes a limit in the clock of a refresh.
+     - Specification unchanged, because the requirements do not settle it. In the unit tests the model applies a write from a chosen clock's lanes on, and the checker's ``timing_i`` changes a clock before those lanes arrive. The checker's decisions follow the same clock (row 48), and so do its margins and records (row 49). No top-level test writes a limit in the clock of a refresh.
      - checker_ref_write, checker_ref_write_burst
    * - 59
      - A clock whose refreshes take the low bound exactly to its floor, which must leave skip clear, beside one that takes it one below, which sets skip (the closed form's L at least n). A tREFI of 5 is taken as 128.

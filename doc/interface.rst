@@ -940,8 +940,8 @@ refresh. Refreshes with a time up to and including a CK are applied before the
 rise at that CK, so a refresh issued exactly at the deadline is legal. The time
 that drives the rises is the time up to which the subchannel's skid buffer has
 released every command, not the running clock, so a refresh that waits in the
-skid buffer is applied before its deadline is judged. A ``tREFI`` of zero stops
-the rises, and a ``tREFI`` from 1 to 127 is taken as 128.
+skid buffer is applied before its deadline is judged. A ``tREFI`` from 1 to 127
+is taken as 128.
 
 The debt that traffic before a reset, an enable or a drop left behind is not
 seen, so the checker keeps a low and a high bound on it and reports only what
@@ -1009,6 +1009,13 @@ ever widen the bounds, so legal traffic is never reported whatever preceded the
 point. Legal traffic alone seldom makes the debt known again. It does so when a
 run of refreshes brings the high bound down to the low one, or when refreshes
 are withheld until the low bound reaches ``REF_POSTPONE``.
+
+A ``tREFI`` of zero stops the rises. While it is zero no rise is taken, every
+stored rise time is void, and a rank that starts gets none. The first command
+of a subchannel that leaves the skid buffer and reads a nonzero ``tREFI`` again
+sets the next rise of every started rank of the subchannel ``tREFI`` after that
+command's CK. The bounds keep their values over the
+pause, and refreshes in it are applied and checked as usual.
 
 RAA counts ACTs per bank. A REFab or a REFsb covering the bank lowers it by
 ``RAA_REF_DEC``, an RFMab or RFMsb covering it by ``RAAIMT``, never below zero.
