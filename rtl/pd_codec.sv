@@ -7,6 +7,7 @@ module pd_codec #(
     input  logic                                   rst_ni,
     input  logic                                   enable_i,
     input  logic                                   capture_i,
+    input  logic                                   ending_i,
     input  logic                                   block_start_i,
     input  logic                                   flush_i,
     input  logic                                   load_i,
@@ -141,12 +142,15 @@ module pd_codec #(
   end
 
   logic block_start_q;
+  logic ending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       block_start_q <= 1'b0;
+      ending_q      <= 1'b0;
     end else begin
       block_start_q <= block_start_i;
+      ending_q      <= ending_i;
     end
   end
 
@@ -340,6 +344,7 @@ module pd_codec #(
   pd_itime_t   behind_q;
   pd_itime_t   cap;
   logic        due_passed;
+  logic        close;
   pd_itime_t   held_itime;
 
   // one less than the load's time, each bit flipped where every lower bit is zero
@@ -398,7 +403,10 @@ module pd_codec #(
   // takes a time ahead of its own members.
   assign held_itime = due_passed ? due_q :
                       (due_valid_q && behind_q > held_q.last_itime ? behind_q : held_q.last_itime);
-  assign alone      = !a_valid_q && held_q.valid && (due_passed || flush_q);
+  // Near the end of capture every run is closed, from registers only, so the
+  // close stays off the coding stage's join chain.
+  assign close      = flush_q || ending_q;
+  assign alone      = !a_valid_q && held_q.valid && (due_passed || close);
 
   pd_codec_format #(
       .Cfg  (Cfg),
@@ -408,7 +416,7 @@ module pd_codec #(
       .marks_i     (format_marks),
       .gap_i       (a_gap_q),
       .held_i      (held_q),
-      .close_i     (flush_q),
+      .close_i     (close),
       .held_itime_i(held_itime),
       .state_i     (state_q),
       .itime_i     (itime_q),

@@ -120,6 +120,7 @@ package pd_pkg;
   localparam int unsigned RawRecBytes    = 12;
   localparam int unsigned NumMergeOut    = 12;
   localparam int unsigned LinesPerClock  = 3;
+  localparam int unsigned StopDrainClocks = 64;
 
   // Records per clock out of the merger and closed lines per clock out of
   // the packer. One subchannel issues at most five commands a clock, which
@@ -131,6 +132,19 @@ package pd_pkg;
 
   function automatic int unsigned lines_per_clock(int unsigned num_subch);
     return (num_subch > 1) ? LinesPerClock : 2;
+  endfunction
+
+  // Blocks of room kept for the records that can reach the buffer ahead of a
+  // refresh run's record once capture starts ending: all that the trace
+  // FIFOs, codecs and side queues hold (coded commands of 13 bytes,
+  // violations of 32, triggers and time loads of 16), and 22 clocks of the
+  // packer's output while the signal reaches the codecs (3), the codec
+  // writes the run (3) and the record crosses to the buffer (16).
+  function automatic int unsigned ending_blocks(pd_cfg_t cfg);
+    int unsigned held;
+    held = cfg.NumSubch * ((cfg.TraceFifoDepth + 4) * (NumLanes + 1) * 13 + cfg.SideFifoDepth * 32) +
+           2 * cfg.SideFifoDepth * 16;
+    return (held + 22 * LinesPerClock * LineBytes + 4 * LineBytes + BlockBytes - 1) / BlockBytes;
   endfunction
 
   typedef logic [ITimeWidth-1:0] pd_itime_t;

@@ -86,6 +86,8 @@ module pd_top #(
   logic                         trigger_settled;
   logic                         discard;
   logic                         capturing;
+  logic                         intake;
+  logic                         ending;
   logic                         rd_req;
   logic [19:0]                  rd_line;
   logic                         rd_ack;
@@ -229,6 +231,8 @@ module pd_top #(
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .capture_i       (capturing),
+    .intake_i        (intake),
+    .ending_i        (ending),
     .codec_i         (ctrl.codec),
     .block_start_i   (packer_block_start),
     .flush_i         (packer_flush),
@@ -336,6 +340,8 @@ module pd_top #(
     .records_i      (packer_records),
     .start_o        (capture_start),
     .capturing_o    (capturing),
+    .intake_o       (intake),
+    .ending_o       (ending),
     .trigger_settled_o(trigger_settled),
     .discard_o      (discard),
     .rd_req_i       (rd_req),

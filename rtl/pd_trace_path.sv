@@ -10,6 +10,8 @@ module pd_trace_path #(
   input  logic                                                            rst_ni,
   // verilator lint_on SYNCASYNCNET
   input  logic                                                            capture_i,
+  input  logic                                                            intake_i,
+  input  logic                                                            ending_i,
   input  logic                                                            codec_i,
   input  logic                                                            block_start_i,
   input  logic                                                            flush_i,
@@ -68,6 +70,40 @@ module pd_trace_path #(
   logic      [ NumSubch-1:0][       31:0] qual_rdata;
   logic      [ NumSubch-1:0][       31:0] codec_rdata;
 
+  // After a software stop only the commands and skid losses stamped before
+  // it are taken, so those still inside a skid buffer or the checker keep
+  // their place ahead of later records of other subchannels. They arrive
+  // within the drain, so 16 bits of the clock number tell before from after.
+  logic [15:0] stop_clock_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_clock_q <= '0;
+    end else if (intake_i) begin
+      stop_clock_q <= now_i[18:3];
+    end
+  end
+
+  function automatic logic before_stop(pd_itime_t itime);
+    return $signed(stop_clock_q - itime[18:3]) >= 0;
+  endfunction
+
+  pd_lanes_t [NumSubch-1:0] intake_lanes;
+  pd_drop_t  [NumSubch-1:0] intake_drop;
+
+  always_comb begin
+    intake_lanes = lanes_i;
+    intake_drop  = drop_i;
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        intake_lanes[subch][lane].valid = lanes_i[subch][lane].valid &&
+            (intake_i || before_stop(lanes_i[subch][lane].itime));
+      end
+      intake_drop[subch].valid = drop_i[subch].valid &&
+          (intake_i || before_stop(drop_i[subch].first_itime));
+    end
+  end
+
   for (genvar subch = 0; subch < NumSubch; subch++) begin : g_subch
     pd_lanes_t qualified;
 
@@ -79,7 +115,7 @@ module pd_trace_path #(
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .capture_i (capture_i),
-      .lanes_i   (lanes_i[subch]),
+      .lanes_i   (intake_lanes[subch]),
       .lanes_o   (qualified),
       .ureg_req_i(ureg_req_i),
       .rdata_o   (qual_rdata[subch])
@@ -93,7 +129,7 @@ module pd_trace_path #(
       .rst_ni      (rst_ni),
       .capture_i   (capture_i),
       .lanes_i     (qualified),
-      .drop_i      (drop_i[subch]),
+      .drop_i      (intake_drop[subch]),
       .released_i  (released_i[subch]),
       .cmd_recs_o  (fifo_recs[subch]),
       .cmd_marks_o (fifo_marks[subch]),
@@ -122,6 +158,7 @@ module pd_trace_path #(
         .rst_ni       (rst_ni),
         .enable_i     (codec_i),
         .capture_i    (capture_i),
+        .ending_i     (ending_i),
         .block_start_i(block_start_i),
         .flush_i      (flush_i),
         .load_i       (tl_rec_i.valid),
@@ -147,7 +184,7 @@ module pd_trace_path #(
       assign codec_rdata[subch] = '0;
 
       logic unused_codec;
-      assign unused_codec = ^{codec_i, block_start_i, flush_i, fifo_marks[subch]};
+      assign unused_codec = ^{codec_i, block_start_i, flush_i, ending_i, fifo_marks[subch]};
     end
   end
 

@@ -25,6 +25,8 @@ module pd_trace_ring #(
   input  logic [31:0] records_i,
   output logic        start_o,
   output logic        capturing_o,
+  output logic        intake_o,
+  output logic        ending_o,
   output logic        write_enable_o,
   output logic        discard_o,
   output logic        trigger_settled_o,
@@ -49,6 +51,7 @@ module pd_trace_ring #(
   localparam int unsigned NumBlocks = NumLines / LinesPerBlock;
   localparam int unsigned BlockIndexWidth = $clog2(NumBlocks);
   localparam int unsigned LinePosWidth = $clog2(LinesPerBlock);
+  localparam int unsigned EndingBlocks = ending_blocks(Cfg);
 
   // Record counts are compared only as differences, which stay below the
   // pre-trigger depth plus the records a full buffer can hold (2^24 + 2^20),
@@ -74,6 +77,7 @@ module pd_trace_ring #(
   logic [23:0] depth_q;
   logic start;
   logic software_stop;
+  logic drain_end;
   logic full_stop;
   logic freeze;
   logic write_enable;
@@ -84,11 +88,14 @@ module pd_trace_ring #(
   seq_t stop_block_q;
   logic last_block_q;
   logic next_is_stop_q;
+  logic draining_q;
+  logic [$clog2(StopDrainClocks)-1:0] drain_left_q;
 
   // The next block is always the one after the newest, so both ends of
   // capture are compared a clock ahead and the write enable stays shallow.
   assign start          = capture_i && !capture_q && !capturing_q;
-  assign software_stop  = capturing_q && !capture_i;
+  assign software_stop  = capturing_q && !capture_i && !draining_q;
+  assign drain_end      = draining_q && drain_left_q == '0;
   assign full_stop      = capturing_q && !trigger_mode_q && !fifo_q && block_end_i && last_block_q;
   assign freeze         = capturing_q && armed_q && block_start_i && next_is_stop_q;
   assign write_enable   = capturing_q && !freeze;
@@ -115,7 +122,7 @@ module pd_trace_ring #(
     end else begin
       capture_q    <= capture_i;
       done_event_q <= full_stop || freeze;
-      ended_q      <= software_stop || full_stop || freeze;
+      ended_q      <= drain_end || full_stop || freeze;
       if (start) begin
         capturing_q    <= 1'b1;
         trigger_mode_q <= trigger_mode_i && !(axi_mode_i && fifo_mode_i);
@@ -123,11 +130,29 @@ module pd_trace_ring #(
         depth_q        <= pretrig_depth_i;
         done_q         <= 1'b0;
         frozen_q       <= 1'b0;
-      end else if (software_stop || full_stop || freeze) begin
+      end else if (drain_end || full_stop || freeze) begin
         capturing_q <= 1'b0;
         done_q      <= 1'b1;
         frozen_q    <= freeze;
       end
+    end
+  end
+
+  // A software stop lets the trace path drain for a fixed time before capture
+  // ends. The time does not wait out a hold of the AXI drain, because in the
+  // fifo mode only software can end that hold, and it may wait for done first.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      draining_q   <= 1'b0;
+      drain_left_q <= '0;
+    end else if (start || drain_end || full_stop || freeze) begin
+      draining_q   <= 1'b0;
+      drain_left_q <= '0;
+    end else if (software_stop) begin
+      draining_q   <= 1'b1;
+      drain_left_q <= '1;
+    end else if (draining_q && drain_left_q != '0) begin
+      drain_left_q <= drain_left_q - 1'b1;
     end
   end
 
@@ -342,6 +367,34 @@ module pd_trace_ring #(
     end
   end
 
+  // Capture is ending once the block being filled is one of the last
+  // EndingBlocks blocks that the ring can take, which leaves room for every
+  // record that can still come ahead of a refresh run's record. Before the freeze block is
+  // settled, the pre-trigger pointer gives the earliest freeze block that a
+  // trigger could set, because the pointer only moves forward.
+  seq_t stop_ahead_q;
+  logic ending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_ahead_q <= '0;
+      ending_q     <= 1'b0;
+    end else begin
+      stop_ahead_q <= armed_q ? stop_block_q : protect_q + end_blocks_q;
+      if (!capturing_q || start) begin
+        ending_q <= 1'b0;
+      end else if (software_stop || draining_q) begin
+        ending_q <= 1'b1;
+      end else if (fifo_q || !started_q) begin
+        ending_q <= 1'b0;
+      end else if (trigger_mode_q) begin
+        ending_q <= $signed(stop_ahead_q - newest_q) <= $signed(EndingBlocks);
+      end else begin
+        ending_q <= $signed(end_last_q - newest_q) < $signed(EndingBlocks);
+      end
+    end
+  end
+
   // write pointer
 
   logic [LineIndexWidth-1:0] base_line;
@@ -374,6 +427,8 @@ module pd_trace_ring #(
   // outputs
 
   assign capturing_o       = capturing_q;
+  assign intake_o          = capturing_q && capture_i && !draining_q;
+  assign ending_o          = ending_q;
   assign write_enable_o    = write_enable;
   // The packer's output in the clock after capture ends was made while it
   // still ran, and is dropped like the output of the freeze clock.
