@@ -123,6 +123,8 @@ module tb_buffer #(
     .records_i        (records),
     .start_o          (),
     .capturing_o      (capturing),
+    .intake_o         (),
+    .ending_o         (),
     .trigger_settled_o(trigger_settled),
     .discard_o        (discard),
     .rd_req_i         (rd_req),

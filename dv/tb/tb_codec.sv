@@ -30,6 +30,7 @@ module tb_codec;
       .rst_ni       (rst_n),
       .enable_i     (1'b1),
       .capture_i    (rst_n),
+      .ending_i     (1'b0),
       .block_start_i(block_start),
       .flush_i      (flush),
       .load_i       (1'b0),

@@ -45,6 +45,8 @@ module tb_merger #(
     .clk_i           (clk),
     .rst_ni          (rst_n),
     .capture_i       (capture),
+    .intake_i        (capture),
+    .ending_i        (1'b0),
     .codec_i         (1'b0),
     .block_start_i   (1'b0),
     .flush_i         (1'b0),

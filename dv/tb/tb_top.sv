@@ -640,12 +640,24 @@ module tb_top #(
     check(waited < 20000, "the packer did not go idle within 20,000 clocks of a quiet tap");
   endtask
 
+  // software stop, returning at the end of capture
+  task automatic stop_capture();
+    int waited;
+    ctrl_value &= ~32'h1;
+    apb_write(RegCtrl, ctrl_value);
+    waited = 0;
+    while (dut.capturing && waited <= StopDrainClocks + 2) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(!dut.capturing, $sformatf("capture still on %0d clocks after the software stop", waited));
+  endtask
+
   // software stop once the trace has drained
   task automatic end_capture();
     traffic = TrafficIdle;
     drain();
-    ctrl_value &= ~32'h1;
-    apb_write(RegCtrl, ctrl_value);
+    stop_capture();
     repeat (QuietClocks) @(posedge clk);
     finish_monitor(1'b0, 1'b0);
   endtask

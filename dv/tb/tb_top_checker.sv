@@ -327,7 +327,7 @@ module tb_top_checker #(
       waited++;
     end
     apb_write(RegCtrl, 32'h4);
-    repeat (QuietClocks) @(posedge clk);
+    repeat (QuietClocks + StopDrainClocks) @(posedge clk);
     monitor_on = 1'b0;
     if (open_pending) void'(pd_dpi_dec_tail(decoder, open_line));
     if (pd_dpi_dec_finish(decoder, 0, 0) != 0) fail("decoder errors at the end of the trace");

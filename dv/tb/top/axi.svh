@@ -90,8 +90,7 @@
   task automatic axi_end();
     traffic = TrafficIdle;
     drain();
-    ctrl_value &= ~32'h1;
-    apb_write(RegCtrl, ctrl_value);
+    stop_capture();
     axi_stop_clock = axi_mem.clock;
     axi_stop_beats = axi_mem.beats;
     repeat (QuietClocks) @(posedge clk);
@@ -383,8 +382,7 @@
     end
     traffic = TrafficIdle;
     drain();
-    ctrl_value &= ~32'h1;
-    apb_write(RegCtrl, ctrl_value);
+    stop_capture();
     axi_stop_clock = axi_mem.clock;
     repeat (QuietClocks) @(posedge clk);
     finish_monitor(1'b0, 1'b0);
@@ -493,8 +491,7 @@
     crossing = axi_base + 64 * 2 * LinesPerBlock;
     traffic = TrafficIdle;
     drain();
-    ctrl_value &= ~32'h1;
-    apb_write(RegCtrl, ctrl_value);
+    stop_capture();
     axi_stop_clock = axi_mem.clock;
     repeat (QuietClocks) @(posedge clk);
     axi_mem.hold_aw = 1'b0;

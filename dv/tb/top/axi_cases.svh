@@ -233,8 +233,7 @@
     apb_write(RegIrqStatus, 32'h1 << IrqRingThreshold);
     expect_reg(RegIrqStatus, 32'h0, 32'h1 << IrqRingThreshold, "IRQ_STATUS.ring_threshold with THRESHOLD zero");
 
-    ctrl_value &= ~32'h1;
-    apb_write(RegCtrl, ctrl_value);
+    stop_capture();
     repeat (QuietClocks) @(posedge clk);
     finish_monitor(1'b0, 1'b0);
     rounds = 0;

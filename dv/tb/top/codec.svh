@@ -639,28 +639,33 @@
         if (NumSubch > 1) runs += (17 * 3 * 12 / 5 + 1 + Cfg.NumBanksPerGroup - 1) / Cfg.NumBanksPerGroup;
       end
       "end": begin
-        // capture ends with a run open: its members are discarded with the trace path's records, and the
-        // six refreshes and the ACT before them are written
+        // a run is open on subchannel 0 when software stops capture, far from its due time, and an ACT of
+        // subchannel 1 stamped after its members is already in the trace: the run is closed at the stop and
+        // every command is written
+        bundle_t last;
         begin_capture(32'h0);
         refresh_stream(0, 6, 8, 2);
         one_command(0, CmdAct);
         idle_clocks(40);
+        refresh_stream(0, 4, 1000, 2);
+        last = '0;
+        last[0][0] = refresh_slot(CmdRefAb, 0, 1, 0);
+        bundle_queue.push_back(last);
+        if (NumSubch > 1) one_command(1, CmdAct);
         wait_bundles();
-        drain();
-        log_optional = 1'b1;
-        refresh_stream(0, 4, 100, 2);
-        refresh_stream(0, 1, 1, 2);
-        wait_bundles();
-        repeat (QuietClocks) @(posedge clk);
-        log_optional = 1'b0;
-        ctrl_value &= ~32'h1;
-        apb_write(RegCtrl, ctrl_value);
+        repeat (8) @(posedge clk);
+        stop_capture();
         repeat (QuietClocks) @(posedge clk);
         finish_monitor(1'b0, 1'b0);
-        check(pd_dpi_dec_count(mon_dec, CountCommands) == 7,
-              $sformatf("%0d commands decoded after a stop with a run open, the 7 before it expected",
-                        pd_dpi_dec_count(mon_dec, CountCommands)));
-        expect_runs(1, which);
+        check(pd_dpi_dec_count(mon_dec, CountCommands) == 12 + (NumSubch > 1 ? 1 : 0),
+              $sformatf("%0d commands decoded after a stop with a run open, %0d expected",
+                        pd_dpi_dec_count(mon_dec, CountCommands), 12 + (NumSubch > 1 ? 1 : 0)));
+        check_capture_registers();
+        expect_runs(2, which);
+        return;
+      end
+      "end_full", "end_freeze": begin
+        end_of_capture_runs(which == "end_freeze");
         return;
       end
       default: check(0, $sformatf("unknown +case=%s", which));
@@ -671,6 +676,72 @@
   endtask
 
   // ratio of raw bytes to every byte written to the buffer
+  // Capture ends in hardware with a run open. Subchannel 0 refreshes every 12
+  // clocks at one spacing, so it always holds an open run, while subchannel 1
+  // fills the trace with four ACTs a clock, stamped after the run's members.
+  task automatic end_of_capture_runs(input bit freeze);
+    longint unsigned lines;
+    longint unsigned first_seq;
+    longint unsigned first_count;
+    longint unsigned depth;
+    longint unsigned trigger_cycle;
+    logic [31:0] value;
+    bit ending_seen;
+    int waited;
+    int k;
+    check(NumSubch > 1, "the end-of-capture run tests need two subchannels");
+    if (!$value$plusargs("depth=%d", depth)) depth = 0;
+    apb_write(RegPretrigDepth, 32'(depth));
+    apb_write(RegIrqEnable, 32'h0000_0002);
+    traffic = TrafficIdle;
+    begin_capture(freeze ? 32'h0000_0010 : 32'h0);
+    ending_seen = 1'b0;
+    trigger_cycle = 0;
+    waited = 0;
+    k = 0;
+    while (!irq && waited < 400000) begin
+      while (bundle_queue.size() < 8) begin
+        bundle_t bundle;
+        bundle = '0;
+        if (k % 12 == 0) bundle[0][0] = refresh_slot(CmdRefAb, 0, 1, 0);
+        for (int p = 0; p < 8; p += 2) begin
+          bundle[1][p] = refresh_slot(CmdAct, 0, p / 2 % Cfg.NumBankGroups, k % Cfg.NumBanksPerGroup);
+          bundle[1][p].addr = pd_addr_t'($urandom_range(18'h3FFFF));
+        end
+        bundle_queue.push_back(bundle);
+        k++;
+      end
+      if (freeze && trigger_cycle == 0 && monitor_lines >= longint'(BufferLines) + 300) begin
+        apb_write(RegSwTrigger, 32'h1);
+        trigger_cycle = apb_done_cycle;
+        pd_dpi_sb_trigger(sb, 8 * trigger_cycle, (8 * trigger_cycle + offset) & TsMask, 0);
+      end
+      if (dut.ending && dut.capturing) ending_seen = 1'b1;
+      @(posedge clk);
+      waited++;
+    end
+    check(irq, "capture did not end in hardware");
+    check(ending_seen, "capture ended without the ending signal");
+    repeat (200) @(posedge clk);
+    bundle_queue.delete();
+    traffic = TrafficIdle;
+    drain();
+    finish_monitor(1'b0, 1'b1);
+    check(pd_dpi_dec_count(mon_dec, CountRuns) > 0, "no refresh-run record before the end of capture");
+    check(pd_dpi_dec_count(mon_dec, CountGaps) == 0, "the end-of-capture traffic produced gaps");
+    apb_read(RegStatus, value);
+    check(value[StatusDone] && !value[StatusCapturing] && value[StatusFrozen] == freeze,
+          $sformatf("STATUS 0x%08h after capture ended in hardware", value));
+    read_buffer(freeze, 1'b1, !freeze, lines, first_seq, first_count);
+    if (freeze) begin
+      check(pd_dpi_dec_count(buf_dec, CountTriggers) == 1, "the frozen buffer lacks the trigger record");
+    end else begin
+      check(lines == BufferLines, $sformatf("stop mode kept %0d lines, the buffer has %0d", lines, BufferLines));
+    end
+    apb_write(RegIrqStatus, 32'hFFFF_FFFF);
+    apb_write(RegPretrigDepth, 32'h0);
+  endtask
+
   task automatic compression_traffic(input string pattern, input int commands);
     longint unsigned issued;
     int next_clock [NumSubch];
