@@ -277,8 +277,18 @@ pd_codec and pd_codec_format
   Apart from those single clocks, the watermark is at most the held run's due
   time, and the run is written within three clocks of the trace FIFO's bound
   passing that time, so an open run does not hold back the records of other
-  sources. The held run is dropped at the end of capture with the rest of the
-  trace path.
+  sources.
+
+  While the trace buffer's ``ending`` signal is high, the codec closes runs
+  as at an idle-timeout flush. The held run is written with the next bundle
+  or alone, and no run is held past a bundle, so the refreshes that follow go
+  out as CMDS records unless they share a bundle. The signal is registered at
+  the codec's boundary and ORed with the flush register, both registers, so
+  the close enters the join chain as early as before. A held run is written
+  two clocks after the signal rises, or later in the first clock in which
+  the head register is free. The head is always free when the merger has
+  passed a record stamped after the run's first member, because the head
+  then holds nothing later than that member.
 
   The row table holds one valid bit and an 18-bit row per bank (NumRanks x 32
   entries, 1,216 bits in the default build and 9,728 in the maximum). It is a
@@ -398,6 +408,46 @@ pd_trace_buffer
   write or APB copy uses in that clock. The ring control then takes the ring
   length from the memory ring, while the block table, which covers only the
   on-chip blocks, bounds the pre-trigger reach.
+
+  The ring control raises ``ending`` one clock after the start of the
+  ``E``-th last block that capture can fill (``ending_blocks`` in
+  ``pd_pkg``). In the trigger mode the freeze block is compared with the
+  newest block, and until the freeze block is settled the pre-trigger
+  pointer plus the ring length stands in for it. The pointer only moves
+  forward, so this is never later than the freeze block that a trigger would
+  set. The sum is registered before the compare and lags by one clock, which
+  only makes the signal rise earlier.
+
+  A refresh run's record is lost at the end of capture only if it is still
+  held when a record stamped after its first member is packed, and once
+  written it must reach the buffer before capture ends. The records that
+  can come ahead of it are bounded by what the trace path holds and what it
+  moves while the signal takes effect. With the codec on, a trace FIFO of 16
+  bundles and the codec's four bundle registers hold 120 coded records of at
+  most 13 bytes per subchannel, and the violation queue 16 records of 32
+  bytes, 2,072 bytes in all. The trigger and time-load queues add 512 bytes.
+  The signal takes three clocks to reach the codecs, the codec writes the
+  run within three more, and the record crosses the merger and packer in the
+  16 clocks of the violation-record latency. These 22 clocks at three lines
+  a clock give 4,224 bytes, and 256 bytes cover the sync record and the
+  clock of the raise. The reserve ``E`` is the number of 4 KiB blocks that
+  hold the sum, 3 in the default build. The sum is an estimate from the
+  queue depths and the measured latency rather than a proof, and a record
+  stamped before the run that is still in a skid buffer is not counted.
+
+  A software stop starts a drain of ``StopDrainClocks`` (64) clocks. The
+  ring holds ``intake`` low from the clock of the clear and keeps ``ending``
+  high, so the codecs write their runs and the records inside the path reach
+  the buffer. While ``intake`` is low, the trace path's input takes only the
+  commands and skid losses stamped up to the last clock of ``intake``,
+  compared on 16 bits of the clock number, which is enough because they
+  leave the skid buffers and the checker within the drain. Gating by arrival
+  instead would drop a command held in one subchannel's skid buffer while a
+  later command of another subchannel was written. Capture then ends as before, and ``STATUS.done``
+  rises. The drain does not wait for the AXI drain's hold, because in the
+  fifo mode only software can end the hold, and software may wait for done
+  before it reads. A stop during a hold can therefore still lose a run's
+  record that is behind the held packer.
 
 pd_axi_drain
   Writes the staged lines to the memory ring. Every clock the issue stage

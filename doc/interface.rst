@@ -401,7 +401,7 @@ the refresh opens a new one. A run is closed by the first of these events:
 * a time load, for which the run is due one CK before the load's internal
   time, so that it is written ahead of the time-load record
 * an idle timeout of the AXI drain
-* the end of capture
+* the approaching end of capture (below)
 
 A closed run of two or more members is written as one RUN record, and a run
 of one member as a CMDS record. The record is written when the run closes,
@@ -415,12 +415,30 @@ any number of clocks and a block boundary. No run is closed at a block start,
 because the RUN record is coded against the state that the sync record's
 context gives, so a decoder that starts at the block decodes every member.
 
-A run that is still open when capture ends is discarded with the other
-records inside the trace path. A software stop less than 8,256 clocks after
-the last refresh of a subchannel (8,192 clocks for the longest due time and
-64 for the trace path) can therefore lose up to 16 refreshes of that
-subchannel, without a gap record. Software that needs every refresh waits
-that long with the tap quiet before it clears ``CTRL.capture``.
+Every run is closed before capture ends. The end of capture approaches from
+the moment it can be foreseen, with a reserve of ``E`` blocks, ``E =
+ceil((NumSubch * 2,072 + 4,992) / 4,096)``, which is 3 in the default build, 2
+in the minimum and 6 in the maximum:
+
+* in the stop mode, from the start of the ``E``-th last block that the ring
+  fills
+* in the trigger mode, from the start of a block when the freeze can come at
+  the end of that block or of one of the ``E - 1`` blocks after it. After the
+  trigger these are the last ``E`` blocks before the kept block. Before the
+  trigger the kept block is taken as the one that a trigger in that clock
+  would give, so with a ``PRETRIG_DEPTH`` that reaches past the oldest block,
+  runs stop spanning clocks ``E`` blocks before the ring first wraps.
+* from the software stop until capture ends (section Trace buffer)
+
+The blocks are those of the memory ring in the AXI drain's stop and trigger
+modes. While the end approaches, the codec closes its open run and keeps no
+run open past the bundle of commands it is coding, so a run then only forms
+among the refreshes of one clock. A decoder that reads the trace to its end
+therefore finds exactly once every command stamped before the trace's last
+record, unless a gap record reports it lost. The drain after a software stop
+is not extended while the AXI drain holds the packer (section Backpressure),
+so records still behind the held packer when capture ends are dropped, a
+run's record among them.
 
 Row of a column command
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -567,10 +585,16 @@ FIFOs and reported by gap records, as under AXI backpressure.
 
 Capture starts when ``CTRL.capture`` goes from 0 to 1. The write pointer, the
 block sequence number and the record count restart at zero and the first block
-is written at line 0. Capture ends when ``CTRL.capture`` is cleared, when the
-buffer stops or when it freezes. At the end of capture the partly filled line
-is padded and written. Records that reach the buffer after the end of capture
-are discarded without a gap, and ``STATUS.done`` is set.
+is written at line 0. Capture ends when the buffer stops or freezes, or 64
+clocks after software clears ``CTRL.capture``. In those 64 clocks the trace
+path takes the commands and skid losses stamped before the clock of the
+clear, including those still in a skid buffer, and none stamped later, and
+its records drain to the buffer. Violation, trigger, time-load and
+statistics records that reach the buffer before capture ends are written
+too. ``STATUS.capturing`` stays set until capture ends. At the end of capture
+the partly filled line is padded and written. Records that reach the buffer
+after the end of capture are discarded without a gap, and ``STATUS.done`` is
+set.
 
 ========= =====================================================================
 Mode      Behaviour
@@ -589,8 +613,8 @@ capture counts. ``TRIG_COUNT`` gives the number of records packed before the
 trigger record and ``TRIG_LINE`` its line. ``CTRL.mode`` and ``PRETRIG_DEPTH``
 are sampled when capture starts. In trigger mode the last block before the
 kept one is filled until the next record would start a new block, and then
-capture ends. Records still inside the packer when software clears
-``CTRL.capture`` are dropped and not counted. ``OLDEST_LINE`` gives the first line of the oldest
+capture ends. Records still inside the trace path when capture ends are
+dropped and not counted. ``OLDEST_LINE`` gives the first line of the oldest
 block still in the buffer, where a decoder should start. A trigger record that
 reaches the buffer after the end of capture is discarded.
 
@@ -751,6 +775,8 @@ Software trigger while capture is off                ignored, no record
 System-time load in the clock a command is stamped   the command is stamped in the new base
 Two loads in consecutive clocks                      two time-load records, each in its own clock
 Writing ``CTRL.capture`` 1 while capture is on       no effect
+Writing ``CTRL.capture`` 1 after a clear, before     no effect, software writes 0 and then 1 once
+``STATUS.done`` is set                               ``STATUS.done`` is set
 Write to ``CTRL`` bit 1 (codec) while capturing      ignored, the codec mode changes only while
                                                      capture is off
 Clearing write of a counter in the clock it counts   the counter keeps that clock's increment
@@ -1666,7 +1692,7 @@ fifo          ``DRAIN_CTRL.fifo`` 1, ``CTRL.mode`` ignored. The memory ring
               wraps, but a burst is issued only when its lines fit in
               ``RING_SIZE`` minus the distance from ``READ_PTR`` to the end of
               the last line issued, so no unread line is overwritten. Capture
-              ends only when software clears ``CTRL.capture``. A trigger is
+              ends only by a software stop. A trigger is
               recorded in ``TRIG_COUNT`` as usual and ends nothing.
 ============= ==================================================================
 
@@ -1754,8 +1780,8 @@ once the staging SRAM fills. A capture start in AXI mode with ``RING_SIZE``
 zero stops the drain in the same way, with ``DRAIN_STATUS.size_error`` set and
 no burst issued.
 
-To restart, software clears ``CTRL.capture``, waits until
-``DRAIN_STATUS.busy`` is 0 (no burst outstanding), reads the ring up to
+To restart, software clears ``CTRL.capture``, waits until ``STATUS.done`` is
+set and ``DRAIN_STATUS.busy`` is 0 (no burst outstanding), reads the ring up to
 ``WRITE_PTR`` if it wants the data, removes the cause and sets
 ``CTRL.capture`` again. A capture start clears the error, ``ERROR_PTR``,
 ``clamped`` and ``wrapped`` and restarts the ring at ``RING_BASE``. Lines that

@@ -332,8 +332,8 @@ The test names are those of the list files.
    * - Every top-level case above with the codec on, the sync record's codec context against the decoded state, CODEC_CMDS and CODEC_BYTES against the decoded records
      - top_codec_* (random, same phase, bursts, overload, 48-bit and 64-bit wrap, time loads, reset in mid-traffic, legal), top_buf64_codec_* (ring wrap, stop when full, trigger)
      - CI, top_buf64_codec_* in the simulator; the 256 KiB forms of the last three in dv/tests/long
-   * - Refresh runs across clocks against the count of RUN records that the run rule gives: 40 refreshes 320 CK apart while another subchannel's commands are decoded with the run open; closed by another command, the member limit, the due time, a change of spacing or step and a time load, and a lone refresh written at its due time; open runs on two subchannels at once; a software stop with a run open, whose members are not written. Each RUN's place between its last member and its due time is checked by the decoder. A trace FIFO gap and the idle timeout close runs only in codec_random_1 to 3.
-     - top_codec_runs, top_codec_runs_causes, top_codec_runs_two, top_codec_runs_end
+   * - Refresh runs across clocks against the count of RUN records that the run rule gives: 40 refreshes 320 CK apart while another subchannel's commands are decoded with the run open; closed by another command, the member limit, the due time, a change of spacing or step and a time load, and a lone refresh written at its due time; open runs on two subchannels at once; a software stop with a run open far from its due time and a later command of another subchannel in the trace, where every command is written; the stop mode's full ring, and the trigger mode's freeze a buffer after the trigger and, with the deepest pre-trigger depth, at the end of the trigger's block, each with a run always open on one subchannel while the other fills the trace, decoded from the packer with no command lost ahead of the last record and from the buffer. Each RUN's place between its last member and its due time is checked by the decoder. A trace FIFO gap and the idle timeout close runs only in codec_random_1 to 3.
+     - top_codec_runs, top_codec_runs_causes, top_codec_runs_two, top_codec_runs_end, top_codec_runs_end_full, top_codec_runs_end_freeze, top_codec_runs_end_freeze_deep
      - CI
    * - CTRL.codec reads zero in a build without the codec
      - top_codec_min_random
