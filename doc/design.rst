@@ -320,7 +320,12 @@ pd_codec and pd_codec_format
   and the form choice into the head register. The held run's due time and the
   load's time each went through an add or a compare into the head register
   or the watermark output, and once both were registered the slack moved from
-  -445 ps to the figure above.
+  -445 ps to the figure above. The close of runs near the end of capture
+  takes two registers into the join chain where one was before. In one run
+  of the same target on the revision before it and on the revision with it,
+  the worst slack was -371 ps and -274 ps (64,034 and 63,817 cells), on the
+  same path from the held run's register into the head register, so the
+  close did not lengthen it.
 
 pd_side_queue
   Formats violation, trigger and time-load records and queues them. Losses are
