@@ -140,10 +140,11 @@ package pd_pkg;
   // violations of 32, triggers and time loads of 16), and 22 clocks of the
   // packer's output while the signal reaches the codecs (3), the codec
   // writes the run (3) and the record crosses to the buffer (16).
-  function automatic int unsigned ending_blocks(pd_cfg_t cfg);
+  function automatic int unsigned ending_blocks(int unsigned num_subch, int unsigned trace_fifo_depth,
+                                                int unsigned side_fifo_depth);
     int unsigned held;
-    held = cfg.NumSubch * ((cfg.TraceFifoDepth + 4) * (NumLanes + 1) * 13 + cfg.SideFifoDepth * 32) +
-           2 * cfg.SideFifoDepth * 16;
+    held = num_subch * ((trace_fifo_depth + 4) * (NumLanes + 1) * 13 + side_fifo_depth * 32) +
+           2 * side_fifo_depth * 16;
     return (held + 22 * LinesPerClock * LineBytes + 4 * LineBytes + BlockBytes - 1) / BlockBytes;
   endfunction
 

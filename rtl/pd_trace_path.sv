@@ -84,8 +84,8 @@ module pd_trace_path #(
     end
   end
 
-  function automatic logic before_stop(pd_itime_t itime);
-    return $signed(stop_clock_q - itime[18:3]) >= 0;
+  function automatic logic before_stop(logic [15:0] clock);
+    return $signed(stop_clock_q - clock) >= 0;
   endfunction
 
   pd_lanes_t [NumSubch-1:0] intake_lanes;
@@ -97,10 +97,10 @@ module pd_trace_path #(
     for (int subch = 0; subch < NumSubch; subch++) begin
       for (int lane = 0; lane < NumLanes; lane++) begin
         intake_lanes[subch][lane].valid = lanes_i[subch][lane].valid &&
-            (intake_i || before_stop(lanes_i[subch][lane].itime));
+            (intake_i || before_stop(lanes_i[subch][lane].itime[18:3]));
       end
       intake_drop[subch].valid = drop_i[subch].valid &&
-          (intake_i || before_stop(drop_i[subch].first_itime));
+          (intake_i || before_stop(drop_i[subch].first_itime[18:3]));
     end
   end
 

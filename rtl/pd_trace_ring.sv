@@ -51,7 +51,7 @@ module pd_trace_ring #(
   localparam int unsigned NumBlocks = NumLines / LinesPerBlock;
   localparam int unsigned BlockIndexWidth = $clog2(NumBlocks);
   localparam int unsigned LinePosWidth = $clog2(LinesPerBlock);
-  localparam int unsigned EndingBlocks = ending_blocks(Cfg);
+  localparam int unsigned EndingBlocks = ending_blocks(Cfg.NumSubch, Cfg.TraceFifoDepth, Cfg.SideFifoDepth);
 
   // Record counts are compared only as differences, which stay below the
   // pre-trigger depth plus the records a full buffer can hold (2^24 + 2^20),
