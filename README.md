@@ -128,6 +128,7 @@ The unit testbenches add their own extremes: `tb_checker_min`/`_max`,
 | Layout of pd_topk alone, k = 64, 550 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 35,450 cells (29,493 after synthesis), 35,510 nets all routed, 0 DRC; worst setup slack +231.8 ps (WC) and +1,004.6 ps (BC), worst hold slack +70.5 ps and +30.0 ps | `make pnr UNITS=pd_topk_k64` |
 | Layout of pd_ingress alone (both subchannels), default build, 550 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 75,171 cells (62,839 after synthesis, worst slack -141 ps by ideal clocks before repair), 75,853 nets all routed, 0 DRC; worst setup slack +339.6 ps (WC) and +819.5 ps (BC), worst hold slack +56.1 ps and +37.4 ps | `make pnr UNITS=pd_ingress` |
 | Layout of pd_stats alone, default build, 550 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to its RTL | 141,701 cells (124,614 after synthesis, worst slack -89 ps by ideal clocks before repair), 142,252 nets all routed, 0 DRC; worst setup slack +99.8 ps (WC) and +414.7 ps (BC), worst hold slack +70.7 ps and +27.0 ps; proved equal (from one clock of reset, registers not paired one to one) | `make pnr UNITS=pd_stats` |
+| Layout of pd_checker alone, cut to one subchannel of one rank with the default eight bank groups of four banks (wrapper pd_checker_reduced, inputs registered by the wrapper), 550 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack, routed netlist proved equal to its RTL | 428,411 cells (316,441 and 51,618 flip-flops after synthesis, worst slack -384 ps by ideal clocks before repair, from the tracker's lane stage into the RAA counters), 436,634 nets all routed, 0 DRC; worst setup slack +32.6 ps (WC, reset recovery at a bank-table register, +61.6 ps on the worst data path into the tracker's lane stage) and +703.1 ps (BC), worst hold slack +38.8 ps and +17.6 ps; equivalence not proved, the checker gave no answer within its 1,800 s budget (exit 2), so the unit fails | `make pnr UNITS=pd_checker_reduced` |
 | Routed netlist against its RTL, each unit laid out | proved equal | pd_timebase, pd_axi_drain_default, pd_codec, pd_topk_k64, pd_packer_default and pd_ingress proved equal (from one clock of reset, registers not paired one to one) | `make pnr` |
 | Synthesized netlist from unknown values | every control output known after reset, one test passing | tb_fifo passes on the netlists of its FIFOs of depth 1, 3 and 4 (103, 354 and 516 cells), with the reset checks of push_ready_o, pop_valid_o and count_o from the first clock edge | `make pnr-xcheck` |
 | Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,330,194 cells and 417,774 flip-flops (the AXI drain and the faster tracker included); the clock is missed by 1,165 ps by the synthesis estimate of the layout, on the sequencer loop. Worst path into each unit by ideal clocks before repair: sequencer -2,196 ps, tracker -1,187 ps (refresh bounds), codec -1,086 ps, hot-row table -1,071 ps, trace buffer -823 ps and AXI drain -802 ps (both from the packer's line position), packer -611 ps, ingress -282 ps, registers -263 ps, time base +52 ps. The first run, without the drain, missed by 1,143 ps (tracker -1,398 ps) | `make synth` |
