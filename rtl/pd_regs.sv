@@ -262,7 +262,6 @@ module pd_regs #(
   logic                     offset_high_read_q;
   logic                     rd_req_q;
   region_e                  region_d;
-  logic [UnitAddrWidth-1:0] unit_addr_q;
   logic                     unit_hit;
   logic [    DataWidth-1:0] unit_word;
 
@@ -319,13 +318,11 @@ module pd_regs #(
       rd_req_q  <= 1'b0;
       offset_low_read_q  <= 1'b0;
       offset_high_read_q <= 1'b0;
-      unit_addr_q <= '0;
     end else begin
       state_q <= state_d;
       if (capture) begin
         region_q <= decode_region;
         index_q  <= decode_index;
-        unit_addr_q <= decode_unit_addr;
         write_q  <= apb_req_i.pwrite;
         wdata_q  <= apb_req_i.pwdata;
         offset_low_read_q  <= decode_misc && decode_index == IndexWidth'(WordOffsetLo);
@@ -334,7 +331,7 @@ module pd_regs #(
       pready_q  <= state_d == StRespond;
       pslverr_q <= (state_d == StRespond) &&
                    ((region_d == RegionNone) || (region_d == RegionUnit && !unit_hit));
-      prdata_q  <= (state_q == StRead) ? (read_word | offset_word) : '0;
+      prdata_q  <= (state_q == StRead) ? (read_word | offset_word | unit_word) : '0;
       rd_req_q  <= state_d == StLineWait;
     end
   end
@@ -674,20 +671,58 @@ module pd_regs #(
   end
 
   // unit windows
+  // Each unit has its own request registers, so that no one register drives
+  // the read multiplexers of every unit, and the read data returns through a
+  // one-hot select that was decoded at setup. keep holds the copies apart,
+  // which synthesis would otherwise join as equal registers.
+  logic [pd_pkg::NumUnitWindows-1:0] unit_hits;
+  logic [pd_pkg::NumUnitWindows-1:0][DataWidth-1:0] unit_words;
+
+  for (genvar unit = 0; unit < pd_pkg::NumUnitWindows; unit++) begin : gen_unit
+    (* keep *) logic [UnitAddrWidth-1:0] unit_addr_q;
+    (* keep *) logic [    DataWidth-1:0] unit_wdata_q;
+    (* keep *) logic                     unit_select_q;
+    (* keep *) logic                     unit_read_q;
+    (* keep *) logic                     unit_write_q;
+    logic                                unit_select;
+
+    assign unit_select = (decode_region == RegionUnit) && (decode_index == IndexWidth'(unit));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        unit_addr_q   <= '0;
+        unit_wdata_q  <= '0;
+        unit_select_q <= 1'b0;
+        unit_read_q   <= 1'b0;
+        unit_write_q  <= 1'b0;
+      end else begin
+        if (capture) begin
+          unit_addr_q   <= decode_unit_addr;
+          unit_wdata_q  <= apb_req_i.pwdata;
+          unit_select_q <= unit_select;
+        end
+
+        // read in the first access clock, write in the completing one
+        unit_read_q  <= capture && unit_select && !apb_req_i.pwrite;
+        unit_write_q <= (state_q == StRead) && write_q && unit_select_q &&
+                        unit_rsp_i[unit].hit;
+      end
+    end
+
+    assign unit_req_o[unit].addr  = unit_addr_q;
+    assign unit_req_o[unit].wdata = unit_wdata_q;
+    assign unit_req_o[unit].read  = unit_read_q;
+    assign unit_req_o[unit].write = unit_write_q;
+
+    assign unit_hits[unit]  = unit_select_q && unit_rsp_i[unit].hit;
+    assign unit_words[unit] = unit_hits[unit] ? unit_rsp_i[unit].rdata : '0;
+  end
+
   always_comb begin
-    unit_hit  = 1'b0;
+    unit_hit  = |unit_hits;
     unit_word = '0;
     for (int unsigned unit = 0; unit < pd_pkg::NumUnitWindows; unit++) begin
-      unit_req_o[unit].addr  = unit_addr_q;
-      unit_req_o[unit].wdata = wdata_q;
-      unit_req_o[unit].read  = (state_q == StRead) && !write_q && (region_q == RegionUnit) &&
-                               (index_q == IndexWidth'(unit));
-      unit_req_o[unit].write = write_commit && !pslverr_q && (region_q == RegionUnit) &&
-                               (index_q == IndexWidth'(unit));
-      if (index_q == IndexWidth'(unit)) begin
-        unit_hit  = unit_rsp_i[unit].hit;
-        unit_word = unit_rsp_i[unit].hit ? unit_rsp_i[unit].rdata : '0;
-      end
+      unit_word |= unit_words[unit];
     end
   end
 
@@ -701,7 +736,6 @@ module pd_regs #(
       RegionRule:   read_word = rule_word;
       RegionViol:   read_word = viol_words[index_q[5:0]];
       RegionMargin: read_word = Cfg.HasChecker ? margin_word : '0;
-      RegionUnit:   read_word = unit_word;
       default:      read_word = '0;
     endcase
   end
