@@ -428,7 +428,27 @@ pd_axi_drain
   block end ends the block like any other.
 
 pd_regs
-  The APB4 subordinate, registers, counters and interrupts.
+  The APB4 subordinate, registers, counters and interrupts. Every unit window
+  has its own request registers: the address, write data, read and write
+  strobes and a unit select that is decoded at setup. No register of the
+  block then drives the read multiplexers of more than one unit, and the
+  read data of the units returns to the read-data register through an
+  AND-OR of the selects. The copies carry the ``keep`` attribute, because
+  synthesis would otherwise join them as equal registers. The access timing
+  of the specification is unchanged.
+
+  In the reduced build (``make synth SYNTH_BUILD=reduced``) a read of a unit
+  window from the one shared address register through the unit's read
+  multiplexer missed the period by 245 ps with ideal clocks before repair.
+  With the copies the worst such read, through the statistics unit, meets
+  with 346 ps to spare, and the worst path from any address copy is a write
+  into the trigger's settings with 319 ps. The default build has not been
+  synthesized with the copies. The read of ``TIME_OFFSET_LO`` and
+  ``TIME_OFFSET_HI``, whose subtraction in ``pd_timebase`` falls in the read
+  clock, is not met in that build: -218 ps before the change and -723 ps
+  after it, where the subtraction was built as a ripple chain. That run
+  misses the clock by over 1,100 ps elsewhere, so synthesis does not hold
+  such paths to the period.
 
 pd_fifo and pd_sram_1p
   The one FIFO of the design and the single-port RAM wrapper.
