@@ -16,9 +16,12 @@ TEST_BOTH     ?=
 # Tests of these tops run in the event simulator. Each of their Verilator
 # models compiles the whole top-level testbench again, which takes about
 # half an hour, and the maximum checker build's model took over 20 minutes
-# to verilate with line coverage. make test-both builds them too.
+# to verilate with line coverage. The maximum merger's model took 1,214 CPU
+# seconds to build, where its five tests take about 50 each in the event
+# simulator. make test-both builds them too.
 SIM_ONLY_TOPS ?= tb_top_min tb_top_max tb_top_ts64 tb_top_axi128 tb_top_buf64 tb_top_reduced \
-  tb_top_no_codec tb_top_no_checker tb_top_no_stats tb_top_no_axi tb_checker_max tb_trigger
+  tb_top_no_codec tb_top_no_checker tb_top_no_stats tb_top_no_axi tb_checker_max tb_trigger \
+  tb_merger_max
 test_tools = $($(1).tools)
 
 # Verilator builds. The maximum build of the top level takes 4 GB to
