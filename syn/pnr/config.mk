@@ -22,6 +22,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 PNR_DIE_AREA_pd_regs  = 0 0 200 200
 PNR_CORE_AREA_pd_regs = 2 2 198 198
 
+# Macros take 89,000 of the trace buffer's 94,000 um2 after synthesis. Its
+# 32 macros are placed by script on a die fitted around them, so that the
+# clock tree stays shallow and the port paths keep their hold.
+PNR_DIE_AREA_pd_trace_buffer_default  = 0 0 378 394
+PNR_CORE_AREA_pd_trace_buffer_default = 2 2 376 392
+PNR_MACROS_pd_trace_buffer_default    = $(PNR_CONFIG_DIR)pd_trace_buffer_default_macros.tcl
+
 ifneq ($(PNR_DIE_AREA_$(PNR_UNIT)),)
 export DIE_AREA  = $(PNR_DIE_AREA_$(PNR_UNIT))
 export CORE_AREA = $(PNR_CORE_AREA_$(PNR_UNIT))
@@ -38,3 +45,6 @@ export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef $(PLATFORM_DI
 export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+ifneq ($(PNR_MACROS_$(PNR_UNIT)),)
+export MACRO_PLACEMENT_TCL = $(PNR_MACROS_$(PNR_UNIT))
+endif
