@@ -1,6 +1,7 @@
 // pd_trace_buffer of the default build (256 KiB in 32 macros), for a layout
-// run of the unit alone. Inputs are registered as the packer, the registers,
-// the drain and the line readout drive them.
+// run of the unit alone. Inputs are registered, as the packer, the register
+// block and the drain drive them from registers (the drain's staged-line
+// request through a few gates).
 module pd_trace_buffer_default (
   input  logic                                         clk_i,
   input  logic                                         rst_ni,

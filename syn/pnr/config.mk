@@ -22,9 +22,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 PNR_DIE_AREA_pd_regs  = 0 0 200 200
 PNR_CORE_AREA_pd_regs = 2 2 198 198
 
-# Macros take 89,000 of the trace buffer's 94,000 um2 after synthesis. Its
-# 32 macros are placed by script on a die fitted around them, so that the
-# clock tree stays shallow and the port paths keep their hold.
+# Macros take 89,000 of the trace buffer's 94,000 um2 after synthesis, and
+# its 32 macros are placed by script on a die fitted around them.
 PNR_DIE_AREA_pd_trace_buffer_default  = 0 0 378 394
 PNR_CORE_AREA_pd_trace_buffer_default = 2 2 376 392
 PNR_MACROS_pd_trace_buffer_default    = $(PNR_CONFIG_DIR)pd_trace_buffer_default_macros.tcl

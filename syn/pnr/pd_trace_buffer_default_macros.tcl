@@ -1,8 +1,8 @@
 # Trace buffer banks in four pairs of macro columns. Every macro has its pins
 # on one side, so the two macros of a bank face each other across a channel
 # that holds the bank's logic, and the columns of two neighbouring pairs meet
-# back to back. A band across the middle holds the control and the port
-# registers, which keeps the die and its clock tree compact.
+# back to back. A band across the middle is left for the control and the
+# port registers.
 
 set macro_width   33.25
 set macro_height  84.0
