@@ -129,6 +129,7 @@ The unit testbenches add their own extremes: `tb_checker_min`/`_max`,
 | Layout of pd_topk alone, k = 64, 550 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 35,450 cells (29,493 after synthesis), 35,510 nets all routed, 0 DRC; worst setup slack +231.8 ps (WC) and +1,004.6 ps (BC), worst hold slack +70.5 ps and +30.0 ps | `make pnr UNITS=pd_topk_k64` |
 | Layout of pd_ingress alone (both subchannels), default build, 550 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 75,171 cells (62,839 after synthesis, worst slack -141 ps by ideal clocks before repair), 75,853 nets all routed, 0 DRC; worst setup slack +339.6 ps (WC) and +819.5 ps (BC), worst hold slack +56.1 ps and +37.4 ps | `make pnr UNITS=pd_ingress` |
 | Layout of the merger's fused node that joins the violations to the side leaf, with the root's buffer that it writes (`syn/pd_merge_join_default.sv`), default build, 550 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | Not met. 295,933 cells and 32,953 flip-flops after synthesis, worst slack -485 ps by ideal clocks before repair and -112 ps by the synthesis estimate of the layout. After placement (placement parasitics, ideal clocks, before timing repair) the read port missed by 699 ps from read_offset_i through the buffer's indexed read to read_recs_o, with 60 percent of the period taken by the port delays, and the fused selection missed by 340 ps from the node's buffer keys into the root buffer's store. Timing repair after the clock tree brought the worst slack from -781 ps to -522 ps in 30 passes with over 20,000 endpoints failing, and the run was stopped there, so there are no routing, corner or equivalence figures | `make pnr UNITS=pd_merge_join_default` |
+| Layout of pd_trace_buffer alone with its 32 fakeram7_256x256 macros, default build (inputs registered by the wrapper), 550 MHz, WC and BC | every net routed, no DRC violation, no negative setup or hold slack | Not met. 39,932 cells and 5,417 flip-flops after synthesis, worst slack -134 ps by ideal clocks before repair, from the pre-trigger pointer to the freeze block. The macros are placed by `syn/pnr/pd_trace_buffer_default_macros.tcl` on a 378 by 394 um die (66 percent of the core taken). The clock tree has 5,449 sinks in 12 levels and a latency of 410 to 588 ps at WC, which the port delays of `syn/pd_top.sdc` do not include. After timing repair behind the clock tree the worst setup slack is -334 ps at WC, from the staged-line bank register through the 16-way read selection to stage_data_o (-270 ps from u_ring.armed_q to stage_grant_o), and +191 ps at BC. The worst hold slack is -446 ps at WC and -252 ps at BC, from the input ports to the wrapper's registers, after hold repair stopped at its limit of 17,684 buffers with 2,388 endpoints failing. Paths between registers and macros meet both (setup +53 ps at WC, hold +25 ps at BC). These slacks are by placement parasitics on the flow's clock-tree result. Global routing stopped over capacity after 18 minutes, with about 1.05 million tracks of overflow and 60 percent of the die over what detailed routing can fill (up to 287 percent). The write data of the packer's four lines and of the waiting write (2,560 bits) reach every one of the 16 banks. There are no routing, DRC or equivalence figures | `make pnr UNITS=pd_trace_buffer_default` |
 | Routed netlist against its RTL, each unit laid out | proved equal | pd_timebase, pd_axi_drain_default, pd_codec, pd_topk_k64, pd_packer_default and pd_ingress proved equal (from one clock of reset, registers not paired one to one) | `make pnr` |
 | Timing of the reduced build at 550 MHz, ASAP7 slow corner | no negative slack | 982,583 cells and 177,689 flip-flops on the RTL of the netlist test, against 1,596,410 cells on the earlier revision. Worst slack -1,191 ps by ideal clocks before repair, in the codec from the held-run register to the head records, and -1,138 ps in the refresh tracker from the skid buffer's lanes to its deadlines. The clock is missed by 839 ps by the synthesis estimate of the layout, on the same codec path. 560 CPU seconds and 3.2 GB at the peak with two threads | `make synth SYNTH_BUILD=reduced` |
 | Synthesized netlist of the reduced build from unknown values | every control output known after reset, one test passing | top_random with the codec on passes on the netlist of the reduced build in the simulator, every register starting unknown: 4,605 of 4,605 commands decoded from the monitor and from the buffer, and trig_o, irq_o, the APB response and the AXI valid and ready lines known at every clock edge from the first one in reset. The RTL was that of the merged sequencer, tracker, merger, hot-row and codec changes (refresh runs across clocks), before any later codec or trigger change. An earlier revision passed the same test | `make pnr-xcheck` after `make synth SYNTH_BUILD=reduced` |
