@@ -1372,15 +1372,7 @@ module tb_checker #(
     put(32 + 17160 + 3, CMD_MRR, 0);
     put(32 + 17160 + 400, CMD_MRR);
     run_script("postpone margin");
-    begin
-      int margin, subch, rank, group, bank;
-      longint ts;
-      if (!pdtm_min_margin(model, R_REF_POSTPONE, margin, subch, rank, group, bank, ts) ||
-          margin != 5 || rank != 1) begin
-        fail($sformatf("the model's postponement margin is %0d on rank %0d, 4 - (-1) on rank 1 expected",
-                       margin, rank));
-      end
-    end
+    want_min("postpone margin", R_REF_POSTPONE, 5, -1, 1, -1);
     compare_totals("postpone margin");
   endtask
 
@@ -1923,6 +1915,20 @@ module tb_checker #(
     compare_totals(where);
   endtask
 
+  // the reference model's minimum margin of a rule, where a negative subchannel, rank or
+  // time is not compared
+  task automatic want_min(string what, int rule, int margin_want, int subch_want, int rank_want,
+                          longint ts_want);
+    int margin, subch, rank, group, bank;
+    longint ts;
+    if (!pdtm_min_margin(model, rule, margin, subch, rank, group, bank, ts) ||
+        margin != margin_want || (subch_want >= 0 && subch != subch_want) ||
+        (rank_want >= 0 && rank != rank_want) || (ts_want >= 0 && ts != ts_want)) begin
+      fail($sformatf("%s: model minimum %0d on sub %0d rank %0d at %0d, %0d on sub %0d rank %0d at %0d expected",
+                     what, margin, subch, rank, ts, margin_want, subch_want, rank_want, ts_want));
+    end
+  endtask
+
   // Five REFab of rank 0 in one clock on each subchannel, held in the skid buffer over the
   // rise of the rank, which falls behind lane 3 on subchannel 0 and behind lane 2 on
   // subchannel 1. The refreshes ahead count against the high bound one by one, the rise
@@ -1945,15 +1951,7 @@ module tb_checker #(
     want(785, R_REF_POSTPONE, 0, 0, 2, 1, 1, 0, 147);
     put(1000, CMD_MRR, 1, 0, 0, 0, 0, 0);
     run_script("five refreshes a clock across a rise", 17, 19);
-    begin
-      int margin, subch, rank, group, bank;
-      longint ts;
-      if (!pdtm_min_margin(model, R_REF_PULLIN, margin, subch, rank, group, bank, ts) ||
-          margin != -1 || subch != 0 || ts != 144) begin
-        fail($sformatf("pull-in minimum %0d on sub %0d at %0d, -1 on sub 0 at 144 expected",
-                       margin, subch, ts));
-      end
-    end
+    want_min("five refreshes a clock across a rise", R_REF_PULLIN, -1, 0, -1, 144);
     ref_totals("five refreshes a clock across a rise", 17, 128);
   endtask
 
@@ -1996,15 +1994,7 @@ module tb_checker #(
     want(401, R_REF_POSTPONE, 0, 0, 3, 2, 0, 1, 17);
     put(450, CMD_MRR, 0);
     run_script("refreshes at and after the rise in one clock");
-    begin
-      int margin, subch, rank, group, bank;
-      longint ts;
-      if (!pdtm_min_margin(model, R_REF_POSTPONE, margin, subch, rank, group, bank, ts) ||
-          margin != -1 || rank != 1 || ts != 401) begin
-        fail($sformatf("postponement minimum %0d on rank %0d at %0d, -1 on rank 1 at 401 expected",
-                       margin, rank, ts));
-      end
-    end
+    want_min("refreshes at and after the rise in one clock", R_REF_POSTPONE, -1, -1, 1, 401);
     ref_totals("refreshes at and after the rise in one clock", 17, 128);
   endtask
 
