@@ -173,6 +173,15 @@ The test names are those of the list files.
    * - Violation records read back from the trace
      - checker_top_rules, checker_top_legal, top_checker_parse
      - CI
+   * - The refresh tracker's review cases (``doc/design_review.rst``, Review of the refresh
+       tracker): five refreshes of a rank a clock across its rise, REFab and REFsb mixed in one
+       clock, refreshes at and after a rise at the postponement limit, a REFsb set completed at
+       the rise, a held high bound, limits written in the clock of a refresh or a rise and
+       lowered below the stored bounds, refreshes inside a drop span, drops before, between
+       and after a rise and at a 2^16 CK boundary, reset with a refresh in flight, tREFI
+       changed and written to zero, and the low bound taken to its floor
+     - checker_ref_* (dv/tests/checker.list), checker_ref_horizon (dv/tests/long)
+     - CI, simulator and Verilator; checker_ref_horizon not run in CI
    * - Violation-record latency, from the edge that samples the later command to the write of the line that holds its record, target 16 clocks
      - top_viol_latency, top_max_viol_latency, make latency
      - CI, in the simulator. make latency measures 16 clocks in the default build and 19 in the maximum build, whose test is a known issue (target:violation-latency-max)
