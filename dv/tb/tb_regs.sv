@@ -626,7 +626,7 @@ module tb_regs;
       // built unit's window
       target = decode(bus_addr);
       for (int unit = 0; unit < NumUnitWindows; unit++) begin
-        bit expect_strobe = bus == BusLast && bus_write && target.kind == KUnit &&
+        automatic bit expect_strobe = bus == BusLast && bus_write && target.kind == KUnit &&
             target.index == unit;
         if (!unit_built(unit)) continue;
         check($sformatf("unit %0d write strobe", unit), 64'(unit_req[unit].write),
@@ -701,7 +701,7 @@ module tb_regs;
       // keeps the increment added with it.
       viol_added = 1'b0;
       foreach (counter_list[n]) begin
-        int addr = counter_list[n];
+        automatic int addr = counter_list[n];
         if (cleared[addr] && added[addr] != 0) cov_counter_meet++;
         if (addr >= 'h400 && added[addr] != 0) viol_added = 1'b1;
         counts[addr]  = saturate((cleared[addr] ? 0 : counts[addr]) + added[addr]);
