@@ -775,11 +775,19 @@ module tb_buffer #(
     watch_end = 1'b1;
   endtask
 
+  // Capture goes on through the drain after the clear, so the model keeps
+  // taking records until capturing falls.
   task automatic stop_by_software();
     @(negedge clk);
     ctrl.capture = 1'b0;
-    model.soft_cleared = 1'b1;
-    if (model.ended == EndNone) model.ended = EndSoftware;
+    fork
+      begin
+        @(posedge clk);
+        while (capturing) @(posedge clk);
+        model.soft_cleared = 1'b1;
+        if (model.ended == EndNone) model.ended = EndSoftware;
+      end
+    join_none
   endtask
 
   task automatic wait_capture_end();

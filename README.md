@@ -80,7 +80,7 @@ them, and `make test` holds a short form of each.
 another build of `BUILDS` in the Makefile, and `make synth-unit UNIT_TOP=...`
 one unit, through a wrapper in `syn/` where one fixes its parameters.
 
-`make pnr` runs outside CI. The default top has about 3.5 million cells, so
+`make pnr` runs outside CI. The default top has about 3 million cells, so
 it is laid out unit by unit: each unit named in `UNITS` (`tools/pnr.mk`) is
 synthesized alone, placed and routed by the stock OpenROAD-flow-scripts from
 `syn/pnr/config.mk` and `syn/pd_top.sdc` (the same for every unit, slow
@@ -161,7 +161,7 @@ of the 16-clock latency and was not run again.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | @@TOP@@ | `make synth` |
+| Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,023,638 cells and 402,969 flip-flops, 2,016 CPU seconds and 9.5 GB at the peak, on the revision before the end-of-capture close, the trigger settings copy, the checker fixes and the register block's request copies. The clock is missed by 896 ps by the synthesis estimate of the layout, on the codec's held-run register into its head register, and by 1,290 ps by ideal clocks before repair. Worst path into each unit by ideal clocks: checker -1,290 ps (rule evaluation into the violation watermark), codec -1,254 ps (into the head register), trigger -851 ps (the sequencer's path stage), hot-row table -753 ps (minimum mask into the key register), packer -603 ps (from a merge node's selection), AXI drain -448 ps, registers -364 ps (unit-window read, changed since), trace buffer -326 ps (the packer's line valid into the SRAM address), ingress -228 ps, time base -188 ps. The synthesis reported the clock out of reach, so it did not push other paths below the worst miss and these figures move between runs. The earlier runs missed by 386 ps and 1,165 ps by the estimate | `make synth` |
 | Timing of the reduced build | no negative slack | 982,583 cells and 177,689 flip-flops, before the end-of-capture close, the trigger fixes and the register block's request copies. Worst slack -1,191 ps by ideal clocks before repair, in the codec from the held-run register to the head records, and -1,138 ps in the refresh tracker from the skid buffer's lanes to its deadlines. The clock is missed by 839 ps by the synthesis estimate of the layout, on the same codec path. 560 CPU seconds and 3.2 GB at the peak with two threads. After the register block's change the worst read of a unit window went from -245 ps to +346 ps | `make synth SYNTH_BUILD=reduced` |
 | Synthesized netlist of the reduced build from unknown values | every control output known after reset, one test passing | top_random with the codec on passes on the netlist in the simulator, every register starting unknown: 4,605 of 4,605 commands decoded from the monitor and from the buffer, and trig_o, irq_o, the APB response and the AXI valid and ready lines known at every clock edge from the first one in reset. The RTL was that of the merged sequencer, tracker, merger, hot-row and codec changes, before the end-of-capture close, the trigger fixes and the register block's request copies | `make pnr-xcheck` after `make synth SYNTH_BUILD=reduced` |
 
