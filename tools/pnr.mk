@@ -4,7 +4,7 @@
 # one after another.
 
 UNITS      ?= pd_timebase pd_axi_drain_default pd_codec pd_topk_k64 pd_packer_default pd_ingress \
-  pd_regs pd_trace_fifo_qual pd_stats
+  pd_regs pd_trace_fifo_qual pd_stats pd_checker_reduced
 PNR_DIR    := $(BUILD)/pnr
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC    := $(SDC_FILE)
@@ -96,6 +96,8 @@ pnr-report:
 # its inputs one folder below the real folder that it runs in. Only exit 0
 # is a pass; 2 (no answer) fails like a difference.
 PNR_EQUIV_BUDGET ?= 1800
+# the reduced checker was proved in about 42 minutes, past the default
+PNR_EQUIV_BUDGET_pd_checker_reduced := 5400
 pnr_quoted = $(subst $(eval) ,$(comma) ,$(foreach word,$(1),'$(word)'))
 comma := ,
 
@@ -109,7 +111,7 @@ pnr-equiv:
 	@cp $(PNR_RESULTS)/6_final.v $(UNIT_DIR)/equiv/in/net.v
 	@cp -r $(UNIT_DIR)/synth/stages $(UNIT_DIR)/equiv/in/stages
 	@sed -e 's|@TOP@|$(PNR_UNIT)|' -e "s|@LIBS@|$(call pnr_quoted,$(abspath $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)))|" \
-	  -e 's|@BUDGET@|$(PNR_EQUIV_BUDGET)|' tools/pnr_equiv.yaml > $(UNIT_DIR)/equiv/job.yaml
+	  -e 's|@BUDGET@|$(or $(PNR_EQUIV_BUDGET_$(PNR_UNIT)),$(PNR_EQUIV_BUDGET))|' tools/pnr_equiv.yaml > $(UNIT_DIR)/equiv/job.yaml
 	@cd $$(realpath $(UNIT_DIR)/equiv) || exit 1; \
 	  status=0; \
 	  $(EQUIV_TOOL) --config job.yaml > run.log 2>&1 || status=$$?; \
