@@ -73,8 +73,8 @@ testbench again. `make test-both` runs every test in both simulators.
 `make test` starts the Verilator builds first, and its summary gives the wall
 and CPU seconds of each build and of each test. On a shared machine the CPU
 seconds are the figure to compare. Long runs are listed in `dv/tests/long/`
-and are not run in CI; `make test TEST_LISTS=dv/tests/long/NAME.list` runs
-them, and `make test` holds a short form of each.
+and are not run in CI. `make test TEST_LISTS=dv/tests/long/NAME.list` runs
+them, and `make test` holds a shorter form of most.
 
 `make synth` synthesizes the default build, `make synth SYNTH_BUILD=NAME`
 another build of `BUILDS` in the Makefile, and `make synth-unit UNIT_TOP=...`
@@ -126,8 +126,8 @@ known-issues list gives the reason for every miss.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | five commands in every clock on both subchannels (top_stress_peak): 0 of 1,010,000 in Verilator in 101,258 clocks, on the revision before the end-of-capture close and the trigger and checker fixes, and 0 of 1,010,000 in the simulator earlier. Legal traffic (top_stress_legal): 0 of 1,000,477 in the simulator in 895,260 clocks on an earlier revision; @@LEGAL_RAW@@ | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=9000` |
-| Lost records with the codec on, the same streams | none | top_codec_stress_peak: 0 of 1,010,000 in Verilator in 109,488 clocks at 2.58:1, on the same revision, and 0 of 1,010,000 in the simulator earlier. An earlier revision lost 1,270 of 110,000 in Verilator, which did not come back, and its cause was not found. top_codec_stress_legal: @@LEGAL_CODEC@@ | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=9000` |
+| Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | five commands in every clock on both subchannels (top_stress_peak): 0 of 1,010,000 in Verilator in 101,258 clocks, on the revision before the end-of-capture close and the trigger and checker fixes, and 0 of 1,010,000 in the simulator earlier. Legal traffic (top_stress_legal): 0 of 1,000,477 in the simulator in 895,260 clocks on an earlier revision; in Verilator 0 of 1,000,171 in 894,258 clocks, on the same revision as the peak run | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=9000` |
+| Lost records with the codec on, the same streams | none | top_codec_stress_peak: 0 of 1,010,000 in Verilator in 109,488 clocks at 2.58:1, on the same revision, and 0 of 1,010,000 in the simulator earlier. An earlier revision lost 1,270 of 110,000 in Verilator, which did not come back, and its cause was not found. top_codec_stress_legal: 0 of 1,000,171 in Verilator in 902,488 clocks at 2.20:1, on the same revision; it has not been run in the simulator | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=9000` |
 | Compression against the 96-bit raw record over every byte written, default build: sequential reads with page hits, uniform random addresses | 3:1 and 1.8:1 | 6.86:1 and 2.38:1 (top_codec_compression_seq and _random). An idle stream of REFab at tREFI 17,160 CK: 22.67:1 on the coded bytes and 12.75:1 on the bytes written for one rank, 2.96:1 and 2.55:1 for two ranks issued in turn (top_codec_compression_refresh1 and _refresh2). Simulator, on this revision | `make compression` |
 | Violation record in the trace after the slot that samples the later command | 16 clocks | 16 clocks in the default build, 19 in the maximum build (top_viol_latency, top_max_viol_latency, simulator) | `make latency` |
 | Trigger out after the matching command, after the command of a violation-event condition, and after trig_i (skid buffers empty) | 10 clocks | 10, 10 and 10 clocks, and 10 for the third of four violations in one clock (simulator) | `make trig-latency` |
@@ -190,8 +190,8 @@ Not laid out, or failing: pd_regs (on a 200 um die of its own) and pd_trace_fifo
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Formal proofs at small sizes (`doc/test_plan.rst`, Formal proofs) | every proof complete or to its stated depth | 17 checks pass: pd_fifo, the merge pair and the AXI drain's limits proved complete, the merge node and the fused merge node to 9 clocks, the AXI W beats to 20 clocks and the ingress to 5 clocks, with their cover checks and a random run of each harness in the simulator (337 s) | `make formal` |
-| Lines and branch points of `rtl/` hit by the Verilator tests of `make test`, and hits on every cover point | 90%, 90%, every point hit | @@COV@@ | `make coverage` |
-| CI time, clean clone | half an hour with coverage and formal | @@CI@@ | `bash .ci/run` |
+| Lines and branch points of `rtl/` hit by the Verilator tests of `make test`, and hits on every cover point | 90%, 90%, every point hit | 6,273 of 6,398 lines (98.0%) and 1,964 of 2,040 branch points (96.3%) over 193 Verilator runs of a clean-clone CI run of this revision, no exclusion, and all 46 cover points hit (cp_viol_late once). buffer_records_end_1 fails there as listed and leaves no data | `make coverage` |
+| CI time, clean clone | half an hour with coverage and formal | 43 minutes (2,561 s), every stage passing: test 2,314 s, coverage 7 s and mutants 236 s in turn, and lint 1,091 s, elab 233 s and formal 95 s beside the test stage, with one low-priority simulation on the machine beside it | `bash .ci/run` |
 
 The unit and top-level tests, their state and the review findings they cover
 are listed in `doc/test_plan.rst` and `doc/design_review.rst`.
