@@ -127,7 +127,7 @@ known-issues list gives the reason for every miss.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | five commands in every clock on both subchannels (top_stress_peak): 0 of 1,010,000 in Verilator in 101,258 clocks, on the revision before the end-of-capture close and the trigger and checker fixes, and 0 of 1,010,000 in the simulator earlier. Legal traffic (top_stress_legal): 0 of 1,000,477 in the simulator in 895,260 clocks on an earlier revision; in Verilator 0 of 1,000,171 in 894,258 clocks, on the same revision as the peak run | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=9000` |
-| Lost records with the codec on, the same streams | none | top_codec_stress_peak: 0 of 1,010,000 in Verilator in 109,488 clocks at 2.58:1, on the same revision, and 0 of 1,010,000 in the simulator earlier. An earlier revision lost 1,270 of 110,000 in Verilator, which did not come back, and its cause was not found. top_codec_stress_legal: 0 of 1,000,171 in Verilator in 902,488 clocks at 2.20:1, on the same revision; it has not been run in the simulator | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=9000` |
+| Lost records with the codec on, the same streams | none | top_codec_stress_peak: 0 of 1,010,000 in Verilator in 109,488 clocks at 2.58:1, on the same revision, and 0 of 1,010,000 in the simulator earlier. An earlier revision lost 1,270 of 110,000 in Verilator, which did not come back, and its cause was not found. top_codec_stress_legal: 0 of 1,000,171 in Verilator in 902,488 clocks at 2.20:1, on the same revision, and 0 of 1,000,516 in the simulator in 903,554 clocks at 2.20:1, on this revision | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=9000` |
 | Compression against the 96-bit raw record over every byte written, default build: sequential reads with page hits, uniform random addresses | 3:1 and 1.8:1 | 6.86:1 and 2.38:1 (top_codec_compression_seq and _random). An idle stream of REFab at tREFI 17,160 CK: 22.67:1 on the coded bytes and 12.75:1 on the bytes written for one rank, 2.96:1 and 2.55:1 for two ranks issued in turn (top_codec_compression_refresh1 and _refresh2). Simulator, on this revision | `make compression` |
 | Violation record in the trace after the slot that samples the later command | 16 clocks | 16 clocks in the default build, 19 in the maximum build (top_viol_latency, top_max_viol_latency, simulator) | `make latency` |
 | Trigger out after the matching command, after the command of a violation-event condition, and after trig_i (skid buffers empty) | 10 clocks | 10, 10 and 10 clocks, and 10 for the third of four violations in one clock (simulator) | `make trig-latency` |
