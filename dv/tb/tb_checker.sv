@@ -2306,6 +2306,24 @@ module tb_checker #(
     ref_totals("refreshes down to the floor of the low bound", 17, 128);
   endtask
 
+  // The low bound at its floor with skip, as in test_ref_held, then a REFab at the CK of the
+  // next rise. The REFab counts ahead of the rise, so it is pulled in by two. The rise takes
+  // the skip and the REFab keeps the bound at its floor without skip, so the postponement
+  // report stays at the fourth rise.
+  task automatic test_ref_skip_rise();
+    refresh_only(128, 1, 0);
+    apply_reset(4);
+    put(16, CMD_REFAB);
+    for (int i = 0; i < 3; i++) put(148 + i, CMD_REFAB);
+    put(272, CMD_REFAB);
+    want(150, R_REF_PULLIN, 0, 0, 1, 0, 0, 0, 149);
+    want(272, R_REF_PULLIN, 0, 0, 2, 0, 0, 0, 150);
+    want(528, R_REF_POSTPONE, 0, 0, 2, 1, 0, 0, 272);
+    put(400, CMD_MRR, 1);
+    run_script("refresh at the rise after a skip");
+    ref_totals("refresh at the rise after a skip", 16, 128);
+  endtask
+
   // A REFab still in the checker's pipeline when reset is asserted leaves no event and no
   // state. After the reset the first REFab starts the rank again.
   task automatic test_ref_reset();
@@ -2511,6 +2529,7 @@ module tb_checker #(
       "ref_limit_lanes": test_ref_limit_lanes();
       "ref_set_rise": test_ref_set_rise();
       "ref_held": test_ref_held();
+      "ref_skip_rise": test_ref_skip_rise();
       "ref_write": test_ref_write();
       "ref_span": test_ref_span();
       "ref_drop_wrap": test_ref_drop_wrap(0);
