@@ -209,6 +209,9 @@ The test names are those of the list files.
    * - The last W beat of four idle-timeout flushes within 64 clocks and one a beat of the timeout's expiry (TIMEOUT clocks after the last burst before the flush), and of the flush at the end of capture
      - top_axi_flush_time
      - CI
+   * - A software stop with the codec on while the drain holds the packer (64 KiB buffer, staging SRAM full), refresh runs of banks or of ranks open on one subchannel and four ACTs a clock on the other. The bus is held by AWREADY and WREADY, by BVALID, or by a fifo ring whose READ_PTR software leaves unread, and released 16, 40, 100 or 200 clocks after the clear or, in the fifo mode, after STATUS.done. The clear falls in the first to fourth member spacing of a run. The memory ring is decoded with no command lost ahead of its last record unless a gap record counts it, RECORDS is compared with the records in memory and WRITE_PTR and LINES_SENT with the responses.
+     - top_axi_stop_held_*
+     - CI, in the simulator. The tests that fail are known issues.
    * - The nine-pair top-k example, best-case and worst-case streams
      - topk_min_nine, topk_min_best, topk_best, topk_min_worst, topk_worst, topk_max_worst
      - CI

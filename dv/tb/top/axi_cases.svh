@@ -1,4 +1,5 @@
-  // AXI drain: BREADY from reset on, the clamped pre-trigger blocks, the threshold level and the idle flush
+  // AXI drain: BREADY from reset on, the clamped pre-trigger blocks, the threshold level, the idle flush and a
+  // software stop with the packer held
 
   // BREADY in every clock: low in reset and in the first clock after it, high from the second on
   bit bready_watch;
@@ -308,4 +309,195 @@
     axi_check_pointers();
     axi_check_sent(axi_mem.acked_bytes / 64);
     axi_read_ring(0, axi_mem.acked_bytes / 64, 1'b0, 1'b0);
+  endtask
+
+  // software stop while the bus holds the drain and the packer, with refresh runs open
+  longint unsigned stop_held_refreshes;
+  bit stop_held_feeding;
+  bit stop_held_done;
+
+  always @(posedge clk) begin
+    if (rst_ni && tap[0][0].valid && (int'(tap[0][0].cmd) == CmdRefAb || int'(tap[0][0].cmd) == CmdRefSb)) begin
+      stop_held_refreshes++;
+    end
+  end
+
+  // refreshes of subchannel 0 every period clocks, four ACTs a clock on subchannel 1 to fill the staging SRAM
+  task automatic stop_held_feed(input int step, input int period);
+    longint unsigned k;
+    k = 0;
+    while (stop_held_feeding) begin
+      while (bundle_queue.size() < 4) begin
+        bundle_t bundle;
+        bundle = '0;
+        if (k % period == 0) begin
+          bundle[0][0] = refresh_slot(step == 1 ? CmdRefSb : CmdRefAb, step == 0 ? int'(k / period) % Cfg.NumRanks : 0,
+                                      1, step == 1 ? int'(k / period) % Cfg.NumBanksPerGroup : 0);
+        end
+        for (int p = 0; p < 8; p += 2) begin
+          bundle[1][p] = refresh_slot(CmdAct, 0, p / 2 % Cfg.NumBankGroups, int'(k % Cfg.NumBanksPerGroup));
+          bundle[1][p].addr = pd_addr_t'($urandom_range(18'h3FFFF));
+        end
+        bundle_queue.push_back(bundle);
+        k++;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // software reads the fifo ring up to WRITE_PTR until the drain is idle after the end of capture
+  task automatic stop_held_read_fifo(inout longint unsigned read_lines);
+    logic [31:0] status;
+    int rounds;
+    rounds = 0;
+    forever begin
+      axi_fifo_read(read_lines);
+      apb_read(RegDrainStatus, status);
+      if ((stop_held_done && !status[DrainBusy]) || rounds > 2000) break;
+      repeat (8) @(posedge clk);
+      rounds++;
+    end
+    axi_fifo_read(read_lines);
+    check(!status[DrainBusy], $sformatf("DRAIN_STATUS 0x%08h: fifo ring still busy after the end of capture", status));
+  endtask
+
+  // +hold_mode=bus holds AWREADY and WREADY, bresp holds BVALID, fifo leaves READ_PTR at zero; +hold=N releases
+  // N clocks after the clear (fifo: -1 waits for STATUS.done), and the clear is written in the run's +members-th
+  // member spacing
+  task automatic run_axi_stop_held();
+    string mode;
+    int hold;
+    int members;
+    int step;
+    int period;
+    int run_length;
+    int waited;
+    logic [31:0] value;
+    logic [31:0] drain_at_stop;
+    longint unsigned stop_cycle;
+    longint unsigned done_cycle;
+    longint unsigned release_cycle;
+    longint unsigned read_lines;
+    longint unsigned commands_at_stop;
+    longint unsigned refreshes_at_stop;
+    longint unsigned held_cycle;
+    bit held_seen;
+    check(codec_on && NumSubch > 1, "the held-stop test needs +codec and two subchannels");
+    if (!$value$plusargs("hold_mode=%s", mode)) mode = "bus";
+    if (!$value$plusargs("hold=%d", hold)) hold = 16;
+    if (!$value$plusargs("members=%d", members)) members = 1;
+    if (!$value$plusargs("step=%d", step)) step = 1;
+    period = 12;
+    run_length = step == 0 ? int'(Cfg.NumRanks) : (step == 1 ? int'(Cfg.NumBanksPerGroup) : 17);
+    check(members >= 1 && members <= run_length, $sformatf("+members=%0d outside a run of %0d", members, run_length));
+
+    // bus held from the start of capture
+    axi_bus(0, 0, 0, 2, 20);
+    axi_mem.hold_aw = mode == "bus";
+    axi_mem.hold_w = mode == "bus";
+    axi_mem.hold_b = mode == "bresp";
+    if (mode == "fifo") axi_program(axi_ring_at(21), 16 * 1024, 1'b1, 0);
+    else axi_program(axi_ring_at(20), 512 * 1024, 1'b0, 0);
+    traffic = TrafficIdle;
+    axi_begin(32'h0);
+    if (mode == "fifo") axi_decode_begin(1'b1);
+    read_lines = 0;
+    stop_held_refreshes = 0;
+    stop_held_done = 1'b0;
+    stop_held_feeding = 1'b1;
+    fork
+      stop_held_feed(step, period);
+    join_none
+
+    // wait for the packer to be held
+    held_seen = 1'b0;
+    waited = 0;
+    while (!held_seen && waited < 60000) begin
+      repeat (16) @(posedge clk);
+      waited += 16;
+      apb_read(RegDrainStatus, value);
+      held_seen = value[DrainHeld];
+    end
+    held_cycle = apb_done_cycle;
+    check(held_seen, $sformatf("DRAIN_STATUS 0x%08h: packer not held after %0d clocks with the %s held", value, waited,
+                               mode));
+
+    // clear in the chosen member spacing of a run
+    waited = 0;
+    begin
+      longint unsigned seen;
+      seen = stop_held_refreshes;
+      while ((stop_held_refreshes == seen || (stop_held_refreshes - 1) % run_length != members - 1) &&
+             waited < 400 * period) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    repeat ($urandom_range(period - 2)) @(posedge clk);
+    refreshes_at_stop = stop_held_refreshes;
+    ctrl_value &= ~32'h1;
+    apb_write(RegCtrl, ctrl_value);
+    stop_cycle = apb_done_cycle;
+    stop_held_feeding = 1'b0;
+    bundle_queue.delete();
+    apb_read(RegDrainStatus, drain_at_stop);
+    commands_at_stop = logged_commands;
+    $display("[%0t] packer held at clock %0d, stop at clock %0d, refresh %0d of subchannel 0 (member %0d of its run), %s held, release after %0d clocks",
+             $time, held_cycle, stop_cycle, refreshes_at_stop, (refreshes_at_stop - 1) % run_length + 1, mode, hold);
+    check(drain_at_stop[DrainHeld] || hold < 8,
+          $sformatf("DRAIN_STATUS 0x%08h: packer no longer held just after the clear", drain_at_stop));
+
+    // release as software may, while waiting for STATUS.done
+    release_cycle = 0;
+    done_cycle = 0;
+    fork
+      begin
+        if (hold >= 0) begin
+          while (cycle < stop_cycle + longint'(hold)) @(posedge clk);
+        end else begin
+          while (!stop_held_done) @(posedge clk);
+        end
+        release_cycle = cycle;
+        axi_mem.hold_aw = 1'b0;
+        axi_mem.hold_w = 1'b0;
+        axi_mem.hold_b = 1'b0;
+        if (mode == "fifo") stop_held_read_fifo(read_lines);
+      end
+      begin
+        waited = 0;
+        forever begin
+          apb_read(RegStatus, value);
+          if (value[StatusDone] || waited > 4000) break;
+          repeat (2) @(posedge clk);
+          waited++;
+        end
+        done_cycle = apb_done_cycle;
+        stop_held_done = 1'b1;
+      end
+    join
+    $display("STATUS 0x%08h at clock %0d, %0d clocks after the clear, hold released at clock %0d", value, done_cycle,
+             done_cycle - stop_cycle, release_cycle);
+    check(value[StatusDone] && !value[StatusCapturing], $sformatf("STATUS 0x%08h after the clear", value));
+    check(done_cycle <= stop_cycle + StopDrainClocks + 16 || (hold >= 0 && done_cycle <= release_cycle + 16),
+          $sformatf("STATUS.done %0d clocks after the clear", done_cycle - stop_cycle));
+    if (mode != "fifo") axi_wait_idle(20000);
+    repeat (QuietClocks) @(posedge clk);
+    finish_monitor(1'b0, 1'b1);
+    axi_report("held stop");
+
+    // the memory ring, read after the end of capture
+    if (mode == "fifo") begin
+      axi_decode_finish(1'b0, 1'b1);
+      check(read_lines == axi_mem.acked_bytes / 64, $sformatf("%0d lines read, %0d acknowledged", read_lines,
+                                                              axi_mem.acked_bytes / 64));
+    end else begin
+      axi_read_ring(0, axi_mem.acked_bytes / 64, 1'b0, 1'b1);
+    end
+    axi_check_pointers();
+    expect_reg(RegRecords, 32'(pd_dpi_dec_count(axi_dec, CountRecords)), '1, "RECORDS against the memory ring");
+    check(pd_dpi_dec_count(axi_dec, CountRuns) > 0, "no refresh-run record in the memory ring");
+    $display("held stop: %0d commands at the tap before the traffic stopped at the clear, %0d decoded from memory, %0d lost in gap records, %0d after the trace's last record",
+             commands_at_stop, pd_dpi_dec_count(axi_dec, CountCommands), pd_dpi_dec_count(axi_dec, CountGapLost),
+             longint'(commands_at_stop) - longint'(pd_dpi_dec_count(axi_dec, CountCommands)) -
+               longint'(pd_dpi_dec_count(axi_dec, CountGapLost)));
   endtask
