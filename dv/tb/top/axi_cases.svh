@@ -361,9 +361,9 @@
     check(!status[DrainBusy], $sformatf("DRAIN_STATUS 0x%08h: fifo ring still busy after the end of capture", status));
   endtask
 
-  // +hold_mode=bus holds AWREADY and WREADY, bresp holds BVALID, fifo leaves READ_PTR at zero; +hold=N releases
-  // N clocks after the clear (fifo: -1 waits for STATUS.done), and the clear is written in the run's +members-th
-  // member spacing
+  // The drain is held by AWREADY and WREADY (+hold_mode=bus), by BVALID (bresp) or by a fifo ring left unread
+  // (fifo). It is released +hold clocks after the clear, or after STATUS.done with +hold=-1, and the clear falls
+  // in the +members-th member spacing of a run.
   task automatic run_axi_stop_held();
     string mode;
     int hold;
