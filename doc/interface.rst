@@ -1717,9 +1717,10 @@ fifo          ``DRAIN_CTRL.fifo`` 1, ``CTRL.mode`` ignored. The memory ring
 In the trigger mode a wrapped ring is read from the first block boundary at or
 after ``WRITE_PTR`` (modulo ``RING_SIZE``) up to ``WRITE_PTR``.
 ``DRAIN_STATUS.wrapped`` tells whether the ring has wrapped. In every mode
-``STATUS``, ``TRIG_COUNT`` and ``RECORDS`` keep their meaning, while
-``WRITE_LINE``, ``OLDEST_LINE``, ``TRIG_LINE`` and the ``LINE_DATA`` words
-describe the on-chip staging SRAM and say nothing about the memory ring.
+``TRIG_COUNT``, ``RECORDS`` and the bits of ``STATUS`` but ``wrapped`` keep
+their meaning, while ``STATUS.wrapped``, ``WRITE_LINE``, ``OLDEST_LINE``,
+``TRIG_LINE`` and the ``LINE_DATA`` words describe the on-chip staging SRAM
+and say nothing about the memory ring.
 
 Flushing and the end of capture
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
