@@ -566,6 +566,7 @@ module pd_packer #(
   logic [31:0] block_seq_prev_q;
   logic [31:0] records_q;
   logic [31:0] records_prev_q;
+  logic [31:0] records_kept_q;
   logic block_start_q;
   logic [31:0] block_count_q;
   logic block_end_q;
@@ -643,6 +644,18 @@ module pd_packer #(
     end
   end
 
+  // RECORDS follows the count a clock late and only past outputs that the
+  // buffer kept, so the chunk that a freeze drops is never shown.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      records_kept_q <= '0;
+    end else if (capture_start) begin
+      records_kept_q <= '0;
+    end else if (!discard_i) begin
+      records_kept_q <= records_q;
+    end
+  end
+
   // line data carries no reset; the open line is cleared when capture starts
   always_ff @(posedge clk_i) begin
     if (capture_start) begin
@@ -664,7 +677,7 @@ module pd_packer #(
 
   assign open_line_o.valid = open_valid_q;
   assign open_line_o.data  = open_q;
-  assign records_o         = records_q;
+  assign records_o         = records_kept_q;
   assign block_seq_o       = block_seq_q;
   assign line_pos_o        = line_pos_out_q;
   assign block_start_o     = block_start_q;
