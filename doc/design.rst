@@ -417,6 +417,12 @@ pd_packer
   window behind the open line, by the open line's fill plus its place in the
   clock's bytes.
 
+  The record count that ``RECORDS`` reads is loaded from the output stage's
+  count one clock after that stage, and is held in a clock in which the
+  buffer discards the output. The first chunk of a block that a freeze drops
+  is therefore never counted. The ring's pre-trigger target is taken from the
+  same count, and the extra clock only holds the pointer back.
+
 pd_trace_buffer
   Sixteen banks of ``pd_sram_1p``, ring pointers, block table, capture modes,
   trigger and pre-trigger handling, and the APB line readout. The closed

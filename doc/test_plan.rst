@@ -399,7 +399,7 @@ values that the specification does not give at a unit's ports, and the
 questions it leaves open, are listed under ``check:model-independence`` in
 ``dv/tests/known_issues.list``. ``buffer_records_end_1`` also compares
 ``RECORDS`` with the records kept in the clocks between the end of capture
-and the fall of ``capturing``, and fails (known issue).
+and the fall of ``capturing``.
 
 Both testbenches stay, because each catches what no top-level test has been
 shown to catch. The buffer tests are the only runs with the SRAM macro models.

@@ -637,7 +637,7 @@ module tb_buffer #(
 
       // The count restarts one clock after capture does. Without
       // +records_strict the clocks between the end of capture and the fall of
-      // capturing are not checked, because the count runs ahead there.
+      // capturing are not checked.
       if (capturing && capturing_before && (model.running() || strict_records) &&
           records > model.count) begin
         fail($sformatf("%0d records packed, %0d accepted%s", records, model.count,
