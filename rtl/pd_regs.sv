@@ -586,8 +586,7 @@ module pd_regs #(
     endcase
   end
 
-  // The time offset is formed by a subtraction in the clock of the read, so
-  // it joins the read data after the mux, with its word decoded at setup.
+  // time offset, decoded at setup and joined after the mux
   always_comb begin
     offset_word = '0;
     if (offset_low_read_q) begin

@@ -44,9 +44,9 @@ module pd_timebase #(
     end
   end
 
-  // systime_i loads the timestamp of the stamped clock with no arithmetic, and
-  // the offset is derived from that register. The timestamp steps only from
-  // the second clock after reset, because the first two both stamp clock 0.
+  // systime_i loads the timestamp of the stamped clock with no arithmetic. The
+  // timestamp steps only from the second clock after reset, because the first
+  // two both stamp clock 0.
   pd_itime_t stamp_itime_q;
   pd_ts_t    stamp_ts_q;
   logic      stepping_q;
@@ -100,10 +100,35 @@ module pd_timebase #(
     end
   end
 
-  // offset of the stamped clock
-  pd_ts_t offset;
+  // The offset is loaded from the same values as the stamp registers, so it
+  // equals stamp_ts_q - stamp_itime_q in every clock, and a register read
+  // takes it from a flop rather than through a 64-bit subtraction.
+  // systime_i arrives late in the clock, so the difference is formed in two
+  // halves, with the high half ready for either borrow of the low half.
+  localparam int unsigned OffsetLowBits = TsMaxWidth / 2;
+  localparam int unsigned OffsetHighBits = TsMaxWidth - OffsetLowBits;
 
-  assign offset = (stamp_ts_q - stamp_itime_q) & TsMask;
+  pd_ts_t                      offset_q;
+  pd_ts_t                      offset_next;
+  pd_ts_t                      now_ts;
+  logic   [ OffsetLowBits:0]   offset_low;
+  logic   [OffsetHighBits-1:0] offset_high;
+  logic   [OffsetHighBits-1:0] offset_high_borrow;
+
+  assign now_ts             = pd_ts_t'(now);
+  assign offset_low         = {1'b0, systime[OffsetLowBits-1:0]} - {1'b0, now_ts[OffsetLowBits-1:0]};
+  assign offset_high        = systime[TsMaxWidth-1-:OffsetHighBits] - now_ts[TsMaxWidth-1-:OffsetHighBits];
+  assign offset_high_borrow = systime[TsMaxWidth-1-:OffsetHighBits] + ~now_ts[TsMaxWidth-1-:OffsetHighBits];
+  assign offset_next        = {offset_low[OffsetLowBits] ? offset_high_borrow : offset_high,
+                               offset_low[OffsetLowBits-1:0]} & TsMask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_q <= '0;
+    end else if (systime_load_i) begin
+      offset_q <= offset_next;
+    end
+  end
 
   // time-load record
   always_comb begin
@@ -123,7 +148,7 @@ module pd_timebase #(
   assign now_o         = now;
   assign load_seen_o   = load_seen_q;
   assign load_itime_o  = load_itime_q;
-  assign offset_o      = offset;
+  assign offset_o      = offset_q;
 
 `ifndef SYNTHESIS
   initial begin
@@ -139,19 +164,23 @@ module pd_timebase #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> stamp_itime_q == $past(now));
 
   ap_offset_zero_before_load :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !load_seen_q |-> offset == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !load_seen_q |-> offset_q == '0);
 
   ap_load_applied :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rst_ni && systime_load_i |=> tl_valid_q && stamp_ts_q == tl_new_q
-    && ((stamp_itime_q + offset) & TsMask) == tl_new_q);
+    && ((stamp_itime_q + offset_q) & TsMask) == tl_new_q);
 
   ap_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     stepping_q |-> next_ts == ((stamp_ts_q + ClockStep) & TsMask));
 
   ap_offset_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !systime_load_i |=> $stable(offset));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !systime_load_i |=> $stable(offset_q));
+
+  ap_offset_of_stamp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    offset_q == ((stamp_ts_q - stamp_itime_q) & TsMask));
 `endif
 
 endmodule
