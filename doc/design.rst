@@ -103,6 +103,14 @@ pd_timebase
   tracker with the internal time of the most recent load (for the straddle
   flag). It emits a time-load record per load to its side queue.
 
+  The time offset is a register of its own. A load writes it in the same
+  clock as the stamp registers, with the difference of ``systime_i`` and the
+  internal time of the stamped clock, so it equals the stamped timestamp less
+  the stamped internal time in every clock and a read of ``TIME_OFFSET_LO``
+  or ``TIME_OFFSET_HI`` starts at a register. Because ``systime_i`` arrives
+  late in the clock, the difference is formed in two 32-bit halves, and the
+  high half is formed for both values of the low half's borrow.
+
 pd_ingress
   One instance for all subchannels. Per subchannel it registers the slots,
   stamps them and writes the occupied ones into a 32-entry skid buffer that
@@ -510,13 +518,19 @@ pd_regs
   multiplexer missed the period by 245 ps with ideal clocks before repair.
   With the copies the worst such read, through the statistics unit, meets
   with 346 ps to spare, and the worst path from any address copy is a write
-  into the trigger's settings with 319 ps. The default build has not been
-  synthesized with the copies. The read of ``TIME_OFFSET_LO`` and
-  ``TIME_OFFSET_HI``, whose subtraction in ``pd_timebase`` falls in the read
-  clock, is not met in that build: -218 ps before the change and -723 ps
-  after it, where the subtraction was built as a ripple chain. That run
-  misses the clock by over 1,100 ps elsewhere, so synthesis does not hold
-  such paths to the period.
+  into the trigger's settings with 319 ps. A later run, with the offset
+  register of ``pd_timebase``, gave 439 ps for the worst read of a unit
+  window. The default build has not been synthesized with the copies.
+
+  A read of ``TIME_OFFSET_LO`` or ``TIME_OFFSET_HI`` missed the period by
+  723 ps in the reduced build while the offset was a subtraction in the read
+  clock. With the offset register the read meets with 1,001 ps to spare from
+  the word select and 1,347 ps from the register. The subtraction now lies
+  between ``systime_i`` and that register, where it misses by 1,173 ps in the
+  reduced build, built as a ripple chain, and meets with 213 ps to spare when
+  the unit is synthesized alone (``make synth-unit UNIT_TOP=pd_timebase``).
+  The reduced run misses the clock by 1,240 ps in the codec, so synthesis
+  does not hold such paths to the period.
 
 pd_fifo and pd_sram_1p
   The one FIFO of the design and the single-port RAM wrapper.
