@@ -462,10 +462,20 @@ pd_trace_buffer
   leave the skid buffers and the checker within the drain. Gating by arrival
   instead would drop a command held in one subchannel's skid buffer while a
   later command of another subchannel was written. Capture then ends as before, and ``STATUS.done``
-  rises. The drain does not wait for the AXI drain's hold, because in the
-  fifo mode only software can end the hold, and software may wait for done
-  before it reads. A stop during a hold can therefore still lose a run's
-  record that is behind the held packer.
+  rises.
+
+  The count reloads in every clock in which ``pd_axi_drain`` reports a hold
+  (``drain_hold``), and capture cannot end in such a clock, so the drain
+  ends ``StopDrainClocks`` clocks after the last held clock. The packer then
+  has as many free clocks as after a stop without a hold, and the records
+  and gap records that waited behind the hold reach the buffer. The drain
+  raises ``drain_hold`` only while it can still end the hold itself, which
+  excludes the permanent hold of a drain stopped on an error. In the fifo
+  mode the hold ends only when software frees room in the memory ring, so the
+  specification requires software to keep reading until ``STATUS.done``.
+  ``drain_hold`` is the AND of two registers of the drain and reaches only
+  the drain counter and the end-of-capture term of the ring control, not the
+  codecs, whose ``ending`` input stays as it was.
 
 pd_axi_drain
   Writes the staged lines to the memory ring. Every clock the issue stage

@@ -435,10 +435,10 @@ modes. While the end approaches, the codec closes its open run and keeps no
 run open past the bundle of commands it is coding, so a run then only forms
 among the refreshes of one clock. A decoder that reads the trace to its end
 therefore finds exactly once every command stamped before the trace's last
-record, unless a gap record reports it lost. The drain after a software stop
-is not extended while the AXI drain holds the packer (section Backpressure),
-so records still behind the held packer when capture ends are dropped, a
-run's record among them.
+record, unless a gap record reports it lost. This holds in AXI mode too,
+because the drain after a software stop outlasts every hold of the packer,
+with the exception of a drain stopped by an error (section AXI drain,
+Flushing and the end of capture).
 
 Row of a column command
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -587,8 +587,10 @@ FIFOs and reported by gap records, as under AXI backpressure.
 Capture starts when ``CTRL.capture`` goes from 0 to 1. The write pointer, the
 block sequence number and the record count restart at zero and the first block
 is written at line 0. Capture ends when the buffer stops or freezes, or 64
-clocks after software clears ``CTRL.capture``. In those 64 clocks the trace
-path takes the commands and skid losses stamped before the clock of the
+clocks after software clears ``CTRL.capture``. In AXI mode these 64 clocks
+start again after every clock in which the AXI drain holds the packer
+(section AXI drain, Flushing and the end of capture). During this drain the
+trace path takes the commands and skid losses stamped before the clock of the
 clear, including those still in a skid buffer, and none stamped later, and
 its records drain to the buffer. Violation, trigger, time-load and
 statistics records that reach the buffer before capture ends are written
@@ -1745,6 +1747,27 @@ flush is sent at most 64 clocks plus one clock per beat to be sent after the
 event that started it (the timeout's expiry or the end of capture), provided
 that the packer is between bundles and no burst limit or hold intervenes.
 
+A software stop in AXI mode ends capture only once the packer has taken every
+record stamped before the stop. The packer takes nothing while the drain holds
+it (section Backpressure), so the 64-clock drain after the clear of
+``CTRL.capture`` (section Trace buffer) starts again in every clock in which
+the packer is held, and capture ends 64 clocks after the last such clock.
+Gap records of losses during the hold are written after it, like the records
+that waited behind it. ``STATUS.capturing`` stays set meanwhile, and
+``DRAIN_STATUS`` bit 8 (packer held) shows the hold.
+
+A hold ends when the staged lines leave the SRAM, which needs the bus to take
+the bursts and answer them. In the stop and trigger modes no software action
+is needed. In the fifo mode the bursts also need room in the memory ring, so
+after clearing ``CTRL.capture`` software must keep reading the ring and
+advancing ``READ_PTR`` until ``STATUS.done`` is set. Software that waits for
+``STATUS.done`` before reading a full ring waits forever. A drain stopped by
+an error response or a size error (section Errors and restart) holds the
+packer until the next capture start, and this hold does not extend the drain,
+so the software stop ends capture after 64 clocks. Nothing beyond
+``ERROR_PTR`` reaches the memory ring in that case. A bus that never accepts
+a burst or never returns a response keeps capture on until a reset.
+
 Backpressure
 ^^^^^^^^^^^^
 
@@ -1869,6 +1892,9 @@ Timeout while the packer is inside a bundle      the open line is padded once th
 Timeout and end of capture in one clock          one flush, to the end of capture
 End of capture with bursts outstanding           the tail is sent, ``busy`` stays 1 until every
                                                  response is in
+Software stop while the packer is held           capture ends 64 clocks after the last clock of
+                                                 the hold, or 64 clocks after the stop once the
+                                                 drain has stopped on an error
 ``READ_PTR`` written during capture              the fifo mode sees the new value from the second
                                                  clock after the write
 ``TIMEOUT`` or ``THRESHOLD`` written during      the new value applies from the next clock

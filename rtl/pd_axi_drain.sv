@@ -23,6 +23,7 @@ module pd_axi_drain #(
   input  logic                         stage_grant_i,
   input  logic                 [511:0] stage_data_i,
   output logic                         hold_o,
+  output logic                         drain_hold_o,
   output logic                         flush_o,
   output axi_req_t                     axi_req_o,
   input  axi_rsp_t                     axi_rsp_i,
@@ -521,6 +522,8 @@ module pd_axi_drain #(
   end
 
   assign hold_o = hold_q;
+  // a hold that sending will end, which a stopped drain's hold is not
+  assign drain_hold_o = hold_q && !error_q;
   assign waiting = active_q && fifo_q && !error_q && burst_lines != '0 && !room_ok;
   assign busy = active_q && (capturing_i || outstanding_q != '0 || (!error_q && avail != '0));
   assign status = {

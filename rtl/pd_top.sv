@@ -114,6 +114,7 @@ module pd_top #(
   logic                         stage_grant;
   logic [511:0]                 stage_data;
   logic                         packer_hold;
+  logic                         drain_hold;
   logic                         packer_flush;
 
   logic [NumSubch-1:0][3:0] skid_drop_inc;
@@ -338,6 +339,7 @@ module pd_top #(
     .trigger_count_i(packer_trigger_count),
     .trigger_pos_i  (packer_trigger_pos),
     .records_i      (packer_records),
+    .drain_hold_i   (drain_hold),
     .start_o        (capture_start),
     .capturing_o    (capturing),
     .intake_o       (intake),
@@ -390,6 +392,7 @@ module pd_top #(
       .stage_grant_i    (stage_grant),
       .stage_data_i     (stage_data),
       .hold_o           (packer_hold),
+      .drain_hold_o     (drain_hold),
       .flush_o          (packer_flush),
       .axi_req_o        (axi_req_o),
       .axi_rsp_i        (axi_rsp_i),
@@ -406,6 +409,7 @@ module pd_top #(
     assign stage_req           = 1'b0;
     assign stage_line          = '0;
     assign packer_hold         = 1'b0;
+    assign drain_hold          = 1'b0;
     assign packer_flush        = 1'b0;
 
     logic unused_drain;

@@ -23,6 +23,7 @@ module pd_trace_ring #(
   input  logic [31:0] trigger_count_i,
   input  logic [ 5:0] trigger_pos_i,
   input  logic [31:0] records_i,
+  input  logic        drain_hold_i,
   output logic        start_o,
   output logic        capturing_o,
   output logic        intake_o,
@@ -95,7 +96,7 @@ module pd_trace_ring #(
   // capture are compared a clock ahead and the write enable stays shallow.
   assign start          = capture_i && !capture_q && !capturing_q;
   assign software_stop  = capturing_q && !capture_i && !draining_q;
-  assign drain_end      = draining_q && drain_left_q == '0;
+  assign drain_end      = draining_q && drain_left_q == '0 && !drain_hold_i;
   assign full_stop      = capturing_q && !trigger_mode_q && !fifo_q && block_end_i && last_block_q;
   assign freeze         = capturing_q && armed_q && block_start_i && next_is_stop_q;
   assign write_enable   = capturing_q && !freeze;
@@ -139,8 +140,10 @@ module pd_trace_ring #(
   end
 
   // A software stop lets the trace path drain for a fixed time before capture
-  // ends. The time does not wait out a hold of the AXI drain, because in the
-  // fifo mode only software can end that hold, and it may wait for done first.
+  // ends. The time restarts in every clock in which the AXI drain holds the
+  // packer, because records stuck behind the hold would otherwise be dropped.
+  // The drain's hold input stays low once the drain has stopped on an error,
+  // since that hold never ends.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       draining_q   <= 1'b0;
@@ -148,7 +151,7 @@ module pd_trace_ring #(
     end else if (start || drain_end || full_stop || freeze) begin
       draining_q   <= 1'b0;
       drain_left_q <= '0;
-    end else if (software_stop) begin
+    end else if (software_stop || (draining_q && drain_hold_i)) begin
       draining_q   <= 1'b1;
       drain_left_q <= '1;
     end else if (draining_q && drain_left_q != '0) begin

@@ -20,6 +20,7 @@ module pd_trace_buffer_default (
   input  logic             [                     31:0] trigger_count_i,
   input  logic             [                      5:0] trigger_pos_i,
   input  logic             [                     31:0] records_i,
+  input  logic                                         drain_hold_i,
   output logic                                         start_o,
   output logic                                         capturing_o,
   output logic                                         trigger_settled_o,
@@ -61,6 +62,7 @@ module pd_trace_buffer_default (
   logic             [                     31:0] trigger_count_q;
   logic             [                      5:0] trigger_pos_q;
   logic             [                     31:0] records_q;
+  logic                                         drain_hold_q;
   logic                                         rd_req_q;
   logic             [                     19:0] rd_line_q;
   logic                                         stage_req_q;
@@ -83,6 +85,7 @@ module pd_trace_buffer_default (
       trigger_count_q <= '0;
       trigger_pos_q   <= '0;
       records_q       <= '0;
+      drain_hold_q    <= 1'b0;
       rd_req_q        <= 1'b0;
       rd_line_q       <= '0;
       stage_req_q     <= 1'b0;
@@ -103,6 +106,7 @@ module pd_trace_buffer_default (
       trigger_count_q <= trigger_count_i;
       trigger_pos_q   <= trigger_pos_i;
       records_q       <= records_i;
+      drain_hold_q    <= drain_hold_i;
       rd_req_q        <= rd_req_i;
       rd_line_q       <= rd_line_i;
       stage_req_q     <= stage_req_i;
@@ -130,6 +134,7 @@ module pd_trace_buffer_default (
     .trigger_count_i  (trigger_count_q),
     .trigger_pos_i    (trigger_pos_q),
     .records_i        (records_q),
+    .drain_hold_i     (drain_hold_q),
     .start_o          (start_o),
     .capturing_o      (capturing_o),
     .trigger_settled_o(trigger_settled_o),

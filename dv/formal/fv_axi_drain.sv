@@ -65,6 +65,7 @@ module fv_axi_drain (
     .stage_grant_i    (stage_grant_i),
     .stage_data_i     ('0),
     .hold_o           (),
+    .drain_hold_o     (),
     .flush_o          (),
     .axi_req_o        (axi_req),
     .axi_rsp_i        (axi_rsp),

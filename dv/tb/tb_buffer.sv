@@ -121,6 +121,7 @@ module tb_buffer #(
     .trigger_count_i  (trigger_count),
     .trigger_pos_i    (trigger_pos),
     .records_i        (records),
+    .drain_hold_i     (1'b0),
     .start_o          (),
     .capturing_o      (capturing),
     .intake_o         (),
