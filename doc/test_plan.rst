@@ -197,6 +197,9 @@ The test names are those of the list files.
    * - Sustained AXI backpressure forcing a gap and a resync
      - top_axi_backpressure
      - CI
+   * - Software stop while the AXI drain holds the packer, with a refresh run open and another subchannel's records in the trace, the hold ended by the bus (stop mode) or by software reading the full fifo ring after the stop. Capture stays on for 1,000 clocks of hold, and every command is decoded from memory once or reported by a gap record
+     - top_axi_stop_held, top_axi_stop_held_fifo
+     - CI, in the simulator (64 KiB build)
    * - BREADY in every clock: low during reset and in the first clock after it, high from the second clock on, around the power-on reset, a reset with bursts outstanding and a reset while idle
      - top_axi_bready
      - CI

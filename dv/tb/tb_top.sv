@@ -884,6 +884,7 @@ module tb_top #(
       "top_axi_clamped": run_axi_clamped();
       "top_axi_threshold": run_axi_threshold();
       "top_axi_flush_time": run_axi_flush_time();
+      "top_axi_stop_held": run_axi_stop_held();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 

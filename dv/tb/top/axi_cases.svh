@@ -1,4 +1,5 @@
-  // AXI drain: BREADY from reset on, the clamped pre-trigger blocks, the threshold level and the idle flush
+  // AXI drain: BREADY from reset on, the clamped pre-trigger blocks, the threshold level, the idle flush and a
+  // software stop while the packer is held
 
   // BREADY in every clock: low in reset and in the first clock after it, high from the second on
   bit bready_watch;
@@ -308,4 +309,104 @@
     axi_check_pointers();
     axi_check_sent(axi_mem.acked_bytes / 64);
     axi_read_ring(0, axi_mem.acked_bytes / 64, 1'b0, 1'b0);
+  endtask
+
+  // A software stop while the drain holds the packer, with a refresh run open on subchannel 0 and subchannel 1
+  // filling the trace with four ACTs a clock. The bus stalls (+case=bus) or the fifo ring is full and unread
+  // (+case=fifo). Capture must outlast the hold, and once the bus moves again or software reads the ring, every
+  // command stamped before the stop is in memory or reported by a gap record.
+  task automatic run_axi_stop_held();
+    string which;
+    logic [31:0] value;
+    longint unsigned read_lines;
+    bit fifo;
+    int waited;
+    int k;
+    check(codec_on && NumSubch > 1, "the held-stop test needs +codec and two subchannels");
+    if (!$value$plusargs("case=%s", which)) which = "bus";
+    check(which == "bus" || which == "fifo", $sformatf("unknown +case=%s", which));
+    fifo = which == "fifo";
+    axi_bus(0, 0, 0, 2, 40);
+    axi_mem.hold_aw = !fifo;
+    axi_mem.hold_w = !fifo;
+    axi_program(axi_ring_at(11), fifo ? 8 * 1024 : 1024 * 1024, fifo, 0);
+    traffic = TrafficIdle;
+    axi_begin(32'h0);
+    axi_decode_begin(1'b1);
+    read_lines = 0;
+
+    // traffic until the packer has been held for 300 clocks
+    waited = 0;
+    k = 0;
+    while (waited < 300) begin
+      while (bundle_queue.size() < 8) begin
+        bundle_t bundle;
+        bundle = '0;
+        if (k % 12 == 0) bundle[0][0] = refresh_slot(CmdRefAb, 0, 1, 0);
+        for (int p = 0; p < 8; p += 2) begin
+          bundle[1][p] = refresh_slot(CmdAct, 0, p / 2 % Cfg.NumBankGroups, k % Cfg.NumBanksPerGroup);
+          bundle[1][p].addr = pd_addr_t'($urandom_range(18'h3FFFF));
+        end
+        bundle_queue.push_back(bundle);
+        k++;
+      end
+      if (dut.packer_hold) waited++;
+      @(posedge clk);
+      check(k < 200000, "the packer was never held");
+      if (k >= 200000) return;
+    end
+    wait_bundles();
+    repeat (4) @(posedge clk);
+
+    // stop while held, and stay held for a while
+    ctrl_value &= ~32'h1;
+    apb_write(RegCtrl, ctrl_value);
+    repeat (1000) @(posedge clk);
+    apb_read(RegStatus, value);
+    check(value[StatusCapturing] && !value[StatusDone],
+          $sformatf("STATUS 0x%08h: capture ended 1,000 clocks after a stop while the packer was held", value));
+    check(dut.packer_hold, "the packer is no longer held 1,000 clocks after the stop");
+
+    // release the hold, by the bus or by reading the ring
+    axi_mem.hold_aw = 1'b0;
+    axi_mem.hold_w = 1'b0;
+    waited = 0;
+    while (dut.capturing && waited < 40000) begin
+      if (fifo && waited % 50 == 0) axi_fifo_read(read_lines);
+      @(posedge clk);
+      waited++;
+    end
+    check(!dut.capturing, $sformatf("capture still on %0d clocks after the hold was released", waited));
+    $display("capture ended %0d clocks after the hold was released", waited);
+    repeat (QuietClocks) @(posedge clk);
+    finish_monitor(1'b0, 1'b0);
+
+    // the tail
+    if (fifo) begin
+      waited = 0;
+      forever begin
+        axi_fifo_read(read_lines);
+        apb_read(RegDrainStatus, value);
+        if (!value[DrainBusy] || waited > 200) break;
+        repeat (50) @(posedge clk);
+        waited++;
+      end
+      axi_fifo_read(read_lines);
+      check(!value[DrainBusy], $sformatf("DRAIN_STATUS 0x%08h: still busy after the stop", value));
+      axi_decode_finish(1'b0, 1'b0);
+    end else begin
+      axi_wait_idle(20000);
+      axi_read_ring(0, axi_mem.acked_bytes / 64, 1'b0, 1'b0);
+    end
+    axi_report(which);
+    axi_check_pointers();
+    axi_check_sent(axi_mem.acked_bytes / 64);
+    apb_read(RegStatus, value);
+    check(value[StatusDone] && !value[StatusCapturing], $sformatf("STATUS 0x%08h after the stop", value));
+    check(pd_dpi_dec_count(mon_dec, CountGaps) > 0, "the hold produced no gap record");
+    check(pd_dpi_dec_count(axi_dec, CountRuns) > 0, "no refresh-run record in memory");
+    check(pd_dpi_dec_count(axi_dec, CountGapLost) == pd_dpi_dec_count(mon_dec, CountGapLost),
+          "memory and monitor count different losses");
+    check(pd_dpi_dec_count(axi_dec, CountCommands) == pd_dpi_dec_count(mon_dec, CountCommands),
+          "memory and monitor decode different numbers of commands");
   endtask
