@@ -259,8 +259,8 @@ only the requirements, the specification and the design description.
    * - 40
      - A refresh run held when capture ends is lost with no gap record, and the full ring and the freeze end capture in hardware, where software cannot wait.
      - High
-     - Fixed. The trace buffer raises ``ending`` when the block being filled is one of the last ``E`` blocks that the stop mode fills or that a freeze can leave (3 in the default build), and a software stop drains the trace path for 64 clocks with its input closed and ``ending`` high. While ``ending`` is high the codecs close every run and hold none past a bundle. The reserve is an estimate from the queue depths and the latency, and a stop while the AXI drain holds the packer is still open. Listed (codec:run-capture-end).
-     - top_codec_runs_end (software stop), top_codec_runs_end_full (full ring), top_codec_runs_end_freeze and top_codec_runs_end_freeze_deep (freeze a buffer after the trigger, and at the end of the trigger's block), each decoded with every command exactly once; each fails with ``ending`` tied low in a copy of the RTL
+     - Fixed. The trace buffer raises ``ending`` when the block being filled is one of the last ``E`` blocks that the stop mode fills or that a freeze can leave (3 in the default build), and a software stop drains the trace path for 64 clocks with its input closed and ``ending`` high. While ``ending`` is high the codecs close every run and hold none past a bundle. In AXI mode the 64 clocks start again after every clock in which the drain holds the packer, unless the drain has stopped on an error, and in the fifo mode software must keep reading the ring until ``STATUS.done``. The reserve is an estimate from the queue depths and the latency. Listed (codec:run-capture-end).
+     - top_codec_runs_end (software stop), top_codec_runs_end_full (full ring), top_codec_runs_end_freeze and top_codec_runs_end_freeze_deep (freeze a buffer after the trigger, and at the end of the trigger's block), each decoded with every command exactly once; each fails with ``ending`` tied low in a copy of the RTL. top_axi_stop_held and top_axi_stop_held_fifo (software stop while the packer is held by a stalled bus or a full fifo ring) decode every command once or as a gap and fail with the restart removed in a copy of the RTL
    * - 41
      - A run closed by the first command of the next bundle took the trace FIFO's watermark of the clock before, below its own last member, and left ahead of a record of another subchannel between the two.
      - Medium

@@ -47,8 +47,7 @@ Every feature is wired into `pd_top` and tested at the top level. This
 revision is not release 1.0. The default build misses 550 MHz in several
 units, the maximum build misses the 16-clock violation-record latency, the
 whole checker, the trigger unit, the merger and the trace buffer have no
-passing layout, and a software stop while the AXI drain holds the packer can still
-lose a refresh run (Results and Known issues).
+passing layout (Results and Known issues).
 
 The specification is in `doc/interface.rst`, the microarchitecture in
 `doc/design.rst` and the review findings in `doc/design_review.rst`. Software
