@@ -1764,9 +1764,9 @@ advancing ``READ_PTR`` until ``STATUS.done`` is set. Software that waits for
 ``STATUS.done`` before reading a full ring waits forever. A drain stopped by
 an error response or a size error (section Errors and restart) holds the
 packer until the next capture start, and this hold does not extend the drain,
-so the software stop ends capture after 64 clocks. Nothing beyond
-``ERROR_PTR`` reaches the memory ring in that case. A bus that never accepts
-a burst or never returns a response keeps capture on until a reset.
+so capture ends 64 clocks after the later of the stop and the error. Nothing
+beyond ``ERROR_PTR`` reaches the memory ring in that case. A bus that never
+accepts a burst or never returns a response keeps capture on until a reset.
 
 Backpressure
 ^^^^^^^^^^^^
@@ -1893,8 +1893,8 @@ Timeout and end of capture in one clock          one flush, to the end of captur
 End of capture with bursts outstanding           the tail is sent, ``busy`` stays 1 until every
                                                  response is in
 Software stop while the packer is held           capture ends 64 clocks after the last clock of
-                                                 the hold, or 64 clocks after the stop once the
-                                                 drain has stopped on an error
+                                                 the hold, and a drain stopped on an error
+                                                 counts as not holding
 ``READ_PTR`` written during capture              the fifo mode sees the new value from the second
                                                  clock after the write
 ``TIMEOUT`` or ``THRESHOLD`` written during      the new value applies from the next clock
