@@ -182,8 +182,9 @@ netlist proved equal to its RTL.
 | pd_ingress (both subchannels) | 75,171 | 75,853 | 0 | +339.6 / +819.5 ps | +56.1 / +37.4 ps | proved |
 | pd_stats (hot-row tables and both top-k units) | 141,701 | 142,252 | 0 | +99.8 / +414.7 ps | +70.7 / +27.0 ps | proved |
 | pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper) | 428,411 | 436,634 | 0 | +32.6 / +703.1 ps | +38.8 / +17.6 ps | proved, with a budget of 5,400 s (no answer within the default 1,800 s) |
+| pd_merge_viol_default (the merger's fused node that joins the violations of both subchannels, with the buffer that it writes in the node above, inputs and that buffer's pops, frees and read offsets registered by the wrapper) | 158,716 | 160,486 | 0 | +101.9 / +630.6 ps | +56.8 / +31.0 ps | proved |
 
-Not laid out, or failing: pd_regs (on a 200 um die of its own) and pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) are in `UNITS` and were laid out and proved on an earlier revision (worst setup slack +337 ps and +39.7 ps), and their other figures were not kept. The trace buffer with its 32 fakeram7_256x256 macros (`pd_trace_buffer_default`) failed twice: on a 378 by 394 um die its clock tree latency of 410 to 588 ps, which the port delays of `syn/pd_top.sdc` do not include, left its port paths at -334 ps setup and -446 ps hold, and global routing stopped over capacity. One merger node (`pd_merge_join_default`, 295,933 cells) missed after placement by 699 ps on its read port and 340 ps on the fused selection and was stopped in repair. The trigger unit and the whole merger are not laid out, and the reduced top (982,583 cells) is too large to lay out whole on this flow in reasonable time. Each is a line of `pnr:units-not-laid-out` in the known issues.
+Not laid out, or failing: pd_regs (on a 200 um die of its own) and pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) are in `UNITS` and were laid out and proved on an earlier revision (worst setup slack +337 ps and +39.7 ps), and their other figures were not kept. The trace buffer with its 32 fakeram7_256x256 macros (`pd_trace_buffer_default`) failed twice: on a 378 by 394 um die its clock tree latency of 410 to 588 ps, which the port delays of `syn/pd_top.sdc` do not include, left its port paths at -334 ps setup and -446 ps hold, and global routing stopped over capacity. The merger's fused join node with the root's buffer (`pd_merge_join_default`, 295,933 cells) missed after placement by 699 ps on its read port and 340 ps on the fused selection and was stopped in repair. Its fused selection runs between registers of the RTL, so the smaller fused node below it was laid out in its place (`pd_merge_viol_default`, in the table above). The trigger unit and the whole merger are not laid out, and the reduced top (982,583 cells) is too large to lay out whole on this flow in reasonable time. Each is a line of `pnr:units-not-laid-out` in the known issues.
 
 ### Checks
 
