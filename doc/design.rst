@@ -143,10 +143,11 @@ pd_bank_tracker and pd_timing_checker
   back into the debt and the refreshes ahead. The bounds are counts, so when
   either limit is written the offsets are moved by the change as they are
   written back, and the rule evaluation takes the limits one clock late, as
-  the tracker saw them. The margins and records of both refresh rules are
-  formed a clock after the rule evaluation, so the timing checker delays
-  the two limits once more, and a check, its margin and its programmed value
-  read the same limit. Both bounds rise at the single
+  the tracker saw them. ``pd_checker`` delays the whole set of limits, not
+  only these two, so the other rules take the same clock's limits. The
+  margins and records are formed a clock after the rule evaluation, from a
+  second delayed copy, so a check, its margin and its programmed value read
+  the same limit. Both bounds rise at the single
   deadline per rank that the lane preparation compares, which is why the low
   bound skips a rise instead of restarting its phase. The tracker takes at most
   one rise per rank in a clock, and after a skid backlog ``released`` can jump

@@ -79,20 +79,15 @@ module pd_checker #(
 
   // The tracker keeps the debt bounds as offsets from the limits of its own
   // clock, so the rule evaluation of its lanes a clock later takes the limits
-  // of that clock too.
-  pd_pkg::pd_timing_t debt_timing;
-  pd_pkg::pd_treg_t   postpone_q;
-  pd_pkg::pd_treg_t   pullin_q;
+  // of that clock, and the records and margins a clock after that take them
+  // too. Every rule is then judged, reported and measured against one clock's
+  // limits, with a limit write between the stages reaching none of them.
+  pd_pkg::pd_timing_t eval_timing_q;
+  pd_pkg::pd_timing_t judged_timing_q;
 
   always_ff @(posedge clk_i) begin
-    postpone_q <= timing_q[pd_pkg::T_REF_POSTPONE];
-    pullin_q   <= timing_q[pd_pkg::T_REF_PULLIN];
-  end
-
-  always_comb begin
-    debt_timing                         = timing_q;
-    debt_timing[pd_pkg::T_REF_POSTPONE] = postpone_q;
-    debt_timing[pd_pkg::T_REF_PULLIN]   = pullin_q;
+    eval_timing_q   <= timing_q;
+    judged_timing_q <= eval_timing_q;
   end
 
   // one tracker and one checker per subchannel
@@ -149,7 +144,8 @@ module pd_checker #(
     ) u_timing (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .timing_i     (debt_timing),
+      .timing_i     (eval_timing_q),
+      .judged_timing_i(judged_timing_q),
       .rule_enable_i(rule_enable_q),
       .margin_mask_i(margin_mask_q),
       .loads_i      (loads_q),

@@ -5,6 +5,7 @@ module pd_timing_checker #(
   input  logic                                                    clk_i,
   input  logic                                                    rst_ni,
   input  pd_pkg::pd_timing_t                                      timing_i,
+  input  pd_pkg::pd_timing_t                                      judged_timing_i,
   input  logic [63:0]                                             rule_enable_i,
   input  logic [63:0]                                             margin_mask_i,
   input  pd_chk_pkg::pd_loads_t                                   loads_i,
@@ -65,23 +66,6 @@ module pd_timing_checker #(
     .eval_o       (eval),
     .rise_o       (rise)
   );
-
-  // The refresh limits that the rule evaluation judged against, a clock later,
-  // so that the margins and the records of its checks take the same values.
-  pd_pkg::pd_timing_t judged_timing;
-  pd_pkg::pd_treg_t   postpone_q;
-  pd_pkg::pd_treg_t   pullin_q;
-
-  always_ff @(posedge clk_i) begin
-    postpone_q <= timing_i[pd_pkg::T_REF_POSTPONE];
-    pullin_q   <= timing_i[pd_pkg::T_REF_PULLIN];
-  end
-
-  always_comb begin
-    judged_timing                         = timing_i;
-    judged_timing[pd_pkg::T_REF_POSTPONE] = postpone_q;
-    judged_timing[pd_pkg::T_REF_PULLIN]   = pullin_q;
-  end
 
   // Postponement reference: the rank's last refresh up to the rise. A REFsb
   // whose pull-in check is made completes a set, because a set is known only
@@ -188,7 +172,7 @@ module pd_timing_checker #(
       winner = pd_pkg::pd_rule_e'(pick[5:0]);
       full   = winner <= pd_pkg::R_RAA_MMT;
       slot   = rule_slot(winner);
-      value  = rule_reg(winner, timing_i, eval[k].cmd[slot]);
+      value  = rule_reg(winner, judged_timing_i, eval[k].cmd[slot]);
 
       viol_d[k]              = '0;
       viol_d[k].valid        = pick[6];
@@ -216,10 +200,10 @@ module pd_timing_checker #(
         end
         if (winner == pd_pkg::R_RAA_MMT) begin
           viol_d[k].measured   = saturate_count(raa_count_i[k]);
-          viol_d[k].programmed = SpWidth'(timing_i[pd_pkg::T_RAAMMT]);
+          viol_d[k].programmed = SpWidth'(judged_timing_i[pd_pkg::T_RAAMMT]);
         end else if (winner == pd_pkg::R_REF_PULLIN) begin
           viol_d[k].measured   = saturate_count(eval[k].ahead);
-          viol_d[k].programmed = SpWidth'(pullin_q);
+          viol_d[k].programmed = SpWidth'(judged_timing_i[pd_pkg::T_REF_PULLIN]);
         end else begin
           viol_d[k].measured   = eval[k].full_spacing;
           viol_d[k].programmed = '0;
@@ -257,7 +241,7 @@ module pd_timing_checker #(
       post_viol[r].second_ts    = rise[r].ts;
       post_viol[r].straddle     = ref_straddle_q[r];
       post_viol[r].measured     = saturate_count(rise[r].debt);
-      post_viol[r].programmed   = SpWidth'(postpone_q);
+      post_viol[r].programmed   = SpWidth'(judged_timing_i[pd_pkg::T_REF_POSTPONE]);
     end
   end
 
@@ -390,7 +374,7 @@ module pd_timing_checker #(
   ) u_margin_lanes (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .timing_i     (judged_timing),
+    .timing_i     (judged_timing_i),
     .margin_mask_i(margin_mask_i),
     .eval_i       (eval),
     .raa_count_i  (raa_count_i),
