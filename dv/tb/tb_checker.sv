@@ -2242,6 +2242,65 @@ module tb_checker #(
     ref_totals("limits written in clocks running", 16, 128);
   endtask
 
+  // One bank's ACT, RD, PREpb and ACT, with tRCD written around the RD's tap clock and tRP
+  // around the second ACT's, each case from reset. The RD and the ACT are both 50 CK after
+  // the command they are checked against, so the limit that applies decides whether they
+  // break it. The record and the margin must both take the limits of that clock.
+  task automatic limit_case(string where, int base, int written[4], int at[4]);
+    localparam longint RdCk = 150;
+    localparam longint ActCk = 350;
+    localparam int Gap = 50;
+    longint rd_tap = RdCk / PhasesPerClock;
+    longint act_tap = ActCk / PhasesPerClock;
+    pd_timing_t values = team_timing();
+    int rcd = base;
+    int rp = base;
+    values[T_RCD] = 16'(base);
+    values[T_RP] = 16'(base);
+    set_timing_all(values);
+    apply_reset(4);
+
+    put(16, CMD_PREAB);
+    put(100, CMD_ACT, 0, 2, 1, 0, 'h2a);
+    put(RdCk, CMD_RD, 0, 2, 1);
+    put(300, CMD_PREPB, 0, 2, 1);
+    put(ActCk, CMD_ACT, 0, 2, 1, 0, 'h2b);
+
+    // limits in force at each checked command
+    for (int i = 0; i < 4; i++) begin
+      if (at[i] == 99) continue;
+      write_at(rd_tap + at[i], T_RCD, written[i]);
+      write_at(act_tap + at[i], T_RP, written[i]);
+      if (at[i] <= 0) begin
+        rcd = written[i];
+        rp = written[i];
+      end
+    end
+    if (Gap < rcd) want(RdCk, R_RCD, 2, 1, Gap, rcd);
+    if (Gap < rp) want(ActCk, R_RP, 2, 1, Gap, rp);
+    run_script(where);
+
+    want_min({where, ", tRCD"}, R_RCD, Gap - rcd, 0, 0, -1);
+    want_min({where, ", tRP"}, R_RP, Gap - rp, 0, 0, -1);
+    compare_totals(where);
+  endtask
+
+  task automatic test_limit_split();
+    // one write a clock before, in, or one or two clocks after the checked command's clock
+    for (int offset = -1; offset <= 2; offset++) begin
+      limit_case($sformatf("limits lowered at %0d", offset), 62, '{40, 0, 0, 0},
+                 '{offset, 99, 99, 99});
+      limit_case($sformatf("limits raised at %0d", offset), 40, '{62, 0, 0, 0},
+                 '{offset, 99, 99, 99});
+    end
+
+    // writes in clocks running, the one in the command's clock between two others
+    limit_case("limits written in three clocks running", 62, '{40, 56, 40, 0},
+               '{-1, 0, 1, 99});
+    limit_case("limits written in four clocks running", 40, '{62, 45, 62, 40},
+               '{-1, 0, 1, 2});
+  endtask
+
   // A drop of rank 0 between its lanes in one clock. Rank 1 holds the skid buffer full, and
   // the releases are timed so that one clock carries REFab 200 and 201, an MRR of rank 1,
   // then REFab 208 and 209, with the dropped PREpb at 203 between the MRR and REFab 208. The
@@ -2519,6 +2578,7 @@ module tb_checker #(
       "ref_interval": test_ref_interval();
       "ref_clamp_edge": test_ref_clamp_edge();
       "ref_write_burst": test_ref_write_burst();
+      "limit_split": test_limit_split();
       "ref_drop_restart": test_ref_drop_restart();
       "ref_write_bounds": test_ref_write_bounds();
       "ref_set_location": test_ref_set_location();
