@@ -327,7 +327,7 @@ TEST_TOOLS=sim``.
    * - 49
      - REF_PULLIN written in clocks running, each with a REFab. The check uses the limit of the REFab's own clock, but the margin and the record's programmed value use the next clock's limit. A record therefore reads measured 2 and programmed 2, and the minimum margin is wrong.
      - Medium
-     - Fixed. The timing checker delays ``REF_POSTPONE`` and ``REF_PULLIN`` once more for the stage that forms margins and records, so the margin and the programmed value of both refresh rules read the limit that the rule evaluation judged against. Holds.
+     - Fixed. The stage that forms margins and records takes a copy of the limits delayed once more, so the margin and the programmed value of both refresh rules read the limit that the rule evaluation judged against. Row 58 extends the copy to every rule. Holds.
      - checker_ref_write_burst
    * - 50
      - Two REFab inside a drop span of their rank, then two after it. The REFab inside the span leave the rank unknown, so the first one after the span starts the rank.
@@ -372,8 +372,8 @@ TEST_TOOLS=sim``.
    * - 58
      - The specification has each refresh step read the registers as they are at the step's time. A command's CK comes before the clock in which the checker takes it from the skid buffer, while a register write takes effect at the end of its access clock. Which value a command sees when the two meet is therefore not defined at the ports of the block.
      - Low
-     - Specification unchanged, because the requirements do not settle it. In the unit tests the model applies a write from a chosen clock's lanes on, and the checker's ``timing_i`` changes a clock before those lanes arrive. The checker's decisions follow the same clock (row 48), and so do its margins and records (row 49). No top-level test writes a limit in the clock of a refresh.
-     - checker_ref_write, checker_ref_write_burst
+     - The specification (Timing checker, Rules) now gives the clock for every rule: a write that completes in clock ``w`` applies to the commands on the record lanes from clock ``w + 2`` on, and to their records and margins. In the unit tests the model applies a write from a chosen clock's lanes on, and the checker's ``timing_i`` changes a clock before those lanes arrive. The refresh rules followed that clock (rows 48 and 49), but every other rule judged against the next clock's limits and formed its record and margin from the clock after that. ``pd_checker`` now delays the whole set of limits for the rule evaluation, as it did the two refresh limits, and once more for the records and margins. No top-level test writes a limit in the clock of a checked command.
+     - checker_ref_write, checker_ref_write_burst, checker_limit_split
    * - 59
      - A clock whose refreshes take the low bound exactly to its floor, which must leave skip clear, beside one that takes it one below, which sets skip (the closed form's L at least n). A tREFI of 5 is taken as 128.
      - Medium as described

@@ -862,6 +862,13 @@ is disabled in ``RULE_ENABLE`` is not checked, counted or reported.
 
 Lanes of one clock are checked in time order, as if each command arrived alone.
 
+The timing registers may be written during capture. A write that completes in
+clock ``w`` applies to the commands on the record lanes from clock ``w + 2`` on.
+Every rule of a command is judged against the registers of one clock, and its
+violation record's programmed value and its margin are taken from the same
+clock, so a write in the clocks around a command never splits its check from
+its record.
+
 ==== ================ ========================= ================================================ ==========
 No   Rule             Later command             Reference, and condition                         Register
 ==== ================ ========================= ================================================ ==========
