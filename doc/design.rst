@@ -144,10 +144,12 @@ pd_bank_tracker and pd_timing_checker
   either limit is written the offsets are moved by the change as they are
   written back, and the rule evaluation takes the limits one clock late, as
   the tracker saw them. ``pd_checker`` delays the whole set of limits, not
-  only these two, so the other rules take the same clock's limits. The
-  margins and records are formed a clock after the rule evaluation, from a
-  second delayed copy, so a check, its margin and its programmed value read
-  the same limit. Both bounds rise at the single
+  only these two, so the other rules take the same clock's limits, and the
+  RAA tracker, whose compare with ``RAAMMT`` falls in the rule evaluation's
+  clock, reads the same copy. The margins and records are formed a clock
+  after the rule evaluation, from a second delayed copy, so a check, its
+  margin and its programmed value read the same limit. Both bounds rise at
+  the single
   deadline per rank that the lane preparation compares, which is why the low
   bound skips a rise instead of restarting its phase. The tracker takes at most
   one rise per rank in a clock, and after a skid backlog ``released`` can jump

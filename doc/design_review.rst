@@ -372,7 +372,7 @@ TEST_TOOLS=sim``.
    * - 58
      - The specification has each refresh step read the registers as they are at the step's time. A command's CK comes before the clock in which the checker takes it from the skid buffer, while a register write takes effect at the end of its access clock. Which value a command sees when the two meet is therefore not defined at the ports of the block.
      - Low
-     - The specification (Timing checker, Rules) now gives the clock for every rule: a write that completes in clock ``w`` applies to the commands on the record lanes from clock ``w + 2`` on, and to their records and margins. In the unit tests the model applies a write from a chosen clock's lanes on, and the checker's ``timing_i`` changes a clock before those lanes arrive. The refresh rules followed that clock (rows 48 and 49), but every other rule judged against the next clock's limits and formed its record and margin from the clock after that. ``pd_checker`` now delays the whole set of limits for the rule evaluation, as it did the two refresh limits, and once more for the records and margins. No top-level test writes a limit in the clock of a checked command.
+     - The specification (Timing checker, Rules) now gives the clock for every rule: a write that completes in clock ``w`` applies to the commands on the record lanes from clock ``w + 2`` on, and to their records and margins. In the unit tests the model applies a write from a chosen clock's lanes on, and the checker's ``timing_i`` changes a clock before those lanes arrive. The refresh rules followed that clock (rows 48 and 49), but every other rule judged against the next clock's limits and formed its record and margin from the clock after that. ``pd_checker`` now delays the whole set of limits for the rule evaluation and the RAA compare, as it did the two refresh limits, and once more for the records and margins. No top-level test writes a limit in the clock of a checked command.
      - checker_ref_write, checker_ref_write_burst, checker_limit_split
    * - 59
      - A clock whose refreshes take the low bound exactly to its floor, which must leave skip clear, beside one that takes it one below, which sets skip (the closed form's L at least n). A tREFI of 5 is taken as 128.

@@ -80,8 +80,9 @@ module pd_checker #(
   // The tracker keeps the debt bounds as offsets from the limits of its own
   // clock, so the rule evaluation of its lanes a clock later takes the limits
   // of that clock, and the records and margins a clock after that take them
-  // too. Every rule is then judged, reported and measured against one clock's
-  // limits, with a limit write between the stages reaching none of them.
+  // too. The RAA compare falls in the rule evaluation's clock, so it reads the
+  // first copy. Every rule is then judged, reported and measured against one
+  // clock's limits, with a limit write between the stages reaching none of them.
   pd_pkg::pd_timing_t eval_timing_q;
   pd_pkg::pd_timing_t judged_timing_q;
 
@@ -124,7 +125,7 @@ module pd_checker #(
       .pullin_next_i  (timing_i[pd_pkg::T_REF_PULLIN]),
       .dec_step_i     (dec_step_q),
       .imt_step_i     (imt_step_q),
-      .mmt_i          (timing_q[pd_pkg::T_RAAMMT]),
+      .mmt_i          (eval_timing_q[pd_pkg::T_RAAMMT]),
       .lanes_i        (lanes_i[s]),
       .drop_i         (drop_i[s]),
       .released_i     (released_i[s]),
