@@ -122,8 +122,9 @@ The test names are those of the list files.
      - checker_limit_write
      - CI
    * - tRCD and tRP written in the clock before, of, and one or two clocks after a checked
-       RD and ACT, and in clocks running around them: each record, its programmed value and
-       the rule's minimum margin take the limits of the command's own clock
+       RD and ACT, and in clocks running around them, and RAAMMT around a third ACT to a bank:
+       each record, its programmed value and the rule's minimum margin take the limits of the
+       command's own clock
      - checker_limit_split
      - CI
    * - Refresh debt bounds, a drop of two ranks around a rise and the 2^24 - 1 CK reference

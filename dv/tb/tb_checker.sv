@@ -2278,10 +2278,40 @@ module tb_checker #(
     end
     if (Gap < rcd) want(RdCk, R_RCD, 2, 1, Gap, rcd);
     if (Gap < rp) want(ActCk, R_RP, 2, 1, Gap, rp);
+    // a closed bank's PREpb keeps the script running past the last write
+    put(440, CMD_PREPB, 0, 5, 0);
     run_script(where);
+    if (script_writes.size() != 0) fail($sformatf("%s: a write was left unapplied", where));
 
     want_min({where, ", tRCD"}, R_RCD, Gap - rcd, 0, 0, -1);
     want_min({where, ", tRP"}, R_RP, Gap - rp, 0, 0, -1);
+    compare_totals(where);
+  endtask
+
+  // Three ACT to one bank with RAAMMT written around the third, whose count of 3 breaks a
+  // limit of 2 and meets a limit of 3. The first ACT has no reference and is not checked.
+  task automatic raa_case(string where, int base, int written, int at);
+    localparam longint LastCk = 540;
+    longint last_tap = LastCk / PhasesPerClock;
+    pd_timing_t values = team_timing();
+    int mmt = at <= 0 ? written : base;
+    values[T_RAAMMT] = 16'(base);
+    set_timing_all(values);
+    apply_reset(4);
+
+    put(16, CMD_PREAB);
+    put(100, CMD_ACT, 0, 3, 2);
+    put(250, CMD_PREPB, 0, 3, 2);
+    put(320, CMD_ACT, 0, 3, 2);
+    put(470, CMD_PREPB, 0, 3, 2);
+    put(LastCk, CMD_ACT, 0, 3, 2);
+    write_at(last_tap + at, T_RAAMMT, written);
+    if (3 > mmt) want(LastCk, R_RAA_MMT, 3, 2, 3, mmt);
+    put(620, CMD_PREPB, 0, 5, 0);
+    run_script(where);
+    if (script_writes.size() != 0) fail($sformatf("%s: a write was left unapplied", where));
+
+    want_min({where, ", RAAMMT"}, R_RAA_MMT, (base - 2) < (mmt - 3) ? base - 2 : mmt - 3, 0, 0, -1);
     compare_totals(where);
   endtask
 
@@ -2299,6 +2329,12 @@ module tb_checker #(
                '{-1, 0, 1, 99});
     limit_case("limits written in four clocks running", 40, '{62, 45, 62, 40},
                '{-1, 0, 1, 2});
+
+    // the count rule RAA_MMT the same way
+    for (int offset = -1; offset <= 2; offset++) begin
+      raa_case($sformatf("RAAMMT raised at %0d", offset), 2, 3, offset);
+      raa_case($sformatf("RAAMMT lowered at %0d", offset), 3, 2, offset);
+    end
   endtask
 
   // A drop of rank 0 between its lanes in one clock. Rank 1 holds the skid buffer full, and
