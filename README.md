@@ -145,7 +145,7 @@ layout table below.
 | --- | --- | --- | --- | --- |
 | pd_trigger | 51,261 | 380,694 | -306 ps / +9 ps | register block's APB write into the comparator settings; the sequencer -214 ps, the comparators -64 ps |
 | pd_checker (both subchannels) | not kept | not kept | -861 ps / -585 ps | refresh tracker, after the bounds were settled from prefix counts |
-| pd_checker_reduced (one subchannel, one rank) | 51,618 | 316,441 | -384 ps / -24 ps | tracker's lane stage into the RAA counters |
+| pd_checker_reduced (one subchannel, one rank) | 52,447 | 312,006 | -416.9 ps / -238 ps | registered input lanes into the tracker's lane stage by ideal clocks, the tracker's lanes through the spacing adder into the rule evaluation by the estimate (-431.8 ps / -68 ps and 51,297 flip-flops before the delayed copies of the limits) |
 | pd_stats | 20,005 | 124,614 | -89 ps / about 0 ps | inside the hot-row top-k unit |
 | pd_merger_default | 111,132 | 1,096,432 | -377 ps / -132 ps | a node's registered bound through a fused node's selection into a buffer's read pointer |
 | pd_merge_join_default (one fused node) | 32,953 | 295,933 | -485 ps / -112 ps | read port under the port delays, and the fused selection |
