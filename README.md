@@ -182,8 +182,9 @@ netlist proved equal to its RTL.
 | pd_ingress (both subchannels) | 75,171 | 75,853 | 0 | +339.6 / +819.5 ps | +56.1 / +37.4 ps | proved |
 | pd_stats (hot-row tables and both top-k units) | 141,701 | 142,252 | 0 | +99.8 / +414.7 ps | +70.7 / +27.0 ps | proved |
 | pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper) | 428,411 | 436,634 | 0 | +32.6 / +703.1 ps | +38.8 / +17.6 ps | proved, with a budget of 5,400 s (no answer within the default 1,800 s) |
+| pd_trigger (fails setup at WC) | 511,796 | 516,848 | 0 | -182.6 / +258.5 ps | +41.8 / +14.1 ps | proved |
 
-Not laid out, or failing: pd_regs (on a 200 um die of its own) and pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) are in `UNITS` and were laid out and proved on an earlier revision (worst setup slack +337 ps and +39.7 ps), and their other figures were not kept. The trace buffer with its 32 fakeram7_256x256 macros (`pd_trace_buffer_default`) failed twice: on a 378 by 394 um die its clock tree latency of 410 to 588 ps, which the port delays of `syn/pd_top.sdc` do not include, left its port paths at -334 ps setup and -446 ps hold, and global routing stopped over capacity. One merger node (`pd_merge_join_default`, 295,933 cells) missed after placement by 699 ps on its read port and 340 ps on the fused selection and was stopped in repair. The trigger unit and the whole merger are not laid out, and the reduced top (982,583 cells) is too large to lay out whole on this flow in reasonable time. Each is a line of `pnr:units-not-laid-out` in the known issues.
+Not laid out, or failing: pd_regs (on a 200 um die of its own) and pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) are in `UNITS` and were laid out and proved on an earlier revision (worst setup slack +337 ps and +39.7 ps), and their other figures were not kept. The trace buffer with its 32 fakeram7_256x256 macros (`pd_trace_buffer_default`) failed twice: on a 378 by 394 um die its clock tree latency of 410 to 588 ps, which the port delays of `syn/pd_top.sdc` do not include, left its port paths at -334 ps setup and -446 ps hold, and global routing stopped over capacity. One merger node (`pd_merge_join_default`, 295,933 cells) missed after placement by 699 ps on its read port and 340 ps on the fused selection and was stopped in repair. The trigger unit routes with no DRC violation and meets hold at both corners, but misses setup at WC by 182.6 ps at 1,063 endpoints (total -98,154 ps). Its worst path runs in the comparators from a lane's time register (`u_compare.a_itime_q`) through the time compares and the rank count into `u_compare.b_rank_q`, a chain of about 40 gates. The sequencer's table and the register read from `req_i` to `rsp_o`, a port-to-port path, miss too (pnr:units-not-laid-out). The whole merger is not laid out, and the reduced top (982,583 cells) is too large to lay out whole on this flow in reasonable time. Each is a line of `pnr:units-not-laid-out` in the known issues.
 
 ### Checks
 
