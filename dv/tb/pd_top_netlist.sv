@@ -52,6 +52,17 @@ module pd_top #(
   assign packer_lines     = u_netlist.`PD_NETLIST_PACKER .lines_o;
   assign packer_open_line = u_netlist.`PD_NETLIST_PACKER .open_line_o;
 
+  // capture and hold state for the end-of-capture tests, from the packer's
+  // inputs; the netlist keeps no net for the ring's ending signal, so it reads
+  // unknown here
+  logic capturing;
+  logic packer_hold;
+  logic ending;
+
+  assign capturing   = u_netlist.`PD_NETLIST_PACKER .capturing_i;
+  assign packer_hold = u_netlist.`PD_NETLIST_PACKER .hold_i;
+  assign ending      = 1'bx;
+
   // control outputs known from the first clock edge in reset on
   logic reset_seen;
   logic reset_done;
