@@ -21,6 +21,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # a perimeter of about 673 um, where 40 percent utilization gives 327 um.
 PNR_DIE_AREA_pd_regs  = 0 0 200 200
 PNR_CORE_AREA_pd_regs = 2 2 198 198
+PNR_DIE_AREA_pd_regs_default  = $(PNR_DIE_AREA_pd_regs)
+PNR_CORE_AREA_pd_regs_default = $(PNR_CORE_AREA_pd_regs)
 
 # Macros take 89,000 of the trace buffer's 94,000 um2 after synthesis, and
 # its 32 macros are placed by script on a die fitted around them.
