@@ -432,7 +432,7 @@ pd_packer
   count one clock after that stage, and is held in a clock in which the
   buffer discards the output. The first chunk of a block that a freeze drops
   is therefore never counted. The ring's pre-trigger target is taken from the
-  same count, and the extra clock only holds the pointer back.
+  output stage's count itself, which is not delayed.
 
 pd_trace_buffer
   Sixteen banks of ``pd_sram_1p``, ring pointers, block table, capture modes,

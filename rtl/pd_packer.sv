@@ -20,6 +20,7 @@ module pd_packer #(
   output pd_pkg::pd_line_t [     LinesPerClock-1:0] lines_o,
   output pd_pkg::pd_line_t                             open_line_o,
   output logic             [                     31:0] records_o,
+  output logic             [                     31:0] records_kept_o,
   output logic             [                     31:0] block_seq_o,
   output logic             [                      5:0] line_pos_o,
   output logic                                         block_start_o,
@@ -645,7 +646,8 @@ module pd_packer #(
   end
 
   // RECORDS follows the count a clock late and only past outputs that the
-  // buffer kept, so the chunk that a freeze drops is never shown.
+  // buffer kept, so the chunk that a freeze drops is never shown. The ring's
+  // pre-trigger target keeps the count of its own clock.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       records_kept_q <= '0;
@@ -677,7 +679,8 @@ module pd_packer #(
 
   assign open_line_o.valid = open_valid_q;
   assign open_line_o.data  = open_q;
-  assign records_o         = records_kept_q;
+  assign records_o         = records_q;
+  assign records_kept_o    = records_kept_q;
   assign block_seq_o       = block_seq_q;
   assign line_pos_o        = line_pos_out_q;
   assign block_start_o     = block_start_q;

@@ -75,6 +75,7 @@ module pd_top #(
   pd_line_t [lines_per_clock(Cfg.NumSubch)-1:0] packer_lines;
   pd_line_t                     packer_open_line;
   logic [31:0]                  packer_records;
+  logic [31:0]                  packer_records_kept;
   logic [31:0]                  packer_block_seq;
   logic [5:0]                   packer_line_pos;
   logic                         packer_block_start;
@@ -308,6 +309,7 @@ module pd_top #(
     .lines_o          (packer_lines),
     .open_line_o      (packer_open_line),
     .records_o        (packer_records),
+    .records_kept_o   (packer_records_kept),
     .block_seq_o      (packer_block_seq),
     .line_pos_o       (packer_line_pos),
     .block_start_o    (packer_block_start),
@@ -446,7 +448,7 @@ module pd_top #(
     .oldest_line_i   (oldest_line),
     .trig_line_i     (trig_line),
     .trig_count_i    (trig_count),
-    .records_i       (packer_records),
+    .records_i       (packer_records_kept),
     .block_seq_i     (packer_block_seq),
     .trigger_event_i (trigger_event),
     .done_event_i    (done_event),

@@ -52,6 +52,7 @@ module tb_buffer #(
   pd_line_t [LinesPerClock-1:0] lines;
   pd_line_t                     open_line;
   logic     [             31:0] records;
+  logic     [             31:0] records_kept;
   logic     [             31:0] block_seq;
   logic     [              5:0] line_pos;
   logic                         block_start;
@@ -91,6 +92,7 @@ module tb_buffer #(
     .lines_o          (lines),
     .open_line_o      (open_line),
     .records_o        (records),
+    .records_kept_o   (records_kept),
     .block_seq_o      (block_seq),
     .line_pos_o       (line_pos),
     .block_start_o    (block_start),
@@ -640,8 +642,8 @@ module tb_buffer #(
       // +records_strict the clocks between the end of capture and the fall of
       // capturing are not checked.
       if (capturing && capturing_before && (model.running() || strict_records) &&
-          records > model.count) begin
-        fail($sformatf("%0d records packed, %0d accepted%s", records, model.count,
+          records_kept > model.count) begin
+        fail($sformatf("%0d records packed, %0d accepted%s", records_kept, model.count,
                        model.running() ? "" :
                        $sformatf(", %0d clocks after the end of capture", cycle - model.ended_at)));
       end
@@ -833,16 +835,16 @@ module tb_buffer #(
       fail($sformatf("%s: capture ended as %s, expected %s", name, model.ended.name(),
                      expect_end.name()));
     end
-    if (model.ended == EndSoftware && records > model.count) begin
-      fail($sformatf("%s: %0d records kept, %0d accepted", name, records, model.count));
+    if (model.ended == EndSoftware && records_kept > model.count) begin
+      fail($sformatf("%s: %0d records kept, %0d accepted", name, records_kept, model.count));
     end
-    kept           = model.kept(records);
+    kept           = model.kept(records_kept);
     end_byte       = model.end_byte(kept);
     last_block     = kept == 0 ? 0 : model.rec_block[kept-1];
     expect_trigger = model.triggered(kept);
     if (!done) fail($sformatf("%s: done not set", name));
     if (capturing) fail($sformatf("%s: still capturing", name));
-    if (records != 32'(kept)) fail($sformatf("%s: %0d records, expected %0d", name, records, kept));
+    if (records_kept != 32'(kept)) fail($sformatf("%s: %0d records, expected %0d", name, records_kept, kept));
     if (block_seq != 32'(last_block)) begin
       fail($sformatf("%s: block %0d, expected %0d", name, block_seq, last_block));
     end
@@ -889,7 +891,7 @@ module tb_buffer #(
     wait_capture_end();
     check_end(name, EndFull);
     $display("%s: %0d records, %0d lines, bundles accepted in %0d of %0d offered clocks (%0.3f)",
-             name, records, line_writes, accepted_clocks, offered_clocks,
+             name, records_kept, line_writes, accepted_clocks, offered_clocks,
              real'(accepted_clocks) / real'(offered_clocks));
   endtask
 
