@@ -319,7 +319,7 @@ The test names are those of the list files.
      - CI
    * - Random comparators on one to three bits of one field of the raw record
      - top_min_trig_fields_2, top_min_trig_fields_3, top_max_trig_random
-     - CI, in the simulator alone (trigger:compare-fields). top_min_trig_fields_2 fails its stimulus check (one firing step)
+     - CI, in the simulator alone (trigger:compare-fields). Programs that seldom fire are followed by more, up to four times the usual count, until more than ten steps have fired
    * - Hot-row windows closing during traffic, each dump against the space-saving model, the hot-row report against the exact top-k, HOTROW_TOPK, WINDOW_COUNT and the window-closed interrupt
      - top_stats_windows
      - CI

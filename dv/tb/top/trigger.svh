@@ -878,8 +878,9 @@
     end else begin
       begin_capture(32'h0);
     end
+    // programs that seldom fire are followed by more, up to four times as many
     programs = (NumSubch > 2) ? 3 : 6;
-    for (int round = 0; round < programs; round++) begin
+    for (int round = 0; round < programs || (trig_fired_steps <= 10 && round < 4 * programs); round++) begin
       traffic = TrafficIdle;
       repeat (QuietClocks) @(posedge clk);
       trig_program_clear();
