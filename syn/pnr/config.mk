@@ -30,6 +30,14 @@ PNR_DIE_AREA_pd_trace_buffer_default  = 0 0 378 394
 PNR_CORE_AREA_pd_trace_buffer_default = 2 2 376 392
 PNR_MACROS_pd_trace_buffer_default    = $(PNR_CONFIG_DIR)pd_trace_buffer_default_macros.tcl
 
+# The trigger unit's first layout, on the stock settings with its inputs on
+# the ports, lost about 20 ps of setup slack between the repair on global
+# routes and the routed result, so the repairs aim that far past zero. Its
+# inputs are registered by the wrapper, so the port buffers only add a stage
+# on the output paths.
+PNR_SETUP_SLACK_MARGIN_pd_trigger_default = 20
+PNR_DONT_BUFFER_PORTS_pd_trigger_default  = 1
+
 ifneq ($(PNR_DIE_AREA_$(PNR_UNIT)),)
 export DIE_AREA  = $(PNR_DIE_AREA_$(PNR_UNIT))
 export CORE_AREA = $(PNR_CORE_AREA_$(PNR_UNIT))
@@ -39,6 +47,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 endif
 export PLACE_DENSITY ?= 0.60
+
+# placement and timing repair
+ifneq ($(PNR_SETUP_SLACK_MARGIN_$(PNR_UNIT)),)
+export SETUP_SLACK_MARGIN = $(PNR_SETUP_SLACK_MARGIN_$(PNR_UNIT))
+endif
+ifneq ($(PNR_DONT_BUFFER_PORTS_$(PNR_UNIT)),)
+export DONT_BUFFER_PORTS = $(PNR_DONT_BUFFER_PORTS_$(PNR_UNIT))
+endif
 
 # SRAM macros of the RAM wrapper, read by every unit and placed where the
 # netlist has them
