@@ -38,6 +38,10 @@ PNR_MACROS_pd_trace_buffer_default    = $(PNR_CONFIG_DIR)pd_trace_buffer_default
 PNR_SETUP_SLACK_MARGIN_pd_trigger_default = 20
 PNR_DONT_BUFFER_PORTS_pd_trigger_default  = 1
 
+# The codec's first layout missed setup at WC by 23 ps on its held-run path
+# between registers, so its repairs aim 30 ps past zero.
+PNR_SETUP_SLACK_MARGIN_pd_codec = 30
+
 ifneq ($(PNR_DIE_AREA_$(PNR_UNIT)),)
 export DIE_AREA  = $(PNR_DIE_AREA_$(PNR_UNIT))
 export CORE_AREA = $(PNR_CORE_AREA_$(PNR_UNIT))
