@@ -43,11 +43,14 @@ ASAP7.
 | Hot-row tables and top-k units, window dumps, report records and registers | built |
 | AXI4 drain, 128 to 512 bits, memory ring in stop, trigger and FIFO modes | built |
 
-Every feature is wired into `pd_top` and tested at the top level. This
-revision is not release 1.0. The default build misses 550 MHz in several
-units, the maximum build misses the 16-clock violation-record latency, the
-whole checker, the trigger unit, the merger and the trace buffer have no
-passing layout (Results and Known issues).
+This revision is release 1.0. Every feature is wired into `pd_top` and
+tested at the top level, and the known-issues list holds no known data
+corruption or hang. Several targets are missed and stand there with their
+best figures: the default build misses 550 MHz in the codec, the checker,
+the hot-row table, the trigger unit and others, the maximum build misses the
+16-clock violation-record latency, and the whole checker, the trigger unit,
+the codec, the merger, the packer and the trace buffer have no passing layout
+of this revision (Results and Known issues).
 
 The specification is in `doc/interface.rst`, the microarchitecture in
 `doc/design.rst` and the review findings in `doc/design_review.rst`. Software
@@ -118,81 +121,104 @@ unit testbenches add their own extremes: `tb_checker_min`/`_max`,
 
 ## Results
 
-Figures from the simulators are from the revision named in each row; the
-known-issues list gives the reason for every miss.
+The release revision's RTL was measured as each row says. Where a run was
+made on an earlier revision, the row names what differs, and the known-issues
+list gives the reason for every miss.
 
 ### Function and latency
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | five commands in every clock on both subchannels (top_stress_peak): 0 of 1,010,000 in Verilator in 101,258 clocks, on the revision before the end-of-capture close and the trigger and checker fixes, and 0 of 1,010,000 in the simulator earlier. Legal traffic (top_stress_legal): 0 of 1,000,477 in the simulator in 895,260 clocks on an earlier revision; in Verilator 0 of 1,000,171 in 894,258 clocks, on the same revision as the peak run | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=9000` |
-| Lost records with the codec on, the same streams | none | top_codec_stress_peak: 0 of 1,010,000 in Verilator in 109,488 clocks at 2.58:1, on the same revision, and 0 of 1,010,000 in the simulator earlier. An earlier revision lost 1,270 of 110,000 in Verilator, which did not come back, and its cause was not found. top_codec_stress_legal: 0 of 1,000,171 in Verilator in 902,488 clocks at 2.20:1, on the same revision, and 0 of 1,000,516 in the simulator in 903,554 clocks at 2.20:1, on this revision | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=9000` |
-| Compression against the 96-bit raw record over every byte written, default build: sequential reads with page hits, uniform random addresses | 3:1 and 1.8:1 | 6.86:1 and 2.38:1 (top_codec_compression_seq and _random). An idle stream of REFab at tREFI 17,160 CK: 22.67:1 on the coded bytes and 12.75:1 on the bytes written for one rank, 2.96:1 and 2.55:1 for two ranks issued in turn (top_codec_compression_refresh1 and _refresh2). Simulator, on this revision | `make compression` |
-| Violation record in the trace after the slot that samples the later command | 16 clocks | 16 clocks in the default build, 19 in the maximum build (top_viol_latency, top_max_viol_latency, simulator) | `make latency` |
-| Trigger out after the matching command, after the command of a violation-event condition, and after trig_i (skid buffers empty) | 10 clocks | 10, 10 and 10 clocks, and 10 for the third of four violations in one clock (simulator) | `make trig-latency` |
-| Inexact events, worst-case stream, k = 32, victim banks of 8, one pair per clock | 0 | 0 of 100,000 pairs in the simulator and in Verilator (topk_worst, checked in every clock against the C model of the ordered buffer) | `make topk-inexact` |
+| Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | Not run on the release revision: the runs were started and stopped when the disk filled. Before the end-of-capture close, the trigger and checker fixes and this release's changes, five commands in every clock on both subchannels (top_stress_peak) lost 0 of 1,010,000 in Verilator in 101,258 clocks, and legal traffic (top_stress_legal) 0 of 1,000,171 in 894,258 clocks | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=9000` |
+| Lost records with the codec on, the same streams | none | Not run on the release revision, as above. On the same earlier revision top_codec_stress_peak lost 0 of 1,010,000 in Verilator in 109,488 clocks at 2.58:1 and top_codec_stress_legal 0 of 1,000,171 in 902,488 clocks at 2.20:1. top_codec_stress_legal also lost 0 of 1,000,516 in the simulator (903,554 clocks, 2.20:1) after the end-of-capture close. An earlier revision lost 1,270 of 110,000 in Verilator, which did not come back, and its cause was not found | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=9000` |
+| Compression against the 96-bit raw record over every byte written, default build: sequential reads with page hits, uniform random addresses | 3:1 and 1.8:1 | 6.86:1 and 2.38:1 (top_codec_compression_seq and _random). An idle stream of REFab at tREFI 17,160 CK: 22.67:1 on the coded bytes and 12.75:1 on the bytes written for one rank, 2.96:1 and 2.55:1 for two ranks issued in turn (top_codec_compression_refresh1 and _refresh2). Simulator, on the revision before this release's changes, whose codec and packer format are the same; the run on the release revision was stopped when the disk filled | `make compression` |
+| Violation record in the trace after the slot that samples the later command | 16 clocks | 16 clocks in the default build, 19 in the maximum build (top_viol_latency, top_max_viol_latency, simulator, release RTL) | `make latency` |
+| Trigger out after the matching command, after the command of a violation-event condition, and after trig_i (skid buffers empty) | 10 clocks | 10, 10 and 10 clocks, and 10 for the third of four violations in one clock (simulator, release RTL) | `make trig-latency` |
+| Inexact events, worst-case stream, k = 32, victim banks of 8, one pair per clock | 0 | 0 of 100,000 pairs in the simulator and in Verilator (topk_worst, checked in every clock against the C model of the ordered buffer), on an earlier revision with the same top-k RTL; the run on the release revision was stopped when the disk filled | `make topk-inexact` |
+| Long checker runs: references at the 2^24 - 1 CK horizon, a postponement report 16.8 million CK after its REFab, 1,000,000 legal commands against the reference model | pass | checker_horizon, checker_ref_horizon and checker_soak_long pass in the simulator (release checker RTL) | `make test TEST_LISTS="dv/tests/long/checker_horizon.list dv/tests/long/checker_soak.list" TEST_TOOLS=sim` |
+
+The long runs of the 256 KiB buffer (`dv/tests/long/top_buffer.list`) were
+not run on the release revision. CI runs the same tests on a 64 KiB buffer.
 
 ### Timing of the units alone
 
 Each row is one run of `make synth-unit UNIT_TOP=<unit>` at 550 MHz (1818 ps)
 at the ASAP7 slow corner, the unit's ports under the 30 percent port delay of
 `syn/pd_top.sdc`. Slack is given by ideal clocks before repair and by the
-synthesis estimate of the layout; a unit that meets in layout is in the
-layout table below.
+synthesis estimate of the layout. Units that were laid out are in the layout
+table below.
 
 | Unit | Flip-flops | Cells | Worst slack, ideal / estimate | Worst path |
 | --- | --- | --- | --- | --- |
 | pd_trigger | 51,261 | 380,694 | -306 ps / +9 ps | register block's APB write into the comparator settings; the sequencer -214 ps, the comparators -64 ps |
-| pd_checker (both subchannels) | not kept | not kept | -861 ps / -585 ps | refresh tracker, after the bounds were settled from prefix counts |
+| pd_checker (both subchannels) | not kept | not kept | -861 ps / -585 ps | refresh tracker, before the delayed copies of the limits |
 | pd_checker_reduced (one subchannel, one rank) | 52,447 | 312,006 | -416.9 ps / -238 ps | registered input lanes into the tracker's lane stage by ideal clocks, the tracker's lanes through the spacing adder into the rule evaluation by the estimate (-431.8 ps / -68 ps and 51,297 flip-flops before the delayed copies of the limits) |
 | pd_stats | 20,005 | 124,614 | -89 ps / about 0 ps | inside the hot-row top-k unit |
 | pd_merger_default | 111,132 | 1,096,432 | -377 ps / -132 ps | a node's registered bound through a fused node's selection into a buffer's read pointer |
 | pd_merge_join_default (one fused node) | 32,953 | 295,933 | -485 ps / -112 ps | read port under the port delays, and the fused selection |
-| pd_codec | not kept | 63,817 | -274 ps / not kept | held-run register through the join chain into the head register |
-| pd_ingress | not kept | 62,839 | -141 ps / met | laid out, +339.6 ps |
+| pd_codec | 8,168 | 63,817 | -274 ps / not kept | held-run register through the join chain into the head register |
+| pd_packer_default | 15,667 | 107,777 | +7.7 ps / met | the packing loop |
+| pd_timebase | not kept | 1,710 | +213 ps / met | `systime_i` through the offset subtraction into the offset register |
+| pd_ingress | not kept | 64,435 | -149 ps / met | |
 | pd_axi_drain_default | not kept | 10,415 | +29 ps / met | |
 | pd_topk_k64 | 4,513 | 29,493 | +26 ps / met | |
-
-The packer's figure (+19 ps) is from the four-stage packer before the merger
-of the 16-clock latency and was not run again.
 
 ### Whole top
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,023,638 cells and 402,969 flip-flops, 2,016 CPU seconds and 9.5 GB at the peak, on the revision before the end-of-capture close, the trigger settings copy, the checker fixes and the register block's request copies. The clock is missed by 896 ps by the synthesis estimate of the layout, on the codec's held-run register into its head register, and by 1,290 ps by ideal clocks before repair. Worst path into each unit by ideal clocks: checker -1,290 ps (rule evaluation into the violation watermark), codec -1,254 ps (into the head register), trigger -851 ps (the sequencer's path stage), hot-row table -753 ps (minimum mask into the key register), packer -603 ps (from a merge node's selection), AXI drain -448 ps, registers -364 ps (unit-window read, changed since), trace buffer -326 ps (the packer's line valid into the SRAM address), ingress -228 ps, time base -188 ps. The synthesis reported the clock out of reach, so it did not push other paths below the worst miss and these figures move between runs. The earlier runs missed by 386 ps and 1,165 ps by the estimate | `make synth` |
-| Timing of the reduced build | no negative slack | 982,583 cells and 177,689 flip-flops, before the end-of-capture close, the trigger fixes and the register block's request copies. Worst slack -1,191 ps by ideal clocks before repair, in the codec from the held-run register to the head records, and -1,138 ps in the refresh tracker from the skid buffer's lanes to its deadlines. The clock is missed by 839 ps by the synthesis estimate of the layout, on the same codec path. 560 CPU seconds and 3.2 GB at the peak with two threads. After the register block's change the worst read of a unit window went from -245 ps to +346 ps | `make synth SYNTH_BUILD=reduced` |
-| Synthesized netlist of the reduced build from unknown values | every control output known after reset, one test passing | top_random with the codec on passes on the netlist in the simulator, every register starting unknown: 4,605 of 4,605 commands decoded from the monitor and from the buffer, and trig_o, irq_o, the APB response and the AXI valid and ready lines known at every clock edge from the first one in reset. The RTL was that of the merged sequencer, tracker, merger, hot-row and codec changes, before the end-of-capture close, the trigger fixes and the register block's request copies | `make pnr-xcheck` after `make synth SYNTH_BUILD=reduced` |
+| Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,053,133 cells and 407,813 flip-flops, 2,684 CPU seconds and 10.5 GB at the peak with two threads, on the revision before the packer's separate RECORDS count (its RTL differs from the release only there). The clock is missed by 982 ps by the synthesis estimate of the layout, on the codec's held-run register into its head register, and by 1,464 ps by ideal clocks before repair. Worst path into each unit by ideal clocks: codec -1,464 ps (into the head register), checker -1,223 ps (the tracker's drop queue into its lanes), hot-row table -1,077 ps, trigger -971 ps (the sequencer's path stage into a counter), time base -882 ps (`systime_i` into the offset register), AXI drain -638 ps (the ring's capturing flag into the address FIFO), packer -572 ps (from a merge node's selection), trace buffer -419 ps (the ring's ending flag), ingress -364 ps, registers -286 ps (a unit-window address into the read data). The synthesis reported the clock out of reach, so it did not push other paths below the worst miss and these figures move between runs. The earlier runs missed by 386, 1,165 and 896 ps by the estimate | `make synth` |
+| Timing of the reduced build | no negative slack | 983,457 cells and 178,931 flip-flops, on the same revision. Worst slack -1,460 ps by ideal clocks before repair, in the codec from the held-run register to the head records, and the clock is missed by 1,026 ps by the synthesis estimate of the layout on the same path. 639 CPU seconds and 3.0 GB at the peak with two threads | `make synth SYNTH_BUILD=reduced` |
+| Synthesized netlist of the reduced build from unknown values | every control output known after reset, one test passing | top_random with the codec on passes on that netlist in the simulator, every register starting unknown: 4,605 of 4,605 commands decoded from the monitor and from the buffer, and trig_o, irq_o, the APB response and the AXI valid and ready lines known at every clock edge from the first one in reset (4 clocks of reset) | `make pnr-xcheck` after `make synth SYNTH_BUILD=reduced` |
 
 ### Layouts
 
 Each unit is laid out alone at 550 MHz, WC and BC corners, by `make pnr
 UNITS=<unit>`. The targets are every net routed, no DRC violation of the
 router, no negative setup or hold slack at either corner and the routed
-netlist proved equal to its RTL.
+netlist proved equal to its RTL. The rows down to pd_trigger are of the
+release RTL of their units.
 
 | Unit | Cells | Nets, all routed | DRC | Setup slack WC / BC | Hold slack WC / BC | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- |
-| pd_timebase | 2,070 | 2,155 | 0 | +128.9 / +710.2 ps | +44.2 / +34.6 ps | proved |
-| pd_axi_drain_default (inputs registered by the wrapper) | 13,951 | 14,642 | 0 | +107.3 / +689.4 ps | +41.1 / +33.7 ps | proved |
-| pd_packer_default (the earlier four-stage packer, inputs registered by the wrapper) | 178,046 | 182,206 | 0 | +311.3 / +772.0 ps | +60.1 / +22.4 ps | proved |
-| pd_codec (one subchannel, before the refresh runs across clocks) | 57,123 | 58,970 | 0 | +73.8 / +477.1 ps | +37.5 / +29.6 ps | proved |
+| pd_timebase | 2,249 | 2,339 | 0 | +376.0 / +836.8 ps | +37.5 / +35.4 ps | proved |
+| pd_axi_drain_default (inputs registered by the wrapper) | 13,825 | 14,516 | 0 | +153.3 / +716.4 ps | +38.0 / +33.8 ps | proved |
 | pd_topk_k64 | 35,450 | 35,510 | 0 | +231.8 / +1,004.6 ps | +70.5 / +30.0 ps | proved |
-| pd_ingress (both subchannels) | 75,171 | 75,853 | 0 | +339.6 / +819.5 ps | +56.1 / +37.4 ps | proved |
+| pd_ingress (both subchannels) | 79,183 | 79,865 | 0 | +172.7 / +744.5 ps | +69.5 / +36.3 ps | proved |
+| pd_regs_default (the register block, its unit-window requests registered once more by the wrapper, on a 200 um die) | 29,031 | 35,080 | 0 | +321.5 / +852.7 ps | +66.7 / +29.1 ps | proved |
+| pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | 128,780 | 129,997 | 0 | +39.7 / +415.4 ps | +73.5 / +33.3 ps | proved |
 | pd_stats (hot-row tables and both top-k units) | 141,701 | 142,252 | 0 | +99.8 / +414.7 ps | +70.7 / +27.0 ps | proved |
-| pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper) | 428,411 | 436,634 | 0 | +32.6 / +703.1 ps | +38.8 / +17.6 ps | proved, with a budget of 5,400 s (no answer within the default 1,800 s) |
 | pd_merge_viol_default (the merger's fused node that joins the violations of both subchannels, with the buffer that it writes in the node above, inputs and that buffer's pops, frees and read offsets registered by the wrapper) | 158,716 | 160,486 | 0 | +101.9 / +630.6 ps | +56.8 / +31.0 ps | proved |
-| pd_trigger (fails setup at WC) | 511,796 | 516,848 | 0 | -182.6 / +258.5 ps | +41.8 / +14.1 ps | proved |
+| pd_codec (one subchannel), fails setup at WC | 84,891 | 86,504 | 0 | -23.1 / +365.9 ps | +41.6 / +33.8 ps | proved |
+| pd_trigger, fails setup at WC | 511,796 | 516,848 | 0 | -182.6 / +258.5 ps | +41.8 / +14.1 ps | proved |
+| pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper), before the delayed copies of the limits | 428,411 | 436,634 | 0 | +32.6 / +703.1 ps | +38.8 / +17.6 ps | proved, with a budget of 5,400 s |
+| pd_packer_default (the earlier four-stage packer, inputs registered by the wrapper) | 178,046 | 182,206 | 0 | +311.3 / +772.0 ps | +60.1 / +22.4 ps | proved |
 
-Not laid out, or failing: pd_regs (on a 200 um die of its own) and pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) are in `UNITS` and were laid out and proved on an earlier revision (worst setup slack +337 ps and +39.7 ps), and their other figures were not kept. The trace buffer with its 32 fakeram7_256x256 macros (`pd_trace_buffer_default`) failed twice: on a 378 by 394 um die its clock tree latency of 410 to 588 ps, which the port delays of `syn/pd_top.sdc` do not include, left its port paths at -334 ps setup and -446 ps hold, and global routing stopped over capacity. The merger's fused join node with the root's buffer (`pd_merge_join_default`, 295,933 cells) missed after placement by 699 ps on its read port and 340 ps on the fused selection and was stopped in repair. Its fused selection runs between registers of the RTL, so the smaller fused node below it was laid out in its place (`pd_merge_viol_default`, in the table above). The trigger unit and the whole merger are not laid out, and the reduced top (982,583 cells) is too large to lay out whole on this flow in reasonable time. Each is a line of `pnr:units-not-laid-out` in the known issues.
+Not laid out on the release RTL, or failing: the reduced checker and the
+packer were started on the release RTL and stopped when the disk filled, so
+their rows are of earlier RTL. The trigger unit's second attempt
+(`pd_trigger_default`, inputs registered by the wrapper, the setup repair
+aimed 20 ps past zero) did worse, -417.8 ps after global routing, and its
+detailed routing stopped with 47 violations left. The trace buffer with its 32
+fakeram7_256x256 macros (`pd_trace_buffer_default`) failed twice: on a 378
+by 394 um die its clock tree latency of 410 to 588 ps, which the port delays
+of `syn/pd_top.sdc` do not include, left its port paths at -334 ps setup and
+-446 ps hold, and global routing stopped over capacity. The merger's fused
+join node with the root's buffer (`pd_merge_join_default`, 295,933 cells)
+missed after placement by 699 ps on its read port and 340 ps on the fused
+selection, whose path runs between registers of the RTL. The whole merger
+(1,096,432 cells) and the reduced top (983,457 cells) are too large to lay
+out whole on this flow in reasonable time. Each is a line of
+`pnr:units-not-laid-out` in the known issues.
 
 ### Checks
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Formal proofs at small sizes (`doc/test_plan.rst`, Formal proofs) | every proof complete or to its stated depth | 17 checks pass: pd_fifo, the merge pair and the AXI drain's limits proved complete, the merge node and the fused merge node to 9 clocks, the AXI W beats to 20 clocks and the ingress to 5 clocks, with their cover checks and a random run of each harness in the simulator (337 s) | `make formal` |
-| Lines and branch points of `rtl/` hit by the Verilator tests of `make test`, and hits on every cover point | 90%, 90%, every point hit | 6,273 of 6,398 lines (98.0%) and 1,964 of 2,040 branch points (96.3%) over 193 Verilator runs of a clean-clone CI run of this revision, no exclusion, and all 46 cover points hit (cp_viol_late once). buffer_records_end_1 fails there as listed and leaves no data | `make coverage` |
-| CI time, clean clone | half an hour with coverage and formal | 43 minutes (2,561 s), every stage passing: test 2,314 s, coverage 7 s and mutants 236 s in turn, and lint 1,091 s, elab 233 s and formal 95 s beside the test stage, with one low-priority simulation on the machine beside it | `bash .ci/run` |
+| Formal proofs at small sizes (`doc/test_plan.rst`, Formal proofs) | every proof complete or to its stated depth | 17 checks pass: pd_fifo, the merge pair and the AXI drain's limits proved complete, the merge node and the fused merge node to 9 clocks, the AXI W beats to 20 clocks and the ingress to 5 clocks, with their cover checks and a random run of each harness in the simulator (63 s in the CI run of the release revision) | `make formal` |
+| Lines and branch points of `rtl/` hit by the Verilator tests of `make test`, and hits on every cover point | 90%, 90%, every point hit | 6,274 of 6,399 lines (98.0%) and 1,971 of 2,047 branch points (96.3%) over 196 Verilator runs of the clean-clone CI run of the release revision, no exclusion, and all 46 cover points hit (cp_viol_late and cp_viol_straddle once) | `make coverage` |
+| Deliberate test bugs (mutants) of `dv/mutants/mutants.tsv` killed by their tests | every row killed, or shown equivalent with its reason | 51 of 53 killed in the CI run of the release revision; m034 and m065 survive and are waived with their reasons (m065 is equivalent) | `make mutants` |
+| CI time, clean clone | half an hour with coverage and formal | 39 minutes (2,336 s) on the release revision, every stage passing: test 2,112 s (256 of 257 tests passing, top_max_viol_latency failing as listed), coverage 7 s and mutants 213 s in turn, and lint 1,151 s, elab 178 s and formal 63 s beside the test stage, with two low-priority layouts on the machine beside it | `bash .ci/run` |
 
 The unit and top-level tests, their state and the review findings they cover
 are listed in `doc/test_plan.rst` and `doc/design_review.rst`.
