@@ -49,8 +49,8 @@ corruption or hang. Several targets are missed and stand there with their
 best figures: the default build misses 550 MHz in the codec, the checker,
 the hot-row table, the trigger unit and others, the maximum build misses the
 16-clock violation-record latency, and the whole checker, the trigger unit,
-the codec, the merger, the packer and the trace buffer have no passing layout
-of this revision (Results and Known issues).
+the codec, the merger and the trace buffer have no passing layout of this
+revision (Results and Known issues).
 
 The specification is in `doc/interface.rst`, the microarchitecture in
 `doc/design.rst` and the review findings in `doc/design_review.rst`. Software
@@ -157,7 +157,7 @@ table below.
 | pd_merger_default | 111,132 | 1,096,432 | -377 ps / -132 ps | a node's registered bound through a fused node's selection into a buffer's read pointer |
 | pd_merge_join_default (one fused node) | 32,953 | 295,933 | -485 ps / -112 ps | read port under the port delays, and the fused selection |
 | pd_codec | 8,168 | 63,817 | -274 ps / not kept | held-run register through the join chain into the head register |
-| pd_packer_default | 15,667 | 107,777 | +7.7 ps / met | the packing loop |
+| pd_packer_default | 15,667 | 108,085 | +14.1 ps / met | the packing loop (the synthesis of `make pnr UNITS=pd_packer_default`) |
 | pd_timebase | not kept | 1,710 | +213 ps / met | `systime_i` through the offset subtraction into the offset register |
 | pd_ingress | not kept | 64,435 | -149 ps / met | |
 | pd_axi_drain_default | not kept | 10,415 | +29 ps / met | |
@@ -177,7 +177,7 @@ Each unit is laid out alone at 550 MHz, WC and BC corners, by `make pnr
 UNITS=<unit>`. The targets are every net routed, no DRC violation of the
 router, no negative setup or hold slack at either corner and the routed
 netlist proved equal to its RTL. The rows down to pd_trigger are of the
-release RTL of their units.
+release RTL of their units, and the last one of earlier RTL.
 
 | Unit | Cells | Nets, all routed | DRC | Setup slack WC / BC | Hold slack WC / BC | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -189,14 +189,14 @@ release RTL of their units.
 | pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | 128,780 | 129,997 | 0 | +39.7 / +415.4 ps | +73.5 / +33.3 ps | proved |
 | pd_stats (hot-row tables and both top-k units) | 141,701 | 142,252 | 0 | +99.8 / +414.7 ps | +70.7 / +27.0 ps | proved |
 | pd_merge_viol_default (the merger's fused node that joins the violations of both subchannels, with the buffer that it writes in the node above, inputs and that buffer's pops, frees and read offsets registered by the wrapper) | 158,716 | 160,486 | 0 | +101.9 / +630.6 ps | +56.8 / +31.0 ps | proved |
+| pd_packer_default (inputs registered by the wrapper) | 155,950 | 160,109 | 0 | +301.5 / +788.7 ps | +53.4 / +22.8 ps | proved |
 | pd_codec (one subchannel), fails setup at WC | 84,891 | 86,504 | 0 | -23.1 / +365.9 ps | +41.6 / +33.8 ps | proved |
 | pd_trigger, fails setup at WC | 511,796 | 516,848 | 0 | -182.6 / +258.5 ps | +41.8 / +14.1 ps | proved |
 | pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper), before the delayed copies of the limits | 428,411 | 436,634 | 0 | +32.6 / +703.1 ps | +38.8 / +17.6 ps | proved, with a budget of 5,400 s |
-| pd_packer_default (the earlier four-stage packer, inputs registered by the wrapper) | 178,046 | 182,206 | 0 | +311.3 / +772.0 ps | +60.1 / +22.4 ps | proved |
 
-Not laid out on the release RTL, or failing: the reduced checker and the
-packer were started on the release RTL and stopped when the disk filled, so
-their rows are of earlier RTL. The trigger unit's second attempt
+Not laid out on the release RTL, or failing: the reduced checker was started
+on the release RTL and stopped when the disk filled, so its row is of the
+RTL before the delayed copies of the limits. The trigger unit's second attempt
 (`pd_trigger_default`, inputs registered by the wrapper, the setup repair
 aimed 20 ps past zero) did worse, -417.8 ps after global routing, and its
 detailed routing stopped with 47 violations left. The trace buffer with its 32
