@@ -190,7 +190,7 @@ release RTL of their units, and the last one of earlier RTL.
 | pd_stats (hot-row tables and both top-k units) | 141,701 | 142,252 | 0 | +99.8 / +414.7 ps | +70.7 / +27.0 ps | proved |
 | pd_merge_viol_default (the merger's fused node that joins the violations of both subchannels, with the buffer that it writes in the node above, inputs and that buffer's pops, frees and read offsets registered by the wrapper) | 158,716 | 160,486 | 0 | +101.9 / +630.6 ps | +56.8 / +31.0 ps | proved |
 | pd_packer_default (inputs registered by the wrapper) | 155,950 | 160,109 | 0 | +301.5 / +788.7 ps | +53.4 / +22.8 ps | proved |
-| pd_codec (one subchannel), fails setup at WC | 84,891 | 86,504 | 0 | -23.1 / +365.9 ps | +41.6 / +33.8 ps | proved |
+| pd_codec (one subchannel, the setup repair aimed 30 ps past zero), fails setup at WC | 85,214 | 86,826 | 0 | -8.2 / +364.6 ps | +43.0 / +34.8 ps | proved |
 | pd_trigger, fails setup at WC | 511,796 | 516,848 | 0 | -182.6 / +258.5 ps | +41.8 / +14.1 ps | proved |
 | pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper), before the delayed copies of the limits | 428,411 | 436,634 | 0 | +32.6 / +703.1 ps | +38.8 / +17.6 ps | proved, with a budget of 5,400 s |
 
