@@ -30,11 +30,12 @@ PNR_DIE_AREA_pd_trace_buffer_default  = 0 0 378 394
 PNR_CORE_AREA_pd_trace_buffer_default = 2 2 376 392
 PNR_MACROS_pd_trace_buffer_default    = $(PNR_CONFIG_DIR)pd_trace_buffer_default_macros.tcl
 
-# The trigger unit's first layout, on the stock settings with its inputs on
-# the ports, lost about 20 ps of setup slack between the repair on global
-# routes and the routed result, so the repairs aim that far past zero. Its
-# inputs are registered by the wrapper, so the port buffers only add a stage
-# on the output paths.
+# Settings of the trigger unit's second layout. Its first layout, on the stock
+# settings with its inputs on the ports, lost about 20 ps of setup slack
+# between the repair on global routes and the routed result, so the repairs
+# aim that far past zero. The port buffers were left out because the wrapper
+# registers the inputs, but without them the outputs lost their slew limit,
+# and the run did worse than the first.
 PNR_SETUP_SLACK_MARGIN_pd_trigger_default = 20
 PNR_DONT_BUFFER_PORTS_pd_trigger_default  = 1
 
