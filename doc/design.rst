@@ -63,6 +63,153 @@ sequencer's latency. That bound meets exactly one node below the root, so a
 register between the packer and the trace buffer, or a second clock in the
 node that joins the violations, would make the path 17 clocks.
 
+Interfaces between units
+------------------------
+
+The whole top closes at 550 MHz only if every path is timed in some run that
+sees it whole. Each unit below is synthesized and laid out alone with its
+ports under the 30 percent delays of ``syn/pd_top.sdc``, so a path that runs
+from one such unit through another in one clock is seen by neither run.
+Every output that another unit reads therefore comes straight from a
+flip-flop of the unit that drives it, and no unit forms an output from
+another unit's output in the same clock. A receiver may place logic between
+its input port and its first register. ``pd_merger`` is one unit, its nodes
+timed by its own run. The side queue and the pairs that merge the late
+streams ahead of the side leaf belong to the merger's side.
+
+Three kinds of flow control are used between units, and none of them carries
+a take or a ready that one side forms from the other side's data in the
+clock.
+
+Credit push
+  The sender drives up to ``W`` records, packed from index 0 and in time
+  order, and a bound, all from its own flip-flops. Records are valid for the
+  one clock in which they are sent. The receiver keeps a queue of ``D``
+  entries and returns, from a flip-flop, the number of entries that it freed
+  in the clock before. The sender starts from ``D`` credits after reset,
+  sends ``n`` records only with at least ``n`` credits, and adds the returned
+  count. The receiver accepts every record that arrives. It may pass records
+  from its input port straight on in the clock they arrive when its queue is
+  empty, so a credit push costs no clock on an idle path. The bound is at or
+  below the internal time of every record sent in its clock or later. The
+  receiver's own bound is the lower of its first queued record and the
+  sender's bound.
+
+Registered ready
+  The sender offers a bundle with ``valid``, and the bundle moves in a clock
+  in which the receiver's ``ready``, a flip-flop, is high. A high ``ready``
+  promises room for one bundle whatever else happens in that clock, so the
+  receiver sets it from its occupancy with the clock's own move counted, and
+  holds what arrives while a low ``ready`` travels.
+
+Registered event
+  A level or one-clock event that the receiver samples, such as a capture
+  flag, a flush request or a counter increment. The receiver must not need
+  it in the clock it is formed.
+
+Bounds and watermarks are registered by their senders. A bound may lag,
+which only holds the merger back. It may run ahead of its records only while
+it stays at or below every record in flight, including the entries that a
+receiver holds while its ready or its credits travel. Configuration reaches
+the units from registers of ``pd_regs``, and a unit that must see a write in
+the next clock keeps its own copy.
+
+A unit's register window answers a request of ``pd_regs`` from a flip-flop
+one clock after the request. ``pd_regs`` forms ``PRDATA`` from that response
+in the same clock, so the wait states of the specification stay as they are.
+
+======================== ====================== ============================================== ================ ======
+From                     To                     Signals                                        Kind             Clocks
+======================== ====================== ============================================== ================ ======
+pd_timebase              ingress, trigger,      stamp time and timestamp, current time,        registered event 1
+                         stats, trace path,     load seen and its time, offset, time-load
+                         checker, regs          record
+pd_ingress               checker, trigger,      lanes, drops, ``released``                     registered event 1
+                         stats, trace path
+pd_checker               trace path             delayed lanes, drops and ``released``          registered event 1
+pd_checker               trigger, side queue    violation events, violation watermark          registered event 1
+pd_checker               stats, regs            margin sample, per-rule minimum and counts     registered event 1
+pd_trigger               side queue             trigger record and its bound                   registered event 1
+pd_trigger               top                    ``trig_o``                                     registered event 1
+pd_stats                 side queue             statistics record and bound, ``ready`` back    registered ready 1
+pd_qualifier, trace FIFO codec                  command bundle, marks and bound                registered ready 1
+trace FIFO               merger (codec off)     command records and bound, credits back        credit push      0
+pd_codec                 merger                 coded records and bound, credits back          credit push      0
+side queue, late pairs   merger                 violation and side records, credits back       credit push      0
+pd_merger                pd_packer              merged bundle, ``ready`` back                  registered ready 1
+pd_packer                trace buffer           lines with bank, line address and write        registered event 1
+                                                enables, open line, counts, block and trigger
+                                                events
+trace buffer             packer, trace path,    capturing, intake, ending, discard, trigger    registered event 1
+                         drain, regs            settled, status and pointers
+pd_axi_drain             packer, trace buffer   hold, drain hold, flush, staging request       registered event 1
+trace buffer             pd_axi_drain           staging grant and data                         registered event 1
+pd_regs                  every unit             settings, unit-window requests                 registered event 1
+every unit               pd_regs                unit-window responses                          registered event 1
+======================== ====================== ============================================== ================ ======
+
+A registered event costs the clock in which it is formed, which the budgets
+below count inside the sending unit. A credit push costs no clock while the
+receiver's queue is empty, because the records pass from the input port to
+the node's buffer in the clock they arrive.
+
+Latency budgets
+~~~~~~~~~~~~~~~
+
+Both targets are counted from the edge that samples the slot at ``tap_i``
+and hold with the queues empty, in the default and the maximum build, with
+the codec on and off. The violation record follows its later command, so its
+latency is the later of the command's path and the violation's path, and the
+merger also waits for the side leaf's bound, which passes the later
+command's time in the clock before edge 10.
+
+The budget gives each unit its clocks on the command's path. The release
+column is what the release revision spends in the default build with the
+codec off, read from a trace of ``top_viol_latency`` (see Violation-record
+latency above). The release revision's codec adds two clocks ahead of the
+merger, and its latency was never measured.
+
+======================================== ============ ==================
+Command's path, edge at which it ends    Release raw  Budget, both builds
+======================================== ============ ==================
+command bundle at the trace FIFO's       7            7
+output, or in the codec's input register
+codec's pushed records                   --           9
+command record in a node buffer          8            8 raw, 10 codec
+merger output                            12           13
+packer lines, bank and line address      15           15
+line written into the SRAM               16           16
+======================================== ============ ==================
+
+The codec's two clocks are found in the merger, which takes three clocks
+from a command node's buffer to its output instead of four, and in the
+packer, which forms its lines, their banks, line addresses and write enables
+in two clocks after the merger's output instead of three, so that the trace
+buffer only steers them onto the macros. With the codec off the records
+wait for the side leaf's bound, so the raw path keeps the same edges from
+the merger on. The trace FIFO hands a bundle
+straight to its output register, or to the codec's input register, when it is
+empty. The maximum build's eight command leaves spend three levels of two
+clocks below the root in the release (19 clocks), so its commands' side must
+reach the root within the default build's clocks, with wider nodes or fewer
+levels. The violation's path (event at edge 5, record in the violations'
+node at edge 7) has room in every mode.
+
+========================================= ======= =======
+Trigger path, clock                       Default Maximum
+========================================= ======= =======
+comparator hits                           2       2
+records ordered, cross terms              3       3
+records placed in order                   4       4
+violation events met, conditions          5       5
+first exits and end-of-step results       6 to 8  6 to 8
+the loop, fire registered                 9       9
+``trig_o``                                10      10
+========================================= ======= =======
+
+The maximum build's step holds 41 positions against 11, so its clocks 6 to 8
+must be split differently to close, without adding a clock before ``trig_o``.
+
 Shared types
 ------------
 
