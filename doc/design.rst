@@ -85,15 +85,19 @@ Credit push
   The sender drives up to ``W`` records, packed from index 0 and in time
   order, and a bound, all from its own flip-flops. Records are valid for the
   one clock in which they are sent. The receiver keeps a queue of ``D``
-  entries and returns, from a flip-flop, the number of entries that it freed
-  in the clock before. The sender starts from ``D`` credits after reset,
-  sends ``n`` records only with at least ``n`` credits, and adds the returned
-  count. The receiver accepts every record that arrives. It may pass records
-  from its input port straight on in the clock they arrive when its queue is
-  empty, so a credit push costs no clock on an idle path. The bound is at or
-  below the internal time of every record sent in its clock or later. The
-  receiver's own bound is the lower of its first queued record and the
-  sender's bound.
+  entries and returns, from a flip-flop, the number of records that left it
+  in the clock before, whether they were taken from the queue or passed
+  straight on. The sender starts from ``D`` credits after reset, sends ``n``
+  records only with at least ``n`` credits, and adds the returned count. The
+  receiver accepts every record that arrives, and may pass records from its
+  input port straight on in the clock they arrive when its queue is empty, so
+  a credit push costs no clock on an idle path. A credit comes back two edges
+  after its record is sent, so ``D`` is at least ``2W`` for a sender that
+  sends ``W`` records in every clock. The sender's bound is at or below the
+  internal time of every record it has not yet sent, including those that
+  wait in its output register for credits. The receiver uses that bound in
+  the clock it arrives, and its own bound is the lower of its first queued
+  record and the sender's bound.
 
 Registered ready
   The sender offers a bundle with ``valid``, and the bundle moves in a clock
@@ -113,6 +117,13 @@ it stays at or below every record in flight, including the entries that a
 receiver holds while its ready or its credits travel. Configuration reaches
 the units from registers of ``pd_regs``, and a unit that must see a write in
 the next clock keeps its own copy.
+
+The merger's output is its root's selected records in flip-flops. The packer
+has a second bundle register, which a bundle passes when the first is
+empty, and its ready is set from the two registers' occupancy, so a bundle
+that arrives in the clock in which the drain's hold lands is kept. The drain
+forms its hold of the trace buffer in a register of its own, beside the
+packer's hold.
 
 A unit's register window answers a request of ``pd_regs`` from a flip-flop
 one clock after the request. ``pd_regs`` forms ``PRDATA`` from that response
@@ -187,13 +198,23 @@ packer, which forms its lines, their banks, line addresses and write enables
 in two clocks after the merger's output instead of three, so that the trace
 buffer only steers them onto the macros. With the codec off the records
 wait for the side leaf's bound, so the raw path keeps the same edges from
-the merger on. The trace FIFO hands a bundle
-straight to its output register, or to the codec's input register, when it is
-empty. The maximum build's eight command leaves spend three levels of two
-clocks below the root in the release (19 clocks), so its commands' side must
-reach the root within the default build's clocks, with wider nodes or fewer
-levels. The violation's path (event at edge 5, record in the violations'
-node at edge 7) has room in every mode.
+the merger on. The trace FIFO hands a bundle straight to its output
+register, or to the codec's input register, when it is empty.
+
+The side leaf's bound passes the later command's time at edge 10 only if the
+sequencer publishes its trigger-record bound from the loop at clock 9. An
+armed sequencer whose step writes a record otherwise holds the bound at the
+step's first position until the record leaves at clock 13, and the violation
+record reaches the SRAM at edge 18. Each end-of-step result therefore
+carries the first position whose branch writes a record, and bounds are
+compared as keys with their record class, so that a trigger bound at time
+``T`` passes a violation record at ``T``.
+
+The maximum build's eight command leaves spend three levels of two clocks
+below the root in the release (19 clocks raw), so its commands' side must
+reach the root within the default build's clocks, with a node over more
+leaves or fewer levels. The violation's path (event at edge 5, record in the
+violations' node at edge 7) has room in every mode.
 
 ========================================= ======= =======
 Trigger path, clock                       Default Maximum
@@ -207,8 +228,12 @@ the loop, fire registered                 9       9
 ``trig_o``                                10      10
 ========================================= ======= =======
 
-The maximum build's step holds 41 positions against 11, so its clocks 6 to 8
-must be split differently to close, without adding a clock before ``trig_o``.
+The maximum build's step holds 41 positions against 11. A serial
+composition would put about 20 compositions in each of clocks 7 and 8,
+where the default build's six already take the whole period, so the
+maximum build composes the results within blocks of a few positions in
+parallel and then chains the blocks, without adding a clock before
+``trig_o``.
 
 Shared types
 ------------
