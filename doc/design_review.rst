@@ -117,6 +117,96 @@ Second review
      - Reference times are exact up to 2^24 - 1 CK, the spacing's saturation, and the specification defines the reference time past it. Stored stamps carry that horizon, and a sweep marks older ones stale.
      - checker_stale_refs (ACT, RD, RAA and REFab against references 69,844 to 90,020 CK old), checker_stale_open, checker_top_stale_open
 
+Review of the boundary rule
+---------------------------
+
+The rule that every output read by another unit comes from a flip-flop of
+its sender, the interface table and the latency budgets (design document,
+Interfaces between units) were reviewed from the requirements, the plan and
+the design and interface documents alone, without the RTL, before the RTL
+was changed. Rows 60 and 61 are the plan's own review of the rule, rows 62
+to 73 the findings of the design review. Nothing in this review was run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 36 16
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 60
+     - Registering every merger node and the packer-to-SRAM path pushes the default violation record from 16 to 18 clocks (join selection into the root's buffer, packer line into the SRAM address), and with the codec on the command record spends about three more clocks.
+     - High
+     - The rule holds at the ports of units timed alone, with the merger one unit. The packer's line stage forms the SRAM bank, line address and write enables. The budget covers the codec on and off, and the clocks of the codec are found in the merger and the packer.
+     - make latency in the default and maximum builds with the codec off and on
+   * - 61
+     - The maximum build cannot meet 16 clocks for the violation record (19 in the release, three levels of two-clock command nodes) nor 10 for trigger out with 41 positions a step.
+     - High
+     - Per-build budgets in the design document. The maximum build's command merge and its sequencer composition are redesigned for them, and a miss is listed with its best figure.
+     - make latency and make trig-latency on the maximum build, make synth-unit UNIT_TOP=pd_trigger_max
+   * - 62
+     - An armed sequencer fires on a violation event and its step writes a trigger record. The record is chosen at clock 12 and reaches the side queue at 13, so until then the trigger bound stays at the step's first position, at or below the later command's time. The side leaf passes three clocks after edge 10 and the violation record reaches the SRAM at edge 18.
+     - High
+     - Each end-of-step result carries the first position whose branch writes a record, the loop publishes the trigger bound at clock 9, and bounds are compared as keys with their class.
+     - top_viol_latency with the sequencer armed and firing on the violation, codec on and off
+   * - 63
+     - The codec's bound left out its head register, which holds records waiting for credits. With the packer held by the drain, subchannel 0's last commands wait in the codec's head while its bound follows the trace FIFO's, so the node releases later records of subchannel 1 first.
+     - High
+     - A sender's bound is at or below every record it has not yet sent, including those in its output register. The same holds for the trace FIFO's output register in raw mode.
+     - top_axi_backpressure and the stress tests decoded by the trace model, the assertion at every credit receiver that an arriving record is at or above the sender's bound
+   * - 64
+     - With the codec on, a command of the other subchannel three CK earlier in the same tap clock holds the commands' node for a clock, because its leaf registers the sender's bound first, so the record reaches the SRAM at edge 17.
+     - High
+     - Command leaves use the sender's bound in the clock it arrives, as the side leaf does.
+     - top_codec_viol_latency with both subchannels issuing in the tap clock of the later command
+   * - 65
+     - The maximum build's 41-position step composes about 20 results in each of clocks 7 and 8, against six in the default build, which already takes the whole period.
+     - High
+     - The maximum build composes within blocks of a few positions in parallel and chains the blocks, or its trigger-out latency is listed as a miss with its best figure.
+     - make synth-unit UNIT_TOP=pd_trigger_max, make trig-latency on the maximum build
+   * - 66
+     - The maximum build's eight command leaves meet in three levels of two clocks below the root, so the violation record reaches the SRAM at 18 raw and 20 with the codec.
+     - High
+     - A command merge over more leaves in fewer levels, with its timing from the merger's own run, or the misses are listed with their best figures.
+     - make latency on the maximum build, codec off and on
+   * - 67
+     - The credit return counted only the queue entries freed, so records passed straight on from an empty queue never returned their credits, and the sender stopped after ``D`` records.
+     - Medium
+     - The returned count is every record that left the receiver in the clock before, from the queue or passed straight on.
+     - merger_sustain and top_stress_peak_short (a stalled credit would stop the trace), the credit assertions at every receiver
+   * - 68
+     - Merger to packer with a registered ready. A bundle that needs two packing clocks enters as the drain's hold lands, ready is already high for the next bundle, and the packer has no register to keep it.
+     - Medium
+     - The packer keeps a second bundle register, which a bundle passes when the first is empty, and sets its ready from both.
+     - top_axi_backpressure, top_axi_stop_held, the packer's assertion that no bundle arrives while both registers are full
+   * - 69
+     - The merger's output was its registered selection read through the root's buffers, not a flip-flop, and a register there costs a clock on the codec's path.
+     - Medium
+     - The selected records are read out in the root's selection clock into output flip-flops, with the merger's own run showing the slack, or the clock is found elsewhere on the path.
+     - make synth-unit UNIT_TOP=pd_merger_default, make latency
+   * - 70
+     - A software stop in the maximum build with all eight subchannels overloaded. The trace FIFOs alone hold about 640 commands stamped before the stop, which need more than 54 clocks at twelve records a clock, so some are still in the path when the 64-clock stop drain ends.
+     - Medium
+     - Not changed by the boundary work. Listed as a known issue (codec:run-capture-end) with the maximum build's stop drain.
+     - None yet. A maximum-build stop under overload, decoded by the trace model
+   * - 71
+     - A freeze under backlog followed at once by a new capture. Records of the old capture still in the path are packed into the new block 0 after a sync record with an empty context, so their coded deltas have no base.
+     - High
+     - Not changed by the boundary work. Listed as a known issue (capture:restart-backlog) until the capture start is defined by stamp like the stop.
+     - None yet
+   * - 72
+     - The drain's hold of the trace buffer was the AND of two drain registers, so it crossed into the trace buffer through a gate.
+     - Low
+     - The drain registers the hold itself, beside the packer's hold.
+     - make synth-boundaries on the reduced build, top_axi_stop_held
+   * - 73
+     - The plan did not size the credit queues. A credit returns two edges after its record is sent, so a sender of ``W`` records a clock needs ``D`` of at least ``2W``.
+     - Low
+     - ``D`` is at least twice the sender's width, and the queues are counted in the capture-ending reserve.
+     - merger_sustain, top_stress_peak_short
+
 Code review
 -----------
 
