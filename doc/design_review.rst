@@ -189,7 +189,7 @@ to 73 the findings of the design review. Nothing in this review was run.
    * - 70
      - A software stop in the maximum build with all eight subchannels overloaded. The trace FIFOs alone hold about 640 commands stamped before the stop, which need more than 54 clocks at twelve records a clock, so some are still in the path when the 64-clock stop drain ends.
      - Medium
-     - Not changed by the boundary work. Listed as a known issue (codec:run-capture-end) with the maximum build's stop drain.
+     - Not changed by the boundary work. Listed as a known issue (capture:stop-drain-max).
      - None yet. A maximum-build stop under overload, decoded by the trace model
    * - 71
      - A freeze under backlog followed at once by a new capture. Records of the old capture still in the path are packed into the new block 0 after a sync record with an empty context, so their coded deltas have no base.
