@@ -18,9 +18,10 @@ module pd_axi_drain #(
   input  logic                         clamped_i,
   output logic                         fifo_mode_o,
   output logic                 [ 17:0] ring_blocks_o,
-  output logic                         stage_req_o,
+  output logic                         stage_valid_o,
   output logic                 [ 19:0] stage_line_o,
-  input  logic                         stage_grant_i,
+  input  logic                         stage_ready_i,
+  input  logic                         stage_data_valid_i,
   input  logic                 [511:0] stage_data_i,
   output logic                         hold_o,
   output logic                         drain_hold_o,
@@ -49,7 +50,8 @@ module pd_axi_drain #(
   localparam int unsigned DescWidth = $clog2(MaxBursts);
   localparam int unsigned RingWidth = 24;
   localparam int unsigned HoldMargin = 64;
-  localparam int unsigned LineFifoDepth = 4;
+  // two more lines than the W stage needs, for the registered request and data
+  localparam int unsigned LineFifoDepth = 6;
 
   typedef logic [LineIndexWidth-1:0] line_index_t;
   typedef logic [LineIndexWidth:0] line_count_t;
@@ -126,8 +128,25 @@ module pd_axi_drain #(
   logic                                 wrapped_q;
   logic                                 ended;
   logic                                 size_error;
+  logic                                 capturing_q;
+  line_index_t                          write_line_q;
+  logic                                 open_dirty_q;
 
-  assign ended      = active_q && !capturing_i;
+  // The buffer's pointer and flags are taken into registers first, because
+  // the burst choice behind them is long.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capturing_q  <= 1'b0;
+      write_line_q <= '0;
+      open_dirty_q <= 1'b0;
+    end else begin
+      capturing_q  <= capturing_i;
+      write_line_q <= write_line_i[LineIndexWidth-1:0];
+      open_dirty_q <= open_dirty_i;
+    end
+  end
+
+  assign ended      = active_q && !capturing_q;
   assign size_error = start_i && axi_mode_i && ring_blocks == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -167,7 +186,7 @@ module pd_axi_drain #(
   logic                                   go;
   logic                                   issue_wraps;
 
-  assign stage_line = write_line_i[LineIndexWidth-1:0];
+  assign stage_line = write_line_q;
   assign avail      = stage_line - issue_index_q;
   assign slot_left  = lines_t'(BurstLines) - lines_t'(issue_off_q[SlotWidth-1:0]);
   assign full_ready = 32'(avail) >= 32'(slot_left);
@@ -242,7 +261,7 @@ module pd_axi_drain #(
   logic        expire;
   logic        flush_q;
 
-  assign unsent = active_q && capturing_i && (avail != '0 || open_dirty_i);
+  assign unsent = active_q && capturing_q && (avail != '0 || open_dirty_q);
   assign expire = unsent && !go && timeout != '0 && flush_left_q == '0 && idle_q == timeout - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -251,7 +270,7 @@ module pd_axi_drain #(
       flush_left_q <= '0;
       flush_q      <= 1'b0;
     end else begin
-      flush_q <= expire && open_dirty_i;
+      flush_q <= expire && open_dirty_q;
       if (!unsent || go || expire || flush_left_q != '0) begin
         idle_q <= '0;
       end else begin
@@ -260,7 +279,7 @@ module pd_axi_drain #(
       if (start_i) begin
         flush_left_q <= '0;
       end else if (expire) begin
-        flush_left_q <= line_count_t'(avail) + line_count_t'(open_dirty_i);
+        flush_left_q <= line_count_t'(avail) + line_count_t'(open_dirty_q);
       end else if (go) begin
         flush_left_q <= (line_count_t'(burst_lines) >= flush_left_q) ? '0 :
             flush_left_q - line_count_t'(burst_lines);
@@ -313,49 +332,87 @@ module pd_axi_drain #(
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // line reads, in order, for bursts already issued
+  // Line reads, in order, for bursts already issued. A read waits in a
+  // request register until the buffer's ready takes it, and its line comes
+  // back two or more clocks later. The lines in the request register, in
+  // flight and in the line buffer never outnumber the buffer's entries.
+  localparam int unsigned FlightWidth = $clog2(LineFifoDepth + 1);
 
   line_index_t                               read_index_q;
   lines_t                                    read_left_q;
   lines_t                                    read_lines;
   logic                                      read_have;
-  logic                                      read_credit;
-  logic                                      read_take;
-  logic                                      arrive_q;
-  logic                                      arrive_last_q;
+  logic                                      read_room;
+  logic                                      read_load;
+  logic                                      stage_valid_q;
+  line_index_t                               stage_line_q;
+  logic                                      stage_last_q;
+  logic                                      stage_move;
+  logic        [FlightWidth-1:0]             flight_q;
+  logic                                      arrive_last;
   logic        [$clog2(LineFifoDepth+1)-1:0] line_count;
 
-  assign read_have = read_left_q != '0 || desc_read_q != desc_issue_q;
+  assign read_have  = read_left_q != '0 || desc_read_q != desc_issue_q;
   assign read_lines = (read_left_q != '0) ? read_left_q : desc_q[desc_read_q[DescWidth-1:0]];
-  assign read_credit = 32'(line_count) + 32'(arrive_q) < LineFifoDepth;
-  assign stage_req_o = read_have && read_credit;
-  assign stage_line_o = 20'(read_index_q);
-  assign read_take = stage_req_o && stage_grant_i;
+  assign stage_move = stage_valid_q && stage_ready_i;
+  assign read_room  = 32'(line_count) + 32'(flight_q) + 32'(stage_valid_q) < LineFifoDepth;
+  assign read_load  = read_have && read_room && (!stage_valid_q || stage_move);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_index_q  <= '0;
       read_left_q   <= '0;
       desc_read_q   <= '0;
-      arrive_q      <= 1'b0;
-      arrive_last_q <= 1'b0;
+      stage_valid_q <= 1'b0;
+      stage_line_q  <= '0;
+      stage_last_q  <= 1'b0;
+      flight_q      <= '0;
     end else begin
-      arrive_q      <= read_take;
-      arrive_last_q <= read_lines == lines_t'(1);
-      if (read_take) begin
-        read_left_q <= read_lines - 1'b1;
+      flight_q <= flight_q + FlightWidth'(stage_move) - FlightWidth'(stage_data_valid_i);
+      if (read_load) begin
+        stage_valid_q <= 1'b1;
+        stage_line_q  <= read_index_q;
+        stage_last_q  <= read_lines == lines_t'(1);
+        read_left_q   <= read_lines - 1'b1;
         if (read_left_q == '0) begin
           desc_read_q <= desc_read_q + 1'b1;
         end
+      end else if (stage_move) begin
+        stage_valid_q <= 1'b0;
       end
       // a start during a transfer keeps the burst count, so the W channel stays whole
       if (start_i) begin
         read_index_q <= '0;
-      end else if (read_take) begin
+      end else if (read_load) begin
         read_index_q <= read_index_q + 1'b1;
       end
     end
   end
+
+  assign stage_valid_o = stage_valid_q;
+  assign stage_line_o  = 20'(stage_line_q);
+
+  // the last-line marks of the reads in flight, in order
+  pd_fifo #(
+    .T    (logic),
+    .Depth(LineFifoDepth)
+  ) u_last_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(stage_move),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .push_ready_o(),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .push_data_i (stage_last_q),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .pop_valid_o (),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .pop_ready_i (stage_data_valid_i),
+    .pop_data_o  (arrive_last),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count_o     ()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // W channel
 
@@ -381,11 +438,11 @@ module pd_axi_drain #(
   ) u_line_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_valid_i(arrive_q),
+    .push_valid_i(stage_data_valid_i),
     /* verilator lint_off PINCONNECTEMPTY */
     .push_ready_o(),
     /* verilator lint_on PINCONNECTEMPTY */
-    .push_data_i ('{last: arrive_last_q, data: stage_data_i}),
+    .push_data_i ('{last: arrive_last, data: stage_data_i}),
     .pop_valid_o (line_valid),
     .pop_ready_i (line_pop),
     .pop_data_o  (line_head),
@@ -511,21 +568,30 @@ module pd_axi_drain #(
       ring_count_t'(write_off_q) - ring_count_t'(read_line) :
       ring_count_t'(ring_lines_q) - ring_count_t'(read_line) + ring_count_t'(write_off_q);
 
+  logic hold_next;
+  logic error_next;
+  logic drain_hold_q;
+
+  assign hold_next  = active_q && !start_i && 32'(occupancy) >= NumLines - HoldMargin;
+  assign error_next = start_i ? size_error : error_q || (b_take && active_q && !b_okay);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q            <= 1'b0;
+      drain_hold_q      <= 1'b0;
       threshold_event_o <= 1'b0;
     end else begin
-      hold_q <= active_q && !start_i && 32'(occupancy) >= NumLines - HoldMargin;
+      hold_q       <= hold_next;
+      drain_hold_q <= hold_next && !error_next;
       threshold_event_o <= active_q && threshold != '0 && unread >= ring_count_t'(threshold);
     end
   end
 
   assign hold_o = hold_q;
   // a hold that sending will end, which a stopped drain's hold is not
-  assign drain_hold_o = hold_q && !error_q;
+  assign drain_hold_o = drain_hold_q;
   assign waiting = active_q && fifo_q && !error_q && burst_lines != '0 && !room_ok;
-  assign busy = active_q && (capturing_i || outstanding_q != '0 || (!error_q && avail != '0));
+  assign busy = active_q && (capturing_q || outstanding_q != '0 || (!error_q && avail != '0));
   assign status = {
     hold_q, wrapped_q, waiting, active_q && clamped_i, size_error_q, resp_q, error_q, busy
   };
@@ -661,17 +727,27 @@ module pd_axi_drain #(
 
   // line reads and the staging SRAM
   ap_line_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive_q |-> 32'(line_count) < LineFifoDepth)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage_data_valid_i |-> 32'(line_count) < LineFifoDepth)
   else $error("pd_axi_drain: line buffer overflow");
+
+  ap_line_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_data_valid_i |-> flight_q != '0)
+  else $error("pd_axi_drain: staged line with no read in flight");
+
+  ap_stage_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage_valid_o && !stage_ready_i |=> stage_valid_o && $stable(stage_line_o))
+  else $error("pd_axi_drain: line read dropped or changed before the buffer took it");
 
   ap_read_issued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    active_q && read_take |-> issue_index_q != read_index_q)
+    active_q && read_load |-> issue_index_q != read_index_q)
   else $error("pd_axi_drain: line %0d read before its burst was issued", read_index_q);
 
   ap_stage_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    active_q && capturing_i |-> 32'(occupancy) < NumLines - HoldMargin / 2)
+    active_q && capturing_q |-> 32'(occupancy) < NumLines - HoldMargin / 2)
   else $error("pd_axi_drain: %0d lines staged", occupancy);
 
   ap_issue_staged :

@@ -1,7 +1,11 @@
 module pd_packer #(
   parameter  pd_pkg::pd_cfg_t Cfg           = pd_pkg::PdDefaultCfg,
   localparam int unsigned     MergeOut      = pd_pkg::merge_out(Cfg.NumSubch),
-  localparam int unsigned     LinesPerClock = pd_pkg::lines_per_clock(Cfg.NumSubch)
+  localparam int unsigned     LinesPerClock = pd_pkg::lines_per_clock(Cfg.NumSubch),
+  localparam int unsigned     NumWrites     = LinesPerClock + 1,
+  localparam int unsigned     NumLines      = Cfg.BufferKiB * 1024 / pd_pkg::LineBytes,
+  localparam int unsigned     LineIndexWidth = $clog2(NumLines),
+  localparam int unsigned     BankAddrWidth = $clog2(NumLines / pd_pkg::BufferBanks)
 ) (
   input  logic                                         clk_i,
   // the reset also disables the assertions
@@ -14,13 +18,15 @@ module pd_packer #(
   input  logic                                         capturing_i,
   input  logic                                         codec_i,
   input  logic                                         trigger_settled_i,
-  input  logic                                         discard_i,
   input  logic                                         hold_i,
   input  logic                                         flush_i,
   output pd_pkg::pd_line_t [     LinesPerClock-1:0] lines_o,
   output pd_pkg::pd_line_t                             open_line_o,
+  output logic [pd_pkg::BufferBanks-1:0]                bank_write_o,
+  output logic [pd_pkg::BufferBanks-1:0][NumWrites-1:0] bank_select_o,
+  output logic [pd_pkg::BufferBanks-1:0][BankAddrWidth-1:0] bank_addr_o,
+  output logic [LineIndexWidth-1:0]                     fill_line_o,
   output logic             [                     31:0] records_o,
-  output logic             [                     31:0] records_kept_o,
   output logic             [                     31:0] block_seq_o,
   output logic             [                      5:0] line_pos_o,
   output logic                                         block_start_o,
@@ -50,6 +56,8 @@ module pd_packer #(
   localparam int unsigned TotalWidth = $clog2(ChunkBytes + LineBytes);
   localparam int unsigned ClosedWidth = TotalWidth - FillWidth;
   localparam int unsigned LinePosWidth = $clog2(LinesPerBlock);
+  localparam int unsigned BlockIndexWidth = LineIndexWidth - LinePosWidth;
+  localparam int unsigned BankWidth = $clog2(BufferBanks);
   localparam int unsigned IndexWidth = $clog2(NumRecs + 1);
   localparam int unsigned LenWidth = 6;
   localparam pd_ts_t TsMask = (Cfg.TsWidth >= TsMaxWidth) ? '1 : ((pd_ts_t'(1) << Cfg.TsWidth) - 1);
@@ -83,35 +91,33 @@ module pd_packer #(
     logic [RecBits-1:0]  data;
   } slot_t;
 
-  logic run_q;
   logic settled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q     <= 1'b0;
       settled_q <= 1'b0;
     end else begin
-      run_q     <= 1'b1;
       settled_q <= trigger_settled_i;
     end
   end
 
   // input
   //
-  // The merger holds a bundle until the loop takes it, so the bundle goes
-  // straight into the loop's registers. Its lengths come from the merger's
-  // own registers, which keeps the offset sums off the record reads.
-  logic                finish;
+  // The ready is a register that is high only while the loop holds no
+  // records, so a bundle that arrives goes straight into the loop in its own
+  // clock, and whatever of it is left over is kept in the loop's registers.
+  // The end offsets are summed from the merger's registered lengths.
+  logic                ready_q;
   logic                bundle_load;
   mask_t               in_mask;
   slot_t [NumRecs-1:0] in_slots;
 
-  assign in_ready_o  = run_q && (!capturing_i || finish);
-  assign bundle_load = in_valid_i && in_ready_o && capturing_i;
+  assign in_ready_o  = ready_q;
+  assign bundle_load = in_valid_i && ready_q && capturing_i;
 
   always_comb begin
     for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-      in_mask[rec]          = in_recs_i[rec].valid;
+      in_mask[rec]          = in_recs_i[rec].valid && bundle_load;
       in_slots[rec].trigger = in_recs_i[rec].cls == CLS_TRIGGER && in_recs_i[rec].data[15:8] != 8'd2;
       in_slots[rec].len     = in_recs_i[rec].len;
       in_slots[rec].ts      = in_recs_i[rec].ts & TsMask;
@@ -130,10 +136,10 @@ module pd_packer #(
 
   always_comb begin
     for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-      in_len[rec]     = in_mask[rec] ? in_slots[rec].len : '0;
+      in_len[rec]     = in_recs_i[rec].valid ? in_slots[rec].len : '0;
       in_trigger[rec] = in_mask[rec] && in_slots[rec].trigger;
       for (int unsigned byte_index = 0; byte_index < MaxRecBytes; byte_index++) begin
-        in_data[rec][byte_index*8+:8] = (byte_index < in_len[rec]) ?
+        in_data[rec][byte_index*8+:8] = (byte_index < in_slots[rec].len) ?
             in_slots[rec].data[byte_index*8+:8] : 8'h00;
       end
     end
@@ -158,7 +164,7 @@ module pd_packer #(
     end
   end
 
-  // bundle register and the packing loop
+  // records left over from a bundle, and the packing loop
 
   mask_t pending_q;
   mask_t first_trigger_q;
@@ -177,6 +183,30 @@ module pd_packer #(
   logic [31:0] sync_seq_q;
   logic trigger_seen_q;
 
+  // the bundle that the loop works on in this clock
+  mask_t cur_pending;
+  mask_t cur_first_trigger;
+  offset_t [NumRecs-1:0] cur_end;
+  logic [NumRecs-1:0][LenWidth-1:0] cur_len;
+  offset_t cur_total;
+  logic [IndexWidth-1:0] cur_count;
+  logic [NumRecs-1:0][RecBits-1:0] cur_data;
+  pd_ts_t [NumRecs-1:0] cur_ts;
+
+  always_comb begin
+    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+      cur_ts[rec] = ready_q ? in_slots[rec].ts : ts_q[rec];
+    end
+  end
+
+  assign cur_pending       = ready_q ? in_mask : pending_q;
+  assign cur_first_trigger = ready_q ? in_first_trigger : first_trigger_q;
+  assign cur_end           = ready_q ? in_end : end_q;
+  assign cur_len           = ready_q ? in_len : len_q;
+  assign cur_total         = ready_q ? (bundle_load ? in_end[NumRecs-1] : '0) : total_q;
+  assign cur_count         = ready_q ? in_count : count_q;
+  assign cur_data          = ready_q ? in_data : data_q;
+
   logic hold_start;
   logic hold;
   logic line_pad_due_q;
@@ -189,6 +219,7 @@ module pd_packer #(
   mask_t last;
   logic any_take;
   logic block_within_chunk;
+  logic finish;
   logic pad;
   logic fill;
   logic block_end;
@@ -207,7 +238,7 @@ module pd_packer #(
   // A flush request pads the open line once the loop is between bundles, so
   // that the drain can send it. The pad reaches the block end when the open
   // line is the block's last.
-  assign line_pad = line_pad_due_q && !hold && pending_q == '0 && !sync_due_q &&
+  assign line_pad = line_pad_due_q && !hold && cur_pending == '0 && !sync_due_q &&
       block_limit_q[FillWidth-1:0] != '0;
   assign line_pad_end = line_pad && block_limit_q < limit_t'(LineBytes);
 
@@ -218,37 +249,47 @@ module pd_packer #(
       line_pad_due_q <= 1'b0;
     end else if (flush_i) begin
       line_pad_due_q <= 1'b1;
-    end else if (!hold && pending_q == '0) begin
+    end else if (!hold && cur_pending == '0) begin
       line_pad_due_q <= 1'b0;
     end
   end
 
+  // The fit of a new bundle and of the records left over are compared
+  // apart, so the choice between them comes after the compares.
+  mask_t in_fits;
+  mask_t held_fits;
+  mask_t in_ends_block;
+  mask_t held_ends_block;
+
   always_comb begin
     for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-      fits[rec] = (end_q[rec] <= chunk_limit_q) && (limit_t'(end_q[rec]) <= block_limit_q);
-      ends_block[rec] = limit_t'(end_q[rec]) == block_limit_q;
+      in_fits[rec] = (in_end[rec] <= chunk_limit_q) && (limit_t'(in_end[rec]) <= block_limit_q);
+      held_fits[rec] = (end_q[rec] <= chunk_limit_q) && (limit_t'(end_q[rec]) <= block_limit_q);
+      in_ends_block[rec] = limit_t'(in_end[rec]) == block_limit_q;
+      held_ends_block[rec] = limit_t'(end_q[rec]) == block_limit_q;
     end
   end
 
+  assign fits       = ready_q ? in_fits : held_fits;
+  assign ends_block = ready_q ? in_ends_block : held_ends_block;
+
   assign block_within_chunk = block_limit_q <= limit_t'(chunk_limit_q);
-  assign take = pending_q & fits & {NumRecs{!hold}};
-  assign left = pending_q & ~take;
+  assign take = cur_pending & fits & {NumRecs{!hold}};
+  assign left = cur_pending & ~take;
   assign last = take & ~(take >> 1);
   assign any_take = |take;
-  // the bundle is done when its last record fits, which keeps the ready path short
-  assign finish = pending_q == '0 ||
-      (!hold && total_q <= chunk_limit_q && limit_t'(total_q) <= block_limit_q);
+  assign finish = left == '0;
   assign pad = |left && !hold && block_within_chunk;
   assign fill = |(last & ends_block);
   assign block_end = pad || fill || line_pad_end;
-  assign sync_now = sync_due_q && !hold && |pending_q;
+  assign sync_now = sync_due_q && !hold && |cur_pending;
   assign sync_due_next = block_end || (sync_due_q && !sync_now);
   assign room_next = sync_due_next ? sync_chunk_room : ChunkRoom;
 
   always_comb begin
     end_last = '0;
     for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-      end_last |= last[rec] ? end_q[rec] : '0;
+      end_last |= last[rec] ? cur_end[rec] : '0;
     end
   end
 
@@ -256,6 +297,7 @@ module pd_packer #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ready_q          <= 1'b0;
       pending_q        <= '0;
       first_trigger_q  <= '0;
       end_q            <= '0;
@@ -271,6 +313,7 @@ module pd_packer #(
       sync_seq_q       <= '0;
       trigger_seen_q   <= 1'b0;
     end else if (!capturing_i) begin
+      ready_q          <= 1'b1;
       pending_q        <= '0;
       first_trigger_q  <= '0;
       total_q          <= '0;
@@ -284,19 +327,30 @@ module pd_packer #(
       sync_seq_q       <= '0;
       trigger_seen_q   <= 1'b0;
     end else begin
+      ready_q    <= finish;
       sync_due_q <= sync_due_next;
       if (sync_now) begin
         sync_seq_q <= sync_seq_q + 1'b1;
       end
-      if (|(take & first_trigger_q)) begin
+      if (|(take & cur_first_trigger)) begin
         trigger_seen_q <= 1'b1;
       end
 
+      // a new bundle is kept whole, and its records leave by the pending mask
+      if (ready_q) begin
+        first_trigger_q <= in_first_trigger;
+        end_q           <= in_end;
+        len_q           <= in_len;
+        total_q         <= in_end[NumRecs-1];
+        count_q         <= in_count;
+      end
+
       if (finish) begin
-        bundle_records_q <= bundle_records_q + 64'(count_q);
+        pending_q        <= '0;
+        bundle_records_q <= bundle_records_q + 64'(cur_count);
         for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-          if (count_q == IndexWidth'(rec + 1)) begin
-            last_ts_q <= ts_q[rec];
+          if (cur_count == IndexWidth'(rec + 1)) begin
+            last_ts_q <= cur_ts[rec];
           end
         end
         base_q        <= '0;
@@ -306,20 +360,7 @@ module pd_packer #(
         end else if (line_pad) begin
           block_limit_q <= block_limit_q - limit_t'(block_limit_q[FillWidth-1:0]);
         end else begin
-          block_limit_q <= block_limit_q - limit_t'(total_q);
-        end
-        if (bundle_load) begin
-          pending_q       <= in_mask;
-          first_trigger_q <= in_first_trigger;
-          end_q           <= in_end;
-          len_q           <= in_len;
-          total_q         <= in_end[NumRecs-1];
-          count_q         <= in_count;
-        end else begin
-          pending_q       <= '0;
-          first_trigger_q <= '0;
-          total_q         <= '0;
-          count_q         <= '0;
+          block_limit_q <= block_limit_q - limit_t'(cur_total);
         end
       end else begin
         pending_q     <= left;
@@ -332,11 +373,11 @@ module pd_packer #(
     end
   end
 
-  // The data loads at every bundle end, so that the merger's valid does not
-  // drive the enable of every data flip-flop. Data loaded without a bundle
-  // is never read, because pending_q is clear.
+  // The data loads in every clock of a high ready, so that the merger's
+  // valid does not drive the enable of every data flip-flop. Data loaded
+  // without a bundle is never read, because its pending bits are clear.
   always_ff @(posedge clk_i) begin
-    if (finish) begin
+    if (ready_q) begin
       data_q <= in_data;
       for (int unsigned rec = 0; rec < NumRecs; rec++) begin
         ts_q[rec] <= in_slots[rec].ts;
@@ -359,16 +400,16 @@ module pd_packer #(
 
   always_comb begin
     head = IndexWidth'(NumRecs);
-    consumed = count_q;
+    consumed = cur_count;
     trigger_index = '0;
     for (int rec = NumRecs - 1; rec >= 0; rec--) begin
-      if (pending_q[rec]) begin
+      if (cur_pending[rec]) begin
         head = IndexWidth'(rec);
       end
       if (left[rec]) begin
         consumed = IndexWidth'(rec);
       end
-      if (first_trigger_q[rec]) begin
+      if (cur_first_trigger[rec]) begin
         trigger_index = IndexWidth'(rec);
       end
     end
@@ -378,7 +419,7 @@ module pd_packer #(
     sync_ts = last_ts_q;
     for (int unsigned rec = 1; rec < NumRecs; rec++) begin
       if (head == IndexWidth'(rec)) begin
-        sync_ts = ts_q[rec-1];
+        sync_ts = cur_ts[rec-1];
       end
     end
   end
@@ -395,6 +436,9 @@ module pd_packer #(
     mask_t                       rec_coded_q;
     pd_subch_t [    NumRecs-1:0] rec_subch_q;
     ctx_t      [Cfg.NumSubch-1:0] packed_ctx_q;
+    ctx_t      [    NumRecs-1:0] cur_ctx;
+    mask_t                       cur_coded;
+    pd_subch_t [    NumRecs-1:0] cur_subch;
 
     always_comb begin
       for (int unsigned rec = 0; rec < NumRecs; rec++) begin
@@ -404,6 +448,10 @@ module pd_packer #(
       end
     end
 
+    assign cur_ctx   = ready_q ? in_ctx : rec_ctx_q;
+    assign cur_coded = ready_q ? in_mask & in_coded : rec_coded_q;
+    assign cur_subch = ready_q ? in_subch : rec_subch_q;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rec_coded_q  <= '0;
@@ -411,18 +459,22 @@ module pd_packer #(
       end else if (!capturing_i || !codec_i) begin
         rec_coded_q  <= '0;
         packed_ctx_q <= '0;
-      end else if (finish) begin
-        for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-          if (rec_coded_q[rec] && 32'(rec_subch_q[rec]) < Cfg.NumSubch) begin
-            packed_ctx_q[rec_subch_q[rec]] <= rec_ctx_q[rec];
+      end else begin
+        if (finish) begin
+          for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+            if (cur_coded[rec] && 32'(cur_subch[rec]) < Cfg.NumSubch) begin
+              packed_ctx_q[cur_subch[rec]] <= cur_ctx[rec];
+            end
           end
         end
-        rec_coded_q <= bundle_load ? in_mask & in_coded : '0;
+        if (ready_q) begin
+          rec_coded_q <= in_mask & in_coded;
+        end
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (finish) begin
+      if (ready_q) begin
         rec_ctx_q   <= in_ctx;
         rec_subch_q <= in_subch;
       end
@@ -431,8 +483,8 @@ module pd_packer #(
     always_comb begin
       sync_context = packed_ctx_q;
       for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-        if (IndexWidth'(rec) < head && rec_coded_q[rec] && 32'(rec_subch_q[rec]) < Cfg.NumSubch) begin
-          sync_context[rec_subch_q[rec]] = rec_ctx_q[rec];
+        if (IndexWidth'(rec) < head && cur_coded[rec] && 32'(cur_subch[rec]) < Cfg.NumSubch) begin
+          sync_context[cur_subch[rec]] = cur_ctx[rec];
         end
       end
     end
@@ -455,8 +507,8 @@ module pd_packer #(
   always_comb begin
     trigger_offset = '0;
     for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-      place_offset[rec] = place_t'(end_q[rec] - offset_t'(len_q[rec]) + place_base);
-      trigger_offset |= first_trigger_q[rec] ? place_offset[rec] : '0;
+      place_offset[rec] = place_t'(cur_end[rec] - offset_t'(cur_len[rec]) + place_base);
+      trigger_offset |= cur_first_trigger[rec] ? place_offset[rec] : '0;
     end
   end
 
@@ -496,13 +548,13 @@ module pd_packer #(
       place_take_q      <= capturing_i ? take : '0;
       place_sync_q      <= capturing_i && sync_now;
       place_block_end_q <= capturing_i && block_end;
-      place_trigger_q   <= capturing_i && |(take & first_trigger_q) && !trigger_seen_q;
+      place_trigger_q   <= capturing_i && |(take & cur_first_trigger) && !trigger_seen_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (any_take) begin
-      place_data_q <= data_q;
+      place_data_q <= cur_data;
     end
     place_offset_q         <= place_offset;
     place_sync_record_q    <= sync_record;
@@ -564,10 +616,7 @@ module pd_packer #(
   logic open_valid_q;
   logic [LinePosWidth-1:0] line_pos_out_q;
   logic [31:0] block_seq_q;
-  logic [31:0] block_seq_prev_q;
   logic [31:0] records_q;
-  logic [31:0] records_prev_q;
-  logic [31:0] records_kept_q;
   logic block_start_q;
   logic [31:0] block_count_q;
   logic block_end_q;
@@ -576,23 +625,74 @@ module pd_packer #(
   logic [LinePosWidth-1:0] trigger_pos_q;
 
   logic update;
-  logic updated_q;
 
-  assign update = capturing_i && place_valid_q && !discard_i;
+  assign update = capturing_i && place_valid_q;
+
+  // SRAM bank, line within the bank and write enable of every line written
+  // in this clock, so that the buffer only steers them onto its banks
+  logic [BlockIndexWidth-1:0] block_index;
+  logic [NumWrites-1:0] write_valid;
+  logic [NumWrites-1:0][LinePosWidth-1:0] write_pos;
+  logic [BufferBanks-1:0] bank_write;
+  logic [BufferBanks-1:0][NumWrites-1:0] bank_select;
+  logic [BufferBanks-1:0][BankAddrWidth-1:0] bank_addr;
+  logic [BufferBanks-1:0] bank_write_q;
+  logic [BufferBanks-1:0][NumWrites-1:0] bank_select_q;
+  logic [BufferBanks-1:0][BankAddrWidth-1:0] bank_addr_q;
+  logic [LineIndexWidth-1:0] fill_line_q;
+
+  assign block_index = place_sync_q ? place_sync_record_q[32+:BlockIndexWidth] :
+      block_seq_q[BlockIndexWidth-1:0];
+
+  always_comb begin
+    for (int unsigned line = 0; line < LinesPerClock; line++) begin
+      write_valid[line] = update && closed > ClosedWidth'(line);
+      write_pos[line]   = line_pos_q + LinePosWidth'(line);
+    end
+    write_valid[LinesPerClock] = update && total[FillWidth-1:0] != '0;
+    write_pos[LinesPerClock]   = line_pos_q + LinePosWidth'(closed);
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BufferBanks; bank++) begin
+      bank_addr[bank] = '0;
+      for (int unsigned write = 0; write < NumWrites; write++) begin
+        bank_select[bank][write] = write_valid[write] &&
+            write_pos[write][BankWidth-1:0] == BankWidth'(bank);
+        if (bank_select[bank][write]) begin
+          bank_addr[bank] = {block_index, write_pos[write][LinePosWidth-1:BankWidth]};
+        end
+      end
+      bank_write[bank] = |bank_select[bank];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_write_q  <= '0;
+      bank_select_q <= '0;
+      bank_addr_q   <= '0;
+      fill_line_q   <= '0;
+    end else begin
+      bank_write_q  <= bank_write;
+      bank_select_q <= bank_select;
+      bank_addr_q   <= bank_addr;
+      if (update) begin
+        fill_line_q <= {block_index, line_pos_q} + LineIndexWidth'(closed);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       capturing_q      <= 1'b0;
-      updated_q        <= 1'b0;
       line_valid_q     <= '0;
       open_valid_q     <= 1'b0;
       fill_q           <= '0;
       line_pos_q       <= '0;
       line_pos_out_q   <= '0;
       block_seq_q      <= '0;
-      block_seq_prev_q <= '0;
       records_q        <= '0;
-      records_prev_q   <= '0;
       block_start_q    <= 1'b0;
       block_count_q    <= '0;
       block_end_q      <= 1'b0;
@@ -608,21 +708,12 @@ module pd_packer #(
       block_start_q <= update && place_sync_q;
       block_end_q   <= update && place_block_end_q;
       trigger_q     <= update && place_trigger_q;
-      updated_q     <= update;
-      // a dropped output takes back its count and block
-      if (discard_i) begin
-        if (updated_q) begin
-          records_q   <= records_prev_q;
-          block_seq_q <= block_seq_prev_q;
-        end
-      end else if (capture_start) begin
+      if (capture_start) begin
         fill_q           <= '0;
         line_pos_q       <= '0;
         line_pos_out_q   <= '0;
         block_seq_q      <= '0;
-        block_seq_prev_q <= '0;
         records_q        <= '0;
-        records_prev_q   <= '0;
         block_count_q    <= '0;
         trigger_count_q  <= '0;
         trigger_pos_q    <= '0;
@@ -631,8 +722,6 @@ module pd_packer #(
         line_pos_out_q   <= line_pos_q;
         line_pos_q       <= line_pos_q + LinePosWidth'(closed);
         records_q        <= place_records_base_q + 32'(place_consumed_q);
-        records_prev_q   <= records_q;
-        block_seq_prev_q <= block_seq_q;
         if (place_sync_q) begin
           block_seq_q   <= place_sync_record_q[63:32];
           block_count_q <= place_sync_record_q[159:128];
@@ -642,19 +731,6 @@ module pd_packer #(
           trigger_pos_q   <= line_pos_q + LinePosWidth'(trigger_step);
         end
       end
-    end
-  end
-
-  // RECORDS follows the count a clock late and only past outputs that the
-  // buffer kept, so the chunk that a freeze drops is never shown. The ring's
-  // pre-trigger target keeps the count of its own clock.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      records_kept_q <= '0;
-    end else if (capture_start) begin
-      records_kept_q <= '0;
-    end else if (!discard_i) begin
-      records_kept_q <= records_q;
     end
   end
 
@@ -680,7 +756,6 @@ module pd_packer #(
   assign open_line_o.valid = open_valid_q;
   assign open_line_o.data  = open_q;
   assign records_o         = records_q;
-  assign records_kept_o    = records_kept_q;
   assign block_seq_o       = block_seq_q;
   assign line_pos_o        = line_pos_out_q;
   assign block_start_o     = block_start_q;
@@ -689,6 +764,10 @@ module pd_packer #(
   assign trigger_o         = trigger_q;
   assign trigger_count_o   = trigger_count_q;
   assign trigger_pos_o     = trigger_pos_q;
+  assign bank_write_o      = bank_write_q;
+  assign bank_select_o     = bank_select_q;
+  assign bank_addr_o       = bank_addr_q;
+  assign fill_line_o       = fill_line_q;
 
 `ifndef SYNTHESIS
   initial begin
@@ -722,8 +801,18 @@ module pd_packer #(
   else $error("pd_packer: valid record of 0 or over %0d bytes", MaxRecBytes);
 
   ap_ready_in_reset :
-  assert property (@(posedge clk_i) !run_q |-> !in_ready_o)
-  else $error("pd_packer: ready during or right after reset");
+  assert property (@(posedge clk_i) $rose(rst_ni) |-> !in_ready_o)
+  else $error("pd_packer: ready in the first clock after reset");
+
+  // a high ready promises that the loop holds nothing, and a low one that it does
+  ap_ready_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q |-> pending_q == '0)
+  else $error("pd_packer: ready while records are left over");
+
+  ap_low_ready_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    capturing_i && !ready_q |-> pending_q != '0)
+  else $error("pd_packer: ready low with no records left over");
 
   // packing loop
   ap_pending_one_run :
@@ -735,10 +824,6 @@ module pd_packer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     left == '0 || (take & ~((left & -left) - 1'b1)) == '0)
   else $error("pd_packer: a record was taken behind one left over");
-
-  ap_finish_agrees :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) finish == (left == '0))
-  else $error("pd_packer: bundle end and records left disagree");
 
   ap_no_take_on_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_start |-> take == '0 && !pad)

@@ -75,9 +75,13 @@ module pd_top #(
   pd_line_t [lines_per_clock(Cfg.NumSubch)-1:0] packer_lines;
   pd_line_t                     packer_open_line;
   logic [31:0]                  packer_records;
-  logic [31:0]                  packer_records_kept;
+  logic [31:0]                  records_kept;
+  logic [31:0]                  block_seq;
   logic [31:0]                  packer_block_seq;
-  logic [5:0]                   packer_line_pos;
+  logic [BufferBanks-1:0]       packer_bank_write;
+  logic [BufferBanks-1:0][lines_per_clock(Cfg.NumSubch):0] packer_bank_select;
+  logic [BufferBanks-1:0][$clog2(Cfg.BufferKiB)-1:0] packer_bank_addr;
+  logic [$clog2(Cfg.BufferKiB*1024/LineBytes)-1:0] packer_fill_line;
   logic                         packer_block_start;
   logic [31:0]                  packer_block_count;
   logic                         packer_block_end;
@@ -85,7 +89,6 @@ module pd_top #(
   logic [31:0]                  packer_trigger_count;
   logic [5:0]                   packer_trigger_pos;
   logic                         trigger_settled;
-  logic                         discard;
   logic                         capturing;
   logic                         intake;
   logic                         ending;
@@ -110,9 +113,10 @@ module pd_top #(
   logic                         clamped;
   logic                         fifo_mode;
   logic [17:0]                  ring_blocks;
-  logic                         stage_req;
+  logic                         stage_valid;
   logic [19:0]                  stage_line;
-  logic                         stage_grant;
+  logic                         stage_ready;
+  logic                         stage_data_valid;
   logic [511:0]                 stage_data;
   logic                         packer_hold;
   logic                         drain_hold;
@@ -303,15 +307,19 @@ module pd_top #(
     .capturing_i      (capturing),
     .codec_i          (ctrl.codec),
     .trigger_settled_i(trigger_settled),
-    .discard_i        (discard),
     .hold_i           (packer_hold),
     .flush_i          (packer_flush),
     .lines_o          (packer_lines),
     .open_line_o      (packer_open_line),
+    .bank_write_o     (packer_bank_write),
+    .bank_select_o    (packer_bank_select),
+    .bank_addr_o      (packer_bank_addr),
+    .fill_line_o      (packer_fill_line),
     .records_o        (packer_records),
-    .records_kept_o   (packer_records_kept),
     .block_seq_o      (packer_block_seq),
-    .line_pos_o       (packer_line_pos),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .line_pos_o       (),
+    /* verilator lint_on PINCONNECTEMPTY */
     .block_start_o    (packer_block_start),
     .block_count_o    (packer_block_count),
     .block_end_o      (packer_block_end),
@@ -332,7 +340,10 @@ module pd_top #(
     .ring_blocks_i  (ring_blocks),
     .lines_i        (packer_lines),
     .open_line_i    (packer_open_line),
-    .line_pos_i     (packer_line_pos),
+    .bank_write_i   (packer_bank_write),
+    .bank_select_i  (packer_bank_select),
+    .bank_addr_i    (packer_bank_addr),
+    .fill_line_i    (packer_fill_line),
     .block_seq_i    (packer_block_seq),
     .block_start_i  (packer_block_start),
     .block_count_i  (packer_block_count),
@@ -347,7 +358,6 @@ module pd_top #(
     .intake_o       (intake),
     .ending_o       (ending),
     .trigger_settled_o(trigger_settled),
-    .discard_o      (discard),
     .rd_req_i       (rd_req),
     .rd_line_i      (rd_line),
     .rd_ack_o       (rd_ack),
@@ -362,11 +372,14 @@ module pd_top #(
     .oldest_line_o  (oldest_line),
     .trig_line_o    (trig_line),
     .trig_count_o   (trig_count),
+    .records_kept_o (records_kept),
+    .block_seq_o    (block_seq),
     .trigger_event_o(trigger_event),
     .done_event_o   (done_event),
-    .stage_req_i    (stage_req),
+    .stage_valid_i  (stage_valid),
     .stage_line_i   (stage_line),
-    .stage_grant_o  (stage_grant),
+    .stage_ready_o  (stage_ready),
+    .stage_data_valid_o(stage_data_valid),
     .stage_data_o   (stage_data)
   );
 
@@ -389,9 +402,10 @@ module pd_top #(
       .clamped_i        (clamped),
       .fifo_mode_o      (fifo_mode),
       .ring_blocks_o    (ring_blocks),
-      .stage_req_o      (stage_req),
+      .stage_valid_o    (stage_valid),
       .stage_line_o     (stage_line),
-      .stage_grant_i    (stage_grant),
+      .stage_ready_i    (stage_ready),
+      .stage_data_valid_i(stage_data_valid),
       .stage_data_i     (stage_data),
       .hold_o           (packer_hold),
       .drain_hold_o     (drain_hold),
@@ -408,7 +422,7 @@ module pd_top #(
     assign ring_threshold      = 1'b0;
     assign fifo_mode           = 1'b0;
     assign ring_blocks         = '0;
-    assign stage_req           = 1'b0;
+    assign stage_valid         = 1'b0;
     assign stage_line          = '0;
     assign packer_hold         = 1'b0;
     assign drain_hold          = 1'b0;
@@ -416,7 +430,7 @@ module pd_top #(
 
     logic unused_drain;
     assign unused_drain = ^{axi_rsp_i, unit_req[UnitDrain], capture_start, open_dirty, clamped,
-                            stage_grant, stage_data};
+                            stage_ready, stage_data_valid, stage_data};
   end
 
   // registers
@@ -448,8 +462,8 @@ module pd_top #(
     .oldest_line_i   (oldest_line),
     .trig_line_i     (trig_line),
     .trig_count_i    (trig_count),
-    .records_i       (packer_records_kept),
-    .block_seq_i     (packer_block_seq),
+    .records_i       (records_kept),
+    .block_seq_i     (block_seq),
     .trigger_event_i (trigger_event),
     .done_event_i    (done_event),
     .offset_i        (offset),

@@ -1,75 +1,73 @@
 module pd_trace_buffer #(
-  parameter  pd_pkg::pd_cfg_t Cfg           = pd_pkg::PdDefaultCfg,
-  localparam int unsigned     LinesPerClock = pd_pkg::lines_per_clock(Cfg.NumSubch)
+  parameter  pd_pkg::pd_cfg_t Cfg            = pd_pkg::PdDefaultCfg,
+  localparam int unsigned     LinesPerClock  = pd_pkg::lines_per_clock(Cfg.NumSubch),
+  localparam int unsigned     NumWrites      = LinesPerClock + 1,
+  localparam int unsigned     NumLines       = Cfg.BufferKiB * 1024 / pd_pkg::LineBytes,
+  localparam int unsigned     LineIndexWidth = $clog2(NumLines),
+  localparam int unsigned     BankAddrWidth  = $clog2(NumLines / pd_pkg::BufferBanks)
 ) (
-  input  logic                                         clk_i,
+  input  logic                                                  clk_i,
   // the reset also disables the assertions
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                                         rst_ni,
+  input  logic                                                  rst_ni,
   /* verilator lint_on SYNCASYNCNET */
-  input  pd_pkg::pd_ctrl_t                             ctrl_i,
-  input  logic             [                     23:0] pretrig_depth_i,
-  input  logic                                         fifo_mode_i,
-  input  logic             [                     17:0] ring_blocks_i,
-  input  pd_pkg::pd_line_t [       LinesPerClock-1:0] lines_i,
-  input  pd_pkg::pd_line_t                             open_line_i,
-  input  logic             [                      5:0] line_pos_i,
-  input  logic             [                     31:0] block_seq_i,
-  input  logic                                         block_start_i,
-  input  logic             [                     31:0] block_count_i,
-  input  logic                                         block_end_i,
-  input  logic                                         trigger_i,
-  input  logic             [                     31:0] trigger_count_i,
-  input  logic             [                      5:0] trigger_pos_i,
-  input  logic             [                     31:0] records_i,
-  input  logic                                         drain_hold_i,
-  output logic                                         start_o,
-  output logic                                         capturing_o,
-  output logic                                         intake_o,
-  output logic                                         ending_o,
-  output logic                                         trigger_settled_o,
-  output logic                                         discard_o,
-  input  logic                                         rd_req_i,
-  input  logic             [                     19:0] rd_line_i,
-  output logic                                         rd_ack_o,
-  output logic             [                    511:0] rd_data_o,
-  output logic                                         triggered_o,
-  output logic                                         done_o,
-  output logic                                         wrapped_o,
-  output logic                                         frozen_o,
-  output logic                                         open_dirty_o,
-  output logic                                         clamped_o,
-  output logic             [                     19:0] write_line_o,
-  output logic             [                     19:0] oldest_line_o,
-  output logic             [                     19:0] trig_line_o,
-  output logic             [                     31:0] trig_count_o,
-  output logic                                         trigger_event_o,
-  output logic                                         done_event_o,
-  input  logic                                         stage_req_i,
-  input  logic             [                     19:0] stage_line_i,
-  output logic                                         stage_grant_o,
-  output logic             [                    511:0] stage_data_o
+  input  pd_pkg::pd_ctrl_t                                      ctrl_i,
+  input  logic             [                              23:0] pretrig_depth_i,
+  input  logic                                                  fifo_mode_i,
+  input  logic             [                              17:0] ring_blocks_i,
+  input  pd_pkg::pd_line_t [                LinesPerClock-1:0] lines_i,
+  input  pd_pkg::pd_line_t                                      open_line_i,
+  input  logic             [        pd_pkg::BufferBanks-1:0] bank_write_i,
+  input  logic [pd_pkg::BufferBanks-1:0][NumWrites-1:0]        bank_select_i,
+  input  logic [pd_pkg::BufferBanks-1:0][BankAddrWidth-1:0]    bank_addr_i,
+  input  logic             [               LineIndexWidth-1:0] fill_line_i,
+  input  logic             [                              31:0] block_seq_i,
+  input  logic                                                  block_start_i,
+  input  logic             [                              31:0] block_count_i,
+  input  logic                                                  block_end_i,
+  input  logic                                                  trigger_i,
+  input  logic             [                              31:0] trigger_count_i,
+  input  logic             [                               5:0] trigger_pos_i,
+  input  logic             [                              31:0] records_i,
+  input  logic                                                  drain_hold_i,
+  output logic                                                  start_o,
+  output logic                                                  capturing_o,
+  output logic                                                  intake_o,
+  output logic                                                  ending_o,
+  output logic                                                  trigger_settled_o,
+  input  logic                                                  rd_req_i,
+  input  logic             [                              19:0] rd_line_i,
+  output logic                                                  rd_ack_o,
+  output logic             [                             511:0] rd_data_o,
+  output logic                                                  triggered_o,
+  output logic                                                  done_o,
+  output logic                                                  wrapped_o,
+  output logic                                                  frozen_o,
+  output logic                                                  open_dirty_o,
+  output logic                                                  clamped_o,
+  output logic             [                              19:0] write_line_o,
+  output logic             [                              19:0] oldest_line_o,
+  output logic             [                              19:0] trig_line_o,
+  output logic             [                              31:0] trig_count_o,
+  output logic             [                              31:0] records_kept_o,
+  output logic             [                              31:0] block_seq_o,
+  output logic                                                  trigger_event_o,
+  output logic                                                  done_event_o,
+  input  logic                                                  stage_valid_i,
+  input  logic             [                              19:0] stage_line_i,
+  output logic                                                  stage_ready_o,
+  output logic                                                  stage_data_valid_o,
+  output logic             [                             511:0] stage_data_o
 );
 
   import pd_pkg::*;
 
-  localparam int unsigned NumLines = Cfg.BufferKiB * 1024 / LineBytes;
-  localparam int unsigned LineIndexWidth = $clog2(NumLines);
   localparam int unsigned BankWidth = $clog2(BufferBanks);
   localparam int unsigned BankDepth = NumLines / BufferBanks;
-  localparam int unsigned BankAddrWidth = $clog2(BankDepth);
-  localparam int unsigned NumWrites = LinesPerClock + 1;
-  localparam int unsigned LinePosWidth = $clog2(LinesPerBlock);
 
   typedef logic [LineIndexWidth-1:0] line_index_t;
   typedef logic [BankWidth-1:0] bank_t;
   typedef logic [BankAddrWidth-1:0] bank_addr_t;
-
-  typedef struct packed {
-    logic                valid;
-    line_index_t         line;
-    logic [LineBits-1:0] data;
-  } write_t;
 
   // capture control and pointers
 
@@ -96,7 +94,7 @@ module pd_trace_buffer #(
     .pretrig_depth_i  (pretrig_depth_i),
     .closed_i         (closed),
     .open_valid_i     (open_line_i.valid),
-    .line_pos_i       (line_pos_i),
+    .fill_line_i      (20'(fill_line_i)),
     .block_seq_i      (block_seq_i),
     .block_start_i    (block_start_i),
     .block_count_i    (block_count_i),
@@ -111,7 +109,6 @@ module pd_trace_buffer #(
     .intake_o         (intake_o),
     .ending_o         (ending_o),
     .write_enable_o   (write_enable),
-    .discard_o        (discard_o),
     .trigger_settled_o(trigger_settled_o),
     .triggered_o      (triggered_o),
     .done_o           (done_o),
@@ -123,35 +120,29 @@ module pd_trace_buffer #(
     .oldest_line_o    (oldest_line_o),
     .trig_line_o      (trig_line_o),
     .trig_count_o     (trig_count_o),
+    .records_kept_o   (records_kept_o),
+    .block_seq_o      (block_seq_o),
     .trigger_event_o  (trigger_event_o),
     .done_event_o     (done_event_o)
   );
 
-  // The closed lines and the open line of a clock are consecutive lines of
-  // one block, so they fall in different banks, and only the line in the
-  // block needs stepping.
-
-  write_t [NumWrites-1:0] packer_write;
-  logic [LineIndexWidth-LinePosWidth-1:0] block_index;
-
-  assign block_index = block_seq_i[LineIndexWidth-LinePosWidth-1:0];
+  // The packer gives each bank its write enable, line address and the line
+  // to take, so the writes are only steered here.
+  logic [NumWrites-1:0][LineBits-1:0] write_data;
 
   always_comb begin
     for (int unsigned line = 0; line < LinesPerClock; line++) begin
-      packer_write[line].valid = write_enable && lines_i[line].valid;
-      packer_write[line].line  = {block_index, line_pos_i + LinePosWidth'(line)};
-      packer_write[line].data  = lines_i[line].data;
+      write_data[line] = lines_i[line].data;
     end
-    packer_write[LinesPerClock].valid = write_enable && open_line_i.valid;
-    packer_write[LinesPerClock].line  = {block_index, line_pos_i + LinePosWidth'(closed)};
-    packer_write[LinesPerClock].data  = open_line_i.data;
+    write_data[LinesPerClock] = open_line_i.data;
   end
 
   // A write that loses its bank to a read retry waits here for one clock.
   // Its bank is free in the next clock, because the packer writes a bank in
   // consecutive clocks only for the same line, and that write replaces it.
   logic pending_valid_q;
-  line_index_t pending_line_q;
+  bank_t pending_bank_q;
+  bank_addr_t pending_addr_q;
   logic [LineBits-1:0] pending_data_q;
 
   // line readout
@@ -173,7 +164,7 @@ module pd_trace_buffer #(
   logic [BufferBanks-1:0] pending_hit;
   logic [BufferBanks-1:0] bank_read;
   logic [BufferBanks-1:0] bank_write;
-  line_index_t [BufferBanks-1:0] bank_line;
+  bank_addr_t [BufferBanks-1:0] bank_addr;
   logic [BufferBanks-1:0][LineBits-1:0] bank_data;
   logic [BufferBanks-1:0][LineBits-1:0] bank_rdata;
   logic read_busy;
@@ -182,18 +173,13 @@ module pd_trace_buffer #(
 
   always_comb begin
     for (int unsigned bank = 0; bank < BufferBanks; bank++) begin
-      packer_hit[bank] = 1'b0;
-      bank_line[bank]  = pending_line_q;
-      bank_data[bank]  = pending_data_q;
+      packer_hit[bank] = write_enable && bank_write_i[bank];
+      bank_addr[bank]  = packer_hit[bank] ? bank_addr_i[bank] : pending_addr_q;
+      bank_data[bank]  = packer_hit[bank] ? '0 : pending_data_q;
       for (int unsigned write = 0; write < NumWrites; write++) begin
-        if (packer_write[write].valid && packer_write[write].line[BankWidth-1:0] == bank_t'(bank)) begin
-          packer_hit[bank] = 1'b1;
-          bank_line[bank]  = packer_write[write].line;
-          bank_data[bank]  = packer_write[write].data;
-        end
+        bank_data[bank] |= bank_select_i[bank][write] && packer_hit[bank] ? write_data[write] : '0;
       end
-      pending_hit[bank] = pending_valid_q && pending_line_q[BankWidth-1:0] == bank_t'(bank) &&
-          !packer_hit[bank];
+      pending_hit[bank] = pending_valid_q && pending_bank_q == bank_t'(bank) && !packer_hit[bank];
     end
   end
 
@@ -210,17 +196,29 @@ module pd_trace_buffer #(
     end
   end
 
-  // drain reads of staged lines, in banks that nothing else uses this clock
+  // Drain reads of staged lines, in banks that nothing else uses in the
+  // clock. A request that finds its bank busy waits in its own register, and
+  // the ready that the drain sees is low while it waits.
+  logic stage_ready_q;
+  logic stage_wait_q;
+  line_index_t stage_wait_line_q;
+  logic stage_offer;
   line_index_t stage_line;
   bank_t stage_bank;
-  bank_t stage_bank_q;
   logic stage_grant;
+  logic stage_wait;
   logic [BufferBanks-1:0] bank_stage;
+  logic stage_read_q;
+  bank_t stage_bank_q;
+  logic stage_data_valid_q;
+  logic [LineBits-1:0] stage_data_q;
 
-  assign stage_line = stage_line_i[LineIndexWidth-1:0];
-  assign stage_bank = stage_line[BankWidth-1:0];
-  assign stage_grant = stage_req_i && !packer_hit[stage_bank] && !pending_hit[stage_bank] &&
+  assign stage_offer = stage_wait_q || (stage_valid_i && stage_ready_q);
+  assign stage_line  = stage_wait_q ? stage_wait_line_q : stage_line_i[LineIndexWidth-1:0];
+  assign stage_bank  = stage_line[BankWidth-1:0];
+  assign stage_grant = stage_offer && !packer_hit[stage_bank] && !pending_hit[stage_bank] &&
       !bank_read[stage_bank];
+  assign stage_wait  = stage_offer && !stage_grant;
 
   always_comb begin
     for (int unsigned bank = 0; bank < BufferBanks; bank++) begin
@@ -230,31 +228,59 @@ module pd_trace_buffer #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_bank_q <= '0;
-    end else if (stage_grant) begin
-      stage_bank_q <= stage_bank;
+      stage_ready_q      <= 1'b0;
+      stage_wait_q       <= 1'b0;
+      stage_wait_line_q  <= '0;
+      stage_read_q       <= 1'b0;
+      stage_bank_q       <= '0;
+      stage_data_valid_q <= 1'b0;
+    end else begin
+      stage_ready_q      <= !stage_wait;
+      stage_wait_q       <= stage_wait;
+      stage_read_q       <= stage_grant;
+      stage_data_valid_q <= stage_read_q;
+      if (stage_wait) begin
+        stage_wait_line_q <= stage_line;
+      end
+      if (stage_grant) begin
+        stage_bank_q <= stage_bank;
+      end
     end
   end
 
-  assign stage_grant_o = stage_grant;
-  assign stage_data_o  = bank_rdata[stage_bank_q];
+  always_ff @(posedge clk_i) begin
+    if (stage_read_q) begin
+      stage_data_q <= bank_rdata[stage_bank_q];
+    end
+  end
+
+  assign stage_ready_o      = stage_ready_q;
+  assign stage_data_valid_o = stage_data_valid_q;
+  assign stage_data_o       = stage_data_q;
+
+  // line copies for the register block
+  logic ack_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q      <= ReadIdle;
       read_line_q <= '0;
       ack_bank_q  <= '0;
+      ack_q       <= 1'b0;
     end else begin
+      ack_q <= 1'b0;
       case (read_q)
         ReadIdle: begin
           if (rd_req_i) begin
             read_q      <= read_issue ? ReadAck : ReadRetry;
             read_line_q <= read_line;
             ack_bank_q  <= read_bank;
+            ack_q       <= read_issue;
           end
         end
         ReadRetry: begin
           read_q <= ReadAck;
+          ack_q  <= 1'b1;
         end
         default: begin
           read_q <= ReadIdle;
@@ -273,7 +299,8 @@ module pd_trace_buffer #(
 
   always_ff @(posedge clk_i) begin
     if (defer) begin
-      pending_line_q <= bank_line[read_bank];
+      pending_bank_q <= read_bank;
+      pending_addr_q <= bank_addr[read_bank];
       pending_data_q <= bank_data[read_bank];
     end
   end
@@ -286,7 +313,7 @@ module pd_trace_buffer #(
     end
   end
 
-  assign rd_ack_o  = read_q == ReadAck;
+  assign rd_ack_o  = ack_q;
   assign rd_data_o = hold_q;
 
   // line numbers wrap at the buffer size; only capture and mode are read from CTRL
@@ -304,7 +331,7 @@ module pd_trace_buffer #(
       end else if (bank_stage[bank]) begin
         address = stage_line[LineIndexWidth-1:BankWidth];
       end else begin
-        address = bank_line[bank][LineIndexWidth-1:BankWidth];
+        address = bank_addr[bank];
       end
     end
 
@@ -328,27 +355,40 @@ module pd_trace_buffer #(
     assert (NumLines % BufferBanks == 0);
   end
 
-  // the packer's writes of one clock never share a bank
-  for (genvar first = 0; first < NumWrites; first++) begin : g_bank_check
-    for (genvar second = first + 1; second < NumWrites; second++) begin : g_pair
-      ap_writes_apart :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        packer_write[first].valid && packer_write[second].valid |->
-          packer_write[first].line[BankWidth-1:0] != packer_write[second].line[BankWidth-1:0])
-      else
-        $error(
-          "pd_trace_buffer: writes %0d and %0d meet in bank %0d",
-          first,
-          second,
-          packer_write[first].line[BankWidth-1:0]
-        );
+  // every line of the packer's clock goes to exactly one bank, and a bank takes one line
+  logic [NumWrites-1:0] write_valid;
+  logic [NumWrites-1:0][BankWidth:0] write_banks;
+
+  always_comb begin
+    for (int unsigned line = 0; line < LinesPerClock; line++) begin
+      write_valid[line] = lines_i[line].valid;
     end
+    write_valid[LinesPerClock] = open_line_i.valid;
+    for (int unsigned write = 0; write < NumWrites; write++) begin
+      write_banks[write] = '0;
+      for (int unsigned bank = 0; bank < BufferBanks; bank++) begin
+        write_banks[write] += (BankWidth + 1)'(bank_select_i[bank][write]);
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BufferBanks; bank++) begin : g_bank_check
+    ap_bank_one_line :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0(bank_select_i[bank]) && bank_write_i[bank] == |bank_select_i[bank])
+    else $error("pd_trace_buffer: bank %0d selects lines %b", bank, bank_select_i[bank]);
+  end
+
+  for (genvar write = 0; write < NumWrites; write++) begin : g_write_check
+    ap_line_one_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_banks[write] == (BankWidth + 1)'(write_valid[write]))
+    else $error("pd_trace_buffer: line %0d of the clock goes to %0d banks", write, write_banks[write]);
   end
 
   ap_pending_same_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pending_valid_q && packer_hit[pending_line_q[BankWidth-1:0]] |->
-      bank_line[pending_line_q[BankWidth-1:0]] == pending_line_q)
+    pending_valid_q && packer_hit[pending_bank_q] |-> bank_addr_i[pending_bank_q] == pending_addr_q)
   else $error("pd_trace_buffer: waiting write meets another line of its bank");
 
   ap_pending_drains :
@@ -361,7 +401,7 @@ module pd_trace_buffer #(
 
   ap_write_while_capturing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    |(bank_write & ~pending_hit) |-> write_enable && capturing_o && !discard_o)
+    |(bank_write & ~pending_hit) |-> write_enable && capturing_o)
   else $error("pd_trace_buffer: line write outside capture");
 
   ap_pending_from_capture :
@@ -372,12 +412,6 @@ module pd_trace_buffer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_o && !capturing_o |-> (bank_write & ~pending_hit) == '0)
   else $error("pd_trace_buffer: write to a stopped or frozen buffer");
-
-  ap_line_pos_in_block :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write_enable && lines_i[LinesPerClock-1].valid
-    |-> 7'(line_pos_i) + 7'(LinesPerClock) <= 7'(LinesPerBlock))
-  else $error("pd_trace_buffer: closed lines of one clock cross a block");
 
   for (genvar line = 1; line < LinesPerClock; line++) begin : g_line_checks
     ap_lines_in_order :
@@ -400,6 +434,14 @@ module pd_trace_buffer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     stage_grant |-> !bank_write[stage_bank] && !bank_read[stage_bank])
   else $error("pd_trace_buffer: staged-line read meets another access of bank %0d", stage_bank);
+
+  ap_stage_wait_not_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_wait_q |-> !stage_ready_q)
+  else $error("pd_trace_buffer: staged-line request taken while another waits");
+
+  ap_stage_data_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_grant |=> ##1 stage_data_valid_o)
+  else $error("pd_trace_buffer: staged line granted without its data two clocks later");
 
   ap_read_line_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

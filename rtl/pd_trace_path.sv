@@ -74,13 +74,20 @@ module pd_trace_path #(
   // it are taken, so those still inside a skid buffer or the checker keep
   // their place ahead of later records of other subchannels. They arrive
   // within the drain, so 16 bits of the clock number tell before from after.
+  // The ring registers intake, so it falls a clock after the stop, and the
+  // last clock taken is the one before.
+  logic [15:0] now_clock_q;
   logic [15:0] stop_clock_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      now_clock_q  <= '0;
       stop_clock_q <= '0;
-    end else if (intake_i) begin
-      stop_clock_q <= now_i[18:3];
+    end else begin
+      now_clock_q <= now_i[18:3];
+      if (intake_i) begin
+        stop_clock_q <= now_clock_q;
+      end
     end
   end
 

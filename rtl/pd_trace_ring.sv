@@ -14,7 +14,7 @@ module pd_trace_ring #(
   input  logic [23:0] pretrig_depth_i,
   input  logic [ 1:0] closed_i,
   input  logic        open_valid_i,
-  input  logic [ 5:0] line_pos_i,
+  input  logic [19:0] fill_line_i,
   input  logic [31:0] block_seq_i,
   input  logic        block_start_i,
   input  logic [31:0] block_count_i,
@@ -29,7 +29,6 @@ module pd_trace_ring #(
   output logic        intake_o,
   output logic        ending_o,
   output logic        write_enable_o,
-  output logic        discard_o,
   output logic        trigger_settled_o,
   output logic        triggered_o,
   output logic        done_o,
@@ -41,6 +40,8 @@ module pd_trace_ring #(
   output logic [19:0] oldest_line_o,
   output logic [19:0] trig_line_o,
   output logic [31:0] trig_count_o,
+  output logic [31:0] records_kept_o,
+  output logic [31:0] block_seq_o,
   output logic        trigger_event_o,
   output logic        done_event_o
 );
@@ -398,58 +399,122 @@ module pd_trace_ring #(
     end
   end
 
-  // write pointer
+  // write pointer, and the line that WRITE_LINE shows, which steps past the
+  // open line once capture has ended
 
-  logic [LineIndexWidth-1:0] base_line;
   logic [LineIndexWidth-1:0] fill_line_q;
+  logic [LineIndexWidth-1:0] fill_line_next;
+  logic [LineIndexWidth-1:0] write_line_q;
   logic open_dirty_q;
+  logic open_dirty_next;
+  logic capturing_next;
 
-  assign base_line = {block_seq_i[BlockIndexWidth-1:0], line_pos_i};
+  always_comb begin
+    fill_line_next  = fill_line_q;
+    open_dirty_next = open_dirty_q;
+    if (start) begin
+      fill_line_next  = '0;
+      open_dirty_next = 1'b0;
+    end else if (write_enable) begin
+      if (closed_i != 2'd0) begin
+        fill_line_next  = fill_line_i[LineIndexWidth-1:0];
+        open_dirty_next = open_valid_i;
+      end else if (open_valid_i) begin
+        open_dirty_next = 1'b1;
+      end
+    end
+  end
+
+  assign capturing_next = start || (capturing_q && !(drain_end || full_stop || freeze));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_line_q  <= '0;
       open_dirty_q <= 1'b0;
-    end else if (start) begin
-      fill_line_q  <= '0;
-      open_dirty_q <= 1'b0;
-    end else if (write_enable) begin
-      if (closed_i != 2'd0) begin
-        fill_line_q  <= base_line + LineIndexWidth'(closed_i);
-        open_dirty_q <= open_valid_i;
-      end else if (open_valid_i) begin
-        open_dirty_q <= 1'b1;
+      write_line_q <= '0;
+    end else begin
+      fill_line_q  <= fill_line_next;
+      open_dirty_q <= open_dirty_next;
+      write_line_q <= fill_line_next + LineIndexWidth'(!capturing_next && open_dirty_next);
+    end
+  end
+
+  // Output of the packer that the buffer keeps. The count that RECORDS shows
+  // follows the kept outputs only, so the chunk that a freeze drops or that
+  // comes after the end is never counted. It restarts in the clock after
+  // capturing rises, with the packer's own count.
+  logic discard;
+  logic capturing_prev_q;
+  logic [31:0] records_kept_q;
+  seq_t block_seq_q;
+
+  // The packer's output in the clock after capture ends was made while it
+  // still ran, and is dropped like the output of the freeze clock.
+  assign discard = freeze || ended_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capturing_prev_q <= 1'b0;
+      records_kept_q   <= '0;
+      block_seq_q      <= '0;
+    end else begin
+      capturing_prev_q <= capturing_q;
+      if (capturing_q && !capturing_prev_q) begin
+        records_kept_q <= '0;
+        block_seq_q    <= '0;
+      end else if (!discard && capturing_q) begin
+        records_kept_q <= records_i;
+        block_seq_q    <= block_seq_i;
       end
+    end
+  end
+
+  // Registered copies of the control flags that other units read. Intake
+  // rises with capturing but falls a clock after the clear, because the
+  // clear is seen only in its own clock.
+  logic start_q;
+  logic intake_q;
+  logic draining_next;
+
+  assign draining_next = !(start || drain_end || full_stop || freeze) &&
+      (software_stop || draining_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q  <= 1'b0;
+      intake_q <= 1'b0;
+    end else begin
+      start_q  <= start;
+      intake_q <= capturing_next && capture_i && !draining_next;
     end
   end
 
   // counts above the compared width are not needed
   logic unused_counts;
-  assign unused_counts     = ^{block_count_i[31:CountWidth], records_i[31:CountWidth]};
+  assign unused_counts     = ^{block_count_i[31:CountWidth], fill_line_i[19:LineIndexWidth]};
 
   // outputs
 
   assign capturing_o       = capturing_q;
-  assign intake_o          = capturing_q && capture_i && !draining_q;
+  assign intake_o          = intake_q;
   assign ending_o          = ending_q;
   assign write_enable_o    = write_enable;
-  // The packer's output in the clock after capture ends was made while it
-  // still ran, and is dropped like the output of the freeze clock.
-  assign discard_o         = freeze || ended_q;
   assign trigger_settled_o = settled_q;
   assign triggered_o       = triggered_q;
   assign done_o            = done_q;
   assign wrapped_o         = wrapped_q;
   assign frozen_o          = frozen_q;
-  assign start_o           = start;
+  assign start_o           = start_q;
   assign open_dirty_o      = open_dirty_q;
   assign clamped_o         = clamped_q;
-  assign write_line_o      = 20'(fill_line_q + LineIndexWidth'(!capturing_q && open_dirty_q));
+  assign write_line_o      = 20'(write_line_q);
   assign oldest_line_o     = 20'({oldest_q[BlockIndexWidth-1:0], LinePosWidth'(0)});
   assign trig_line_o       = 20'(trig_line_q);
   assign trig_count_o      = trig_count_q;
   assign trigger_event_o   = trigger_event_q;
   assign done_event_o      = done_event_q;
+  assign records_kept_o    = records_kept_q;
+  assign block_seq_o       = block_seq_q;
 
 `ifndef SYNTHESIS
   ap_blocks_in_order :

@@ -8,7 +8,8 @@ module fv_axi_drain (
   input logic                 [19:0] write_line_i,
   input logic                        open_dirty_i,
   input logic                        clamped_i,
-  input logic                        stage_grant_i,
+  input logic                        stage_ready_i,
+  input logic                        stage_return_i,
   input logic                        aw_ready_i,
   input logic                        w_ready_i,
   input logic                        b_valid_i,
@@ -35,6 +36,22 @@ module fv_axi_drain (
   pd_axi_req128_t axi_req;
   pd_axi_rsp128_t axi_rsp;
 
+  // The buffer answers line reads in order, two clocks or more after it
+  // takes them, so a line comes back only while a read is in flight.
+  logic       stage_valid;
+  logic [3:0] flight_q;
+  logic       stage_back;
+
+  assign stage_back = stage_return_i && flight_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else begin
+      flight_q <= flight_q + 4'(stage_valid && stage_ready_i) - 4'(stage_back);
+    end
+  end
+
   always_comb begin
     axi_rsp          = '0;
     axi_rsp.aw_ready = aw_ready_i;
@@ -60,9 +77,10 @@ module fv_axi_drain (
     .clamped_i        (clamped_i),
     .fifo_mode_o      (),
     .ring_blocks_o    (),
-    .stage_req_o      (),
+    .stage_valid_o    (stage_valid),
     .stage_line_o     (),
-    .stage_grant_i    (stage_grant_i),
+    .stage_ready_i    (stage_ready_i),
+    .stage_data_valid_i(stage_back),
     .stage_data_i     ('0),
     .hold_o           (),
     .drain_hold_o     (),

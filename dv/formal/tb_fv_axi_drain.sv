@@ -11,7 +11,8 @@ module tb_fv_axi_drain;
   logic                        capturing;
   logic                 [19:0] write_line;
   logic                        open_dirty;
-  logic                        stage_grant;
+  logic                        stage_ready;
+  logic                        stage_return;
   logic                        aw_ready;
   logic                        w_ready;
   logic                        b_valid;
@@ -32,7 +33,8 @@ module tb_fv_axi_drain;
     .write_line_i (write_line),
     .open_dirty_i (open_dirty),
     .clamped_i    (1'b0),
-    .stage_grant_i(stage_grant),
+    .stage_ready_i(stage_ready),
+    .stage_return_i(stage_return),
     .aw_ready_i   (aw_ready),
     .w_ready_i    (w_ready),
     .b_valid_i    (b_valid),
@@ -61,7 +63,8 @@ module tb_fv_axi_drain;
   task automatic drive_bus(int ready_bias);
     aw_ready    = $urandom_range(99) < ready_bias;
     w_ready     = $urandom_range(99) < ready_bias;
-    stage_grant = $urandom_range(99) < 80;
+    stage_ready  = $urandom_range(99) < 80;
+    stage_return = $urandom_range(99) < 80;
     b_valid     = 1'b0;
     b_resp      = 2'b00;
     #0;

@@ -54,6 +54,7 @@ module tb_buffer #(
   logic     [             31:0] records;
   logic     [             31:0] records_kept;
   logic     [             31:0] block_seq;
+  logic     [             31:0] kept_block_seq;
   logic     [              5:0] line_pos;
   logic                         block_start;
   logic     [             31:0] block_count;
@@ -63,7 +64,10 @@ module tb_buffer #(
   logic     [              5:0] trigger_pos;
   logic                         capturing;
   logic                         trigger_settled;
-  logic                         discard;
+  logic     [  BufferBanks-1:0] bank_write;
+  logic     [  BufferBanks-1:0][LinesPerClock:0] bank_select;
+  logic     [  BufferBanks-1:0][$clog2(Cfg.BufferKiB)-1:0] bank_addr;
+  logic     [$clog2(Cfg.BufferKiB*1024/LineBytes)-1:0] fill_line;
   logic                         triggered;
   logic                         done;
   logic                         wrapped;
@@ -86,13 +90,15 @@ module tb_buffer #(
     .capturing_i      (capturing),
     .codec_i          (ctrl.codec),
     .trigger_settled_i(trigger_settled),
-    .discard_i        (discard),
     .hold_i           (1'b0),
     .flush_i          (1'b0),
     .lines_o          (lines),
     .open_line_o      (open_line),
+    .bank_write_o     (bank_write),
+    .bank_select_o    (bank_select),
+    .bank_addr_o      (bank_addr),
+    .fill_line_o      (fill_line),
     .records_o        (records),
-    .records_kept_o   (records_kept),
     .block_seq_o      (block_seq),
     .line_pos_o       (line_pos),
     .block_start_o    (block_start),
@@ -114,7 +120,10 @@ module tb_buffer #(
     .ring_blocks_i    (18'd0),
     .lines_i          (lines),
     .open_line_i      (open_line),
-    .line_pos_i       (line_pos),
+    .bank_write_i     (bank_write),
+    .bank_select_i    (bank_select),
+    .bank_addr_i      (bank_addr),
+    .fill_line_i      (fill_line),
     .block_seq_i      (block_seq),
     .block_start_i    (block_start),
     .block_count_i    (block_count),
@@ -129,7 +138,6 @@ module tb_buffer #(
     .intake_o         (),
     .ending_o         (),
     .trigger_settled_o(trigger_settled),
-    .discard_o        (discard),
     .rd_req_i         (rd_req),
     .rd_line_i        (rd_line),
     .rd_ack_o         (rd_ack),
@@ -144,11 +152,14 @@ module tb_buffer #(
     .oldest_line_o    (oldest_line),
     .trig_line_o      (trig_line),
     .trig_count_o     (trig_count),
+    .records_kept_o   (records_kept),
+    .block_seq_o      (kept_block_seq),
     .trigger_event_o  (trigger_event),
     .done_event_o     (done_event),
-    .stage_req_i      (1'b0),
+    .stage_valid_i    (1'b0),
     .stage_line_i     (20'd0),
-    .stage_grant_o    (),
+    .stage_ready_o    (),
+    .stage_data_valid_o(),
     .stage_data_o     ()
   );
 
@@ -509,9 +520,12 @@ module tb_buffer #(
     end
   endfunction
 
+  // a bundle offered stays until the packer takes it, as the merger holds it
   always @(negedge clk) begin
-    if (!rst_n || !stimulus_on) begin
+    if (!rst_n) begin
       bundle_valid <= 1'b0;
+    end else if (!stimulus_on) begin
+      if (bundle_taken) bundle_valid <= 1'b0;
     end else if (!bundle_valid || bundle_taken) begin
       if ($urandom_range(0, 99) < valid_percent) begin
         make_bundle();
@@ -845,8 +859,8 @@ module tb_buffer #(
     if (!done) fail($sformatf("%s: done not set", name));
     if (capturing) fail($sformatf("%s: still capturing", name));
     if (records_kept != 32'(kept)) fail($sformatf("%s: %0d records, expected %0d", name, records_kept, kept));
-    if (block_seq != 32'(last_block)) begin
-      fail($sformatf("%s: block %0d, expected %0d", name, block_seq, last_block));
+    if (kept_block_seq != 32'(last_block)) begin
+      fail($sformatf("%s: block %0d, expected %0d", name, kept_block_seq, last_block));
     end
     if (triggered != expect_trigger) fail($sformatf("%s: triggered %0d", name, triggered));
     if (frozen != (model.ended == EndFreeze)) fail($sformatf("%s: frozen %0d", name, frozen));
