@@ -136,15 +136,15 @@ module tb_fv_axi_drain;
         drive_bus(ready_bias);
         @(negedge clk);
       end
-      ureg_req = '0;
-      axi_mode = 1'b1;
-      start    = 1'b1;
-      drive_bus(ready_bias);
-      @(negedge clk);
-      // the buffer's line count restarts with the capture
-      start      = 1'b0;
+      // the buffer's start, its line count and capturing change in one clock
+      ureg_req   = '0;
+      axi_mode   = 1'b1;
+      start      = 1'b1;
       capturing  = 1'b1;
       write_line = '0;
+      drive_bus(ready_bias);
+      @(negedge clk);
+      start = 1'b0;
       for (int cycle = 0; cycle < Clocks; cycle++) begin
         if (!u_harness.u_drain.hold_o && $urandom_range(99) < line_bias) begin
           write_line = write_line + 20'($urandom_range(1, 2));
