@@ -46,22 +46,28 @@ Edge Step
      both records
 11   violation record in the root's buffers
 12   root selection of both records, the merger's output
-13   packer bundle register
-14   packer placement register
-15   closed and open lines at the packer's outputs
-16   line written into the trace buffer
+13   packer placement register, the bundle taken by the loop in its
+     arrival clock
+14   closed and open lines at the packer's outputs, with their banks,
+     line addresses and write enables
+15   line written into the trace buffer
 ==== ==================================================================
 
-``make latency`` measures 16 clocks in the simulator in the default build and
-19 in the maximum build, whose eight command leaves meet in three levels of
-two clocks before the root. The steps were read from a trace of the default
-build's test.
+``top_viol_latency`` measures 15 clocks in the simulator in the default
+build (``make test``). With the packer of three register stages the lines
+reached the packer's outputs at edge 15 and the SRAM at edge 16, which
+``make latency`` measured in the default build, and 19 in the maximum build,
+whose eight command leaves meet in three levels of two clocks before the
+root. The maximum build has not been measured with the two-stage packer.
+The steps up to edge 12 were read from a trace of the default build's
+test.
 
 The trigger source's bound passes the later command's time in the clock
 before edge 10, because sequencer trigger records trail the commands by the
 sequencer's latency. That bound meets exactly one node below the root, so a
-register between the packer and the trace buffer, or a second clock in the
-node that joins the violations, would make the path 17 clocks.
+second clock in the node that joins the violations adds a clock to the path.
+The clock that the packer no longer spends is the one that the codec-on path
+needs in the merger (Latency budgets).
 
 Interfaces between units
 ------------------------
@@ -142,8 +148,9 @@ pd_packer                trace buffer           lines with bank, line address an
                                                 events
 trace buffer             packer, trace path,    capturing, intake, ending, discard, trigger    registered event 1
                          drain, regs            settled, status and pointers
-pd_axi_drain             packer, trace buffer   hold, drain hold, flush, staging request       registered event 1
-trace buffer             pd_axi_drain           staging grant and data                         registered event 1
+pd_axi_drain             packer, trace buffer   hold, drain hold, flush                        registered event 1
+pd_axi_drain             trace buffer           staged-line read, ``ready`` back               registered ready 1
+trace buffer             pd_axi_drain           staged line                                    registered event 1
 pd_regs                  every unit             settings, unit-window requests                 registered event 1
 every unit               pd_regs                unit-window responses                          registered event 1
 ======================== ====================== ============================================== ================ ======
@@ -565,31 +572,80 @@ pd_packer
   block start) and keeps the rest for the next clock, so a bundle of long
   records, such as raw violation records, takes more than one clock.
 
-  The packer has three register stages: the bundle, the placement, and the
-  closed and open lines. The merger holds a bundle until the packer's loop
-  takes it, so the bundle loads straight into the loop's registers, and the
-  end offsets are summed from the root's registered lengths rather than from
-  the records read out of its buffers. The loop's data registers load at
-  every bundle end, whether or not a bundle is offered, so that the merger's
-  valid drives no enable of theirs. Each record is shifted straight into the
-  window behind the open line, by the open line's fill plus its place in the
-  clock's bytes.
+  The packer has two register stages after the merger's output: the
+  placement, and the closed and open lines. Its ``ready`` is a register that
+  is high only while the loop holds no records, so a bundle that moves goes
+  into the loop in the clock it arrives. The loop compares the bundle's end
+  offsets, summed from the root's registered lengths, with the room of the
+  chunk and the block, and keeps whatever does not fit in its own registers,
+  where the loop takes it up in the following clocks while ``ready`` stays
+  low. The fits of a new bundle and of the records left over are compared
+  apart and chosen after the compares. The loop's data registers load in
+  every clock of a high ``ready``, whether or not a bundle is offered, so
+  that the merger's valid drives no enable of theirs. Each record is shifted
+  straight into the window behind the open line, by the open line's fill
+  plus its place in the clock's bytes.
 
-  The record count that ``RECORDS`` reads is loaded from the output stage's
-  count one clock after that stage, and is held in a clock in which the
-  buffer discards the output. The first chunk of a block that a freeze drops
-  is therefore never counted. The ring's pre-trigger target is taken from the
-  output stage's count itself, which is not delayed.
+  The line stage also forms, for each of the 16 banks, its write enable, its
+  line address within the bank and the one of the clock's lines that it
+  takes, all in registers beside the lines. The closed lines and the open
+  line of a clock are consecutive lines of one block, so no two share a
+  bank. The block of a line is the low bits of its block sequence number.
+  The line after the closed ones is registered too, as the ring's write
+  pointer.
+
+  ``make synth-unit UNIT_TOP=pd_packer_default``, whose wrapper leaves the
+  ports under the port delays of ``syn/pd_top.sdc``, gives 107,845 cells and
+  11,982 registers, and misses 1,818 ps by 318.6 ps with ideal clocks before
+  repair, from a record length at the input port through the end-offset sums,
+  the fit and the chosen end into the chunk limit. The synthesis estimate of
+  the layout meets on the same path with 3.2 ps and on the window shift with
+  7.6 ps. The loop therefore does not fit the clock under the full port delay
+  by ideal clocks. The three-stage packer, whose bundle register took the
+  merger's output, met with 14.1 ps behind a wrapper that registered its
+  inputs.
+
+  The count of records packed and the block sequence number leave the packer
+  with every output. A freeze or the end of capture can drop an output that
+  the packer has already made, so the counts that ``RECORDS`` and
+  ``BLOCK_SEQ`` show are kept by the ring (see ``pd_trace_buffer``).
 
 pd_trace_buffer
   Sixteen banks of ``pd_sram_1p``, ring pointers, block table, capture modes,
   trigger and pre-trigger handling, and the APB line readout. The closed
   lines and the open line of a clock are consecutive lines of one block, so
-  they fall in different banks. In AXI mode the same banks stage closed
-  lines for the drain, which reads one line per clock in any bank that no
-  write or APB copy uses in that clock. The ring control then takes the ring
-  length from the memory ring, while the block table, which covers only the
-  on-chip blocks, bounds the pre-trigger reach.
+  they fall in different banks. The packer gives each bank its write
+  enable, line address and line from registers, so the buffer only gates the
+  enables with the ring's write enable and steers the lines onto the macros.
+  In AXI mode the same banks stage closed lines for the drain. The ring
+  control then takes the ring length from the memory ring, while the block
+  table, which covers only the on-chip blocks, bounds the pre-trigger reach.
+
+  The drain's line reads arrive from its request register and move in a
+  clock in which the buffer's ``ready``, a register, is high. A read is sent
+  to its bank in that clock when no write or APB copy uses the bank, and
+  otherwise waits in a register of the buffer, with ``ready`` low, until the
+  bank is free. The line is registered after the macro's output, so it
+  reaches the drain two clocks after its read, with a valid flag, and the
+  reads come back in order.
+
+  Every flag and pointer that another unit reads is a register of the ring.
+  ``start`` is registered after the compare that sees the rise of
+  ``CTRL.capture``, so the drain restarts a clock after the ring, in the
+  clock in which ``capturing`` rises. ``intake`` rises with ``capturing`` and
+  falls one clock after the clear of ``CTRL.capture``, because the clear is
+  seen only in its own clock. The trace path therefore registers the clock
+  number once more and keeps the one of the clock before the last clock of
+  ``intake``, which is the last clock before the clear as it was. The write
+  line is registered from the next state of the pointer and of
+  ``capturing``, so ``WRITE_LINE`` keeps its clock.
+
+  An output of the packer that a freeze or the end of capture drops has
+  already moved the packer's own record count and block number. The ring
+  therefore keeps the count and the block number of the last output that it
+  wrote and gives these to ``RECORDS`` and ``BLOCK_SEQ``, a clock after the
+  packer's. Both restart in the clock after ``capturing`` rises, as the
+  packer's count does.
 
   The ring control raises ``ending`` one clock after the start of the
   ``E``-th last block that capture can fill (``ending_blocks`` in
@@ -609,8 +665,8 @@ pd_trace_buffer
   most 13 bytes per subchannel, and the violation queue 16 records of 32
   bytes, 2,072 bytes in all. The trigger and time-load queues add 512 bytes.
   The signal takes three clocks to reach the codecs, the codec writes the
-  run within three more, and the record crosses the merger and packer in the
-  16 clocks of the violation-record latency. These 22 clocks at three lines
+  run within three more, and the record crosses the merger and packer in at
+  most the 16 clocks of the violation-record latency. These 22 clocks at three lines
   a clock give 4,224 bytes, and 256 bytes cover the sync record and the
   clock of the raise. The reserve ``E`` is the number of 4 KiB blocks that
   hold the sum, 3 in the default build. The sum is an estimate from the
@@ -648,21 +704,37 @@ pd_axi_drain
   flushes. The burst's line count enters a 32-entry table that the line reads
   and the B channel follow with pointers of their own, and its AW enters a
   two-entry FIFO, so issue never waits for a response and up to 32 bursts
-  overlap. Line reads follow the issued bursts in order into a four-line
-  buffer run on credits, and the W stage cuts each line into beats. The free
-  space of the fifo mode is registered, and the lines issued in the clock
-  before are taken off it, which keeps the issue decision to one compare. The
-  hold starts 64 lines short of a full SRAM, which covers the packer's
-  pipeline at three lines per clock and the register on the hold itself.
+  overlap. Line reads follow the issued bursts in order. Each read waits in
+  a request register until the buffer's ``ready`` takes it, and its line
+  comes back two or more clocks later into a six-line buffer. The reads in
+  the request register, in flight and in the line buffer never outnumber its
+  entries, which keeps one line per clock with the two clocks that the
+  registered request and line add. The last-line marks of the reads in
+  flight wait in a small FIFO of their own. The W stage cuts each line into
+  beats. The free space of the fifo mode is registered, and the lines issued
+  in the clock before are taken off it, which keeps the issue decision to one
+  compare. The buffer's write line, ``open_dirty`` and ``capturing`` are
+  registered on entry, because the burst choice behind them fills the clock.
+  The hold starts 64 lines short of a full SRAM, which covers the packer's
+  pipeline at three lines per clock, the input register of the write line
+  and the register on the hold itself. ``drain_hold`` is a register of its
+  own, set from the next state of the hold and of the error flag.
   ``pd_axi_drain_regs`` holds the drain's window.
 
-  Synthesis of the drain alone at the default build (``make synth-unit
-  UNIT_TOP=pd_axi_drain_default``, whose wrapper registers the inputs) gives
-  10,415 cells, 3,629 of them registers, and a worst slack of 29 ps at
-  1,818 ps with ideal clocks before repair (19 ps by the layout estimate). The
-  worst path runs from the issued-line index through the burst choice back
-  to the same index. An earlier version that added the burst length to a
-  48-bit address register after the burst choice was 55 ps short.
+  Synthesis of the drain alone at the default build, with the earlier
+  staging handshake and a wrapper that registered the inputs, gave 10,415
+  cells, 3,629 of them registers, and a worst slack of 29 ps at 1,818 ps
+  with ideal clocks before repair (19 ps by the layout estimate). The worst
+  path ran from the issued-line index through the burst choice back to the
+  same index. The wrapper now leaves the ports unregistered under the port
+  delays of ``syn/pd_top.sdc``. With the registered staging handshake,
+  ``make synth-unit UNIT_TOP=pd_axi_drain_default`` gives 15,602 cells and
+  4,124 registers, and misses by 189.9 ps with ideal clocks before repair,
+  from the B response at its port through the burst record into the sent-line
+  count. The synthesis estimate of the layout meets with 16.7 ps. The drain
+  takes the staging inputs only when its start arrives with the buffer's
+  reset write line and rising ``capturing``, as the ring's registered start
+  gives them, because the write line is registered on entry.
 
   The timeout's pad is placed by the packer's loop, between bundles, as a pad
   of the bytes left to the line end (the block limit modulo 64), so the
