@@ -188,9 +188,15 @@ The test names are those of the list files.
        changed and written to zero, and the low bound taken to its floor
      - checker_ref_* (dv/tests/checker.list), checker_ref_horizon (dv/tests/long)
      - CI, simulator and Verilator; checker_ref_horizon not run in CI
-   * - Violation-record latency, from the edge that samples the later command to the write of the line that holds its record, target 16 clocks
-     - top_viol_latency, top_max_viol_latency, make latency
-     - CI, in the simulator. make latency measures 16 clocks in the default build and 19 in the maximum build, whose test is a known issue (target:violation-latency-max)
+   * - Violation-record latency, from the edge that samples the later command to the write of the line that holds the last byte of its record, target 16 clocks, with the codec off and on. An ACT and a RD 16 CK later break tRCD on every subchannel in turn, each pair alone in the pipeline. The lines that reach the buffer are decoded again in every clock that changes them, so a coded trace is read as a raw one, and a pair whose record is not found fails
+     - top_viol_latency, top_codec_viol_latency, top_max_viol_latency, top_max_codec_viol_latency, make latency
+     - CI, in the simulator. make latency measures 16 clocks in the default build and 19 in the maximum build with the codec off, and 18 and 22 with it on. All but top_viol_latency are known issues (target:violation-latency-max, target:violation-latency-codec)
+   * - Refresh-run members as the later commands of tRFC violations with the codec on: a run of four REFab 2,400 CK apart held open while another subchannel's ACTs flow, and a run of five 64 CK apart closed at its due time. Each violation record is found with its fields and its latency, every record but the last member's comes ahead of its run's record, and every member decodes from the run's record at its timestamp
+     - top_codec_run_viol
+     - CI. make test gives 19 clocks for every member, a known issue (top_codec_run_viol)
+   * - Every source of the trace in the same clocks, codec off and on, on the 64 KiB build: random traffic with overload phases that drop at the skid buffers, violations on both subchannels, sequencer records on ACTs, violation events and timeouts, statistics window dumps, and time loads in the clock of a window close with commands in their slots. In AXI mode the bus is held until DRAIN_STATUS shows the packer held and the trace FIFOs drop, three times, and the memory ring is decoded. In on-chip mode the stop mode fills the ring, with only the ACT rules checked, and the buffer is read back. The decoder checks every command once or in a gap and the order of internal time over all records, and each source must appear in the trace
+     - top_boundary_axi, top_boundary_axi_codec, top_boundary_stop, top_boundary_stop_codec
+     - CI, in the simulator. top_boundary_axi_codec is a known issue (time form of a run's record after a skid gap)
    * - 1,000,000 commands at minimum spacing, no loss
      - top_stress_legal, top_stress_peak; top_stress_legal_short, top_stress_peak_short
      - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI

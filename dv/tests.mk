@@ -177,29 +177,30 @@ $(foreach test,$(TESTS),$(eval $(TEST_DIR)/$(test)/verilator.result: $(VERILATOR
 $(foreach key,$(BUILD_KEYS),$(if $(build.$(key).after),$(eval \
   $(VERILATOR_DIR)/$(key)/build.result: | $(VERILATOR_DIR)/$(build.$(key).after)/build.result)))
 
-# Violation-record latency at the top level, from top_viol_latency (default
-# build) and top_max_viol_latency (maximum build) in dv/tests/top.list. Each
-# figure is printed even when its test fails, and a log without it fails the
-# target. The target passes on the default build's figure and test.
+# Violation-record latency at the top level, raw and coded, in the default
+# and maximum builds (LATENCY_TESTS in dv/tests/top.list). Each figure is
+# printed even when its test fails, and a log without it fails the target.
+# The target fails when a test fails or a figure is above LATENCY_LIMIT,
+# unless the test is listed in KNOWN_ISSUES, which the line then says.
 LATENCY_TOOL  ?= sim
 LATENCY_LIMIT := 16
+LATENCY_TESTS := top_viol_latency top_codec_viol_latency top_max_viol_latency top_max_codec_viol_latency
 
 latency:
 	@mkdir -p $(BUILD)
-	@grep -E '^top_(max_)?viol_latency[[:space:]]' dv/tests/top.list > $(BUILD)/latency.list
+	@grep -E '^($(subst $(space),|,$(LATENCY_TESTS)))[[:space:]]' dv/tests/top.list > $(BUILD)/latency.list
 	@$(MAKE) --no-print-directory test TEST_LISTS=$(BUILD)/latency.list TEST_TOOLS=$(LATENCY_TOOL) \
 	  > $(BUILD)/latency.out 2>&1 || true; \
 	status=0; \
-	for test in top_viol_latency top_max_viol_latency; do \
+	for test in $(LATENCY_TESTS); do \
 	  log=$(TEST_DIR)/$$test/$(LATENCY_TOOL).log; \
-	  figure=$$(sed -n 's/^.*violation latency: \([0-9][0-9]*\) clocks.*$$/\1/p' $$log 2> /dev/null | head -n 1); \
+	  figure=$$(sed -n 's/^violation latency: \([0-9][0-9]*\) clocks.*$$/\1/p' $$log 2> /dev/null | head -n 1); \
+	  result=$$(grep -E "^(PASS|FAIL) $$test( |$$)" $(BUILD)/latency.out | cut -d' ' -f1); \
+	  known=$$(awk -v name=$$test '$$1 == name { print "yes"; exit }' $(KNOWN_ISSUES)); \
+	  echo "violation-record latency, $$test: $${figure:-no figure} clocks (target $(LATENCY_LIMIT)), test $${result:-not run}, $(LATENCY_TOOL)$${known:+, a listed known issue}"; \
 	  if [ -z "$$figure" ]; then \
-	    cat $(BUILD)/latency.out; \
-	    echo "latency: no figure in $$log" >&2; exit 1; \
-	  fi; \
-	  result=$$(grep -E "^(PASS|FAIL) $$test " $(BUILD)/latency.out | cut -d' ' -f1); \
-	  echo "violation-record latency, $$test: $$figure clocks (target $(LATENCY_LIMIT)), test $${result:-not run}, $(LATENCY_TOOL)"; \
-	  if [ $$test = top_viol_latency ] && { [ "$$result" != PASS ] || [ $$figure -gt $(LATENCY_LIMIT) ]; }; then \
+	    echo "latency: no figure in $$log" >&2; status=1; \
+	  elif [ -z "$$known" ] && { [ "$$result" != PASS ] || [ $$figure -gt $(LATENCY_LIMIT) ]; }; then \
 	    status=1; \
 	  fi; \
 	done; \

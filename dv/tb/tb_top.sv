@@ -795,11 +795,12 @@ module tb_top #(
   `include "top/checker.svh"
   `include "top/trigger.svh"
   `include "top/trigger_cases.svh"
-  `include "top/latency.svh"
   `include "top/stats.svh"
   `include "top/codec.svh"
+  `include "top/latency.svh"
   `include "top/axi.svh"
   `include "top/axi_cases.svh"
+  `include "top/boundary.svh"
 
   initial begin
     rst_ni = 1'b1;
@@ -856,6 +857,8 @@ module tb_top #(
       "top_trig_viol_late": run_trig_viol_late();
       "top_trig_step_order": run_trig_step_order();
       "top_viol_latency": run_viol_latency();
+      "top_codec_run_viol": run_codec_run_viol();
+      "top_boundary_stress": run_boundary_stress();
       "top_stats_windows": run_stats_windows();
       "top_stats_hammer": run_stats_hammer();
       "top_stats_overflow": run_stats_overflow();

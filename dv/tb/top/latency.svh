@@ -1,127 +1,422 @@
-  // Violation latency: from the edge that samples the later command to the
-  // edge that writes the last line holding its violation record. The lines
-  // of the capture are kept as written and parsed from the first sync record.
+  // Violation-record latency, from the edge that samples the later command to
+  // the edge that writes the line holding the last byte of its record. The
+  // lines that reach the buffer are kept as written, and in every clock that
+  // changes them the blocks that can hold new records are decoded again, raw
+  // or coded, so a record counts as written once it decodes whole.
+  localparam int RuleRfc = 10;
+  localparam int TimingRfc = 21;
+  localparam int TimingRefi = 24;
+  localparam int TimingRefPullin = 26;
+
+  typedef struct {
+    int subch;
+    int cmd;
+    int rank;
+    int bg;
+    int bank;
+    longint unsigned ts;
+    longint unsigned cycle;
+  } sampled_cmd_t;
+
+  typedef struct {
+    longint unsigned index;
+    int rule;
+    int subch;
+    longint unsigned fields;
+    longint unsigned first_ts;
+    longint unsigned second_ts;
+    longint unsigned spacing;
+    longint unsigned cycle;
+  } written_viol_t;
+
+  // a violation the test expects, with the spacing and register value of its pair
+  typedef struct {
+    int subch;
+    int rule;
+    int rank;
+    int bg;
+    int bank;
+    int first_cmd;
+    int second_cmd;
+    longint unsigned first_ts;
+    longint unsigned second_ts;
+    longint unsigned second_cycle;
+    int programmed;
+  } expected_viol_t;
+
   bit latency_on;
-  longint unsigned latency_sample_cycle;
-  longint unsigned latency_write_cycle;
-  bit latency_sampled;
-  bit latency_written;
+  chandle latency_dec;
   line_t latency_lines [longint unsigned];
   longint unsigned latency_closed;
-
-  function automatic int record_bytes(bit [7:0] kind, bit [15:0] context_length);
-    if (kind == 8'h00) return 1;
-    if (kind >= 8'h01 && kind <= 8'h10) return 12;
-    case (kind)
-      8'h11: return 24 + int'(context_length);
-      8'h12: return 16;
-      8'h13: return 24;
-      8'h14: return 32;
-      8'h15: return 16;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic bit [7:0] trace_byte(longint unsigned index);
-    longint unsigned line;
-    line = index / 64;
-    if (!latency_lines.exists(line)) return 8'h00;
-    return latency_lines[line][8*(index%64)+:8];
-  endfunction
-
-  // true once a violation record of the rule lies whole in written lines
-  function automatic bit violation_written(int rule);
-    longint unsigned offset;
-    longint unsigned end_offset;
-    end_offset = 64 * (latency_closed + 1);
-    offset = 0;
-    while (offset < end_offset) begin
-      bit [7:0] kind;
-      int length;
-      kind = trace_byte(offset);
-      length = record_bytes(kind, {trace_byte(offset + 3), trace_byte(offset + 2)});
-      if (length == 0) return 1'b0;
-      if (kind == 8'h14 && trace_byte(offset + 1) == 8'(rule)) begin
-        return offset + 32 <= end_offset && latency_lines.exists((offset + 31) / 64);
-      end
-      offset += longint'(length);
-    end
-    return 1'b0;
-  endfunction
+  longint unsigned latency_block;
+  sampled_cmd_t latency_sampled [$];
+  written_viol_t latency_written [longint unsigned];
 
   always @(posedge clk) begin
     if (rst_ni && latency_on) begin
-      for (int p = 0; p < 8; p++) begin
-        if (!latency_sampled && tap[0][p].valid && int'(tap[0][p].cmd) == CmdRd) begin
-          latency_sampled = 1'b1;
-          latency_sample_cycle = cycle;
+      longint unsigned base;
+      longint unsigned stamp_offset;
+      bit changed;
+      base = 8 * cycle;
+      // the time base's own process may or may not have applied this clock's load yet
+      stamp_offset = systime_load ? ((systime - base) & TsMask) : offset;
+      for (int s = 0; s < NumSubch; s++) begin
+        for (int p = 0; p < 8; p++) begin
+          if (tap[s][p].valid) begin
+            latency_sampled.push_back('{subch: s, cmd: int'(tap[s][p].cmd), rank: int'(tap[s][p].rank),
+                                        bg: int'(tap[s][p].bg), bank: int'(tap[s][p].bank),
+                                        ts: (base + longint'(p) + stamp_offset) & TsMask, cycle: cycle});
+          end
         end
       end
+
+      changed = 1'b0;
       for (int i = 0; i < LinesPerClock; i++) begin
         if (dut.packer_lines[i].valid) begin
           latency_lines[latency_closed] = dut.packer_lines[i].data;
           latency_closed++;
+          changed = 1'b1;
         end
       end
       if (dut.packer_open_line.valid) begin
         latency_lines[latency_closed] = dut.packer_open_line.data;
+        changed = 1'b1;
       end
-      if (latency_sampled && !latency_written && violation_written(RuleRcd)) begin
-        latency_written = 1'b1;
-        latency_write_cycle = cycle;
-      end
+      if (changed) latency_scan();
     end
   end
 
-  task automatic run_viol_latency();
-    bundle_t bundle;
-    pd_slot_t slot;
-    longint unsigned latency;
-    int waited;
+  // decodes from the first line of the block that was open in the clock before, which holds every record
+  // placed since
+  function automatic void latency_scan();
+    int kind;
+    int subch;
+    longint unsigned index;
+    longint unsigned line;
+    longint unsigned ts;
+    longint unsigned field_a;
+    longint unsigned field_b;
+    longint unsigned field_c;
+    longint unsigned first;
+    first = latency_block * LinesPerBlock;
+    pd_dpi_dec_begin(latency_dec, int'(latency_block == 0), int'(capture_offset_known), capture_offset);
+    if (latency_block == 0) pd_dpi_dec_reference(latency_dec, capture_reference);
+    for (longint unsigned n = first; n < latency_closed; n++) begin
+      void'(pd_dpi_dec_line(latency_dec, latency_lines[n]));
+    end
+    if (latency_lines.exists(latency_closed)) begin
+      void'(pd_dpi_dec_tail(latency_dec, latency_lines[latency_closed]));
+    end
+    while (pd_dpi_dec_pop(latency_dec, kind, subch, index, line, ts, field_a, field_b, field_c) != 0) begin
+      if (kind == KindViolation && !latency_written.exists(index)) begin
+        latency_written[index] = '{index: index, rule: int'(field_a[7:0]), subch: subch, fields: field_a,
+                                   first_ts: field_b, second_ts: ts, spacing: field_c, cycle: cycle};
+      end
+    end
+    latency_block = latency_closed / LinesPerBlock;
+    for (longint unsigned n = first; n < latency_block * LinesPerBlock; n++) latency_lines.delete(n);
+  endfunction
+
+  task automatic latency_begin();
+    if (latency_dec == null) begin
+      latency_dec = pd_dpi_dec_new(null, NumSubch, TsWidth, "latency");
+      pd_dpi_dec_verbose(latency_dec, -1);
+    end
+    pd_dpi_dec_codec(latency_dec, int'(codec_on));
+    latency_lines.delete();
+    latency_written.delete();
+    latency_sampled.delete();
+    latency_closed = 0;
+    latency_block = 0;
+  endtask
+
+  // the sampled command of a kind at a bank, the first one at or after a clock
+  function automatic int latency_find_sample(int subch, int cmd, int rank, int bg, int bank,
+                                             longint unsigned from_cycle);
+    foreach (latency_sampled[i]) begin
+      if (latency_sampled[i].subch == subch && latency_sampled[i].cmd == cmd && latency_sampled[i].rank == rank &&
+          latency_sampled[i].bg == bg && latency_sampled[i].bank == bank && latency_sampled[i].cycle >= from_cycle)
+      begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Finds the record of every expected violation among those written, checks its fields and returns the
+  // largest latency, or -1 when a record is missing. A violation above the limit fails the test.
+  function automatic int latency_match(expected_viol_t expected[$], string what, output int index_of[$]);
+    int worst;
+    worst = 0;
+    index_of.delete();
+    foreach (expected[e]) begin
+      bit found;
+      found = 1'b0;
+      foreach (latency_written[index]) begin
+        written_viol_t got;
+        got = latency_written[index];
+        if (got.subch == expected[e].subch && got.rule == expected[e].rule &&
+            got.second_ts == expected[e].second_ts && got.first_ts == expected[e].first_ts) begin
+          int latency;
+          found = 1'b1;
+          index_of.push_back(int'(index));
+          latency = int'(got.cycle - expected[e].second_cycle);
+          check(got.fields[8] == 1'b0 && int'(got.fields[23:16]) == expected[e].rank &&
+                  int'(got.fields[31:24]) == expected[e].bg && int'(got.fields[39:32]) == expected[e].bank &&
+                  int'(got.fields[47:40]) == expected[e].first_cmd &&
+                  int'(got.fields[55:48]) == expected[e].second_cmd,
+                $sformatf("%s %0d: rank %0d bg %0d bank %0d commands %0d, %0d straddle %0d, expected %0d %0d %0d %0d, %0d",
+                          what, e, got.fields[23:16], got.fields[31:24], got.fields[39:32], got.fields[47:40],
+                          got.fields[55:48], got.fields[8], expected[e].rank, expected[e].bg, expected[e].bank,
+                          expected[e].first_cmd, expected[e].second_cmd));
+          check(got.spacing[31:0] == 32'((expected[e].second_ts - expected[e].first_ts) & TsMask) &&
+                  int'(got.spacing[63:32]) == expected[e].programmed,
+                $sformatf("%s %0d: measured %0d programmed %0d, expected %0d and %0d", what, e, got.spacing[31:0],
+                          got.spacing[63:32], (expected[e].second_ts - expected[e].first_ts) & TsMask,
+                          expected[e].programmed));
+          $display("%s %0d: subch %0d rule %0d, later command sampled at clock %0d, record %0d written at clock %0d, %0d clocks",
+                   what, e, expected[e].subch, expected[e].rule, expected[e].second_cycle, index, got.cycle, latency);
+          check(latency <= ViolationLatencyLimit,
+                $sformatf("%s %0d: violation latency %0d clocks, above %0d", what, e, latency, ViolationLatencyLimit));
+          if (latency > worst) worst = latency;
+          break;
+        end
+      end
+      if (!found) begin
+        check(1'b0, $sformatf("%s %0d: no record of rule %0d on subch %0d for the command at 0x%0h reached the buffer",
+                              what, e, expected[e].rule, expected[e].subch, expected[e].second_ts));
+        index_of.push_back(-1);
+        worst = -1;
+      end
+    end
+    check(latency_written.size() == expected.size(),
+          $sformatf("%s: %0d violation records written, %0d expected", what, latency_written.size(), expected.size()));
+    return worst;
+  endfunction
+
+  task automatic latency_timing_clear();
     for (int n = 0; n < NumTimingRegs; n++) begin
       apb_write(RegTiming0 + 16'(4 * n), 32'h0);
     end
+  endtask
+
+  // One ACT and a RD to its bank 16 CK later against a tRCD of 100 on every subchannel in turn, at a
+  // different phase and bank each time, each pair alone in the pipeline.
+  task automatic run_viol_latency();
+    expected_viol_t expected [$];
+    int index_of [$];
+    int pairs;
+    int worst;
+    longint unsigned lines;
+    longint unsigned first_seq;
+    longint unsigned first_count;
+    latency_timing_clear();
     apb_write(RegTiming0 + 16'(4 * TimingRcd), 32'd100);
     apb_write(RegTiming0 + 16'(4 * TimingRaaMmt), 32'hFFFF);
-    latency_lines.delete();
-    latency_closed = 0;
-    latency_sampled = 1'b0;
-    latency_written = 1'b0;
+    pairs = (NumSubch > 2) ? NumSubch : 4;
+    latency_begin();
+    begin_capture(32'h1 << CtrlChecker);
     latency_on = 1'b1;
-    begin_capture(32'h0000_0004);
     quiet(64);
 
-    // ACT, then a RD to its bank 16 CK later, against a tRCD of 100
-    slot = '0;
-    slot.valid = 1'b1;
-    slot.cmd = pd_cmd_e'(CmdAct);
-    slot.addr = pd_addr_t'(18'h00123);
-    bundle = '0;
-    bundle[0][0] = slot;
-    bundle_queue.push_back(bundle);
-    bundle = '0;
-    bundle_queue.push_back(bundle);
-    slot.cmd = pd_cmd_e'(CmdRd);
-    slot.addr = pd_addr_t'(11'h010);
-    bundle[0][0] = slot;
-    bundle_queue.push_back(bundle);
-
-    waited = 0;
-    while (!latency_written && waited < 200) begin
-      @(posedge clk);
-      waited++;
+    for (int k = 0; k < pairs; k++) begin
+      bundle_t bundle;
+      pd_slot_t slot;
+      expected_viol_t viol;
+      longint unsigned start;
+      int act;
+      int rd;
+      int phase;
+      viol.subch = k % NumSubch;
+      viol.rule = RuleRcd;
+      viol.rank = 0;
+      viol.bg = k % int'(Cfg.NumBankGroups);
+      viol.bank = (k / int'(Cfg.NumBankGroups)) % int'(Cfg.NumBanksPerGroup);
+      viol.first_cmd = CmdAct;
+      viol.second_cmd = CmdRd;
+      viol.programmed = 100;
+      phase = (3 * k) % 7;
+      slot = '0;
+      slot.valid = 1'b1;
+      slot.bg = pd_bg_t'(viol.bg);
+      slot.bank = pd_bank_t'(viol.bank);
+      slot.cmd = pd_cmd_e'(CmdAct);
+      slot.addr = pd_addr_t'(18'h00123 + k);
+      start = cycle;
+      bundle = '0;
+      bundle[viol.subch][phase] = slot;
+      bundle_queue.push_back(bundle);
+      bundle = '0;
+      bundle_queue.push_back(bundle);
+      slot.cmd = pd_cmd_e'(CmdRd);
+      slot.addr = pd_addr_t'(11'h010 + 8 * k);
+      bundle[viol.subch][phase] = slot;
+      bundle_queue.push_back(bundle);
+      repeat (80) @(posedge clk);
+      act = latency_find_sample(viol.subch, CmdAct, 0, viol.bg, viol.bank, start);
+      rd = latency_find_sample(viol.subch, CmdRd, 0, viol.bg, viol.bank, start);
+      check(act >= 0 && rd >= 0, $sformatf("pair %0d: the ACT or the RD was never sampled", k));
+      if (act >= 0 && rd >= 0) begin
+        viol.first_ts = latency_sampled[act].ts;
+        viol.second_ts = latency_sampled[rd].ts;
+        viol.second_cycle = latency_sampled[rd].cycle;
+        expected.push_back(viol);
+      end
     end
+
     latency_on = 1'b0;
-    check(latency_sampled, "the RD was never sampled");
-    check(latency_written, "no RCD violation record reached the buffer within 200 clocks");
-    if (latency_sampled && latency_written) begin
-      latency = latency_write_cycle - latency_sample_cycle;
-      $display("violation latency: %0d clocks from the sampling edge to the line write", latency);
-      check(latency <= ViolationLatencyLimit,
-            $sformatf("violation latency %0d clocks, above %0d", latency, ViolationLatencyLimit));
+    worst = latency_match(expected, "pair", index_of);
+    if (worst >= 0) begin
+      $display("violation latency: %0d clocks from the sampling edge to the line write, the largest of %0d pairs%s",
+               worst, expected.size(), codec_on ? ", codec on" : "");
     end
     end_capture();
     check_capture_registers();
-    check(pd_dpi_dec_count(mon_dec, CountViolations) == 1,
-          $sformatf("%0d violation records decoded, expected one", pd_dpi_dec_count(mon_dec, CountViolations)));
+    check(pd_dpi_dec_count(mon_dec, CountViolations) == longint'(pairs),
+          $sformatf("%0d violation records decoded, expected %0d", pd_dpi_dec_count(mon_dec, CountViolations), pairs));
+    read_buffer(1'b0, 1'b0, 1'b1, lines, first_seq, first_count);
+    check(pd_dpi_dec_count(buf_dec, CountViolations) == longint'(pairs),
+          $sformatf("%0d violation records read back over APB, expected %0d", pd_dpi_dec_count(buf_dec, CountViolations),
+                    pairs));
+  endtask
+
+  // Refresh runs whose members break tRFC against the member before them, with the codec on. A run of four
+  // REFab 2,400 CK apart stays open for 300 clocks at a time while another subchannel's ACTs flow, and a run of
+  // five 64 CK apart closes at its due time. Each member after the first is the later command of a violation,
+  // whose record has the member's internal time and so must reach the buffer within the latency target, ahead
+  // of the run's record, which takes the internal time of the run's close.
+  task automatic run_codec_run_viol();
+    expected_viol_t expected [$];
+    int index_of [$];
+    int members [2];
+    int spacing [2];
+    int run_subch [2];
+    longint unsigned run_index [2];
+    int run_members [2];
+    longint unsigned member_ts [2][$];
+    int worst;
+    int kind;
+    int subch;
+    longint unsigned index;
+    longint unsigned line;
+    longint unsigned ts;
+    longint unsigned field_a;
+    longint unsigned field_b;
+    longint unsigned field_c;
+    check(codec_on, "the run violation test needs +codec and a build with the codec");
+    check(NumSubch > 1, "the run violation test needs two subchannels");
+    members = '{4, 5};
+    spacing = '{2400, 64};
+    run_subch = '{0, NumSubch - 1};
+    latency_timing_clear();
+    apb_write(RegTiming0 + 16'(4 * TimingRfc), 32'd4000);
+    apb_write(RegTiming0 + 16'(4 * TimingRefPullin), 32'hFFFF);
+    apb_write(RegRuleEnableLo, 32'h1 << RuleRfc);
+    apb_write(RegRuleEnableHi, 32'h0);
+    pd_dpi_dec_keep(mon_dec, 1);
+    latency_begin();
+    begin_capture(32'h1 << CtrlChecker);
+    latency_on = 1'b1;
+    quiet(64);
+
+    for (int r = 0; r < 2; r++) begin
+      int other;
+      longint unsigned start;
+      other = (run_subch[r] == 0) ? NumSubch - 1 : 0;
+      start = cycle;
+      // the run's members at phase 1, and ACTs of rank 1 on the other subchannel at phase 5 every 4 clocks
+      for (int c = 0; c < (members[r] - 1) * spacing[r] / 8 + 1; c++) begin
+        bundle_t bundle;
+        bundle = '0;
+        if (c % (spacing[r] / 8) == 0) bundle[run_subch[r]][1] = refresh_slot(CmdRefAb, 0, 0, 0);
+        if (c % 4 == 0) begin
+          bundle[other][5] = refresh_slot(CmdAct, 1, c % int'(Cfg.NumBankGroups), 0);
+          bundle[other][5].addr = pd_addr_t'($urandom_range(18'h3FFFF));
+        end
+        bundle_queue.push_back(bundle);
+      end
+      wait_bundles();
+      // the due time of the second run passes here, and the first is closed by a command of its subchannel
+      repeat (40) @(posedge clk);
+      if (r == 0) begin
+        bundle_t bundle;
+        bundle = '0;
+        bundle[run_subch[r]][3] = refresh_slot(CmdAct, 1, 2, 1);
+        bundle_queue.push_back(bundle);
+        wait_bundles();
+      end
+      repeat (40) @(posedge clk);
+      for (int m = 0; m < members[r]; m++) begin
+        int found;
+        found = latency_find_sample(run_subch[r], CmdRefAb, 0, 0, 0, start);
+        check(found >= 0, $sformatf("run %0d: member %0d was never sampled", r, m));
+        if (found < 0) break;
+        member_ts[r].push_back(latency_sampled[found].ts);
+        if (m > 0) begin
+          expected_viol_t viol;
+          viol.subch = run_subch[r];
+          viol.rule = RuleRfc;
+          viol.rank = 0;
+          viol.bg = 0;
+          viol.bank = 0;
+          viol.first_cmd = CmdRefAb;
+          viol.second_cmd = CmdRefAb;
+          viol.first_ts = member_ts[r][m-1];
+          viol.second_ts = latency_sampled[found].ts;
+          viol.second_cycle = latency_sampled[found].cycle;
+          viol.programmed = 4000;
+          expected.push_back(viol);
+        end
+        start = latency_sampled[found].cycle + 1;
+      end
+    end
+
+    latency_on = 1'b0;
+    worst = latency_match(expected, "run member", index_of);
+    if (worst >= 0) begin
+      $display("run member violation latency: %0d clocks, the largest of %0d members", worst, expected.size());
+    end
+    end_capture();
+    check_capture_registers();
+    apb_write(RegRuleEnableLo, 32'hFFFF_FFFF);
+    apb_write(RegRuleEnableHi, 32'hFFFF_FFFF);
+
+    // the runs' records in the decoded trace, against the violation records' places
+    run_members = '{0, 0};
+    run_index = '{0, 0};
+    while (pd_dpi_dec_pop(mon_dec, kind, subch, index, line, ts, field_a, field_b, field_c) != 0) begin
+      if (kind != KindCommand || field_a[4:0] != 5'(CmdRefAb)) continue;
+      for (int r = 0; r < 2; r++) begin
+        if (subch == run_subch[r] && run_members[r] < members[r]) begin
+          if (run_members[r] == 0) run_index[r] = index;
+          check(index == run_index[r], $sformatf("run %0d: member %0d decoded from record %0d, the run's first from %0d",
+                                                 r, run_members[r], index, run_index[r]));
+          check(ts == member_ts[r][run_members[r]],
+                $sformatf("run %0d: member %0d decodes at 0x%0h, sampled at 0x%0h", r, run_members[r], ts,
+                          member_ts[r][run_members[r]]));
+          run_members[r]++;
+          break;
+        end
+      end
+    end
+    expect_runs(2, "with violations");
+    for (int r = 0; r < 2; r++) begin
+      int first;
+      check(run_members[r] == members[r], $sformatf("run %0d: %0d members decoded, %0d issued", r, run_members[r],
+                                                    members[r]));
+      first = (r == 0) ? 0 : members[0] - 1;
+      for (int m = 1; m < members[r]; m++) begin
+        int at;
+        at = index_of[first + m - 1];
+        if (at < 0) continue;
+        // a violation has its later member's internal time, the run record that of its close, which can equal
+        // the last member's time and then sorts first by class
+        if (m < members[r] - 1) begin
+          check(longint'(at) < run_index[r],
+                $sformatf("run %0d: the violation of member %0d (record %0d) follows the run's record %0d", r, m, at,
+                          run_index[r]));
+        end
+        $display("run %0d: violation of member %0d is record %0d, the run's record is %0d", r, m, at, run_index[r]);
+      end
+    end
   endtask
