@@ -44,6 +44,32 @@ set_thread_count $::env(SYNTH_THREADS)
 
 read_sdc $::env(SYNTH_SDC)
 
+# units whose crossing paths are reported, kept in place by SYNTH_KEEP
+set boundaries [expr {[info exists ::env(SYNTH_BOUNDARIES)] && $::env(SYNTH_BOUNDARIES) ne ""}]
+if {$boundaries} {
+  source [file join [file dirname [info script]] boundaries.tcl]
+  set units [boundary_units $::env(SYNTH_BOUNDARIES)]
+  set boundary_instances {}
+  set boundary_modules [dict create]
+  foreach unit $units {
+    lassign $unit instance module
+    lappend boundary_instances $instance
+    dict set boundary_modules $instance $module
+  }
+  # cells outside the units that count as part of one, as pairs of module
+  # and pattern
+  set boundary_beside {}
+  if {[info exists ::env(SYNTH_BOUNDARY_BESIDE)]} {
+    foreach {module pattern} $::env(SYNTH_BOUNDARY_BESIDE) {
+      set index [lsearch -index 1 $units $module]
+      if {$index < 0} {
+        error "SYNTH_BOUNDARY_BESIDE names $module, which is not a unit"
+      }
+      lappend boundary_beside [lindex $units $index 0] $pattern
+    }
+  }
+}
+
 # inner stages for the equivalence checker, when asked for
 if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
   synthesize -stages $::env(SYNTH_STAGES)
@@ -71,6 +97,10 @@ foreach cell [get_cells *] {
 set units [lsort [dict keys $units]]
 foreach unit $units {
   report_checks -to [get_cells $unit.*] >> $out/units.txt
+}
+
+if {$boundaries} {
+  report_boundaries $out
 }
 
 puts "worst path into each unit"

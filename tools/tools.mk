@@ -53,6 +53,15 @@ elab_memory_command = for names in verilog slang; do \
 SYNTH_THREADS ?= $(JOBS)
 synth_command = $(SYNTH_TOOL) --no-guess tools/synth.tcl
 
+# The boundary run keeps every unit in place. The register block's request
+# copies, which carry keep, are then its output ports and lose their own
+# names (OUT-027), which changes nothing that is timed.
+synth_boundaries_command = $(SYNTH_TOOL) --no-guess --allow OUT-027 tools/synth.tcl
+
+# The boundary run writes every crossing endpoint into boundary_paths.txt,
+# and the summary is made from that file.
+boundary_summary = awk -f tools/boundaries.awk
+
 tool-versions:
 	@for tool in $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool: not found" >&2; exit 1; }; \
