@@ -76,6 +76,7 @@ help:
 	@echo "make test         every test of dv/tests/*.list in the simulator and in Verilator"
 	@echo "make synth        default build (or SYNTH_BUILD) at the ASAP7 slow corner into $(SYNTH_DIR)"
 	@echo "make topk-inexact busy and missed pairs of the top-k unit on its worst-case stream"
+	@echo "make synth-boundaries  paths from one unit into another in one clock, units kept (reduced build or SYNTH_BUILD)"
 	@echo "make synth-unit   one unit alone (UNIT_TOP, default pd_topk_k64, through its wrapper in syn/ if there is one)"
 	@echo "make trig-latency trigger-out latency of a command, a violation and trig_i"
 	@echo "make cmodel-test  C unit tests of the reference models"
@@ -170,6 +171,40 @@ synth-unit: check-rtl-list check-flow-home
 	TMPDIR=/tmp \
 	$(synth_command) 2>&1 | tee $(BUILD)/synth-$(UNIT_TOP)/synth.log
 
+# Paths that cross from one unit into another in one clock, with every unit
+# kept in place. The reduced build is taken unless SYNTH_BUILD is given. The
+# merge pairs of the trace path and their registered bounds count as part of
+# the merger.
+BOUNDARY_UNITS  := pd_timebase pd_ingress pd_checker pd_trigger pd_stats pd_qualifier pd_trace_fifo \
+  pd_codec pd_side_queue pd_merger pd_packer pd_trace_buffer pd_axi_drain pd_regs
+BOUNDARY_BESIDE := pd_merger *u_trace_path.g_late* pd_merger *u_trace_path.u_side_pair* \
+  pd_merger *u_trace_path.late_bound_q*
+boundary_build   = $(if $(filter file,$(origin SYNTH_BUILD)),reduced,$(SYNTH_BUILD))
+BOUNDARY_DIR     = $(BUILD)/synth-boundaries-$(boundary_build)
+
+synth-boundaries: check-rtl-list check-flow-home
+	@test -n "$($(boundary_build).top)" || { echo "synth-boundaries: no build named $(boundary_build) in BUILDS" >&2; exit 1; }
+	@mkdir -p $(BOUNDARY_DIR)
+	@rm -f $(BOUNDARY_DIR)/boundaries.txt $(BOUNDARY_DIR)/boundary_paths.txt
+	@{ awk -f dv/flist.awk $(RTL_FLIST); for file in $($(boundary_build).wrapper); do echo $$file; done; } \
+	  > $(BOUNDARY_DIR)/sources.f
+	@echo "synth-boundaries: $(boundary_build) build ($($(boundary_build).top)), units kept in place"
+	@SYNTH_TOP=$($(boundary_build).top) \
+	SYNTH_OUT=$(BOUNDARY_DIR) \
+	SYNTH_SOURCES="$$(cat $(BOUNDARY_DIR)/sources.f)" \
+	SYNTH_SDC=$(SDC_FILE) \
+	SYNTH_LIBS="$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)" \
+	SYNTH_LEFS="$(TECH_LEF) $(SC_LEF) $(ADDITIONAL_LEFS)" \
+	SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
+	SYNTH_KEEP="$(sort $(BOUNDARY_UNITS) $($(boundary_build).keep))" \
+	SYNTH_BOUNDARIES="$(BOUNDARY_UNITS)" \
+	SYNTH_BOUNDARY_BESIDE="$(BOUNDARY_BESIDE)" \
+	SYNTH_THREADS=$(SYNTH_THREADS) \
+	TMPDIR=/tmp \
+	$(synth_boundaries_command) 2>&1 | tee $(BOUNDARY_DIR)/synth.log
+	@$(boundary_summary) $(BOUNDARY_DIR)/boundary_paths.txt > $(BOUNDARY_DIR)/boundaries.txt
+	@cat $(BOUNDARY_DIR)/boundaries.txt
+
 # inexact events of the top-k unit on its worst-case stream
 topk-inexact:
 	@mkdir -p $(TEST_DIR)
@@ -215,5 +250,5 @@ compression:
 clean:
 	rm -rf $(BUILD)
 
-.PHONY: help check-rtl-list check-verilator check-flow-home lint elab synth synth-unit topk-inexact trig-latency \
+.PHONY: help check-rtl-list check-verilator check-flow-home lint elab synth synth-boundaries synth-unit topk-inexact trig-latency \
   cmodel-test compression pnr coverage formal mutants clean
