@@ -153,6 +153,15 @@ below count inside the sending unit. A credit push costs no clock while the
 receiver's queue is empty, because the records pass from the input port to
 the node's buffer in the clock they arrive.
 
+The boundaries are checked by a synthesis of the reduced build in which every
+unit above is kept as a module in its place (``make synth-boundaries``). It
+lists each path that leaves a unit by an output port and ends in another unit
+in the same clock, with its slack, its start and end points and the ports that
+it passes. An endpoint whose path starts outside the unit that it leaves is
+reached through that unit, which the rule above forbids whatever the slack. A
+registered output that the receiver reads through logic is listed too, and
+must meet the clock like any other path.
+
 Latency budgets
 ~~~~~~~~~~~~~~~
 

@@ -81,6 +81,9 @@ them, and `make test` holds a shorter form of most.
 `make synth` synthesizes the default build, `make synth SYNTH_BUILD=NAME`
 another build of `BUILDS` in the Makefile, and `make synth-unit UNIT_TOP=...`
 one unit, through a wrapper in `syn/` where one fixes its parameters.
+`make synth-boundaries` synthesizes the reduced build with every unit kept as
+a module and lists the paths that cross from one unit into another in one
+clock, with their slack, start and end points and the ports they pass.
 
 `make pnr` runs outside CI. The default top has about 3 million cells, so
 it is laid out unit by unit: each unit named in `UNITS` (`tools/pnr.mk`) is
@@ -169,6 +172,7 @@ table below.
 | --- | --- | --- | --- |
 | Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,053,133 cells and 407,813 flip-flops, 2,684 CPU seconds and 10.5 GB at the peak with two threads, on the revision before the packer's separate RECORDS count (its RTL differs from the release only there). The clock is missed by 982 ps by the synthesis estimate of the layout, on the codec's held-run register into its head register, and by 1,464 ps by ideal clocks before repair. Worst path into each unit by ideal clocks: codec -1,464 ps (into the head register), checker -1,223 ps (the tracker's drop queue into its lanes), hot-row table -1,077 ps, trigger -971 ps (the sequencer's path stage into a counter), time base -882 ps (`systime_i` into the offset register), AXI drain -638 ps (the ring's capturing flag into the address FIFO), packer -572 ps (from a merge node's selection), trace buffer -419 ps (the ring's ending flag), ingress -364 ps, registers -286 ps (a unit-window address into the read data). The synthesis reported the clock out of reach, so it did not push other paths below the worst miss and these figures move between runs. The earlier runs missed by 386, 1,165 and 896 ps by the estimate | `make synth` |
 | Timing of the reduced build | no negative slack | 983,457 cells and 178,931 flip-flops, on the same revision. Worst slack -1,460 ps by ideal clocks before repair, in the codec from the held-run register to the head records, and the clock is missed by 1,026 ps by the synthesis estimate of the layout on the same path. 639 CPU seconds and 3.0 GB at the peak with two threads | `make synth SYNTH_BUILD=reduced` |
+| Paths from one unit into another in one clock, reduced build with every unit kept in place | no path across units | 74 pairs of driving unit and end unit carry such paths, 33 of them with failing endpoints (97,986, counted once per pair). The worst, -1,134 ps, runs from the side queue's trigger bound into a merger leaf's bound. Paths run through a third unit in the merger's takes, the codec's bound and take, the qualifier's lanes, the trace buffer's intake, start and staging grant, the side queue's statistics ready and load bound, the statistics unit's bound, the drain's window response and the window responses of the trigger, statistics, qualifier and codec. Ideal clocks before repair, in a netlist that misses the clock by 852 ps by the estimate | `make synth-boundaries` |
 | Synthesized netlist of the reduced build from unknown values | every control output known after reset, one test passing | top_random with the codec on passes on that netlist in the simulator, every register starting unknown: 4,605 of 4,605 commands decoded from the monitor and from the buffer, and trig_o, irq_o, the APB response and the AXI valid and ready lines known at every clock edge from the first one in reset (4 clocks of reset) | `make pnr-xcheck` after `make synth SYNTH_BUILD=reduced` |
 
 ### Layouts
