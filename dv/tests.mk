@@ -178,17 +178,22 @@ $(foreach key,$(BUILD_KEYS),$(if $(build.$(key).after),$(eval \
   $(VERILATOR_DIR)/$(key)/build.result: | $(VERILATOR_DIR)/$(build.$(key).after)/build.result)))
 
 # Violation-record latency at the top level, raw and coded, in the default
-# and maximum builds (LATENCY_TESTS in dv/tests/top.list). Each figure is
-# printed even when its test fails, and a log without it fails the target.
-# The target fails when a test fails or a figure is above LATENCY_LIMIT,
-# unless the test is listed in KNOWN_ISSUES, which the line then says.
-LATENCY_TOOL  ?= sim
-LATENCY_LIMIT := 16
-LATENCY_TESTS := top_viol_latency top_codec_viol_latency top_max_viol_latency top_max_codec_viol_latency
+# and maximum builds (LATENCY_TESTS in dv/tests/top.list), and trigger-out
+# latency of the tests that arm the sequencer on the violation
+# (LATENCY_TRIG_TESTS). Each figure is printed even when its test fails, and
+# a log without it fails the target. The target fails when a test fails or a
+# figure is above its limit, unless the test is listed in KNOWN_ISSUES, which
+# the line then says.
+LATENCY_TOOL       ?= sim
+LATENCY_LIMIT      := 16
+LATENCY_TRIG_LIMIT := 10
+LATENCY_TRIG_TESTS := top_viol_latency_armed top_codec_viol_latency_armed
+LATENCY_TESTS      := top_viol_latency top_codec_viol_latency top_max_viol_latency top_max_codec_viol_latency \
+  $(LATENCY_TRIG_TESTS) top_viol_latency_other top_codec_viol_latency_other
 
 latency:
 	@mkdir -p $(BUILD)
-	@grep -E '^($(subst $(space),|,$(LATENCY_TESTS)))[[:space:]]' dv/tests/top.list > $(BUILD)/latency.list
+	@grep -E '^($(subst $(space),|,$(strip $(LATENCY_TESTS))))[[:space:]]' dv/tests/top.list > $(BUILD)/latency.list
 	@$(MAKE) --no-print-directory test TEST_LISTS=$(BUILD)/latency.list TEST_TOOLS=$(LATENCY_TOOL) \
 	  > $(BUILD)/latency.out 2>&1 || true; \
 	status=0; \
@@ -203,6 +208,15 @@ latency:
 	  elif [ -z "$$known" ] && { [ "$$result" != PASS ] || [ $$figure -gt $(LATENCY_LIMIT) ]; }; then \
 	    status=1; \
 	  fi; \
+	  case " $(LATENCY_TRIG_TESTS) " in *" $$test "*) \
+	    figure=$$(sed -n 's/^trigger-out latency on the violation: \([0-9][0-9]*\) clocks.*$$/\1/p' $$log 2> /dev/null | head -n 1); \
+	    echo "trigger-out latency, $$test: $${figure:-no figure} clocks (target $(LATENCY_TRIG_LIMIT)), test $${result:-not run}, $(LATENCY_TOOL)$${known:+, a listed known issue}"; \
+	    if [ -z "$$figure" ]; then \
+	      echo "latency: no trigger-out figure in $$log" >&2; status=1; \
+	    elif [ -z "$$known" ] && { [ "$$result" != PASS ] || [ $$figure -gt $(LATENCY_TRIG_LIMIT) ]; }; then \
+	      status=1; \
+	    fi;; \
+	  esac; \
 	done; \
 	exit $$status
 

@@ -44,6 +44,14 @@
     int programmed;
   } expected_viol_t;
 
+  // a trigger record as written, with the clock of its line write
+  typedef struct {
+    longint unsigned index;
+    int source;
+    longint unsigned ts;
+    longint unsigned cycle;
+  } written_trig_t;
+
   bit latency_on;
   chandle latency_dec;
   line_t latency_lines [longint unsigned];
@@ -51,6 +59,9 @@
   longint unsigned latency_block;
   sampled_cmd_t latency_sampled [$];
   written_viol_t latency_written [longint unsigned];
+  written_trig_t latency_triggers [longint unsigned];
+  longint unsigned latency_trig_rises [$];
+  bit latency_trig_last;
 
   always @(posedge clk) begin
     if (rst_ni && latency_on) begin
@@ -83,6 +94,10 @@
         changed = 1'b1;
       end
       if (changed) latency_scan();
+
+      // trig_o as read here was driven at the edge before
+      if (trig_out && !latency_trig_last) latency_trig_rises.push_back(cycle - 1);
+      latency_trig_last = trig_out;
     end
   end
 
@@ -112,6 +127,9 @@
         latency_written[index] = '{index: index, rule: int'(field_a[7:0]), subch: subch, fields: field_a,
                                    first_ts: field_b, second_ts: ts, spacing: field_c, cycle: cycle};
       end
+      if (kind == KindTrigger && !latency_triggers.exists(index)) begin
+        latency_triggers[index] = '{index: index, source: int'(field_a[7:0]), ts: ts, cycle: cycle};
+      end
     end
     latency_block = latency_closed / LinesPerBlock;
     for (longint unsigned n = first; n < latency_block * LinesPerBlock; n++) latency_lines.delete(n);
@@ -125,6 +143,9 @@
     pd_dpi_dec_codec(latency_dec, int'(codec_on));
     latency_lines.delete();
     latency_written.delete();
+    latency_triggers.delete();
+    latency_trig_rises.delete();
+    latency_trig_last = 1'b0;
     latency_sampled.delete();
     latency_closed = 0;
     latency_block = 0;
@@ -200,34 +221,133 @@
     end
   endtask
 
-  // One ACT and a RD to its bank 16 CK later against a tRCD of 100 on every subchannel in turn, at a
-  // different phase and bank each time, each pair alone in the pipeline.
+  // trig_o is high within 10 clocks of the edge that samples the command it fires on
+  localparam int TrigOutLimit = 10;
+
+  // The sequencer's model, fed by a timing model that mirrors the checker's settings of the pair tests, so
+  // that trig_o is compared with the model in every clock.
+  task automatic latency_arm_begin();
+    check(Cfg.HasChecker, "the armed latency test needs the checker");
+    trig_begin();
+    apb_write(RegRuleEnableLo, 32'hFFFF_FFFF);
+    apb_write(RegRuleEnableHi, 32'h0000_07FF);
+    trig_tm = pd_checker_model_pkg::pdtm_new(NumSubch, int'(Cfg.NumRanks), int'(Cfg.NumBankGroups),
+                                             int'(Cfg.NumBanksPerGroup), TsWidth);
+    for (int n = 0; n < NumTimingRegs; n++) begin
+      pd_checker_model_pkg::pdtm_set_timing(trig_tm, n, (n == TimingRcd) ? 100 : ((n == TimingRaaMmt) ? 'hFFFF : 0));
+    end
+    pd_checker_model_pkg::pdtm_set_rule_enable(trig_tm, longint'((64'h1 << NumRules) - 1));
+    pd_checker_model_pkg::pdtm_set_enable(trig_tm, 0);
+  endtask
+
+  // state 0 fires, records and stays in state 0 on every tRCD violation event
+  task automatic latency_arm();
+    pd_checker_model_pkg::pdtm_set_enable(trig_tm, 1);
+    trig_program_clear();
+    trig_write(ViolSel0, 1 << RuleRcd);
+    trig_branch(0, 0, 0, CondViolation, 0, ActionFire | ActionRecord | 0);
+    trig_arm();
+  endtask
+
+  // The rise of trig_o and the trigger record of every expected violation. Returns the largest trig_o
+  // latency, or -1 when a pair did not raise it.
+  function automatic int latency_trig_match(expected_viol_t expected[$]);
+    int worst;
+    worst = 0;
+    foreach (expected[e]) begin
+      int latency;
+      bit record_found;
+      latency = -1;
+      foreach (latency_trig_rises[r]) begin
+        if (latency_trig_rises[r] >= expected[e].second_cycle && latency_trig_rises[r] < expected[e].second_cycle + 64)
+        begin
+          latency = int'(latency_trig_rises[r] - expected[e].second_cycle);
+          break;
+        end
+      end
+      if (latency < 0) begin
+        check(1'b0, $sformatf("pair %0d: trig_o did not rise within 64 clocks of the later command", e));
+        worst = -1;
+      end else begin
+        $display("pair %0d: trig_o rose at clock %0d, %0d clocks", e, expected[e].second_cycle + longint'(latency),
+                 latency);
+        check(latency <= TrigOutLimit,
+              $sformatf("pair %0d: trigger-out latency %0d clocks, above %0d", e, latency, TrigOutLimit));
+        if (worst >= 0 && latency > worst) worst = latency;
+      end
+
+      // the record's latency is shown, the specification sets no bound on it
+      record_found = 1'b0;
+      foreach (latency_triggers[index]) begin
+        if (latency_triggers[index].ts == expected[e].second_ts) begin
+          record_found = 1'b1;
+          check(latency_triggers[index].source == 1,
+                $sformatf("pair %0d: trigger record of source %0d, expected 1", e, latency_triggers[index].source));
+          $display("pair %0d: trigger record %0d written at clock %0d, %0d clocks", e, index,
+                   latency_triggers[index].cycle, latency_triggers[index].cycle - expected[e].second_cycle);
+          break;
+        end
+      end
+      check(record_found, $sformatf("pair %0d: no trigger record at 0x%0h reached the buffer", e,
+                                    expected[e].second_ts));
+    end
+    check(latency_trig_rises.size() == expected.size(),
+          $sformatf("trig_o rose %0d times, expected %0d", latency_trig_rises.size(), expected.size()));
+    check(latency_triggers.size() == expected.size(),
+          $sformatf("%0d trigger records written, expected %0d", latency_triggers.size(), expected.size()));
+    return worst;
+  endfunction
+
+  // One ACT and a RD to its bank 16 CK later against a tRCD of 100, each pair alone in the pipeline. By
+  // default the pairs take every subchannel in turn, at a different phase and bank each time.
+  // +viol_armed: the sequencer fires and writes a trigger record on every pair's violation event.
+  // +viol_other: every RD is on subchannel 0, with a PREpb of subchannel 1 in its tap clock, 3 CK earlier in
+  // the first four pairs and at the same phase in the last four. A PREpb breaks no rule with these settings.
   task automatic run_viol_latency();
     expected_viol_t expected [$];
     int index_of [$];
     int pairs;
     int worst;
+    int trig_worst;
+    bit armed;
+    bit other;
+    int other_phase [8];
+    int neighbour_subch;
+    string mode;
     longint unsigned lines;
     longint unsigned first_seq;
     longint unsigned first_count;
+    armed = $test$plusargs("viol_armed");
+    other = $test$plusargs("viol_other");
+    other_phase = '{3, 4, 6, 7, 0, 2, 5, 7};
+    neighbour_subch = (NumSubch > 1) ? 1 : 0;
+    if (other) check(NumSubch > 1, "+viol_other needs two subchannels");
+    mode = codec_on ? ", codec on" : "";
+    if (armed) mode = {mode, ", sequencer armed"};
+    if (other) mode = {mode, ", subchannel 1 in the tap clock"};
     latency_timing_clear();
     apb_write(RegTiming0 + 16'(4 * TimingRcd), 32'd100);
     apb_write(RegTiming0 + 16'(4 * TimingRaaMmt), 32'hFFFF);
-    pairs = (NumSubch > 2) ? NumSubch : 4;
+    if (other) pairs = 8;
+    else pairs = (NumSubch > 2) ? NumSubch : 4;
+    if (armed) latency_arm_begin();
     latency_begin();
     begin_capture(32'h1 << CtrlChecker);
+    if (armed) latency_arm();
     latency_on = 1'b1;
     quiet(64);
 
     for (int k = 0; k < pairs; k++) begin
       bundle_t bundle;
       pd_slot_t slot;
+      pd_slot_t neighbour;
       expected_viol_t viol;
       longint unsigned start;
       int act;
       int rd;
       int phase;
-      viol.subch = k % NumSubch;
+      int neighbour_phase;
+      viol.subch = other ? 0 : k % NumSubch;
       viol.rule = RuleRcd;
       viol.rank = 0;
       viol.bg = k % int'(Cfg.NumBankGroups);
@@ -235,13 +355,19 @@
       viol.first_cmd = CmdAct;
       viol.second_cmd = CmdRd;
       viol.programmed = 100;
-      phase = (3 * k) % 7;
+      phase = other ? other_phase[k] : (3 * k) % 7;
+      neighbour_phase = (k < 4) ? phase - 3 : phase;
       slot = '0;
       slot.valid = 1'b1;
       slot.bg = pd_bg_t'(viol.bg);
       slot.bank = pd_bank_t'(viol.bank);
       slot.cmd = pd_cmd_e'(CmdAct);
       slot.addr = pd_addr_t'(18'h00123 + k);
+      neighbour = '0;
+      neighbour.valid = 1'b1;
+      neighbour.cmd = pd_cmd_e'(CmdPrePb);
+      neighbour.bg = pd_bg_t'((k + 1) % int'(Cfg.NumBankGroups));
+      neighbour.bank = pd_bank_t'(viol.bank);
       start = cycle;
       bundle = '0;
       bundle[viol.subch][phase] = slot;
@@ -251,6 +377,7 @@
       slot.cmd = pd_cmd_e'(CmdRd);
       slot.addr = pd_addr_t'(11'h010 + 8 * k);
       bundle[viol.subch][phase] = slot;
+      if (other) bundle[neighbour_subch][neighbour_phase] = neighbour;
       bundle_queue.push_back(bundle);
       repeat (80) @(posedge clk);
       act = latency_find_sample(viol.subch, CmdAct, 0, viol.bg, viol.bank, start);
@@ -261,6 +388,14 @@
         viol.second_ts = latency_sampled[rd].ts;
         viol.second_cycle = latency_sampled[rd].cycle;
         expected.push_back(viol);
+        if (other) begin
+          int pre;
+          pre = latency_find_sample(neighbour_subch, CmdPrePb, 0, int'(neighbour.bg), int'(neighbour.bank), start);
+          check(pre >= 0 && latency_sampled[pre].cycle == latency_sampled[rd].cycle &&
+                  ((viol.second_ts - latency_sampled[pre].ts) & TsMask) == longint'(phase - neighbour_phase),
+                $sformatf("pair %0d: the PREpb of subchannel %0d was not sampled %0d CK ahead of the RD", k,
+                          neighbour_subch, phase - neighbour_phase));
+        end
       end
     end
 
@@ -268,7 +403,17 @@
     worst = latency_match(expected, "pair", index_of);
     if (worst >= 0) begin
       $display("violation latency: %0d clocks from the sampling edge to the line write, the largest of %0d pairs%s",
-               worst, expected.size(), codec_on ? ", codec on" : "");
+               worst, expected.size(), mode);
+    end
+    if (armed) begin
+      trig_finish();
+      trig_worst = latency_trig_match(expected);
+      if (trig_worst >= 0) begin
+        $display("trigger-out latency on the violation: %0d clocks from the sampling edge to the rise of trig_o, the largest of %0d pairs%s",
+                 trig_worst, expected.size(), mode);
+      end
+      check(pd_dpi_trig_read(trig_model, SeqFires) == pairs,
+            $sformatf("the model fired %0d times, expected %0d", pd_dpi_trig_read(trig_model, SeqFires), pairs));
     end
     end_capture();
     check_capture_registers();
@@ -278,6 +423,7 @@
     check(pd_dpi_dec_count(buf_dec, CountViolations) == longint'(pairs),
           $sformatf("%0d violation records read back over APB, expected %0d", pd_dpi_dec_count(buf_dec, CountViolations),
                     pairs));
+    if (armed) trig_compare_records();
   endtask
 
   // Refresh runs whose members break tRFC against the member before them, with the codec on. A run of four
