@@ -150,7 +150,7 @@ to 73 the findings of the design review. Nothing in this review was run.
      - An armed sequencer fires on a violation event and its step writes a trigger record. The record is chosen at clock 12 and reaches the side queue at 13, so until then the trigger bound stays at the step's first position, at or below the later command's time. The side leaf passes three clocks after edge 10 and the violation record reaches the SRAM at edge 18.
      - High
      - Each end-of-step result carries the first position whose branch writes a record, the loop publishes the trigger bound at clock 9, and bounds are compared as keys with their class.
-     - top_viol_latency with the sequencer armed and firing on the violation, codec on and off
+     - top_viol_latency_armed and top_codec_viol_latency_armed (make latency). trig_o rises at 10 clocks, but the violation record takes 23 clocks with the codec off and on, listed as known issues
    * - 63
      - The codec's bound left out its head register, which holds records waiting for credits. With the packer held by the drain, subchannel 0's last commands wait in the codec's head while its bound follows the trace FIFO's, so the node releases later records of subchannel 1 first.
      - High
@@ -160,7 +160,7 @@ to 73 the findings of the design review. Nothing in this review was run.
      - With the codec on, a command of the other subchannel three CK earlier in the same tap clock holds the commands' node for a clock, because its leaf registers the sender's bound first, so the record reaches the SRAM at edge 17.
      - High
      - Command leaves use the sender's bound in the clock it arrives, as the side leaf does.
-     - top_codec_viol_latency with both subchannels issuing in the tap clock of the later command
+     - top_viol_latency_other and top_codec_viol_latency_other (make latency). 15 clocks with the codec off, and 18 with it on, one more than the later command alone, listed as a known issue
    * - 65
      - The maximum build's 41-position step composes about 20 results in each of clocks 7 and 8, against six in the default build, which already takes the whole period.
      - High
