@@ -15,10 +15,10 @@ module pd_codec #(
     input  pd_pkg::pd_rec_t   [pd_pkg::NumLanes:0] in_recs_i,
     input  logic              [pd_pkg::NumLanes:0] in_marks_i,
     input  pd_pkg::pd_itime_t                      in_bound_i,
-    output logic              [               2:0] in_take_o,
-    output pd_pkg::pd_rec_t   [pd_pkg::NumLanes:0] out_recs_o,
+    output logic                                   in_ready_o,
+    output pd_pkg::pd_rec_t   [pd_pkg::NumLanes+1:0] out_recs_o,
     output pd_pkg::pd_itime_t                      out_bound_o,
-    input  logic              [               2:0] out_take_i,
+    input  logic              [               2:0] out_credit_i,
     input  ureg_req_t                              ureg_req_i,
     output logic              [              31:0] rdata_o
 );
@@ -28,6 +28,8 @@ module pd_codec #(
   localparam int unsigned Records = NumLanes + 1;
   localparam int unsigned Coded = Records + 1;
   localparam int unsigned CountWidth = $clog2(Coded + 1);
+  localparam int unsigned Credits = 2 * CmdSendMax;
+  localparam int unsigned CreditWidth = $clog2(Credits + 1);
   localparam int unsigned BanksPerRank = Cfg.NumBankGroups * Cfg.NumBanksPerGroup;
   localparam int unsigned Entries = Cfg.NumRanks * BanksPerRank;
   localparam int unsigned EntryWidth = $clog2(Entries);
@@ -50,24 +52,22 @@ module pd_codec #(
   logic   a_valid_q;
   logic   head_valid_q;
   count_t head_count_q;
-  count_t consumed_q;
-  logic   head_done;
+  logic   head_sent_q;
   logic   head_free;
   logic   a_move;
   logic   accept;
-  count_t in_count;
 
   logic   alone;
   logic   format_move;
 
-  assign head_done   = head_valid_q && (consumed_q + count_t'(out_take_i) == head_count_q);
-  assign head_free   = !head_valid_q || head_done;
+  assign head_free   = !head_valid_q || head_sent_q;
   assign a_move      = a_valid_q && head_free;
   assign format_move = (a_valid_q || alone) && head_free;
 
-  // Input buffer of two bundles. Its ready is a register and the records go
-  // into flip-flops unchanged, so that neither the trace FIFO's head nor the
-  // merger's take reaches the first stage's logic in the same clock.
+  // Input buffer of two bundles. Its ready is a register that is high only
+  // while the spare place is free, and the records go into flip-flops
+  // unchanged, so that neither the trace FIFO's head nor the merger's
+  // credits reach the first stage's logic in the same clock.
   typedef struct packed {
     logic            valid;
     logic            gap;
@@ -86,7 +86,7 @@ module pd_codec #(
   in_bundle_t front_q;
   in_bundle_t spare_q;
   in_bundle_t arriving_bundle;
-  logic       in_ready;
+  logic       in_ready_q;
   logic       in_push;
 
   always_comb begin
@@ -101,19 +101,17 @@ module pd_codec #(
     end
   end
 
-  always_comb begin
-    in_count = '0;
-    for (int index = 0; index < Records; index++) begin
-      if (in_recs_i[index].valid) begin
-        in_count = count_t'(index + 1);
-      end
+  assign in_push    = in_ready_q && in_recs_i[0].valid;
+  assign in_ready_o = in_ready_q;
+  assign accept     = enable_i && (!a_valid_q || head_free) && front_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_ready_q <= 1'b0;
+    end else begin
+      in_ready_q <= enable_i && !(front_valid_q && !accept && (spare_valid_q || in_push));
     end
   end
-
-  assign in_ready  = enable_i && !spare_valid_q;
-  assign in_push   = in_ready && in_recs_i[0].valid;
-  assign in_take_o = in_push ? 3'(in_count) : '0;
-  assign accept    = enable_i && (!a_valid_q || head_free) && front_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -458,9 +456,15 @@ module pd_codec #(
     end
   end
 
-  // head bundle, read by the merger from the first record not yet taken
-  pd_rec_t [Coded-1:0] head_recs_q;
-  count_t              coded_count;
+  // Head bundle, sent whole for one clock against credits for a full head.
+  // Whether it is sent is settled in the clock before from the credit count,
+  // so the merger's credit return only reaches a few flip-flops.
+  pd_rec_t    [Coded-1:0] head_recs_q;
+  logic       [Coded-1:0] sent_valid_q;
+  count_t                 coded_count;
+  logic [CreditWidth-1:0] credits;
+  logic                   head_valid_next;
+  logic                   send_next;
 
   always_comb begin
     coded_count = '0;
@@ -471,21 +475,42 @@ module pd_codec #(
     end
   end
 
+  pd_credit_count #(
+    .Depth      (Credits),
+    .SendWidth  (CountWidth),
+    .ReturnWidth(3)
+  ) u_credits (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .sent_i  (head_sent_q ? head_count_q : '0),
+    .return_i(out_credit_i),
+    .avail_o (credits)
+  );
+
+  assign head_valid_next = head_free ? format_move && coded_count != '0 : head_valid_q;
+  assign send_next       = enable_i && head_valid_next && 32'(credits) >= Coded;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_valid_q <= 1'b0;
       head_count_q <= '0;
-      consumed_q   <= '0;
+      head_sent_q  <= 1'b0;
+      sent_valid_q <= '0;
     end else if (!enable_i) begin
       head_valid_q <= 1'b0;
       head_count_q <= '0;
-      consumed_q   <= '0;
-    end else if (head_free) begin
-      head_valid_q <= format_move && coded_count != '0;
-      head_count_q <= format_move ? coded_count : '0;
-      consumed_q   <= '0;
+      head_sent_q  <= 1'b0;
+      sent_valid_q <= '0;
     end else begin
-      consumed_q <= consumed_q + count_t'(out_take_i);
+      if (head_free) begin
+        head_valid_q <= format_move && coded_count != '0;
+        head_count_q <= format_move ? coded_count : '0;
+      end
+      head_sent_q <= send_next;
+      for (int index = 0; index < Coded; index++) begin
+        sent_valid_q[index] <= send_next &&
+            (head_free ? coded[index].valid : head_recs_q[index].valid);
+      end
     end
   end
 
@@ -496,17 +521,16 @@ module pd_codec #(
   end
 
   always_comb begin
-    out_recs_o = '0;
-    for (int slot = 0; slot < Records; slot++) begin
-      for (int index = slot; index < Coded; index++) begin
-        if (head_valid_q && count_t'(index - slot) == consumed_q) begin
-          out_recs_o[slot] = head_recs_q[index];
-        end
-      end
+    for (int index = 0; index < Coded; index++) begin
+      out_recs_o[index]       = head_recs_q[index];
+      out_recs_o[index].valid = sent_valid_q[index];
     end
   end
 
   // bound on everything behind the head, the first stage and the held run included
+  pd_itime_t behind_head;
+  pd_itime_t out_bound_q;
+
   always_comb begin
     if (a_valid_q) begin
       behind = a_recs_q[0].itime;
@@ -519,7 +543,33 @@ module pd_codec #(
     end
   end
 
-  assign out_bound_o = (held_q.valid && cap < behind) ? cap : behind;
+  assign behind_head = (held_q.valid && cap < behind) ? cap : behind;
+
+  // The bound is registered and covers what is sent in the next clock or
+  // later: a head that stays, else the new head and all behind it. A held
+  // run written into the new head may take the watermark of the clock
+  // before, below the one of this clock, so its time is counted as well.
+  pd_itime_t bound_next;
+
+  always_comb begin
+    if (!head_free) begin
+      bound_next = head_recs_q[0].itime;
+    end else if (format_move && held_q.valid && held_itime < behind_head) begin
+      bound_next = held_itime;
+    end else begin
+      bound_next = behind_head;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_bound_q <= '0;
+    end else begin
+      out_bound_q <= bound_next;
+    end
+  end
+
+  assign out_bound_o = out_bound_q;
 
   // counters
   logic [ 7:0] cmds_inc_q;
@@ -592,17 +642,20 @@ module pd_codec #(
     assert (CmdRecBytes + CodecCtxBytes <= MaxRecBytes);
   end
 
-  ap_take_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(consumed_q) + 32'(out_take_i) <= (head_valid_q ? 32'(head_count_q) : 0));
-
   ap_head_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    head_valid_q |-> head_count_q != '0 && consumed_q < head_count_q);
+    head_valid_q |-> head_count_q != '0);
 
-  ap_in_taken_whole :
+  ap_sent_whole :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_take_o != '0 |-> 32'(in_take_o) == 32'(in_count));
+    head_sent_q |-> head_valid_q && 32'($countones(sent_valid_q)) == 32'(head_count_q));
+
+  ap_ready_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready_q |-> !spare_valid_q);
+
+  ap_sent_above_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_sent_q |-> head_recs_q[0].itime >= out_bound_o);
 
   ap_spare_behind_front :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spare_valid_q |-> front_valid_q);
@@ -636,9 +689,9 @@ module pd_codec #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_q && held_q.valid |-> !load_first);
 
-  ap_bound_not_above_head :
+  ap_behind_not_below_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    head_valid_q |-> out_bound_o >= head_recs_q[head_count_q-1].itime);
+    head_valid_q |-> behind_head >= head_recs_q[head_count_q-1].itime);
 
   for (genvar index = 1; index < Coded; index++) begin : g_coded_checks
     ap_coded_short :
@@ -650,7 +703,7 @@ module pd_codec #(
       format_move && coded[index].valid |-> coded[index-1].valid && coded[index].itime >= coded[index-1].itime);
   end
 
-  for (genvar index = 1; index < Records; index++) begin : g_checks
+  for (genvar index = 1; index < Coded; index++) begin : g_checks
     ap_out_packed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_recs_o[index].valid |-> out_recs_o[index-1].valid);

@@ -1,11 +1,13 @@
 module pd_merge_leaf #(
-  parameter  type         entry_t    = logic,
-  parameter  int unsigned KeyWidth   = 18,
-  parameter  int unsigned RelBits    = 10,
-  parameter  int unsigned Width      = 1,
-  parameter  bit          BoundLate  = 1'b1,
-  localparam int unsigned HiWidth    = pd_pkg::ITimeWidth - RelBits,
-  localparam int unsigned CountWidth = $clog2(Width + 1)
+  parameter  type         entry_t     = logic,
+  parameter  int unsigned KeyWidth    = 18,
+  parameter  int unsigned RelBits     = 10,
+  parameter  int unsigned InWidth     = 1,
+  parameter  int unsigned Width       = 1,
+  parameter  int unsigned Depth       = 2,
+  parameter  bit          BoundLate   = 1'b1,
+  localparam int unsigned HiWidth     = pd_pkg::ITimeWidth - RelBits,
+  localparam int unsigned CountWidth  = $clog2(Width + 1)
 ) (
   input  logic                               clk_i,
   input  logic                               rst_ni,
@@ -13,9 +15,9 @@ module pd_merge_leaf #(
   input  logic                               jump_i,
   input  logic              [   HiWidth-1:0] base_hi_i,
   input  logic              [   HiWidth-1:0] base_next_hi_i,
-  input  pd_pkg::pd_rec_t   [     Width-1:0] recs_i,
+  input  pd_pkg::pd_rec_t   [   InWidth-1:0] recs_i,
   input  pd_pkg::pd_itime_t                  bound_i,
-  output logic              [CountWidth-1:0] take_o,
+  output logic              [CountWidth-1:0] credit_o,
   input  logic                               ready_i,
   output entry_t            [     Width-1:0] out_entries_o,
   output logic              [CountWidth-1:0] out_count_o,
@@ -62,6 +64,45 @@ module pd_merge_leaf #(
     return '0;
   endfunction
 
+  localparam int unsigned QueueWidth = $clog2(Depth + 1);
+  localparam int unsigned InCountWidth = $clog2(InWidth + 1);
+  localparam int unsigned Candidates = Depth + InWidth;
+
+  typedef logic [QueueWidth-1:0] queue_count_t;
+
+  // Input queue. The records that the node does not take in the clock they
+  // arrive wait here, and an empty queue hands the arriving records straight
+  // on. The sender's credits keep it from overflowing.
+  pd_rec_t      [     Depth-1:0] queue_q;
+  queue_count_t                  queue_count_q;
+  logic         [InCountWidth-1:0] in_count;
+  pd_rec_t      [Candidates-1:0] candidate;
+
+  always_comb begin
+    in_count = '0;
+    for (int index = 0; index < InWidth; index++) begin
+      if (recs_i[index].valid) begin
+        in_count = InCountWidth'(index + 1);
+      end
+    end
+  end
+
+  // queued records, then the arriving ones
+  always_comb begin
+    for (int index = 0; index < Candidates; index++) begin
+      candidate[index] = '0;
+      if (index < Depth && QueueWidth'(index) < queue_count_q) begin
+        candidate[index] = queue_q[index];
+      end else begin
+        for (int slot = 0; slot < InWidth; slot++) begin
+          if (32'(slot) + 32'(queue_count_q) == index) begin
+            candidate[index] = recs_i[slot];
+          end
+        end
+      end
+    end
+  end
+
   // record keys and how many lead with the merge window
   key_t [Width-1:0] rec_key;
   logic [Width-1:0] rec_near;
@@ -73,12 +114,12 @@ module pd_merge_leaf #(
     near_count = '0;
     for (int index = 0; index < Width; index++) begin
       rec_key[index] = {
-        relative(recs_i[index].itime, base_hi_i, base_next_hi_i),
-        recs_i[index].cls,
-        recs_i[index].subch
+        relative(candidate[index].itime, base_hi_i, base_next_hi_i),
+        candidate[index].cls,
+        candidate[index].subch
       };
-      rec_near[index] = recs_i[index].valid &&
-          in_window(recs_i[index].itime[ITimeWidth-1:RelBits], base_hi_i, base_next_hi_i);
+      rec_near[index] = candidate[index].valid &&
+          in_window(candidate[index].itime[ITimeWidth-1:RelBits], base_hi_i, base_next_hi_i);
       leading = leading && rec_near[index];
       if (leading) begin
         near_count = CountWidth'(index + 1);
@@ -86,17 +127,40 @@ module pd_merge_leaf #(
     end
   end
 
-  assign take_o = (ready_i && !jump_i) ? near_count : '0;
+  logic [CountWidth-1:0] take;
 
-  // Lower bound of everything not yet in the node's buffer. It never falls
-  // below a record already handed on, which the node relies on.
+  assign take = (ready_i && !jump_i) ? near_count : '0;
+
+  // what is left moves to the front of the queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_count_q <= '0;
+      credit_o      <= '0;
+    end else begin
+      queue_count_q <= queue_count_q + QueueWidth'(in_count) - QueueWidth'(take);
+      credit_o      <= take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int index = 0; index < Depth; index++) begin
+      for (int shift = 0; shift <= Width; shift++) begin
+        if (CountWidth'(shift) == take && index + shift < Candidates) begin
+          queue_q[index] <= candidate[index+shift];
+        end
+      end
+    end
+  end
+
+  // Lower bound of everything not yet in the node's buffer: the first queued
+  // or arriving record, else the sender's bound. It never falls below a
+  // record already handed on, which the node relies on.
   //
   // A source's bound may lag its last record and so lie below the base. It
   // is registered first, so that the magnitude compare that finds this case
   // has a clock to itself, and it then reads as the bottom of the window.
-  // While nothing is shown, the bound of the clock before still covers all
-  // that is to come. The side leaf, whose bound is on the violation
-  // record's latency path, takes its bound in the same clock.
+  // While nothing is queued or arriving, the bound of the clock before still
+  // covers all that is to come.
   pd_itime_t bound_q;
   logic      bound_below;
   key_t      bound_key;
@@ -119,7 +183,7 @@ module pd_merge_leaf #(
   assign bound_below = bound_q[ITimeWidth-1:RelBits] < base_hi_i;
 
   always_comb begin
-    if (recs_i[0].valid) begin
+    if (candidate[0].valid) begin
       bound_key = rec_key[0];
     end else if (bound_below) begin
       bound_key = '0;
@@ -131,7 +195,7 @@ module pd_merge_leaf #(
   always_comb begin
     last_taken = last_taken_q;
     for (int index = 0; index < Width; index++) begin
-      if (CountWidth'(index) < take_o) begin
+      if (CountWidth'(index) < take) begin
         last_taken = rec_key[index];
       end
     end
@@ -158,30 +222,47 @@ module pd_merge_leaf #(
     for (int index = 0; index < Width; index++) begin
       out_entries_o[index]           = '0;
       out_entries_o[index].key       = rec_key[index];
-      out_entries_o[index].rec       = recs_i[index];
-      out_entries_o[index].rec.valid = CountWidth'(index) < take_o;
+      out_entries_o[index].rec       = candidate[index];
+      out_entries_o[index].rec.valid = CountWidth'(index) < take;
     end
   end
 
-  assign out_count_o = take_o;
+  assign out_count_o = take;
 
   // full-width watermark for the base
-  assign wm_hi_o = recs_i[0].valid ? recs_i[0].itime[ITimeWidth-1:RelBits]
-                                   : bound_i[ITimeWidth-1:RelBits];
+  assign wm_hi_o = candidate[0].valid ? candidate[0].itime[ITimeWidth-1:RelBits]
+                                      : bound_i[ITimeWidth-1:RelBits];
 
 `ifndef SYNTHESIS
   ap_record_not_below_base :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    recs_i[0].valid |-> recs_i[0].itime[ITimeWidth-1:RelBits] >= base_hi_i);
+    candidate[0].valid |-> candidate[0].itime[ITimeWidth-1:RelBits] >= base_hi_i);
 
   ap_taken_rebase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    step_i && take_o != '0 |-> rec_key[0][KeyWidth-1-:2] == 2'b01);
+    step_i && take != '0 |-> rec_key[0][KeyWidth-1-:2] == 2'b01);
 
   ap_no_take_on_jump :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) jump_i |-> take_o == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jump_i |-> take == '0);
 
-  for (genvar index = 1; index < Width; index++) begin : g_checks
+  ap_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(queue_count_q) + 32'(in_count) - 32'(take) <= Depth);
+
+  ap_arrivals_behind_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    queue_count_q != '0 && recs_i[0].valid
+    |-> recs_i[0].itime >= queue_q[queue_count_q-1'b1].itime);
+
+  ap_arrivals_above_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    1'b1 |=> !recs_i[0].valid || recs_i[0].itime >= $past(bound_i));
+
+  ap_queue_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    queue_count_q != '0 |-> queue_q[0].valid);
+
+  for (genvar index = 1; index < InWidth; index++) begin : g_checks
     ap_packed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       recs_i[index].valid |-> recs_i[index-1].valid);

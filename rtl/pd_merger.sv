@@ -5,13 +5,14 @@ module pd_merger #(
   parameter  int unsigned     FuseWidth = 5,
   localparam int unsigned     NumLeaves = 2 * Cfg.NumSubch + 1,
   localparam int unsigned     LeafMax   = pd_pkg::NumLanes + 1,
+  localparam int unsigned     SendMax   = pd_pkg::CmdSendMax,
   localparam int unsigned     MergeOut  = pd_pkg::merge_out(Cfg.NumSubch)
 ) (
   input  logic                                                     clk_i,
   input  logic                                                     rst_ni,
-  input  pd_pkg::pd_rec_t   [          NumLeaves-1:0][LeafMax-1:0] src_recs_i,
+  input  pd_pkg::pd_rec_t   [          NumLeaves-1:0][SendMax-1:0] src_recs_i,
   input  pd_pkg::pd_itime_t [          NumLeaves-1:0]              src_bound_i,
-  output logic              [          NumLeaves-1:0][        2:0] src_take_o,
+  output logic              [          NumLeaves-1:0][        2:0] src_credit_o,
   output pd_pkg::pd_rec_t   [           MergeOut-1:0]              out_recs_o,
   output logic                                                     out_valid_o,
   input  logic                                                     out_ready_i
@@ -92,6 +93,20 @@ module pd_merger #(
     return 0;
   endfunction
 
+  // records a source sends in one clock, and the credits it holds
+  function automatic int unsigned send_width(int unsigned leaf);
+    if (leaf < NumSubch) begin
+      return SendMax;
+    end else if (leaf < 2 * NumSubch) begin
+      return ViolOut;
+    end
+    return 1;
+  endfunction
+
+  function automatic int unsigned credits_of(int unsigned leaf);
+    return 2 * send_width(leaf);
+  endfunction
+
   function automatic width_table_t width_table();
     width_table_t widths;
     widths = '0;
@@ -133,16 +148,20 @@ module pd_merger #(
   key_t                        stream_bound   [HeapSize];
   logic                        stream_ready   [HeapSize];
 
-  // leaves
-  logic   [NumLeaves-1:0][2:0] leaf_take;
+  // Leaves. Each takes a credit push from its source into a queue of
+  // credits_of() entries, twice what the source sends in a clock, so that a
+  // source can send its full width every clock across the credits' round
+  // trip. A leaf's credit return is the count it passed on in the clock
+  // before, so it also serves as the count of records that entered the tree.
   logic   [NumLeaves-1:0][2:0] leaf_taken_q;
   hi_t    [NumLeaves-1:0]      leaf_wm_hi;
 
   for (genvar leaf = 0; leaf < NumLeaves; leaf++) begin : g_leaf
     localparam int unsigned Position = HeapLeaves + leaf_slot(leaf);
     localparam int unsigned LeafWidth = int'(Widths[Position]);
+    localparam int unsigned InWidth = send_width(leaf);
 
-    logic   [$clog2(LeafWidth+1)-1:0] take;
+    logic   [$clog2(LeafWidth+1)-1:0] credit;
     entry_t [          LeafWidth-1:0] entries;
     logic   [$clog2(LeafWidth+1)-1:0] count;
 
@@ -150,8 +169,10 @@ module pd_merger #(
       .entry_t  (entry_t),
       .KeyWidth (KeyWidth),
       .RelBits  (RelBits),
+      .InWidth  (InWidth),
       .Width    (LeafWidth),
-      .BoundLate(leaf != NumLeaves - 1)
+      .Depth    (credits_of(leaf)),
+      .BoundLate(1'b0)
     ) u_leaf (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -159,9 +180,9 @@ module pd_merger #(
       .jump_i        (jump),
       .base_hi_i     (base_hi_q),
       .base_next_hi_i(base_next_hi_q),
-      .recs_i        (src_recs_i[leaf][LeafWidth-1:0]),
+      .recs_i        (src_recs_i[leaf][InWidth-1:0]),
       .bound_i       (src_bound_i[leaf]),
-      .take_o        (take),
+      .credit_o      (credit),
       .ready_i       (stream_ready[Position]),
       .out_entries_o (entries),
       .out_count_o   (count),
@@ -170,16 +191,13 @@ module pd_merger #(
     );
 
     always_comb begin
-      leaf_take[leaf] = '0;
-      leaf_take[leaf][$bits(take)-1:0] = take;
+      leaf_taken_q[leaf] = '0;
+      leaf_taken_q[leaf][$bits(credit)-1:0] = credit;
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        leaf_taken_q[leaf] <= '0;
-      end else begin
-        leaf_taken_q[leaf] <= leaf_take[leaf];
-      end
+    if (InWidth < SendMax) begin : g_narrow
+      logic unused_slots;
+      assign unused_slots = ^src_recs_i[leaf][SendMax-1:InWidth];
     end
 
     always_comb begin
@@ -199,7 +217,7 @@ module pd_merger #(
     end
   end
 
-  assign src_take_o = leaf_take;
+  assign src_credit_o = leaf_taken_q;
 
   // A narrow inner node selects and hands on in one clock, like a leaf.
   function automatic bit fused(int unsigned position);
@@ -273,16 +291,38 @@ module pd_merger #(
   assign stream_bound[0]   = '1;
   assign stream_ready[0]   = 1'b0;
 
-  // output
-  assign stream_ready[1]   = out_ready_i;
+  // Output register. The root's selection moves in when the register is
+  // empty or handed on in this clock.
+  pd_rec_t [Width-1:0] root_recs;
+  logic                root_ready;
+  logic                out_valid_q;
+  pd_rec_t [Width-1:0] out_recs_q;
+
+  assign root_ready      = !out_valid_q || out_ready_i;
+  assign stream_ready[1] = root_ready;
 
   always_comb begin
     for (int slot = 0; slot < Width; slot++) begin
-      out_recs_o[slot] = stream_entries[1][slot].rec;
+      root_recs[slot] = stream_entries[1][slot].rec;
     end
   end
 
-  assign out_valid_o = root_valid;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (root_ready) begin
+      out_valid_q <= root_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (root_ready) begin
+      out_recs_q <= root_recs;
+    end
+  end
+
+  assign out_recs_o  = out_recs_q;
+  assign out_valid_o = out_valid_q;
 
   // Records in the nodes, counted a clock after their take so that the
   // takes stay off this path, and counted high while a root batch is
@@ -302,14 +342,14 @@ module pd_merger #(
 
   assign leaves_empty = taken == '0;
 
-  assign root_fresh   = root_took_q && out_valid_o;
+  assign root_fresh   = root_took_q && root_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       root_took_q <= 1'b0;
       in_tree_q   <= '0;
     end else begin
-      root_took_q <= !out_valid_o || out_ready_i;
+      root_took_q <= !root_valid || root_ready;
       in_tree_q   <= in_tree_q + taken - (root_fresh ? TreeCountWidth'(stream_count[1]) : '0);
     end
   end
@@ -351,15 +391,15 @@ module pd_merger #(
   hi_t  last_hi;
 
   always_comb begin
-    last_hi = out_recs_o[0].itime[ITimeWidth-1:RelBits];
+    last_hi = root_recs[0].itime[ITimeWidth-1:RelBits];
     for (int slot = 1; slot < Width; slot++) begin
-      if (out_recs_o[slot].valid) begin
-        last_hi = out_recs_o[slot].itime[ITimeWidth-1:RelBits];
+      if (root_recs[slot].valid) begin
+        last_hi = root_recs[slot].itime[ITimeWidth-1:RelBits];
       end
     end
   end
 
-  assign jump = low_above_q && base_settled_q && in_tree_q == '0 && leaves_empty && !out_valid_o;
+  assign jump = low_above_q && base_settled_q && in_tree_q == '0 && leaves_empty && !root_valid;
   assign step = step_q && !jump;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -379,7 +419,7 @@ module pd_merger #(
         base_hi_q      <= base_next_hi_q;
         base_next_hi_q <= base_next_hi_q + 1'b1;
       end
-      step_q         <= out_valid_o && last_hi == base_next_hi_q && !step && !jump;
+      step_q         <= root_valid && last_hi == base_next_hi_q && !step && !jump;
       low_q          <= wm_level_q[WmLevels][0];
       low_next_q     <= wm_level_q[WmLevels][0] + 1'b1;
       low_above_q    <= wm_level_q[WmLevels][0] > base_hi_q;
@@ -417,9 +457,9 @@ module pd_merger #(
   for (genvar slot = 0; slot < Width; slot++) begin : g_out_checks
     ap_out_in_window :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      root_fresh && out_recs_o[slot].valid
-      |-> out_recs_o[slot].itime[ITimeWidth-1:RelBits] == base_hi_q
-          || out_recs_o[slot].itime[ITimeWidth-1:RelBits] == base_next_hi_q);
+      root_fresh && root_recs[slot].valid
+      |-> root_recs[slot].itime[ITimeWidth-1:RelBits] == base_hi_q
+          || root_recs[slot].itime[ITimeWidth-1:RelBits] == base_next_hi_q);
 
     if (slot > 0) begin : g_order
       ap_out_packed :

@@ -119,6 +119,7 @@ package pd_pkg;
   localparam int unsigned CmdRecBytes    = 16;
   localparam int unsigned RawRecBytes    = 12;
   localparam int unsigned NumMergeOut    = 12;
+  localparam int unsigned CmdSendMax     = NumLanes + 2;
   localparam int unsigned LinesPerClock  = 3;
   localparam int unsigned StopDrainClocks = 64;
 

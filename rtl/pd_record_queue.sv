@@ -4,6 +4,9 @@ module pd_record_queue #(
   parameter  int unsigned         Depth     = 16,
   parameter  pd_pkg::pd_gap_src_e Source    = pd_pkg::GAP_VIOLATION,
   parameter  int unsigned         Subch     = 0,
+  // sends from a register against credits (credit_i) rather than showing
+  // its head to a take (take_i)
+  parameter  bit                  Push      = 1'b0,
   localparam int unsigned         TakeWidth = $clog2(NumOut + 1)
 ) (
   input  logic                              clk_i,
@@ -14,6 +17,7 @@ module pd_record_queue #(
   output pd_pkg::pd_rec_t   [   NumOut-1:0] out_recs_o,
   output pd_pkg::pd_itime_t                 out_bound_o,
   input  logic              [TakeWidth-1:0] take_i,
+  input  logic              [TakeWidth-1:0] credit_i,
   output logic              [          7:0] drop_count_o,
   output logic                              gap_event_o
 );
@@ -145,6 +149,25 @@ module pd_record_queue #(
 
   assign push_count = (BankBits + 1)'(gap_take) + (BankBits + 1)'(accepted);
 
+  // records that leave at once are not queued
+  logic    [TakeWidth-1:0] take;
+  logic    [TakeWidth-1:0] from_slots;
+  pd_rec_t [    Slots-1:0] queued_rec;
+  logic    [   BankBits:0] queued_count;
+
+  always_comb begin
+    queued_rec = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      for (int skip = 0; skip <= NumOut; skip++) begin
+        if (TakeWidth'(skip) == from_slots && slot + skip < Slots) begin
+          queued_rec[slot] = slot_rec[slot+skip];
+        end
+      end
+    end
+  end
+
+  assign queued_count = push_count - (BankBits + 1)'(from_slots);
+
   // banks
   logic    [Banks-1:0] bank_push;
   logic    [Banks-1:0] bank_pop;
@@ -158,10 +181,10 @@ module pd_record_queue #(
     for (int bank = 0; bank < Banks; bank++) begin
       bank_t offset;
       offset              = bank_t'(bank) - write_bank_q;
-      bank_push[bank]     = (BankBits + 1)'(offset) < push_count;
-      bank_push_rec[bank] = '{spare: '0, rec: (int'(offset) < Slots) ? slot_rec[offset] : '0};
+      bank_push[bank]     = (BankBits + 1)'(offset) < queued_count;
+      bank_push_rec[bank] = '{spare: '0, rec: (int'(offset) < Slots) ? queued_rec[offset] : '0};
       offset              = bank_t'(bank) - read_bank_q;
-      bank_pop[bank]      = (BankBits + 1)'(offset) < (BankBits + 1)'(take_i);
+      bank_pop[bank]      = (BankBits + 1)'(offset) < (BankBits + 1)'(take);
     end
   end
 
@@ -188,32 +211,156 @@ module pd_record_queue #(
       write_bank_q <= '0;
       read_bank_q  <= '0;
     end else begin
-      count_q      <= count_q + count_t'(push_count) - count_t'(take_i);
-      write_bank_q <= write_bank_q + bank_t'(push_count);
-      read_bank_q  <= read_bank_q + bank_t'(take_i);
+      count_q      <= count_q + count_t'(queued_count) - count_t'(take);
+      write_bank_q <= write_bank_q + bank_t'(queued_count);
+      read_bank_q  <= read_bank_q + bank_t'(take);
     end
   end
 
-  // records shown to the merger, oldest first
+  // queued records, oldest first
+  pd_rec_t [NumOut-1:0] shown;
+
   always_comb begin
     for (int index = 0; index < NumOut; index++) begin
-      out_recs_o[index] = '0;
+      shown[index] = '0;
       if (count_t'(index) < count_q) begin
-        out_recs_o[index] = bank_head[read_bank_q+bank_t'(index)].rec;
+        shown[index] = bank_head[read_bank_q+bank_t'(index)].rec;
       end
     end
   end
 
-  always_comb begin
-    if (count_q > count_t'(NumOut)) begin
-      out_bound_o = out_recs_o[NumOut-1].itime;
-    end else if (gap_pending) begin
-      out_bound_o = gap_first;
-    end else if (in_count != '0) begin
-      out_bound_o = in_recs_i[0].itime;
-    end else begin
-      out_bound_o = in_bound_i;
+  if (Push) begin : g_push
+    // Output register, sent for one clock. It takes the queued records and
+    // then those arriving in the clock, so an empty queue adds no clock.
+    localparam int unsigned Credits = 2 * NumOut;
+
+    logic    [$clog2(Credits+1)-1:0] credits;
+    logic    [         NumOut-1:0] out_valid_q;
+    pd_rec_t [         NumOut-1:0] out_recs_q;
+    pd_rec_t [         NumOut-1:0] candidate;
+    logic    [      TakeWidth-1:0] send;
+    logic    [      TakeWidth-1:0] sent;
+    pd_itime_t                     bound;
+    pd_itime_t                     bound_q;
+
+    always_comb begin
+      sent = '0;
+      for (int index = 0; index < NumOut; index++) begin
+        if (out_valid_q[index]) begin
+          sent = TakeWidth'(index + 1);
+        end
+      end
     end
+
+    pd_credit_count #(
+      .Depth      (Credits),
+      .SendWidth  (TakeWidth),
+      .ReturnWidth(TakeWidth)
+    ) u_credits (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .sent_i  (sent),
+      .return_i(credit_i),
+      .avail_o (credits)
+    );
+
+    always_comb begin
+      logic [CountWidth:0] ready_count;
+      ready_count = (CountWidth + 1)'(count_q) + (CountWidth + 1)'(push_count);
+      send        = TakeWidth'(NumOut);
+      if (32'(credits) < 32'(send)) begin
+        send = TakeWidth'(credits);
+      end
+      if (32'(ready_count) < 32'(send)) begin
+        send = TakeWidth'(ready_count);
+      end
+      take       = (count_t'(send) < count_q) ? send : TakeWidth'(count_q);
+      from_slots = send - take;
+      for (int index = 0; index < NumOut; index++) begin
+        candidate[index] = shown[index];
+        if (count_t'(index) >= count_q) begin
+          candidate[index] = slot_rec[32'(index)-32'(count_q)];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_valid_q <= '0;
+        bound_q     <= '0;
+      end else begin
+        for (int index = 0; index < NumOut; index++) begin
+          out_valid_q[index] <= TakeWidth'(index) < send;
+        end
+        bound_q <= bound;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      for (int index = 0; index < NumOut; index++) begin
+        if (TakeWidth'(index) < send) begin
+          out_recs_q[index] <= candidate[index];
+        end
+      end
+    end
+
+    always_comb begin
+      for (int index = 0; index < NumOut; index++) begin
+        out_recs_o[index]       = out_recs_q[index];
+        out_recs_o[index].valid = out_valid_q[index];
+      end
+    end
+
+    // on what is sent in this clock or later, registered
+    always_comb begin
+      if (out_valid_q[0]) begin
+        bound = out_recs_q[0].itime;
+      end else if (count_q != '0) begin
+        bound = shown[0].itime;
+      end else if (gap_pending) begin
+        bound = gap_first;
+      end else if (in_count != '0) begin
+        bound = in_recs_i[0].itime;
+      end else begin
+        bound = in_bound_i;
+      end
+    end
+
+    assign out_bound_o = bound_q;
+
+    logic unused_take;
+    assign unused_take = ^take_i;
+
+`ifndef SYNTHESIS
+    ap_sent_above_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_q[0] |-> out_recs_q[0].itime >= bound_q);
+
+    for (genvar index = 1; index < NumOut; index++) begin : g_sent_checks
+      ap_sent_packed :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_valid_q[index] |-> out_valid_q[index-1]);
+    end
+`endif
+  end else begin : g_take
+    assign take       = take_i;
+    assign from_slots = '0;
+    assign out_recs_o = shown;
+
+    always_comb begin
+      if (count_q > count_t'(NumOut)) begin
+        out_bound_o = out_recs_o[NumOut-1].itime;
+      end else if (gap_pending) begin
+        out_bound_o = gap_first;
+      end else if (in_count != '0) begin
+        out_bound_o = in_recs_i[0].itime;
+      end else begin
+        out_bound_o = in_bound_i;
+      end
+    end
+
+    logic unused_credit;
+    assign unused_credit = ^credit_i;
   end
 
   assign drop_count_o = 8'(lost);
@@ -241,7 +388,7 @@ module pd_record_queue #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= count_t'(Depth));
 
   ap_take_shown :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_t'(take_i) <= count_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_t'(take) <= count_q);
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_checks
     ap_push_ready :
@@ -256,7 +403,7 @@ module pd_record_queue #(
   for (genvar index = 0; index < NumOut; index++) begin : g_out_checks
     ap_shown_valid :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      count_t'(index) < count_q |-> out_recs_o[index].valid);
+      count_t'(index) < count_q |-> shown[index].valid);
 
     if (index > 0) begin : g_order
       ap_shown_ordered :

@@ -16,15 +16,15 @@ module pd_side_queue #(
   input  pd_pkg::pd_rec_t                                             stats_rec_i,
   input  pd_pkg::pd_itime_t                                           stats_bound_i,
   output logic                                                        stats_ready_o,
+  input  pd_pkg::pd_rec_t   [Cfg.NumSubch-1:0]                        skid_recs_i,
+  input  pd_pkg::pd_itime_t [Cfg.NumSubch-1:0]                        skid_bound_i,
+  output logic              [Cfg.NumSubch-1:0]                        skid_credit_o,
   output pd_pkg::pd_rec_t   [Cfg.NumSubch-1:0][          ViolOut-1:0] viol_recs_o,
   output pd_pkg::pd_itime_t [Cfg.NumSubch-1:0]                        viol_bound_o,
-  input  logic              [Cfg.NumSubch-1:0][$clog2(ViolOut+1)-1:0] viol_take_i,
-  output pd_pkg::pd_rec_t                                             trig_rec_o,
-  output pd_pkg::pd_itime_t                                           trig_bound_o,
-  input  logic                                                        trig_take_i,
-  output pd_pkg::pd_rec_t                                             load_rec_o,
-  output pd_pkg::pd_itime_t                                           load_bound_o,
-  input  logic                                                        load_take_i,
+  input  logic              [Cfg.NumSubch-1:0][$clog2(ViolOut+1)-1:0] viol_credit_i,
+  output pd_pkg::pd_rec_t                                             side_rec_o,
+  output pd_pkg::pd_itime_t                                           side_bound_o,
+  input  logic                                                        side_credit_i,
   output logic              [             7:0]                        drop_inc_o,
   output logic                                                        gap_event_o
 );
@@ -32,6 +32,10 @@ module pd_side_queue #(
   import pd_pkg::*;
 
   localparam int unsigned NumSubch = Cfg.NumSubch;
+  localparam int unsigned NumLate = NumSubch + 1;
+  localparam int unsigned LateLeaves = 1 << $clog2(NumLate);
+  localparam int unsigned SkidDepth = 2;
+  localparam int unsigned SideCredits = 2;
   localparam int unsigned Events = NumLanes + 1;
   localparam int unsigned EventCountWidth = $clog2(Events + 1);
   localparam int unsigned ViolBytes = 32;
@@ -121,7 +125,8 @@ module pd_side_queue #(
       .NumOut(ViolOut),
       .Depth (Cfg.SideFifoDepth),
       .Source(GAP_VIOLATION),
-      .Subch (subch)
+      .Subch (subch),
+      .Push  (1'b1)
     ) u_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -130,7 +135,8 @@ module pd_side_queue #(
       .in_bound_i  (viol_wm_i[subch]),
       .out_recs_o  (viol_recs_o[subch]),
       .out_bound_o (viol_bound_o[subch]),
-      .take_i      (viol_take_i[subch]),
+      .take_i      ('0),
+      .credit_i    (viol_credit_i[subch]),
       .drop_count_o(viol_queue_drops[subch]),
       .gap_event_o (viol_queue_gap[subch])
     );
@@ -221,6 +227,7 @@ module pd_side_queue #(
     .out_recs_o  (sw_rec),
     .out_bound_o (sw_bound),
     .take_i      (sw_take),
+    .credit_i    ('0),
     .drop_count_o(trig_drops),
     .gap_event_o (trig_gap)
   );
@@ -255,14 +262,14 @@ module pd_side_queue #(
     .out_recs_o  (load_rec),
     .out_bound_o (load_bound),
     .take_i      (load_take),
+    .credit_i    ('0),
     .drop_count_o(load_drops),
     .gap_event_o (load_gap)
   );
 
-  // sequencer trigger records, sorted as subchannel 0
-  logic            seq_valid_q;
-  pd_rec_t         seq_q;
-  pd_itime_t       seq_bound_q;
+  // Sequencer trigger records, sorted as subchannel 0. They and their bound
+  // go to the queue without a register, because that bound is the last to
+  // pass a violation record and the side stream registers it on the way out.
   pd_rec_t         seq_in;
   pd_rec_t         seq_rec;
   pd_itime_t       seq_bound;
@@ -270,23 +277,8 @@ module pd_side_queue #(
   logic      [7:0] seq_drops;
   logic            seq_gap;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seq_valid_q <= 1'b0;
-      seq_bound_q <= '0;
-    end else begin
-      seq_valid_q <= seq_trig_rec_i.valid;
-      seq_bound_q <= seq_trig_bound_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    seq_q <= seq_trig_rec_i;
-  end
-
   always_comb begin
-    seq_in       = seq_q;
-    seq_in.valid = seq_valid_q;
+    seq_in       = seq_trig_rec_i;
     seq_in.cls   = CLS_TRIGGER;
     seq_in.subch = '0;
   end
@@ -300,18 +292,21 @@ module pd_side_queue #(
   ) u_seq_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .capture_i   (capture_q),
+    .capture_i   (capture_i),
     .in_recs_i   (seq_in),
-    .in_bound_i  (seq_bound_q),
+    .in_bound_i  (seq_trig_bound_i),
     .out_recs_o  (seq_rec),
     .out_bound_o (seq_bound),
     .take_i      (seq_take),
+    .credit_i    ('0),
     .drop_count_o(seq_drops),
     .gap_event_o (seq_gap)
   );
 
   // Statistics records wait at the source rather than being lost. Outside
   // capture they are taken and dropped, so the source never stalls there.
+  // The ready is a register that promises room for one record, and a record
+  // that moves is kept if capture was on in the clock the ready was set.
   localparam int unsigned StatsDepth = 2;
 
   pd_rec_t                              stats_in;
@@ -322,6 +317,9 @@ module pd_side_queue #(
   pd_rec_t                              stats_rec;
   pd_itime_t                            stats_bound;
   logic                                 stats_take;
+  logic                                 stats_ready_q;
+  logic                                 stats_push;
+  logic      [$clog2(StatsDepth+1)-1:0] stats_count_next;
 
   always_comb begin
     stats_in       = stats_rec_i;
@@ -335,7 +333,7 @@ module pd_side_queue #(
   ) u_stats_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_valid_i(stats_rec_i.valid && capture_i),
+    .push_valid_i(stats_push),
     .push_ready_o(stats_push_ready),
     .push_data_i (stats_in),
     .pop_valid_o (stats_shown),
@@ -344,15 +342,31 @@ module pd_side_queue #(
     .count_o     (stats_count)
   );
 
-  logic unused_stats_count;
-  assign unused_stats_count = ^stats_count;
+  assign stats_push       = stats_rec_i.valid && stats_ready_q && capture_q;
+  assign stats_count_next = stats_count + ($clog2(StatsDepth + 1))'(stats_push)
+                          - ($clog2(StatsDepth + 1))'(stats_shown && stats_take);
 
-  assign stats_ready_o = stats_push_ready || !capture_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stats_ready_q <= 1'b0;
+    end else begin
+      stats_ready_q <= 32'(stats_count_next) < StatsDepth || !capture_i;
+    end
+  end
+
+  assign stats_ready_o = stats_ready_q;
   assign stats_rec = stats_shown ? stats_head : '0;
   assign stats_bound   = stats_shown ? stats_head.itime
                        : stats_rec_i.valid ? stats_rec_i.itime : stats_bound_i;
 
   // one leaf for both triggers, one for time loads and statistics
+  pd_rec_t   trig_rec;
+  pd_itime_t trig_bound;
+  logic      trig_take;
+  pd_rec_t   loads_rec;
+  pd_itime_t loads_bound;
+  logic      loads_take;
+
   pd_merge_pair u_trig_pair (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -362,9 +376,9 @@ module pd_side_queue #(
     .b_rec_i    (seq_rec),
     .b_bound_i  (seq_bound),
     .b_take_o   (seq_take),
-    .out_rec_o  (trig_rec_o),
-    .out_bound_o(trig_bound_o),
-    .out_take_i (trig_take_i)
+    .out_rec_o  (trig_rec),
+    .out_bound_o(trig_bound),
+    .out_take_i (trig_take)
   );
 
   pd_merge_pair u_load_pair (
@@ -376,10 +390,192 @@ module pd_side_queue #(
     .b_rec_i    (stats_rec),
     .b_bound_i  (stats_bound),
     .b_take_o   (stats_take),
-    .out_rec_o  (load_rec_o),
-    .out_bound_o(load_bound_o),
-    .out_take_i (load_take_i)
+    .out_rec_o  (loads_rec),
+    .out_bound_o(loads_bound),
+    .out_take_i (loads_take)
   );
+
+  // Skid gaps of each subchannel, pushed by the trace FIFOs against credits
+  // into queues of their own.
+  pd_rec_t   [NumSubch-1:0] skid_rec;
+  pd_itime_t [NumSubch-1:0] skid_bound;
+  logic      [NumSubch-1:0] skid_take;
+
+  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_skid
+    logic                           shown;
+    pd_rec_t                        head;
+    logic [$clog2(SkidDepth+1)-1:0] count;
+    logic                           push_ready;
+
+    pd_fifo #(
+      .T    (pd_rec_t),
+      .Depth(SkidDepth)
+    ) u_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(skid_recs_i[subch].valid),
+      .push_ready_o(push_ready),
+      .push_data_i (skid_recs_i[subch]),
+      .pop_valid_o (shown),
+      .pop_ready_i (skid_take[subch]),
+      .pop_data_o  (head),
+      .count_o     (count)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        skid_credit_o[subch] <= 1'b0;
+      end else begin
+        skid_credit_o[subch] <= shown && skid_take[subch];
+      end
+    end
+
+    assign skid_rec[subch]   = shown ? head : '0;
+    assign skid_bound[subch] = shown ? head.itime : skid_bound_i[subch];
+
+    logic unused_count;
+    assign unused_count = ^count;
+
+`ifndef SYNTHESIS
+    ap_skid_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      skid_recs_i[subch].valid |-> push_ready);
+
+    ap_skid_above_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      skid_recs_i[subch].valid |-> skid_recs_i[subch].itime >= skid_bound_i[subch]);
+`endif
+  end
+
+  // The skid gaps and the time loads, whose bounds run well ahead of the
+  // commands, are merged in pairs into one stream, and that stream joins the
+  // triggers. A late stream's bound is registered at every pair, because
+  // only the trigger's bound is on the latency path.
+  pd_rec_t   late_rec     [2*LateLeaves];
+  pd_itime_t late_bound   [2*LateLeaves];
+  pd_itime_t late_bound_q [2*LateLeaves];
+  logic      late_take    [2*LateLeaves];
+
+  for (genvar stream = 0; stream < LateLeaves; stream++) begin : g_late_source
+    if (stream < NumSubch) begin : g_gap
+      assign late_rec[LateLeaves+stream]   = skid_rec[stream];
+      assign late_bound[LateLeaves+stream] = skid_bound[stream];
+      assign skid_take[stream]             = late_take[LateLeaves+stream];
+    end else if (stream == NumSubch) begin : g_load
+      assign late_rec[LateLeaves+stream]   = loads_rec;
+      assign late_bound[LateLeaves+stream] = loads_bound;
+      assign loads_take                    = late_take[LateLeaves+stream];
+    end else begin : g_empty
+      assign late_rec[LateLeaves+stream]   = '0;
+      assign late_bound[LateLeaves+stream] = '1;
+
+      logic unused_take;
+      assign unused_take = late_take[LateLeaves+stream];
+    end
+  end
+
+  assign late_rec[0]   = '0;
+  assign late_bound[0] = '0;
+  assign late_take[0]  = 1'b0;
+
+  for (genvar stream = 1; stream < LateLeaves; stream++) begin : g_late
+    pd_rec_t   out_rec;
+    pd_itime_t out_bound;
+
+    pd_merge_pair u_pair (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .a_rec_i    (late_rec[2*stream]),
+      .a_bound_i  (late_bound_q[2*stream]),
+      .a_take_o   (late_take[2*stream]),
+      .b_rec_i    (late_rec[2*stream+1]),
+      .b_bound_i  (late_bound_q[2*stream+1]),
+      .b_take_o   (late_take[2*stream+1]),
+      .out_rec_o  (out_rec),
+      .out_bound_o(out_bound),
+      .out_take_i (late_take[stream])
+    );
+
+    assign late_rec[stream]   = out_rec;
+    assign late_bound[stream] = out_bound;
+  end
+
+  // A registered bound is a clock old, so it is lower than the live one and
+  // still below every record to come.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int stream = 0; stream < 2 * LateLeaves; stream++) begin
+        late_bound_q[stream] <= '0;
+      end
+    end else begin
+      for (int stream = 0; stream < 2 * LateLeaves; stream++) begin
+        late_bound_q[stream] <= late_bound[stream];
+      end
+    end
+  end
+
+  // triggers and the late stream
+  pd_rec_t   joined_rec;
+  pd_itime_t joined_bound;
+  logic      joined_take;
+
+  pd_merge_pair u_side_pair (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .a_rec_i    (trig_rec),
+    .a_bound_i  (trig_bound),
+    .a_take_o   (trig_take),
+    .b_rec_i    (late_rec[1]),
+    .b_bound_i  (late_bound_q[1]),
+    .b_take_o   (late_take[1]),
+    .out_rec_o  (joined_rec),
+    .out_bound_o(joined_bound),
+    .out_take_i (joined_take)
+  );
+
+  // Side stream, sent one record a clock from a register against credits.
+  // Its bound is registered here and taken by the side leaf as it comes.
+  logic [$clog2(SideCredits+1)-1:0] side_credits;
+  logic                             side_valid_q;
+  pd_rec_t                          side_rec_q;
+  pd_itime_t                        side_bound_q;
+
+  pd_credit_count #(
+    .Depth      (SideCredits),
+    .SendWidth  (1),
+    .ReturnWidth(1)
+  ) u_side_credits (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .sent_i  (side_valid_q),
+    .return_i(side_credit_i),
+    .avail_o (side_credits)
+  );
+
+  assign joined_take = joined_rec.valid && side_credits != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_valid_q <= 1'b0;
+      side_bound_q <= '0;
+    end else begin
+      side_valid_q <= joined_take;
+      side_bound_q <= side_valid_q ? side_rec_q.itime : joined_bound;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (joined_take) begin
+      side_rec_q <= joined_rec;
+    end
+  end
+
+  always_comb begin
+    side_rec_o       = side_rec_q;
+    side_rec_o.valid = side_valid_q;
+  end
+
+  assign side_bound_o = side_bound_q;
 
   // losses of the clock
   always_comb begin
@@ -427,6 +623,13 @@ module pd_side_queue #(
     stats_rec_i.valid && !stats_ready_o |=> stats_rec_i.valid && $stable(
     stats_rec_i
   ));
+
+  ap_stats_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stats_push |-> stats_push_ready);
+
+  ap_side_above_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    side_rec_o.valid |-> side_rec_o.itime >= side_bound_o);
 
   ap_stats_ordered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -469,8 +469,20 @@ module pd_stats #(
     end
   end
 
+  // The bound is registered, so it trails by a clock. A new record takes
+  // the stamp of its clock, which no earlier stamp exceeds.
+  pd_itime_t bound_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_q <= '0;
+    end else begin
+      bound_q <= (rec_q.valid && !ready_i) ? rec_q.itime : stamp_itime_i;
+    end
+  end
+
   assign rec_o   = rec_q;
-  assign bound_o = rec_q.valid ? rec_q.itime : stamp_itime_i;
+  assign bound_o = bound_q;
 
   // counters
   logic [             31:0]       dump_skips;

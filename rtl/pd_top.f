@@ -2,6 +2,7 @@ rtl/pd_pkg.sv
 rtl/pd_chk_pkg.sv
 rtl/pd_trig_pkg.sv
 rtl/pd_fifo.sv
+rtl/pd_credit_count.sv
 rtl/pd_sram_1p.sv
 rtl/pd_sat_counter.sv
 rtl/pd_timebase.sv

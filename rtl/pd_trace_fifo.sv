@@ -5,16 +5,18 @@ module pd_trace_fifo #(
   input  logic                                   clk_i,
   input  logic                                   rst_ni,
   input  logic                                   capture_i,
+  input  logic                                   codec_i,
   input  pd_pkg::pd_lanes_t                      lanes_i,
   input  pd_pkg::pd_drop_t                       drop_i,
   input  pd_pkg::pd_itime_t                      released_i,
   output pd_pkg::pd_rec_t   [pd_pkg::NumLanes:0] cmd_recs_o,
   output logic              [pd_pkg::NumLanes:0] cmd_marks_o,
   output pd_pkg::pd_itime_t                      cmd_bound_o,
-  input  logic              [               2:0] cmd_take_i,
+  input  logic              [               2:0] cmd_credit_i,
+  input  logic                                   cmd_ready_i,
   output pd_pkg::pd_rec_t                        skid_rec_o,
   output pd_pkg::pd_itime_t                      skid_bound_o,
-  input  logic                                   skid_take_i,
+  input  logic                                   skid_credit_i,
   output logic              [               7:0] drop_inc_o,
   output logic                                   gap_event_o
 );
@@ -26,6 +28,8 @@ module pd_trace_fifo #(
   localparam int unsigned Records = NumLanes + 1;
   localparam int unsigned RecordIndexWidth = $clog2(Records + 1);
   localparam int unsigned GapBytes = 16;
+  localparam int unsigned CmdCredits = 2 * CmdSendMax;
+  localparam int unsigned SkidCredits = 2;
 
   typedef struct packed {
     logic                  valid;
@@ -142,6 +146,7 @@ module pd_trace_fifo #(
   logic      skid_gap_pending;
   logic      skid_gap_split;
   logic      skid_gap_add;
+  logic      skid_take;
   pd_itime_t skid_gap_first;
   pd_rec_t   skid_gap_rec;
 
@@ -160,7 +165,7 @@ module pd_trace_fifo #(
     .add_first_itime_i(drop_first_itime_q),
     .add_first_ts_i   (drop_first_ts_q),
     .add_last_ts_i    (drop_last_ts_q),
-    .take_i           (skid_take_i),
+    .take_i           (skid_take),
     .pending_o        (skid_gap_pending),
     .split_o          (skid_gap_split),
     .first_itime_o    (skid_gap_first),
@@ -184,7 +189,7 @@ module pd_trace_fifo #(
   pd_itime_t [    MarkSlots-1:0] mark_itime_next;
   marks_t                        arrived_marks;
 
-  assign skid_start = skid_gap_add && !(skid_take_i ? skid_gap_split : skid_gap_pending);
+  assign skid_start = skid_gap_add && !(skid_take ? skid_gap_split : skid_gap_pending);
 
   // a start passed by lane k lies between lane k - 1 and lane k
   always_comb begin
@@ -408,148 +413,208 @@ module pd_trace_fifo #(
     .count_o     (count)
   );
 
-  // The bundle that the merger reads sits in a register of its own, so that
-  // the read of the FIFO is off the path from the merger's take back to the
-  // pop. A bundle that finds the register free and the FIFO empty goes
-  // straight into it.
-  logic    head_valid_q;
-  bundle_t head_q;
-  bundle_t head;
-  logic    head_done;
-  logic    head_free;
-  logic    head_bypass;
+  // Output register. It holds the records of one bundle, formatted, and a
+  // bundle that finds it free and the FIFO empty goes straight into it. With
+  // the codec off the bundle is sent for one clock against credits for a
+  // whole bundle. With the codec on it is offered until a clock in which the
+  // codec's ready is high.
+  logic                        head_valid_q;
+  pd_rec_t       [Records-1:0] head_recs_q;
+  logic          [Records-1:0] head_marks_q;
+  record_index_t               head_count_q;
+  logic                        head_move;
+  logic                        head_free;
+  logic                        head_bypass;
+  logic                        head_load;
+  logic                        send_ok;
+  logic          [$clog2(CmdCredits+1)-1:0] cmd_credits;
+  bundle_t                     loading;
+  pd_rec_t                     loading_gap;
+  pd_rec_t       [Records-1:0] loading_recs;
+  logic          [Records-1:0] loading_marks;
+  record_index_t               loading_count;
 
-  assign head        = head_q;
-  assign head_free   = !head_valid_q || head_done;
-  assign fifo_pop    = head_free && fifo_valid;
-  assign head_bypass = head_free && !fifo_valid && push_valid;
+  pd_credit_count #(
+    .Depth      (CmdCredits),
+    .SendWidth  (RecordIndexWidth),
+    .ReturnWidth(3)
+  ) u_cmd_credits (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .sent_i  ((head_valid_q && !codec_i) ? head_count_q : '0),
+    .return_i(codec_i ? 3'd0 : cmd_credit_i),
+    .avail_o (cmd_credits)
+  );
+
+  assign send_ok     = codec_i || 32'(cmd_credits) >= Records;
+  assign head_move   = head_valid_q && (!codec_i || cmd_ready_i);
+  assign head_free   = !head_valid_q || head_move;
+  assign fifo_pop    = head_free && send_ok && fifo_valid;
+  assign head_bypass = head_free && send_ok && !fifo_valid && push_valid;
   assign fifo_push   = push_valid && !head_bypass;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-    end else if (head_free) begin
-      head_valid_q <= fifo_valid || push_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fifo_pop) begin
-      head_q <= popped.bundle;
-    end else if (head_bypass) begin
-      head_q <= push_bundle;
-    end
-  end
-
-  // records of the head bundle
-  pd_rec_t                     head_gap;
-  pd_rec_t       [Records-1:0] head_recs;
-  record_index_t               head_count;
-  pd_itime_t                   head_last_itime;
+  assign head_load   = fifo_pop || head_bypass;
+  assign loading     = fifo_valid ? popped.bundle : push_bundle;
 
   always_comb begin
-    head_gap                      = '0;
-    head_gap.valid                = head.gap.valid;
-    head_gap.itime                = head.gap.itime;
-    head_gap.ts                   = head.gap.ts;
-    head_gap.cls                  = CLS_GAP;
-    head_gap.subch                = pd_subch_t'(Subch);
-    head_gap.len                  = 6'(GapBytes);
-    head_gap.data[GapBytes*8-1:0] = head.gap.data;
+    loading_gap                      = '0;
+    loading_gap.valid                = loading.gap.valid;
+    loading_gap.itime                = loading.gap.itime;
+    loading_gap.ts                   = loading.gap.ts;
+    loading_gap.cls                  = CLS_GAP;
+    loading_gap.subch                = pd_subch_t'(Subch);
+    loading_gap.len                  = 6'(GapBytes);
+    loading_gap.data[GapBytes*8-1:0] = loading.gap.data;
   end
 
   pd_raw_format #(
     .Subch(Subch)
   ) u_format (
-    .gap_i  (head_gap),
-    .lanes_i(head.lanes),
-    .recs_o (head_recs)
+    .gap_i  (loading_gap),
+    .lanes_i(loading.lanes),
+    .recs_o (loading_recs)
   );
 
   always_comb begin
-    head_count      = '0;
-    head_last_itime = head_recs[0].itime;
+    logic [Records-1:0] placed;
+    placed        = loading.gap.valid ? {loading.marks, 1'b0} : {1'b0, loading.marks};
+    loading_count = '0;
     for (int index = 0; index < Records; index++) begin
-      if (head_recs[index].valid) begin
-        head_count      = record_index_t'(index + 1);
-        head_last_itime = head_recs[index].itime;
+      loading_marks[index] = placed[index] && loading_recs[index].valid;
+      if (loading_recs[index].valid) begin
+        loading_count = record_index_t'(index + 1);
       end
     end
   end
-
-  // records not yet taken by the merger, from the first one on
-  record_index_t consumed_q;
-  record_index_t consumed_next;
-
-  logic [Records-1:0] head_marks;
-
-  assign head_marks = head.gap.valid ? {head.marks, 1'b0} : {1'b0, head.marks};
-
-  always_comb begin
-    cmd_recs_o  = '0;
-    cmd_marks_o = '0;
-    for (int slot = 0; slot < Records; slot++) begin
-      for (int index = slot; index < Records; index++) begin
-        if (head_valid_q && record_index_t'(index - slot) == consumed_q) begin
-          cmd_recs_o[slot]  = head_recs[index];
-          cmd_marks_o[slot] = head_marks[index] && head_recs[index].valid;
-        end
-      end
-    end
-  end
-
-  assign head_done     = head_valid_q && (consumed_q + record_index_t'(cmd_take_i) == head_count);
-  assign consumed_next = head_done ? '0 : consumed_q + record_index_t'(cmd_take_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      consumed_q <= '0;
-    end else begin
-      consumed_q <= consumed_next;
+      head_valid_q <= 1'b0;
+      head_count_q <= '0;
+    end else if (head_free) begin
+      head_valid_q <= head_load;
+      head_count_q <= head_load ? loading_count : '0;
     end
   end
 
-  // Bound on the records not shown. Behind a second bundle it is the last
-  // record of the head, so that no compare is needed here.
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head_recs_q  <= loading_recs;
+      head_marks_q <= loading_marks;
+    end
+  end
+
   always_comb begin
-    if (head_valid_q && backed_up) begin
-      cmd_bound_o = head_last_itime;
+    for (int slot = 0; slot < Records; slot++) begin
+      cmd_recs_o[slot]       = head_recs_q[slot];
+      cmd_recs_o[slot].valid = head_recs_q[slot].valid && head_valid_q;
+    end
+  end
+
+  assign cmd_marks_o = head_marks_q;
+
+  // Bound on what is sent in this clock or later, registered, so it lags a
+  // clock. Records behind the head are later than its first one.
+  pd_itime_t cmd_bound;
+  pd_itime_t cmd_bound_q;
+
+  always_comb begin
+    if (head_valid_q) begin
+      cmd_bound = head_recs_q[0].itime;
+    end else if (fifo_valid) begin
+      cmd_bound = popped.bundle.gap.valid ? popped.bundle.gap.itime
+                                          : popped.bundle.lanes[0].itime;
     end else if (tail_gap_valid_q) begin
-      cmd_bound_o = tail_gap_q.itime;
+      cmd_bound = tail_gap_q.itime;
     end else if (tail_count_q != '0) begin
-      cmd_bound_o = tail_lanes_q[0].itime;
+      cmd_bound = tail_lanes_q[0].itime;
     end else if (trace_gap_pending) begin
-      cmd_bound_o = trace_gap_first;
+      cmd_bound = trace_gap_first;
     end else if (has_lanes) begin
-      cmd_bound_o = lanes_q[0].itime;
+      cmd_bound = lanes_q[0].itime;
     end else begin
-      cmd_bound_o = released_q;
+      cmd_bound = released_q;
     end
   end
 
-  assign skid_rec_o = skid_gap_rec;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_bound_q <= '0;
+    end else begin
+      cmd_bound_q <= cmd_bound;
+    end
+  end
+
+  assign cmd_bound_o = cmd_bound_q;
+
+  // Skid gap records, sent one a clock against credits from a register.
+  logic                   skid_valid_q;
+  pd_rec_t                skid_rec_q;
+  pd_itime_t              skid_bound;
+  pd_itime_t              skid_bound_q;
+  logic    [1:0]          skid_credits;
+
+  pd_credit_count #(
+    .Depth      (SkidCredits),
+    .SendWidth  (1),
+    .ReturnWidth(1)
+  ) u_skid_credits (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .sent_i  (skid_valid_q),
+    .return_i(skid_credit_i),
+    .avail_o (skid_credits)
+  );
+
+  assign skid_take = skid_gap_pending && skid_credits != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+      skid_bound_q <= '0;
+    end else begin
+      skid_valid_q <= skid_take;
+      skid_bound_q <= skid_bound;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (skid_take) begin
+      skid_rec_q <= skid_gap_rec;
+    end
+  end
 
   always_comb begin
-    if (skid_gap_pending) begin
-      skid_bound_o = skid_gap_first;
+    skid_rec_o       = skid_rec_q;
+    skid_rec_o.valid = skid_valid_q;
+  end
+
+  always_comb begin
+    if (skid_valid_q) begin
+      skid_bound = skid_rec_q.itime;
+    end else if (skid_gap_pending) begin
+      skid_bound = skid_gap_first;
     end else if (skid_gap_add) begin
-      skid_bound_o = drop_first_itime_q;
+      skid_bound = drop_first_itime_q;
     end else begin
-      skid_bound_o = released_q;
+      skid_bound = released_q;
     end
   end
+
+  assign skid_bound_o = skid_bound_q;
 
   assign drop_inc_o  = trace_lost ? 8'(lane_count) : '0;
-  assign gap_event_o = trace_gap_take || skid_take_i;
+  assign gap_event_o = trace_gap_take || skid_take;
 
   // fields that the skid reports for the tracker, and the gap's fixed fields
   logic unused;
-  assign unused = ^{drop_i.ranks, drop_i.last_itime, drop_i.last_ts[TsMaxWidth-1:RawTsWidth], popped.spare, trace_gap_rec.valid, trace_gap_rec.cls,
+  assign unused = ^{drop_i.ranks, drop_i.last_itime, drop_i.last_ts[TsMaxWidth-1:RawTsWidth], popped.spare, skid_gap_split, trace_gap_rec.valid, trace_gap_rec.cls,
                     drop_i.first_phase, trace_gap_rec.subch, trace_gap_rec.len, trace_gap_rec.data[255:GapBytes*8]};
 
 `ifndef SYNTHESIS
+  // without the codec the head waits empty only for credits
   ap_fifo_behind_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_valid |-> head_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fifo_valid && !head_valid_q |-> !codec_i);
 
   ap_push_accepted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid |-> push_ready);
@@ -561,13 +626,37 @@ module pd_trace_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     trace_lost |-> !push_ready || trace_gap_pending);
 
-  ap_take_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(consumed_q) + 32'(cmd_take_i) <= (head_valid_q ? 32'(head_count) : 0));
-
   ap_head_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    head_valid_q |-> head_count != '0 && consumed_q < head_count);
+    head_valid_q |-> head_count_q != '0 && head_recs_q[0].valid);
+
+  logic [Records-1:0] head_valids;
+
+  always_comb begin
+    for (int index = 0; index < Records; index++) begin
+      head_valids[index] = head_recs_q[index].valid;
+    end
+  end
+
+  ap_head_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid_q |-> 32'(head_count_q) == $countones(head_valids));
+
+  ap_sent_with_credits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_load && !codec_i |-> 32'(cmd_credits) >= 32'(loading_count));
+
+  ap_offered_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    codec_i && head_valid_q && !cmd_ready_i |=> head_valid_q && $stable(head_recs_q));
+
+  ap_sent_above_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid_q |-> head_recs_q[0].itime >= cmd_bound_o);
+
+  ap_skid_above_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    skid_rec_o.valid |-> skid_rec_o.itime >= skid_bound_o);
 
   ap_released_monotone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> released_q >= $past(released_q));
@@ -580,13 +669,6 @@ module pd_trace_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     drop_i.valid |-> drop_i.first_itime >= released_q && drop_i.count != '0);
 
-  ap_bound_not_below_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    head_valid_q |-> cmd_bound_o >= head_last_itime);
-
-  ap_skid_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    skid_gap_pending |-> skid_bound_o == skid_rec_o.itime);
 
   ap_skid_marks_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -605,7 +687,7 @@ module pd_trace_fifo #(
 
   ap_skid_split_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    skid_gap_split |-> skid_gap_pending && skid_rec_o.data[31:16] == 16'hFFFF);
+    skid_gap_split |-> skid_gap_pending && skid_gap_rec.data[31:16] == 16'hFFFF);
 
   for (genvar lane = 1; lane < NumLanes; lane++) begin : g_lane_checks
     ap_lanes_packed :
@@ -620,7 +702,8 @@ module pd_trace_fifo #(
   for (genvar index = 1; index < Records; index++) begin : g_head_checks
     ap_head_ordered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_valid_q && head_recs[index].valid |-> head_recs[index].itime > head_recs[index-1].itime);
+      head_valid_q && head_recs_q[index].valid
+      |-> head_recs_q[index].itime > head_recs_q[index-1].itime);
   end
 
   // every arriving lane is kept or counted

@@ -1,4 +1,5 @@
 rtl/pd_fifo.sv
+rtl/pd_credit_count.sv
 rtl/pd_sat_counter.sv
 rtl/pd_gap_tracker.sv
 rtl/pd_raw_format.sv

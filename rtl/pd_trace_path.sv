@@ -46,18 +46,17 @@ module pd_trace_path #(
   localparam int unsigned ViolTakeWidth = $clog2(ViolOut + 1);
   localparam int unsigned NumLeaves = 2 * NumSubch + 1;
   localparam int unsigned LeafMax = NumLanes + 1;
+  localparam int unsigned SendMax = CmdSendMax;
   localparam int unsigned SideLeaf = 2 * NumSubch;
-  localparam int unsigned NumLate = NumSubch + 1;
-  localparam int unsigned LateLeaves = 1 << $clog2(NumLate);
 
   // merger sources
-  pd_rec_t   [NumLeaves-1:0][LeafMax-1:0] src_recs;
-  pd_rec_t   [ NumSubch-1:0][LeafMax-1:0] cmd_recs;
+  pd_rec_t   [NumLeaves-1:0][SendMax-1:0] src_recs;
+  pd_rec_t   [ NumSubch-1:0][SendMax-1:0] cmd_recs;
   pd_rec_t   [ NumSubch-1:0]              skid_recs;
   pd_itime_t [ NumSubch-1:0]              skid_bound;
-  logic      [ NumSubch-1:0]              skid_take;
+  logic      [ NumSubch-1:0]              skid_credit;
   pd_itime_t [NumLeaves-1:0]              src_bound;
-  logic      [NumLeaves-1:0][        2:0] src_take;
+  logic      [NumLeaves-1:0][        2:0] src_credit;
 
   // commands and skid gaps of each subchannel
   logic      [ NumSubch-1:0]              trace_gap_event;
@@ -66,7 +65,8 @@ module pd_trace_path #(
   pd_rec_t   [ NumSubch-1:0][LeafMax-1:0] fifo_recs;
   logic      [ NumSubch-1:0][LeafMax-1:0] fifo_marks;
   pd_itime_t [ NumSubch-1:0]              fifo_bound;
-  logic      [ NumSubch-1:0][        2:0] fifo_take;
+  logic      [ NumSubch-1:0][        2:0] fifo_credit;
+  logic      [ NumSubch-1:0]              fifo_ready;
   logic      [ NumSubch-1:0][       31:0] qual_rdata;
   logic      [ NumSubch-1:0][       31:0] codec_rdata;
 
@@ -127,27 +127,37 @@ module pd_trace_path #(
     ) u_trace_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .capture_i   (capture_i),
-      .lanes_i     (qualified),
-      .drop_i      (intake_drop[subch]),
-      .released_i  (released_i[subch]),
-      .cmd_recs_o  (fifo_recs[subch]),
-      .cmd_marks_o (fifo_marks[subch]),
-      .cmd_bound_o (fifo_bound[subch]),
-      .cmd_take_i  (fifo_take[subch]),
-      .skid_rec_o  (skid_recs[subch]),
-      .skid_bound_o(skid_bound[subch]),
-      .skid_take_i (skid_take[subch]),
+      .capture_i    (capture_i),
+      .codec_i      (Cfg.HasCodec && codec_i),
+      .lanes_i      (qualified),
+      .drop_i       (intake_drop[subch]),
+      .released_i   (released_i[subch]),
+      .cmd_recs_o   (fifo_recs[subch]),
+      .cmd_marks_o  (fifo_marks[subch]),
+      .cmd_bound_o  (fifo_bound[subch]),
+      .cmd_credit_i (fifo_credit[subch]),
+      .cmd_ready_i  (fifo_ready[subch]),
+      .skid_rec_o   (skid_recs[subch]),
+      .skid_bound_o (skid_bound[subch]),
+      .skid_credit_i(skid_credit[subch]),
       .drop_inc_o  (trace_drop_inc_o[subch]),
       .gap_event_o (trace_gap_event[subch])
     );
 
+    pd_rec_t [SendMax-1:0] raw_recs;
+
+    always_comb begin
+      raw_recs              = '0;
+      raw_recs[LeafMax-1:0] = fifo_recs[subch];
+    end
+
     // With the codec off or left out the raw records go straight to the
-    // merger. The mode changes only while capture is off.
+    // merger, and the credits return to the trace FIFO. The mode changes
+    // only while capture is off.
     if (Cfg.HasCodec) begin : g_codec
-      pd_rec_t   [LeafMax-1:0] coded;
+      pd_rec_t   [SendMax-1:0] coded;
       pd_itime_t               coded_bound;
-      logic      [        2:0] codec_take;
+      logic                    codec_ready;
 
       pd_codec #(
         .Cfg       (Cfg),
@@ -166,21 +176,23 @@ module pd_trace_path #(
         .in_recs_i    (codec_i ? fifo_recs[subch] : '0),
         .in_marks_i   (codec_i ? fifo_marks[subch] : '0),
         .in_bound_i   (fifo_bound[subch]),
-        .in_take_o    (codec_take),
+        .in_ready_o   (codec_ready),
         .out_recs_o   (coded),
         .out_bound_o  (coded_bound),
-        .out_take_i   (codec_i ? src_take[subch] : '0),
+        .out_credit_i (codec_i ? src_credit[subch] : '0),
         .ureg_req_i   (ureg_req_i),
         .rdata_o      (codec_rdata[subch])
       );
 
-      assign cmd_recs[subch]  = codec_i ? coded : fifo_recs[subch];
-      assign src_bound[subch] = codec_i ? coded_bound : fifo_bound[subch];
-      assign fifo_take[subch] = codec_i ? codec_take : src_take[subch];
+      assign cmd_recs[subch]    = codec_i ? coded : raw_recs;
+      assign src_bound[subch]   = codec_i ? coded_bound : fifo_bound[subch];
+      assign fifo_credit[subch] = codec_i ? '0 : src_credit[subch];
+      assign fifo_ready[subch]  = codec_ready;
     end else begin : g_raw
-      assign cmd_recs[subch]    = fifo_recs[subch];
+      assign cmd_recs[subch]    = raw_recs;
       assign src_bound[subch]   = fifo_bound[subch];
-      assign fifo_take[subch]   = src_take[subch];
+      assign fifo_credit[subch] = src_credit[subch];
+      assign fifo_ready[subch]  = 1'b0;
       assign codec_rdata[subch] = '0;
 
       logic unused_codec;
@@ -201,15 +213,11 @@ module pd_trace_path #(
     end
   end
 
-  // violation, trigger, time-load and statistics records
+  // violation, trigger, time-load, statistics and skid-gap records
   pd_rec_t [NumSubch-1:0][      ViolOut-1:0] viol_recs;
-  logic    [NumSubch-1:0][ViolTakeWidth-1:0] viol_take;
-  pd_rec_t                                   trig_rec;
-  pd_itime_t                                 trig_bound;
-  logic                                      trig_take;
-  pd_rec_t                                   load_rec;
-  pd_itime_t                                 load_bound;
-  logic                                      load_take;
+  logic    [NumSubch-1:0][ViolTakeWidth-1:0] viol_credit;
+  pd_rec_t                                   side_rec;
+  pd_itime_t                                 side_bound;
   logic                                      side_gap_event;
 
   pd_side_queue #(
@@ -230,103 +238,17 @@ module pd_trace_path #(
     .stats_rec_i     (stats_rec_i),
     .stats_bound_i   (stats_bound_i),
     .stats_ready_o   (stats_ready_o),
+    .skid_recs_i     (skid_recs),
+    .skid_bound_i    (skid_bound),
+    .skid_credit_o   (skid_credit),
     .viol_recs_o     (viol_recs),
     .viol_bound_o    (src_bound[NumSubch+:NumSubch]),
-    .viol_take_i     (viol_take),
-    .trig_rec_o      (trig_rec),
-    .trig_bound_o    (trig_bound),
-    .trig_take_i     (trig_take),
-    .load_rec_o      (load_rec),
-    .load_bound_o    (load_bound),
-    .load_take_i     (load_take),
+    .viol_credit_i   (viol_credit),
+    .side_rec_o      (side_rec),
+    .side_bound_o    (side_bound),
+    .side_credit_i   (src_credit[SideLeaf][0]),
     .drop_inc_o      (side_drop_inc_o),
     .gap_event_o     (side_gap_event)
-  );
-
-  // The skid gaps and the time loads, whose bounds run well ahead of the
-  // commands, are merged in pairs into one stream, and that stream joins the
-  // triggers in one merger leaf. The merger then has a leaf fewer per
-  // subchannel and one level less. A late stream's bound is registered at
-  // every pair, because only the trigger's bound is on the latency path.
-  pd_rec_t   late_rec     [2*LateLeaves];
-  pd_itime_t late_bound   [2*LateLeaves];
-  pd_itime_t late_bound_q [2*LateLeaves];
-  logic      late_take    [2*LateLeaves];
-
-  for (genvar stream = 0; stream < LateLeaves; stream++) begin : g_late_source
-    if (stream < NumSubch) begin : g_gap
-      assign late_rec[LateLeaves+stream]   = skid_recs[stream];
-      assign late_bound[LateLeaves+stream] = skid_bound[stream];
-      assign skid_take[stream]             = late_take[LateLeaves+stream];
-    end else if (stream == NumSubch) begin : g_load
-      assign late_rec[LateLeaves+stream]   = load_rec;
-      assign late_bound[LateLeaves+stream] = load_bound;
-      assign load_take                     = late_take[LateLeaves+stream];
-    end else begin : g_empty
-      assign late_rec[LateLeaves+stream]   = '0;
-      assign late_bound[LateLeaves+stream] = '1;
-
-      logic unused_take;
-      assign unused_take = late_take[LateLeaves+stream];
-    end
-  end
-
-  assign late_rec[0]   = '0;
-  assign late_bound[0] = '0;
-  assign late_take[0]  = 1'b0;
-
-  for (genvar stream = 1; stream < LateLeaves; stream++) begin : g_late
-    pd_rec_t   out_rec;
-    pd_itime_t out_bound;
-
-    pd_merge_pair u_pair (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .a_rec_i    (late_rec[2*stream]),
-      .a_bound_i  (late_bound_q[2*stream]),
-      .a_take_o   (late_take[2*stream]),
-      .b_rec_i    (late_rec[2*stream+1]),
-      .b_bound_i  (late_bound_q[2*stream+1]),
-      .b_take_o   (late_take[2*stream+1]),
-      .out_rec_o  (out_rec),
-      .out_bound_o(out_bound),
-      .out_take_i (late_take[stream])
-    );
-
-    assign late_rec[stream]   = out_rec;
-    assign late_bound[stream] = out_bound;
-  end
-
-  // A registered bound is a clock old, so it is lower than the live one and
-  // still below every record to come.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int stream = 0; stream < 2 * LateLeaves; stream++) begin
-        late_bound_q[stream] <= '0;
-      end
-    end else begin
-      for (int stream = 0; stream < 2 * LateLeaves; stream++) begin
-        late_bound_q[stream] <= late_bound[stream];
-      end
-    end
-  end
-
-  // triggers and the late stream
-  pd_rec_t   side_rec;
-  pd_itime_t side_bound;
-
-  pd_merge_pair u_side_pair (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .a_rec_i    (trig_rec),
-    .a_bound_i  (trig_bound),
-    .a_take_o   (trig_take),
-    .b_rec_i    (late_rec[1]),
-    .b_bound_i  (late_bound_q[1]),
-    .b_take_o   (late_take[1]),
-    .out_rec_o  (side_rec),
-    .out_bound_o(side_bound),
-    .out_take_i (src_take[SideLeaf][0])
   );
 
   always_comb begin
@@ -334,12 +256,15 @@ module pd_trace_path #(
     for (int subch = 0; subch < NumSubch; subch++) begin
       src_recs[subch]                       = cmd_recs[subch];
       src_recs[NumSubch+subch][ViolOut-1:0] = viol_recs[subch];
-      viol_take[subch]                      = ViolTakeWidth'(src_take[NumSubch+subch]);
+      viol_credit[subch]                    = ViolTakeWidth'(src_credit[NumSubch+subch]);
     end
     src_recs[SideLeaf][0] = side_rec;
   end
 
   assign src_bound[SideLeaf] = side_bound;
+
+  logic unused_credit;
+  assign unused_credit = ^src_credit[SideLeaf][2:1];
 
   // time-ordered merge
   pd_merger #(
@@ -348,12 +273,12 @@ module pd_trace_path #(
   ) u_merger (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .src_recs_i (src_recs),
-    .src_bound_i(src_bound),
-    .src_take_o (src_take),
-    .out_recs_o (out_recs_o),
-    .out_valid_o(out_valid_o),
-    .out_ready_i(out_ready_i)
+    .src_recs_i  (src_recs),
+    .src_bound_i (src_bound),
+    .src_credit_o(src_credit),
+    .out_recs_o  (out_recs_o),
+    .out_valid_o (out_valid_o),
+    .out_ready_i (out_ready_i)
   );
 
   assign gap_event_o = |trace_gap_event || side_gap_event;

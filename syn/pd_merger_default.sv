@@ -3,20 +3,20 @@
 module pd_merger_default #(
   localparam pd_pkg::pd_cfg_t Cfg       = pd_pkg::PdDefaultCfg,
   localparam int unsigned     NumLeaves = 2 * Cfg.NumSubch + 1,
-  localparam int unsigned     LeafMax   = pd_pkg::NumLanes + 1,
+  localparam int unsigned     SendMax   = pd_pkg::CmdSendMax,
   localparam int unsigned     MergeOut  = pd_pkg::merge_out(Cfg.NumSubch)
 ) (
   input  logic                                                     clk_i,
   input  logic                                                     rst_ni,
-  input  pd_pkg::pd_rec_t   [          NumLeaves-1:0][LeafMax-1:0] src_recs_i,
+  input  pd_pkg::pd_rec_t   [          NumLeaves-1:0][SendMax-1:0] src_recs_i,
   input  pd_pkg::pd_itime_t [          NumLeaves-1:0]              src_bound_i,
-  output logic              [          NumLeaves-1:0][        2:0] src_take_o,
+  output logic              [          NumLeaves-1:0][        2:0] src_credit_o,
   output pd_pkg::pd_rec_t   [           MergeOut-1:0]              out_recs_o,
   output logic                                                     out_valid_o,
   input  logic                                                     out_ready_i
 );
 
-  pd_pkg::pd_rec_t   [NumLeaves-1:0][LeafMax-1:0] src_recs_q;
+  pd_pkg::pd_rec_t   [NumLeaves-1:0][SendMax-1:0] src_recs_q;
   pd_pkg::pd_itime_t [NumLeaves-1:0]              src_bound_q;
   logic                                           out_ready_q;
 
@@ -38,12 +38,12 @@ module pd_merger_default #(
   ) u_merger (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .src_recs_i (src_recs_q),
-    .src_bound_i(src_bound_q),
-    .src_take_o (src_take_o),
-    .out_recs_o (out_recs_o),
-    .out_valid_o(out_valid_o),
-    .out_ready_i(out_ready_q)
+    .src_recs_i  (src_recs_q),
+    .src_bound_i (src_bound_q),
+    .src_credit_o(src_credit_o),
+    .out_recs_o  (out_recs_o),
+    .out_valid_o (out_valid_o),
+    .out_ready_i (out_ready_q)
   );
 
 endmodule

@@ -6,6 +6,7 @@ module pd_trace_fifo_qual #(
   input  logic                                      clk_i,
   input  logic                                      rst_ni,
   input  logic                                      capture_i,
+  input  logic                                      codec_i,
   input  pd_pkg::pd_ureg_req_t                      ureg_req_i,
   output logic                 [              31:0] rdata_o,
   input  pd_pkg::pd_lanes_t                         lanes_i,
@@ -14,10 +15,11 @@ module pd_trace_fifo_qual #(
   output pd_pkg::pd_rec_t      [pd_pkg::NumLanes:0] cmd_recs_o,
   output logic                 [pd_pkg::NumLanes:0] cmd_marks_o,
   output pd_pkg::pd_itime_t                         cmd_bound_o,
-  input  logic                 [               2:0] cmd_take_i,
+  input  logic                 [               2:0] cmd_credit_i,
+  input  logic                                      cmd_ready_i,
   output pd_pkg::pd_rec_t                           skid_rec_o,
   output pd_pkg::pd_itime_t                         skid_bound_o,
-  input  logic                                      skid_take_i,
+  input  logic                                      skid_credit_i,
   output logic                 [               7:0] drop_inc_o,
   output logic                                      gap_event_o
 );
@@ -43,19 +45,21 @@ module pd_trace_fifo_qual #(
   ) u_trace_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .capture_i   (capture_i),
-    .lanes_i     (qualified),
-    .drop_i      (drop_i),
-    .released_i  (released_i),
-    .cmd_recs_o  (cmd_recs_o),
-    .cmd_marks_o (cmd_marks_o),
-    .cmd_bound_o (cmd_bound_o),
-    .cmd_take_i  (cmd_take_i),
-    .skid_rec_o  (skid_rec_o),
-    .skid_bound_o(skid_bound_o),
-    .skid_take_i (skid_take_i),
-    .drop_inc_o  (drop_inc_o),
-    .gap_event_o (gap_event_o)
+    .capture_i    (capture_i),
+    .codec_i      (codec_i),
+    .lanes_i      (qualified),
+    .drop_i       (drop_i),
+    .released_i   (released_i),
+    .cmd_recs_o   (cmd_recs_o),
+    .cmd_marks_o  (cmd_marks_o),
+    .cmd_bound_o  (cmd_bound_o),
+    .cmd_credit_i (cmd_credit_i),
+    .cmd_ready_i  (cmd_ready_i),
+    .skid_rec_o   (skid_rec_o),
+    .skid_bound_o (skid_bound_o),
+    .skid_credit_i(skid_credit_i),
+    .drop_inc_o   (drop_inc_o),
+    .gap_event_o  (gap_event_o)
   );
 
 endmodule

@@ -1,7 +1,7 @@
 module pd_cover_codec (
   input logic                                 clk_i,
   input logic                                 rst_ni,
-  input pd_pkg::pd_rec_t [pd_pkg::NumLanes:0] out_recs_o,
+  input pd_pkg::pd_rec_t [pd_pkg::NumLanes+1:0] out_recs_o,
   input logic                                 format_move,
   input logic                                 a_valid_q,
   input logic                                 due_passed,
@@ -25,7 +25,7 @@ module pd_cover_codec (
 
   always_comb begin
     kind_seen = '0;
-    for (int index = 0; index <= pd_pkg::NumLanes; index++) begin
+    for (int index = 0; index <= pd_pkg::NumLanes + 1; index++) begin
       if (out_recs_o[index].valid) begin
         kind_seen[out_recs_o[index].data[7:5]] = 1'b1;
       end

@@ -19,5 +19,5 @@ bind pd_trace_fifo pd_cover_trace_fifo u_cover (
   .rst_ni     (rst_ni),
   .capture_i  (capture_i),
   .push_ready (push_ready),
-  .skid_take_i(skid_take_i)
+  .skid_take_i(skid_take)
 );

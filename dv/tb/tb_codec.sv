@@ -4,6 +4,9 @@ module tb_codec;
 
   localparam pd_cfg_t Cfg = PdDefaultCfg;
   localparam int unsigned Records = NumLanes + 1;
+  localparam int unsigned Coded = CmdSendMax;
+  localparam int unsigned Credits = 2 * CmdSendMax;
+  localparam int unsigned LeafWidth = NumLanes + 1;
   localparam int unsigned HalfPeriod = 5;
   localparam int unsigned Subch = 1;
   localparam pd_ts_t TsMask = (pd_ts_t'(1) << Cfg.TsWidth) - 1;
@@ -15,10 +18,10 @@ module tb_codec;
   pd_rec_t      [Records-1:0] in_recs;
   logic         [Records-1:0] in_marks;
   pd_itime_t                  in_bound;
-  logic         [        2:0] in_take;
-  pd_rec_t      [Records-1:0] out_recs;
+  logic                       in_ready;
+  pd_rec_t      [  Coded-1:0] out_recs;
   pd_itime_t                  out_bound;
-  logic         [        2:0] out_take;
+  logic         [        2:0] out_credit;
   pd_ureg_req_t               ureg_req;
   logic         [       31:0] rdata;
 
@@ -38,10 +41,10 @@ module tb_codec;
       .in_recs_i    (in_recs),
       .in_marks_i   (in_marks),
       .in_bound_i   (in_bound),
-      .in_take_o    (in_take),
+      .in_ready_o   (in_ready),
       .out_recs_o   (out_recs),
       .out_bound_o  (out_bound),
-      .out_take_i   (out_take),
+      .out_credit_i (out_credit),
       .ureg_req_i   (ureg_req),
       .rdata_o      (rdata)
   );
@@ -491,6 +494,8 @@ module tb_codec;
   // drive
   int unsigned shown_from;
   int unsigned idle_left;
+  int unsigned drained;
+  pd_rec_t     received[$];
 
   always_comb begin
     in_recs  = '0;
@@ -533,8 +538,9 @@ module tb_codec;
     block_start   = 1'b0;
     flush         = 1'b0;
     idle_left     = 0;
+    drained       = 0;
     last_itime    = '0;
-    out_take      = '0;
+    out_credit    = '0;
     ureg_req      = '0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -551,18 +557,26 @@ module tb_codec;
       @(negedge clk);
       block_start = ($urandom % 64) == 0;
       flush       = ($urandom % 100) == 0;
-      out_take    = '0;
+      // the credits of the entries freed in the clock before
+      out_credit  = 3'(drained);
+      drained     = 0;
       if (($urandom % 100) < ready_pct) begin
-        int unsigned shown;
-        shown = 0;
-        for (int index = 0; index < Records; index++) if (out_recs[index].valid) shown = index + 1;
-        out_take = 3'($urandom % (shown + 1));
-        if ($urandom % 2) out_take = 3'(shown);
+        drained = $urandom % (LeafWidth + 1);
+        if ($urandom % 2) drained = LeafWidth;
+        if (drained > received.size()) drained = received.size();
       end
       @(posedge clk);
-      for (int index = 0; index < int'(out_take); index++) decode(out_recs[index]);
-      if (in_take != 0) begin
-        if (int'(in_take) != bundles[0].size()) fail("bundle taken in part");
+      // a merger leaf's queue: the sent records arrive, the oldest leave
+      for (int index = 0; index < int'(drained); index++) decode(received.pop_front());
+      for (int index = 0; index < Coded; index++) begin
+        if (out_recs[index].valid) begin
+          if (index > 0 && !out_recs[index-1].valid) fail("sent records not packed");
+          if (out_recs[index].itime < out_bound) fail("record sent below the bound");
+          received.push_back(out_recs[index]);
+        end
+      end
+      if (received.size() > Credits) fail("more records sent than credits");
+      if (in_ready && in_recs[0].valid) begin
         void'(bundles.pop_front());
         void'(bundle_marks.pop_front());
       end
