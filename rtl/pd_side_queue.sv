@@ -449,8 +449,11 @@ module pd_side_queue #(
 
   // The skid gaps and the time loads, whose bounds run well ahead of the
   // commands, are merged in pairs into one stream, and that stream joins the
-  // triggers. A late stream's bound is registered at every pair, because
-  // only the trigger's bound is on the latency path.
+  // triggers. A late stream's bound is registered at every pair but two: the
+  // skid gaps' bounds come from the trace FIFOs' registers, and the last
+  // pair's output is registered on its way to the merger. The skid gaps'
+  // bounds trail the commands by the checker's delay, so a register more
+  // would hold back the violation records.
   pd_rec_t   late_rec     [2*LateLeaves];
   pd_itime_t late_bound   [2*LateLeaves];
   pd_itime_t late_bound_q [2*LateLeaves];
@@ -478,6 +481,10 @@ module pd_side_queue #(
   assign late_bound[0] = '0;
   assign late_take[0]  = 1'b0;
 
+  function automatic bit bound_registered(int unsigned stream);
+    return stream > 1 && !(stream >= LateLeaves && stream - LateLeaves < NumSubch);
+  endfunction
+
   for (genvar stream = 1; stream < LateLeaves; stream++) begin : g_late
     pd_rec_t   out_rec;
     pd_itime_t out_bound;
@@ -486,10 +493,11 @@ module pd_side_queue #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .a_rec_i    (late_rec[2*stream]),
-      .a_bound_i  (late_bound_q[2*stream]),
+      .a_bound_i  (bound_registered(2 * stream) ? late_bound_q[2*stream] : late_bound[2*stream]),
       .a_take_o   (late_take[2*stream]),
       .b_rec_i    (late_rec[2*stream+1]),
-      .b_bound_i  (late_bound_q[2*stream+1]),
+      .b_bound_i  (bound_registered(2 * stream + 1) ? late_bound_q[2*stream+1]
+                                                     : late_bound[2*stream+1]),
       .b_take_o   (late_take[2*stream+1]),
       .out_rec_o  (out_rec),
       .out_bound_o(out_bound),
@@ -526,7 +534,7 @@ module pd_side_queue #(
     .a_bound_i  (trig_bound),
     .a_take_o   (trig_take),
     .b_rec_i    (late_rec[1]),
-    .b_bound_i  (late_bound_q[1]),
+    .b_bound_i  (late_bound[1]),
     .b_take_o   (late_take[1]),
     .out_rec_o  (joined_rec),
     .out_bound_o(joined_bound),
