@@ -134,6 +134,7 @@ pd_trigger               top                    ``trig_o``                      
 pd_stats                 side queue             statistics record and bound, ``ready`` back    registered ready 1
 pd_qualifier, trace FIFO codec                  command bundle, marks and bound                registered ready 1
 trace FIFO               merger (codec off)     command records and bound, credits back        credit push      0
+trace FIFO               side queue             skid-gap records and bound, credits back       credit push      1
 pd_codec                 merger                 coded records and bound, credits back          credit push      0
 side queue, late pairs   merger                 violation and side records, credits back       credit push      0
 pd_merger                pd_packer              merged bundle, ``ready`` back                  registered ready 1
@@ -388,6 +389,18 @@ pd_trace_fifo
   depth is not proven; top_overload filled six entries, and the assertion
   ap_skid_marks_room checks it.
 
+  The FIFO's output register holds the records of one bundle, formatted by
+  ``pd_raw_format`` on the way in, with their marks. A bundle that finds the
+  register free and the FIFO empty goes straight into it from the tail, so
+  an idle path gains no clock. With the codec off the register is loaded
+  only when the FIFO holds credits for a whole bundle, and its records are
+  sent to the command leaf for the one clock after. With the codec on the
+  bundle is offered until a clock in which the codec's ready is high. The
+  command bound is registered and covers the register, the FIFO, the tail,
+  a pending gap and the arriving lanes, so it trails by a clock. Skid-gap
+  records are sent to the side queue one a clock from a register of their
+  own, against two credits, with their bound registered in the same way.
+
 pd_raw_format
   Turns a bundle of lanes into raw command records. The qualifier uses it to
   see the record that each lane would become.
@@ -402,9 +415,11 @@ pd_qualifier
 pd_codec and pd_codec_format
   One codec per subchannel, between the trace FIFO's head and the merger,
   built when HasCodec is set. A two-bundle input buffer takes the whole head
-  bundle (a gap record and up to five commands) into flip-flops. Its ready is
-  a register, so neither the trace FIFO's head nor the merger's take reaches
-  the coding logic in the same clock. The first stage parses the raw records,
+  bundle (a gap record and up to five commands) into flip-flops. Its ready
+  is a register, set while the spare place will be free after the clock, so
+  a high ready promises room for a bundle whatever the clock brings, and
+  neither the trace FIFO's head nor the merger's credits reach the coding
+  logic in the same clock. The first stage parses the raw records,
   computes the deltas between neighbouring records and reads the row table,
   and the second stage (pd_codec_format) codes the bundle into the head
   register, so the codec adds three clocks and no stall at five records per
@@ -413,10 +428,16 @@ pd_codec and pd_codec_format
   spacing come from the last earlier command of the bundle that writes them,
   or from the state registers, so the loop from one bundle to the next is
   only the state registers. The coded bundle sits in a head register of up
-  to seven records that the merger reads from its first untaken record, six
-  at a time. The codec's watermark is the lowest of the first record of its
-  first stage or input buffer, the trace FIFO's, and the due time of its
-  held run.
+  to seven records, which is sent whole to the command leaf for one clock
+  when the codec holds credits for seven. Whether the head is sent in the
+  next clock is settled from the credit count in registers of their own, so
+  the credits returned by the merger reach only those and the counter. The
+  head is free again in the clock it is sent. The codec's watermark is the
+  lowest of the first record of its first stage or input buffer, the trace
+  FIFO's, and the due time of its held run. The bound that the merger sees
+  is registered from the head while it waits, and otherwise from that
+  watermark, lowered to the held run's time in a clock that may write the
+  run, because the run can take the watermark of the clock before.
 
   Refresh runs span clocks. A refresh that may still be joined by the next
   one is not written but held, together with the run that it extends, in a
@@ -501,19 +522,37 @@ pd_codec and pd_codec_format
 pd_side_queue
   Formats violation, trigger and time-load records and queues them. Losses are
   counted and reported by a gap record. It also queues the sequencer's trigger
-  records and holds the statistics units' records in a two-entry FIFO whose
-  ready goes back to the units. Two ``pd_merge_pair`` stages merge the
-  software and sequencer triggers into the trigger source, and the time loads
-  and statistics into the time-load source, one record per clock each, so the
-  merger keeps its leaves.
+  records and holds the statistics unit's records in a two-entry FIFO. The
+  ready that goes back to the statistics unit is a register, high when the
+  FIFO will have room for a record after the clock's own push and pop, or
+  while capture is off. A record that moves is kept when capture was on in
+  the clock that set the ready, as the other side records are.
+
+  Each subchannel's violation queue sends up to two records a clock to its
+  merger leaf from an output register, against credits. The register takes
+  the queued records first and then those arriving in the clock, so a
+  violation that finds the queue empty is sent in the clock after the
+  checker's event, as before. The queue's bound is registered with the
+  records.
+
+  The side stream is merged here in ``pd_merge_pair`` stages, one record per
+  clock each. Two pairs merge the software and sequencer triggers, and the
+  time loads and statistics. The skid-gap records of each subchannel arrive
+  from the trace FIFO by credits into a two-entry queue, and a tree of pairs
+  merges them with the time loads into one late stream, registering each
+  stage's bound except at the skid queues (whose sender registers it) and at
+  the last stage. A last pair joins the late stream to the triggers, and the
+  joined stream is sent to the side leaf from a register against credits,
+  with its bound registered beside it. The sequencer's records and bound
+  reach their queue without a register, because that bound is the last to
+  pass a violation record and the register at the side stream's output takes
+  the place of the one at the input.
 
 pd_merger
   A binary tree of merge nodes over three kinds of leaf: the commands of each
-  subchannel, the violations of each subchannel, and one side leaf. The trace
-  path merges the skid gaps of every subchannel and the time-load and
-  statistics stream in a tree of ``pd_merge_pair`` stages into one late
-  stream, registering each stage's bound, and a last pair joins that stream
-  to the triggers. The side leaf carries one record per clock. The leaves sit
+  subchannel, the violations of each subchannel, and one side leaf, which
+  takes the side queue's merged stream of triggers, skid gaps, time loads
+  and statistics, one record per clock. The leaves sit
   in a heap with holes, where a node with one empty side passes the other on
   at no cost. The command leaves meet under one side of the root, and the
   violation leaves meet and then join the side leaf under the other, so the
@@ -526,12 +565,40 @@ pd_merger
   the parent's buffer like a leaf's batch, which the parent's buffer admits
   by its own count alone. In the default build the violation node (four
   records) and the node that joins it to the side leaf (five) are fused, and
-  the command node and the root (twelve) are not. The side leaf takes its
-  source's bound in the clock it is offered, where the other leaves register
-  it first, because that bound is the last to pass a violation record. The
-  root's selection is the merger's output, held with its records in the
-  root's buffers until the packer takes it, and the root keeps the lengths
-  of its selection in registers of its own beside the keys.
+  the command node and the root (twelve) are not. The root keeps the
+  lengths of its selection in registers of its own beside the keys. Its
+  selection moves into the merger's output register in a clock in which the
+  register is empty or the packer's ready is high, and until then it is
+  held with its records in the root's buffers.
+
+  Every leaf receives a credit push. It keeps a queue of twice the records
+  that its source sends in a clock, so that the source can send its full
+  width every clock across the round trip of the credits (a record sent, the
+  count returned from a register in the next clock, and the source's next
+  decision in that clock). The node's buffer takes the leaf's records from
+  the front of the queue followed by the records arriving at the input
+  port, so with the queue empty an arriving record enters the buffer in the
+  clock it is sent. What the buffer does not take waits in the queue. The
+  credit return is the count that the leaf passed on in the clock before,
+  which also counts the records entering the tree. Every source registers
+  its bound, so each leaf takes the bound as it arrives. The leaf's bound is
+  its first queued or arriving record, else the source's bound, and never
+  below the last record passed on.
+
+  ================ ============= ========= ============== ================
+  Leaf             Source        Sent      Queue, credits Credit return
+  ================ ============= ========= ============== ================
+  commands         codec         7         14             3 bits, up to 6
+  commands         trace FIFO    6         14             3 bits, up to 6
+  violations       side queue    2         4              2 bits, up to 2
+  side             side queue    1         2              1 bit
+  ================ ============= ========= ============== ================
+
+  The codec's head holds a gap, five commands and a written refresh run, so
+  the command leaves take seven records (``CmdSendMax`` in ``pd_pkg``) and
+  pass at most six a clock to their node. The base jumps only when nothing
+  was passed on in the clock before, whatever the queues hold, because a
+  queued record's time is in its leaf's watermark.
 
   Keys are 18 bits, 12 bits of time relative to a merge base counted in
   1024-CK blocks, then class and subchannel. A record enters the tree only
@@ -782,7 +849,9 @@ The lanes are registered on entry, because they come from the ingress across
 the top level, and the hot-row tables see them a clock later. The record slot
 takes the time base's registered stamp as it is, so a record carries the time
 of the clock before the one in which it is formed and no adder lies on the way
-to the slot. The last clock of a window is loaded into a register in the
+to the slot. The slot's bound is registered, the held record's time or else
+the stamp, and so trails by a clock. The side queue's ready is a register,
+and the record moves in a clock in which it is high. The last clock of a window is loaded into a register in the
 window's first clock, so a close is an equality compare of two registers.
 
 pd_hotrow

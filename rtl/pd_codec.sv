@@ -463,6 +463,7 @@ module pd_codec #(
   logic       [Coded-1:0] sent_valid_q;
   count_t                 coded_count;
   logic [CreditWidth-1:0] credits;
+  logic                   credits_enough;
   logic                   head_valid_next;
   logic                   send_next;
 
@@ -478,17 +479,22 @@ module pd_codec #(
   pd_credit_count #(
     .Depth      (Credits),
     .SendWidth  (CountWidth),
-    .ReturnWidth(3)
+    .ReturnWidth(3),
+    .Need       (Coded)
   ) u_credits (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .sent_i  (head_sent_q ? head_count_q : '0),
     .return_i(out_credit_i),
-    .avail_o (credits)
+    .avail_o (credits),
+    .enough_o(credits_enough)
   );
 
   assign head_valid_next = head_free ? format_move && coded_count != '0 : head_valid_q;
-  assign send_next       = enable_i && head_valid_next && 32'(credits) >= Coded;
+  assign send_next       = enable_i && head_valid_next && credits_enough;
+
+  logic unused_credits;
+  assign unused_credits = ^credits;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -119,6 +119,8 @@ package pd_pkg;
   localparam int unsigned CmdRecBytes    = 16;
   localparam int unsigned RawRecBytes    = 12;
   localparam int unsigned NumMergeOut    = 12;
+  // records that a command source sends in one clock: a coded head holds a
+  // gap, five commands and a written refresh run
   localparam int unsigned CmdSendMax     = NumLanes + 2;
   localparam int unsigned LinesPerClock  = 3;
   localparam int unsigned StopDrainClocks = 64;
@@ -137,15 +139,16 @@ package pd_pkg;
 
   // Blocks of room kept for the records that can reach the buffer ahead of a
   // refresh run's record once capture starts ending: all that the trace
-  // FIFOs, codecs and side queues hold (coded commands of 13 bytes,
-  // violations of 32, triggers and time loads of 16), and 22 clocks of the
-  // packer's output while the signal reaches the codecs (3), the codec
-  // writes the run (3) and the record crosses to the buffer (16).
+  // FIFOs, codecs, side queues and the merger's leaf queues hold (coded
+  // commands of 13 bytes, violations of 32, triggers and time loads of 16),
+  // and 22 clocks of the packer's output while the signal reaches the codecs
+  // (3), the codec writes the run (3) and the record crosses to the buffer
+  // (16).
   function automatic int unsigned ending_blocks(int unsigned num_subch, int unsigned trace_fifo_depth,
                                                 int unsigned side_fifo_depth);
     int unsigned held;
     held = num_subch * ((trace_fifo_depth + 4) * (NumLanes + 1) * 13 + side_fifo_depth * 32) +
-           2 * side_fifo_depth * 16;
+           2 * side_fifo_depth * 16 + num_subch * (2 * CmdSendMax * 13 + 4 * 32) + 2 * 32;
     return (held + 22 * LinesPerClock * LineBytes + 4 * LineBytes + BlockBytes - 1) / BlockBytes;
   endfunction
 

@@ -235,6 +235,7 @@ module pd_record_queue #(
     localparam int unsigned Credits = 2 * NumOut;
 
     logic    [$clog2(Credits+1)-1:0] credits;
+    logic                          credits_enough;
     logic    [         NumOut-1:0] out_valid_q;
     pd_rec_t [         NumOut-1:0] out_recs_q;
     pd_rec_t [         NumOut-1:0] candidate;
@@ -261,7 +262,8 @@ module pd_record_queue #(
       .rst_ni  (rst_ni),
       .sent_i  (sent),
       .return_i(credit_i),
-      .avail_o (credits)
+      .avail_o (credits),
+      .enough_o(credits_enough)
     );
 
     always_comb begin
@@ -329,7 +331,7 @@ module pd_record_queue #(
     assign out_bound_o = bound_q;
 
     logic unused_take;
-    assign unused_take = ^take_i;
+    assign unused_take = ^{take_i, credits_enough};
 
 `ifndef SYNTHESIS
     ap_sent_above_bound :

@@ -544,6 +544,7 @@ module pd_side_queue #(
   // Side stream, sent one record a clock from a register against credits.
   // Its bound is registered here and taken by the side leaf as it comes.
   logic [$clog2(SideCredits+1)-1:0] side_credits;
+  logic                             side_enough;
   logic                             side_valid_q;
   pd_rec_t                          side_rec_q;
   pd_itime_t                        side_bound_q;
@@ -557,10 +558,14 @@ module pd_side_queue #(
     .rst_ni  (rst_ni),
     .sent_i  (side_valid_q),
     .return_i(side_credit_i),
-    .avail_o (side_credits)
+    .avail_o (side_credits),
+    .enough_o(side_enough)
   );
 
-  assign joined_take = joined_rec.valid && side_credits != '0;
+  assign joined_take = joined_rec.valid && side_enough;
+
+  logic unused_side_credits;
+  assign unused_side_credits = ^side_credits;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -434,20 +434,36 @@ module pd_trace_fifo #(
   logic          [Records-1:0] loading_marks;
   record_index_t               loading_count;
 
+  // The mode is copied here, so that the register block's output does not
+  // reach the load enables in the clock. It changes only while capture is
+  // off.
+  logic codec_q;
+  logic cmd_enough;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      codec_q <= 1'b0;
+    end else begin
+      codec_q <= codec_i;
+    end
+  end
+
   pd_credit_count #(
     .Depth      (CmdCredits),
     .SendWidth  (RecordIndexWidth),
-    .ReturnWidth(3)
+    .ReturnWidth(3),
+    .Need       (Records)
   ) u_cmd_credits (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .sent_i  ((head_valid_q && !codec_i) ? head_count_q : '0),
-    .return_i(codec_i ? 3'd0 : cmd_credit_i),
-    .avail_o (cmd_credits)
+    .sent_i  ((head_valid_q && !codec_q) ? head_count_q : '0),
+    .return_i(codec_q ? 3'd0 : cmd_credit_i),
+    .avail_o (cmd_credits),
+    .enough_o(cmd_enough)
   );
 
-  assign send_ok     = codec_i || 32'(cmd_credits) >= Records;
-  assign head_move   = head_valid_q && (!codec_i || cmd_ready_i);
+  assign send_ok     = codec_q || cmd_enough;
+  assign head_move   = head_valid_q && (!codec_q || cmd_ready_i);
   assign head_free   = !head_valid_q || head_move;
   assign fifo_pop    = head_free && send_ok && fifo_valid;
   assign head_bypass = head_free && send_ok && !fifo_valid && push_valid;
@@ -552,6 +568,7 @@ module pd_trace_fifo #(
   pd_itime_t              skid_bound;
   pd_itime_t              skid_bound_q;
   logic    [1:0]          skid_credits;
+  logic                   skid_enough;
 
   pd_credit_count #(
     .Depth      (SkidCredits),
@@ -562,10 +579,14 @@ module pd_trace_fifo #(
     .rst_ni  (rst_ni),
     .sent_i  (skid_valid_q),
     .return_i(skid_credit_i),
-    .avail_o (skid_credits)
+    .avail_o (skid_credits),
+    .enough_o(skid_enough)
   );
 
-  assign skid_take = skid_gap_pending && skid_credits != '0;
+  assign skid_take = skid_gap_pending && skid_enough;
+
+  logic unused_skid_credits;
+  assign unused_skid_credits = ^skid_credits;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -614,7 +635,7 @@ module pd_trace_fifo #(
   // without the codec the head waits empty only for credits
   ap_fifo_behind_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fifo_valid && !head_valid_q |-> !codec_i);
+    fifo_valid && !head_valid_q |-> !codec_q);
 
   ap_push_accepted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid |-> push_ready);
@@ -644,11 +665,11 @@ module pd_trace_fifo #(
 
   ap_sent_with_credits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    head_load && !codec_i |-> 32'(cmd_credits) >= 32'(loading_count));
+    head_load && !codec_q |-> 32'(cmd_credits) >= 32'(loading_count));
 
   ap_offered_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    codec_i && head_valid_q && !cmd_ready_i |=> head_valid_q && $stable(head_recs_q));
+    codec_q && head_valid_q && !cmd_ready_i |=> head_valid_q && $stable(head_recs_q));
 
   ap_sent_above_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
