@@ -399,7 +399,9 @@ pd_trace_fifo
   command bound is registered and covers the register, the FIFO, the tail,
   a pending gap and the arriving lanes, so it trails by a clock. Skid-gap
   records are sent to the side queue one a clock from a register of their
-  own, against two credits, with their bound registered in the same way.
+  own, with their bound registered in the same way. The credits returned in
+  a clock count only from the next, which keeps the gap tracker's count off
+  the side queue's register, so three credits keep one record a clock.
 
 pd_raw_format
   Turns a bundle of lanes into raw command records. The qualifier uses it to
@@ -538,7 +540,7 @@ pd_side_queue
   The side stream is merged here in ``pd_merge_pair`` stages, one record per
   clock each. Two pairs merge the software and sequencer triggers, and the
   time loads and statistics. The skid-gap records of each subchannel arrive
-  from the trace FIFO by credits into a two-entry queue, and a tree of pairs
+  from the trace FIFO by credits into a three-entry queue, and a tree of pairs
   merges them with the time loads into one late stream, registering each
   stage's bound except at the skid queues (whose sender registers it) and at
   the last stage. A last pair joins the late stream to the triggers, and the

@@ -4,6 +4,8 @@ module pd_credit_count #(
   parameter  int unsigned ReturnWidth = 1,
   // credits that the next clock's send needs
   parameter  int unsigned Need        = 1,
+  // whether the credits returned in the clock count for the next send
+  parameter  bit          UseReturn   = 1'b1,
   localparam int unsigned CountWidth  = $clog2(Depth + 1)
 ) (
   input  logic                   clk_i,
@@ -26,7 +28,7 @@ module pd_credit_count #(
   logic [CountWidth-1:0] held;
 
   assign held     = credit_q - CountWidth'(sent_i);
-  assign enough_o = 32'(held) >= Need || 32'(return_i) >= Need - 32'(held);
+  assign enough_o = 32'(held) >= Need || (UseReturn && 32'(return_i) >= Need - 32'(held));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -41,7 +43,8 @@ module pd_credit_count #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(sent_i) <= 32'(credit_q));
 
   ap_enough :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) enough_o == (32'(avail_o) >= Need));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    enough_o == (32'(UseReturn ? avail_o : held) >= Need));
 
   ap_within_depth :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

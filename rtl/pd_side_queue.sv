@@ -34,7 +34,7 @@ module pd_side_queue #(
   localparam int unsigned NumSubch = Cfg.NumSubch;
   localparam int unsigned NumLate = NumSubch + 1;
   localparam int unsigned LateLeaves = 1 << $clog2(NumLate);
-  localparam int unsigned SkidDepth = 2;
+  localparam int unsigned SkidDepth = 3;
   localparam int unsigned SideCredits = 2;
   localparam int unsigned Events = NumLanes + 1;
   localparam int unsigned EventCountWidth = $clog2(Events + 1);

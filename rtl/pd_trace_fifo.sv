@@ -29,7 +29,7 @@ module pd_trace_fifo #(
   localparam int unsigned RecordIndexWidth = $clog2(Records + 1);
   localparam int unsigned GapBytes = 16;
   localparam int unsigned CmdCredits = 2 * CmdSendMax;
-  localparam int unsigned SkidCredits = 2;
+  localparam int unsigned SkidCredits = 3;
 
   typedef struct packed {
     logic                  valid;
@@ -562,7 +562,10 @@ module pd_trace_fifo #(
 
   assign cmd_bound_o = cmd_bound_q;
 
-  // Skid gap records, sent one a clock against credits from a register.
+  // Skid gap records, sent one a clock against credits from a register. The
+  // returned credits count from the clock after, which keeps the side
+  // queue's register off the gap tracker's count, so the round trip is
+  // three clocks and three credits keep one record a clock.
   logic                   skid_valid_q;
   pd_rec_t                skid_rec_q;
   pd_itime_t              skid_bound;
@@ -573,7 +576,8 @@ module pd_trace_fifo #(
   pd_credit_count #(
     .Depth      (SkidCredits),
     .SendWidth  (1),
-    .ReturnWidth(1)
+    .ReturnWidth(1),
+    .UseReturn  (1'b0)
   ) u_skid_credits (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
