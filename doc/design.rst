@@ -250,13 +250,15 @@ pd_timebase
   tracker with the internal time of the most recent load (for the straddle
   flag). It emits a time-load record per load to its side queue.
 
-  The time offset is a register of its own. A load writes it in the same
-  clock as the stamp registers, with the difference of ``systime_i`` and the
-  internal time of the stamped clock, so it equals the stamped timestamp less
-  the stamped internal time in every clock and a read of ``TIME_OFFSET_LO``
-  or ``TIME_OFFSET_HI`` starts at a register. Because ``systime_i`` arrives
-  late in the clock, the difference is formed in two 32-bit halves, and the
-  high half is formed for both values of the low half's borrow.
+  A load writes ``systime_i`` into the stamp register through a multiplexer
+  only, so the slots sampled in the load clock are stamped in the new base.
+  The time offset is a register of its own, written in the clock after the
+  load with the stamp register less the stamp's internal time, which is then
+  the internal time of the load clock. ``systime_i`` arrives late in the
+  clock, and this keeps the 64-bit subtraction between registers. The offset
+  register therefore holds the new offset from the second clock after the
+  load clock, one clock after the stamps use it. Every other output of the
+  unit, ``now_o`` and the time-load record included, comes from a register.
 
 pd_ingress
   One instance for all subchannels. Per subchannel it registers the slots,

@@ -100,33 +100,17 @@ module pd_timebase #(
     end
   end
 
-  // The offset is loaded from the same values as the stamp registers, so it
-  // equals stamp_ts_q - stamp_itime_q in every clock, and a register read
-  // takes it from a flop rather than through a 64-bit subtraction.
-  // systime_i arrives late in the clock, so the difference is formed in two
-  // halves, with the high half ready for either borrow of the low half.
-  localparam int unsigned OffsetLowBits = TsMaxWidth / 2;
-  localparam int unsigned OffsetHighBits = TsMaxWidth - OffsetLowBits;
-
-  pd_ts_t                      offset_q;
-  pd_ts_t                      offset_next;
-  pd_ts_t                      now_ts;
-  logic   [ OffsetLowBits:0]   offset_low;
-  logic   [OffsetHighBits-1:0] offset_high;
-  logic   [OffsetHighBits-1:0] offset_high_borrow;
-
-  assign now_ts             = pd_ts_t'(now);
-  assign offset_low         = {1'b0, systime[OffsetLowBits-1:0]} - {1'b0, now_ts[OffsetLowBits-1:0]};
-  assign offset_high        = systime[TsMaxWidth-1-:OffsetHighBits] - now_ts[TsMaxWidth-1-:OffsetHighBits];
-  assign offset_high_borrow = systime[TsMaxWidth-1-:OffsetHighBits] + ~now_ts[TsMaxWidth-1-:OffsetHighBits];
-  assign offset_next        = {offset_low[OffsetLowBits] ? offset_high_borrow : offset_high,
-                               offset_low[OffsetLowBits-1:0]} & TsMask;
+  // The offset is formed in the clock after a load, from the stamp registers
+  // that the load wrote, so systime_i reaches only a multiplexer before its
+  // first flop. stamp_itime_q then holds the internal time of the load clock,
+  // which is the one the offset is taken against.
+  pd_ts_t offset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offset_q <= '0;
-    end else if (systime_load_i) begin
-      offset_q <= offset_next;
+    end else if (tl_valid_q) begin
+      offset_q <= (stamp_ts_q - pd_ts_t'(stamp_itime_q)) & TsMask;
     end
   end
 
@@ -169,18 +153,19 @@ module pd_timebase #(
   ap_load_applied :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rst_ni && systime_load_i |=> tl_valid_q && stamp_ts_q == tl_new_q
-    && ((stamp_itime_q + offset_q) & TsMask) == tl_new_q);
+    ##1 offset_q == (($past(tl_new_q) - $past(load_itime_q)) & TsMask));
 
   ap_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     stepping_q |-> next_ts == ((stamp_ts_q + ClockStep) & TsMask));
 
   ap_offset_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !systime_load_i |=> $stable(offset_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tl_valid_q |=> $stable(offset_q));
 
+  // the offset follows the stamp registers by one clock
   ap_offset_of_stamp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    offset_q == ((stamp_ts_q - stamp_itime_q) & TsMask));
+    rst_ni |=> offset_q == (($past(stamp_ts_q) - $past(stamp_itime_q)) & TsMask));
 `endif
 
 endmodule
