@@ -906,6 +906,21 @@ pd_trigger
   ahead of the loop, the loop itself in ``pd_trig_loop`` and ``pd_trig_path``
   after it.
 
+  The order of clock 3 compares only the low bits of the internal times. A
+  record waits in its skid buffer only while records of its own or an
+  earlier tap clock leave ahead of it, and at least five of them leave in
+  every clock across the subchannels, because the subchannel whose first
+  record kept back is the earliest of all releases the five ahead of it. A
+  record
+  therefore leaves within ``(SkidDepth * NumSubch - 1) / 5`` clocks of its
+  arrival (12 in the default build, 51 in the maximum), and the records of
+  one step lie less than that many tap clocks plus one apart. The order is
+  the sign of the difference of the low ``OrderBits`` bits, the number of
+  bits that span this distance in CK plus one (8 in the default build, 10 in
+  the maximum), and the cross terms compare the same bits above the phase.
+  An assertion checks the span on the full times, and the existing check of
+  the placed records compares full times as well.
+
   The comparators read the register block's settings directly, in clocks 2
   and 3. The stages from clock 5 on read a copy of the state and shared
   settings that is loaded at the end of clock 4 whenever the step about to

@@ -24,6 +24,19 @@ module pd_trig_compare #(
   localparam int unsigned NumRec = NumSubch * NumLanes;
   localparam int unsigned NumCmp = Cfg.TrigComparators;
   localparam int unsigned RankWidth = $clog2(NumRec + 1);
+  localparam int unsigned PhaseBits = $clog2(PhasesPerClock);
+
+  // A record waits in its skid buffer only while records of its own or an
+  // earlier tap clock leave ahead of it, at least NumLanes of them in every
+  // clock across the subchannels, so it leaves within TrailClocks clocks of
+  // its arrival. The records of one step then lie less than
+  // (TrailClocks + 1) tap clocks apart, and the low OrderBits bits of their
+  // internal times order them as a wrapping difference.
+  localparam int unsigned TrailClocks = (Cfg.SkidDepth * NumSubch - 1) / NumLanes;
+  localparam int unsigned SpanBits = $clog2((TrailClocks + 1) << PhaseBits);
+  localparam int unsigned OrderBits = SpanBits + 1;
+
+  typedef logic [OrderBits-1:0] order_t;
 
   typedef logic [NumCmp-1:0] hits_t;
 
@@ -91,6 +104,22 @@ module pd_trig_compare #(
   end
 
   // stage b: order of the step and cross terms
+  order_t [NumRec-1:0] a_order;
+
+  always_comb begin
+    for (int rec = 0; rec < NumRec; rec++) begin
+      a_order[rec] = a_itime_q[rec][OrderBits-1:0];
+    end
+  end
+
+  // other lies before rec when their difference is positive, and at equal
+  // times when it comes from a lower subchannel
+  function automatic logic order_before(order_t other, order_t rec, logic lower);
+    order_t distance;
+    distance = rec - other;
+    return !distance[OrderBits-1] && (distance != '0 || lower);
+  endfunction
+
   logic [NumRec-1:0][RankWidth-1:0] b_rank;
   logic [NumRec-1:0][ NumCross-1:0] b_cross;
 
@@ -102,8 +131,7 @@ module pd_trig_compare #(
         if (other / NumLanes == rec / NumLanes) begin
           earlier = other < rec;
         end else begin
-          earlier = a_itime_q[other] < a_itime_q[rec] ||
-              (a_itime_q[other] == a_itime_q[rec] && other < rec);
+          earlier = order_before(a_order[other], a_order[rec], other < rec);
         end
         if (a_valid_q[other] && earlier) begin
           b_rank[rec] = b_rank[rec] + 1'b1;
@@ -119,7 +147,7 @@ module pd_trig_compare #(
         partner = 1'b0;
         for (int other = 0; other < NumRec; other++) begin
           if (other / NumLanes != rec / NumLanes && a_valid_q[other] &&
-              a_itime_q[other][ITimeWidth-1:3] == a_itime_q[rec][ITimeWidth-1:3]) begin
+              a_order[other][OrderBits-1:PhaseBits] == a_order[rec][OrderBits-1:PhaseBits]) begin
             partner |= hit_of(MaxComparators'(a_hits_q[other]), cross_i[term].cmp_b);
           end
         end
@@ -205,6 +233,16 @@ module pd_trig_compare #(
   end
 
 `ifndef SYNTHESIS
+  // the records of a step lie within the span that the low bits order
+  for (genvar rec = 0; rec < NumRec; rec++) begin : g_span
+    for (genvar other = 0; other < NumRec; other++) begin : g_other
+      ap_step_span :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        a_valid_q[rec] && a_valid_q[other] && a_itime_q[other] <= a_itime_q[rec]
+        |-> a_itime_q[rec] - a_itime_q[other] < (pd_itime_t'(1) << SpanBits));
+    end
+  end
+
   for (genvar pos = 0; pos < NumRec; pos++) begin : g_checks
     ap_one_source :
     assert property (@(posedge clk_i) disable iff (!rst_ni) pos_valid_o[pos] |-> $onehot(
