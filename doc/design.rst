@@ -1021,7 +1021,13 @@ pd_trigger
   them within the step. The record's bound to the merger is that of the
   oldest step in flight that may still write one: an armed step up to the
   loop, or a step after it with a record-writing branch on its way. A
-  disarmed sequencer therefore holds no other source back.
+  disarmed sequencer therefore holds no other source back. The bound leaves
+  from a register, which is loaded with the bound of the steps as they
+  stand after the clock's shift, so it does not lag the steps. The loop's
+  writing flag for its own step comes last in the clock, so it only chooses
+  between that step's bound and the bound of the steps behind it, both
+  formed from registers. The lower of each step's slot time and released
+  time is taken in clock 2 and travels with the step.
 
   The trigger queue is merged as a sorted source, but a step can hold a
   record that left its skid buffer a clock late, with an internal time below

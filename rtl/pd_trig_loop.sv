@@ -25,6 +25,7 @@ module pd_trig_loop #(
     output logic trig_o,
     output logic armed_o,
     output logic writes_o,
+    output logic writes_next_o,
     output pd_trig_pkg::pd_trig_state_t start_o,
     output logic [NumPos-1:0] exit_at_o,
     output logic exit_branch_o,
@@ -196,7 +197,8 @@ module pd_trig_loop #(
     end
   end
 
-  assign state_o = state_q;
+  assign state_o       = state_q;
+  assign writes_next_o = writes_d;
 
 `ifndef SYNTHESIS
   ap_exit_once :

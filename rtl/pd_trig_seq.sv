@@ -20,7 +20,8 @@ module pd_trig_seq #(
     input logic step_ext_i,
     input pd_pkg::pd_itime_t slot_itime_i,
     input pd_pkg::pd_ts_t slot_ts_i,
-    input pd_pkg::pd_itime_t lower_i,
+    input pd_pkg::pd_itime_t bound_i,
+    input pd_pkg::pd_itime_t next_bound_i,
     // settings
     input pd_trig_pkg::pd_trig_state_cfg_t [Cfg.TrigStates-1:0] state_cfg_i,
     input pd_trig_pkg::pd_trig_common_t common_i,
@@ -168,7 +169,7 @@ module pd_trig_seq #(
     side_in.counter_hit = counter_hit;
     side_in.slot_itime  = slot_itime_i;
     side_in.slot_ts     = slot_ts_i;
-    side_in.bound       = (slot_itime_i < lower_i) ? slot_itime_i : lower_i;
+    side_in.bound       = bound_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -350,6 +351,7 @@ module pd_trig_seq #(
   logic                        loop_trig;
   logic                        loop_armed;
   logic                        loop_writes;
+  logic                        loop_writes_next;
   pd_trig_state_t              loop_start;
   logic           [NumPos-1:0] loop_exit_at;
   logic                        loop_exit_branch;
@@ -376,6 +378,7 @@ module pd_trig_seq #(
       .trig_o          (loop_trig),
       .armed_o         (loop_armed),
       .writes_o        (loop_writes),
+      .writes_next_o   (loop_writes_next),
       .start_o         (loop_start),
       .exit_at_o       (loop_exit_at),
       .exit_branch_o   (loop_exit_branch),
@@ -424,26 +427,51 @@ module pd_trig_seq #(
 
   // Lower bound of later trigger records: the step nearest the record that
   // may still write one, where steps up to the loop may if they are armed.
-  logic [Depth:1] may_write;
+  // The bound is registered, so it is formed from the steps as they stand
+  // after this clock's shift. The loop's writing flag arrives last, so only
+  // the final selection waits for it.
+  logic      older_writes;
+  pd_itime_t older_bound;
+  pd_itime_t younger_bound;
+  pd_itime_t bound_q;
 
   always_comb begin
-    for (int stage = 1; stage <= LoopStage; stage++) begin
-      may_write[stage] = arm_q[stage];
+    older_writes = 1'b0;
+    older_bound  = '0;
+    for (int stage = Depth - 1; stage >= LoopStage + 2; stage--) begin
+      if (writes_q[stage] && !older_writes) begin
+        older_bound = side_q[stage].bound;
+      end
+      older_writes |= writes_q[stage];
     end
-    may_write[LoopStage+1] = loop_writes;
-    for (int stage = LoopStage + 2; stage <= Depth; stage++) begin
-      may_write[stage] = writes_q[stage];
+    if (loop_writes && !older_writes) begin
+      older_bound = side_q[LoopStage+1].bound;
     end
-    bound_o = side_in.bound;
-    for (int stage = 1; stage < Depth; stage++) begin
-      if (may_write[stage]) begin
-        bound_o = side_q[stage].bound;
+    older_writes |= loop_writes;
+    younger_bound = next_bound_i;
+    if (step_arm_i) begin
+      younger_bound = side_in.bound;
+    end
+    for (int stage = 1; stage < LoopStage; stage++) begin
+      if (arm_q[stage]) begin
+        younger_bound = side_q[stage].bound;
       end
     end
-    if (may_write[Depth]) begin
-      bound_o = last.bound;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_q <= '0;
+    end else if (older_writes) begin
+      bound_q <= older_bound;
+    end else if (loop_writes_next) begin
+      bound_q <= side_q[LoopStage].bound;
+    end else begin
+      bound_q <= younger_bound;
     end
   end
+
+  assign bound_o = bound_q;
 
   // stage p3: actions of the taken branches, the step's trigger record
   pd_trig_action_t [NumPos-1:0] take_action;
@@ -595,9 +623,12 @@ module pd_trig_seq #(
     end
   end
 
-  // cross terms are applied by the comparators
+  // cross terms are applied by the comparators, and the last step's bound
+  // has already left through the registered bound
   logic unused_cross;
+  logic unused_bound;
   assign unused_cross = ^common_i.cross_terms;
+  assign unused_bound = ^last.bound;
 
   assign rec_o        = rec_q;
   assign counter_o    = counter_q;
@@ -658,6 +689,29 @@ module pd_trig_seq #(
   ap_record_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rec_q.valid |-> rec_q.cls == CLS_TRIGGER && rec_q.data[7:0] == KIND_TRIGGER);
+
+  // the registered bound equals the one formed from the steps now in flight
+  logic      [Depth:1] may_write;
+  pd_itime_t           bound_now;
+
+  always_comb begin
+    for (int stage = 1; stage <= LoopStage; stage++) begin
+      may_write[stage] = arm_q[stage];
+    end
+    may_write[LoopStage+1] = loop_writes;
+    for (int stage = LoopStage + 2; stage <= Depth; stage++) begin
+      may_write[stage] = writes_q[stage];
+    end
+    bound_now = side_in.bound;
+    for (int stage = 1; stage <= Depth; stage++) begin
+      if (may_write[stage]) begin
+        bound_now = side_q[stage].bound;
+      end
+    end
+  end
+
+  ap_bound_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni |=> bound_o == bound_now);
 
   ap_bound_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_q.valid |-> rec_q.itime >= $past(

@@ -58,7 +58,7 @@ module pd_trigger #(
       .lost_inc_i (lost_inc)
   );
 
-  // step of the lanes: arming, trigger input, clock slot and lower bound
+  // step of the lanes: arming, trigger input, clock slot and the bound of its records
   logic      arm_q;
   logic      trig_in_q;
   logic      trig_wait_q;
@@ -108,17 +108,19 @@ module pd_trigger #(
     logic      ext;
     pd_itime_t slot_itime;
     pd_ts_t    slot_ts;
-    pd_itime_t lower;
+    pd_itime_t bound;
   } step_t;
 
   step_t [CompareStages:0] step;
+  pd_itime_t               slot_itime;
 
   // the lanes seen just after an arming write belong to the step of its clock
+  assign slot_itime         = stamp_itime_lane_q + pd_itime_t'(LastPhase);
   assign step[0].arm        = arm_q;
   assign step[0].ext        = trig_lane_q;
-  assign step[0].slot_itime = stamp_itime_lane_q + pd_itime_t'(LastPhase);
+  assign step[0].slot_itime = slot_itime;
   assign step[0].slot_ts    = (stamp_ts_lane_q + pd_ts_t'(LastPhase)) & TsMask;
-  assign step[0].lower      = released_min_q;
+  assign step[0].bound      = (slot_itime < released_min_q) ? slot_itime : released_min_q;
 
   for (genvar stage = 0; stage < CompareStages; stage++) begin : g_step
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -197,7 +199,8 @@ module pd_trigger #(
       .step_ext_i  (step[CompareStages].ext),
       .slot_itime_i(step[CompareStages].slot_itime),
       .slot_ts_i   (step[CompareStages].slot_ts),
-      .lower_i     (step[CompareStages].lower),
+      .bound_i     (step[CompareStages].bound),
+      .next_bound_i(step[CompareStages-1].bound),
       .state_cfg_i (step_state_cfg),
       .common_i    (step_common_cfg),
       .trig_o      (trig_o),
