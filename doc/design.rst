@@ -914,11 +914,13 @@ pd_trigger
   record
   therefore leaves within ``(SkidDepth * NumSubch - 1) / 5`` clocks of its
   arrival (12 in the default build, 51 in the maximum), and the records of
-  one step lie less than that many tap clocks plus one apart. The order is
-  the sign of the difference of the low ``OrderBits`` bits, the number of
-  bits that span this distance in CK plus one (8 in the default build, 10 in
-  the maximum), and the cross terms compare the same bits above the phase.
-  An assertion checks the span on the full times, and the existing check of
+  one step lie less than that many tap clocks plus one apart. The order of a
+  pair is the sign of the difference of the low ``OrderBits`` bits, the
+  number of bits that span this distance in CK plus one (8 in the default
+  build, 10 in the maximum), and the cross terms compare the same bits above
+  the phase. Every pair of records is ordered, and its tap clocks compared,
+  in clock 2 as the lanes arrive, so clock 3 only counts the earlier records
+  of each. An assertion checks the span on the full times, and the check of
   the placed records compares full times as well.
 
   The comparators read the register block's settings directly, in clocks 2

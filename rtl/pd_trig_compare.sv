@@ -103,21 +103,61 @@ module pd_trig_compare #(
     end
   end
 
-  // stage b: order of the step and cross terms
-  order_t [NumRec-1:0] a_order;
+  // Pairs of records, each pair once with its lower index first. A pair is
+  // ordered as the lanes arrive, so the next stage only counts.
+  localparam int unsigned NumPairs = NumRec * (NumRec - 1) / 2;
+
+  function automatic int unsigned pair_of(int unsigned low, int unsigned high);
+    return high * (high - 1) / 2 + low;
+  endfunction
+
+  // low lies before high when their difference is positive or zero, because
+  // at equal times the lower subchannel goes first
+  function automatic logic order_before(order_t low, order_t high);
+    order_t distance;
+    distance = high - low;
+    return !distance[OrderBits-1];
+  endfunction
+
+  logic [NumPairs-1:0] pair_before;
+  logic [NumPairs-1:0] pair_same_clock;
+  logic [NumPairs-1:0] a_before_q;
+  logic [NumPairs-1:0] a_same_clock_q;
 
   always_comb begin
-    for (int rec = 0; rec < NumRec; rec++) begin
-      a_order[rec] = a_itime_q[rec][OrderBits-1:0];
+    for (int high = 1; high < NumRec; high++) begin
+      for (int low = 0; low < high; low++) begin
+        order_t low_order;
+        order_t high_order;
+        low_order  = lanes_i[low/NumLanes][low%NumLanes].itime[OrderBits-1:0];
+        high_order = lanes_i[high/NumLanes][high%NumLanes].itime[OrderBits-1:0];
+        if (low / NumLanes == high / NumLanes) begin
+          // lanes of one subchannel leave in time order
+          pair_before[pair_of(low, high)]     = 1'b1;
+          pair_same_clock[pair_of(low, high)] = 1'b0;
+        end else begin
+          pair_before[pair_of(low, high)] = order_before(low_order, high_order);
+          pair_same_clock[pair_of(low, high)] =
+              low_order[OrderBits-1:PhaseBits] == high_order[OrderBits-1:PhaseBits];
+        end
+      end
     end
   end
 
-  // other lies before rec when their difference is positive, and at equal
-  // times when it comes from a lower subchannel
-  function automatic logic order_before(order_t other, order_t rec, logic lower);
-    order_t distance;
-    distance = rec - other;
-    return !distance[OrderBits-1] && (distance != '0 || lower);
+  always_ff @(posedge clk_i) begin
+    a_before_q     <= pair_before;
+    a_same_clock_q <= pair_same_clock;
+  end
+
+  // stage b: order of the step and cross terms
+  function automatic logic earlier_of(logic [NumPairs-1:0] ordered, int unsigned other,
+                                      int unsigned rec);
+    return (other < rec) ? ordered[pair_of(other, rec)] : !ordered[pair_of(rec, other)];
+  endfunction
+
+  function automatic logic same_clock_of(logic [NumPairs-1:0] same, int unsigned other,
+                                         int unsigned rec);
+    return (other < rec) ? same[pair_of(other, rec)] : same[pair_of(rec, other)];
   endfunction
 
   logic [NumRec-1:0][RankWidth-1:0] b_rank;
@@ -127,14 +167,10 @@ module pd_trig_compare #(
     for (int rec = 0; rec < NumRec; rec++) begin
       b_rank[rec] = '0;
       for (int other = 0; other < NumRec; other++) begin
-        logic earlier;
-        if (other / NumLanes == rec / NumLanes) begin
-          earlier = other < rec;
-        end else begin
-          earlier = order_before(a_order[other], a_order[rec], other < rec);
-        end
-        if (a_valid_q[other] && earlier) begin
-          b_rank[rec] = b_rank[rec] + 1'b1;
+        if (other != rec) begin
+          if (a_valid_q[other] && earlier_of(a_before_q, other, rec)) begin
+            b_rank[rec] = b_rank[rec] + 1'b1;
+          end
         end
       end
     end
@@ -146,9 +182,10 @@ module pd_trig_compare #(
         logic partner;
         partner = 1'b0;
         for (int other = 0; other < NumRec; other++) begin
-          if (other / NumLanes != rec / NumLanes && a_valid_q[other] &&
-              a_order[other][OrderBits-1:PhaseBits] == a_order[rec][OrderBits-1:PhaseBits]) begin
-            partner |= hit_of(MaxComparators'(a_hits_q[other]), cross_i[term].cmp_b);
+          if (other != rec) begin
+            if (a_valid_q[other] && same_clock_of(a_same_clock_q, other, rec)) begin
+              partner |= hit_of(MaxComparators'(a_hits_q[other]), cross_i[term].cmp_b);
+            end
           end
         end
         b_cross[rec][term] = partner && hit_of(MaxComparators'(a_hits_q[rec]), cross_i[term].cmp_a);
