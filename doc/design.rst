@@ -920,8 +920,11 @@ pd_trigger
   build, 10 in the maximum), and the cross terms compare the same bits above
   the phase. Every pair of records is ordered, and its tap clocks compared,
   in clock 2 as the lanes arrive, so clock 3 only counts the earlier records
-  of each. An assertion checks the span on the full times, and the check of
-  the placed records compares full times as well.
+  of each. The released times of the subchannels lie between the oldest
+  record still held and the next tap clock, so the lowest of them, which
+  bounds the step's trigger records, is found from the same low bits in a
+  tree of differences. Assertions check both spans on the full times, and
+  the check of the placed records compares full times as well.
 
   The comparators read the register block's settings directly, in clocks 2
   and 3. The stages from clock 5 on read a copy of the state and shared

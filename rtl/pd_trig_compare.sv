@@ -33,7 +33,7 @@ module pd_trig_compare #(
   // (TrailClocks + 1) tap clocks apart, and the low OrderBits bits of their
   // internal times order them as a wrapping difference.
   localparam int unsigned TrailClocks = (Cfg.SkidDepth * NumSubch - 1) / NumLanes;
-  localparam int unsigned SpanBits = $clog2((TrailClocks + 1) << PhaseBits);
+  localparam int unsigned SpanBits = $clog2(((TrailClocks + 1) << PhaseBits) + 1);
   localparam int unsigned OrderBits = SpanBits + 1;
 
   typedef logic [OrderBits-1:0] order_t;

@@ -70,14 +70,30 @@ module pd_trigger #(
   pd_itime_t released_min_q;
   pd_itime_t released_min;
 
+  // The released times of the subchannels lie as close together as the
+  // records of one step (pd_trig_compare), so their low bits find the lowest
+  // in a tree of wrapping differences.
+  localparam int unsigned PhaseBits = $clog2(PhasesPerClock);
+  localparam int unsigned TrailClocks = (Cfg.SkidDepth * NumSubch - 1) / NumLanes;
+  localparam int unsigned OrderBits = $clog2(((TrailClocks + 1) << PhaseBits) + 1) + 1;
+
+  typedef logic [OrderBits-1:0] order_t;
+
+  pd_itime_t [2*NumSubch-1:1] released_tree;
+
   always_comb begin
-    released_min = released_i[0];
-    for (int subch = 1; subch < NumSubch; subch++) begin
-      if (released_i[subch] < released_min) begin
-        released_min = released_i[subch];
-      end
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      released_tree[NumSubch+subch] = released_i[subch];
+    end
+    for (int node = NumSubch - 1; node >= 1; node--) begin
+      order_t distance;
+      distance = released_tree[2*node+1][OrderBits-1:0] - released_tree[2*node][OrderBits-1:0];
+      released_tree[node] = distance[OrderBits-1] ? released_tree[2*node+1] :
+          released_tree[2*node];
     end
   end
+
+  assign released_min = released_tree[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,6 +233,27 @@ module pd_trigger #(
     assert (Cfg.TrigStates >= 4 && Cfg.TrigStates <= MaxStates);
     assert (Cfg.TrigComparators >= 4 && Cfg.TrigComparators <= MaxComparators);
   end
+
+  // the tree finds the lowest released time of the full values
+  pd_itime_t released_lowest;
+
+  always_comb begin
+    released_lowest = released_i[0];
+    for (int subch = 1; subch < NumSubch; subch++) begin
+      if (released_i[subch] < released_lowest) begin
+        released_lowest = released_i[subch];
+      end
+    end
+  end
+
+  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_released_span
+    ap_released_span :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      released_i[subch] - released_lowest < (pd_itime_t'(1) << (OrderBits - 1)));
+  end
+
+  ap_released_min :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) released_min == released_lowest);
 
   // a lane of an empty skid buffer belongs to the step's tap clock
   ap_slot_after_records :
