@@ -1044,27 +1044,77 @@ pd_trigger
   is unchanged, because the time only rises. An assertion in
   ``pd_side_queue`` checks that the queue's input is sorted.
 
-  ``make synth-unit UNIT_TOP=pd_trigger`` gives 380,694 cells and 51,261
-  flip-flops, of which about 3,500 hold the copy of the settings. By ideal
-  clocks before repair the sequencer's worst path misses the period by
-  214 ps. It runs from the one-hot targets through a chain of
+  ``make synth-unit UNIT_TOP=pd_trigger`` gives 366,583 cells and 51,310
+  flip-flops (77 CPU seconds and 1.3 GB at the peak with three threads). By
+  ideal clocks before repair the worst path is still the chain of
+  compositions at clock 8, from the one-hot targets into the results, which
+  misses the period by 206 ps, and the path walk of clock 11 misses by up to
+  179 ps. The register block's write path into the comparator settings
+  misses by 99 ps, and the comparators by 37 ps on the hit path from the
+  lanes' ports. The synthesis estimate of the layout misses the clock by
+  2 ps. Two runs on earlier forms of this revision gave 367,490 and 369,835
+  cells, -208 and -194 ps in the composition, +16 and -10 ps in the
+  comparators, and 15 and 17 ps to spare by the estimate. The run of
+  367,490 cells also showed the first exits of clock 6 at up to -205 ps,
+  from the arming flags through the counter factor, and the run of 369,835
+  cells the lowest released time at -174 ps from the ports, before it was
+  taken from the low bits.
+
+  Synthesized alone (``make synth-unit UNIT_TOP=pd_trig_compare``, the
+  default build with its ports under the port delays), the comparators gave
+  68,513 cells and a worst slack of -41 ps in the rank count with full
+  times. With the pairs ordered in clock 2 they give 64,655 cells and a
+  worst slack of +28 ps, on the hit path from the ports, and no rank or
+  cross-term path is among the twenty worst (all at or above +66 ps). In the
+  maximum build (``make synth-unit UNIT_TOP=pd_trig_compare_max``) they gave
+  503,669 cells with the rank count among the twenty worst paths (-102 to
+  -185 ps), and give 365,297 cells, with the twenty worst paths all on the
+  hits from the ports (-113 to -165 ps). The synthesis estimate of the
+  layout meets the clock in all four runs. Synthesis gives up spare time for
+  area in these runs, so their slacks tell mainly which paths are the
+  longest.
+
+  Before the low-bit order and the registered bound, the run gave 380,694
+  cells and 51,261 flip-flops, of which about 3,500 hold the copy of the
+  settings. By ideal clocks before repair the sequencer's worst path missed
+  the period by 214 ps. It runs from the one-hot targets through a chain of
   compositions at clock 8 into the results. The report names the worst path
   of each unit and the twenty worst paths of the run, so the slack of the
   loop and of the path walk, which is no worse than this, was not read
   separately. Outside the sequencer the register block's write path from the
-  APB request into the comparator settings misses by 306 ps and the
+  APB request into the comparator settings missed by 306 ps and the
   comparators by 64 ps, both under the 30 percent input delay of the unit's
-  ports. The synthesis estimate of the layout meets the clock with 9 ps to
+  ports. The synthesis estimate of the layout met the clock with 9 ps to
   spare, on the register read path. Before the copy of the settings the same
   run gave 362,161 cells, -239 ps in the sequencer, -298 ps and -31 ps
   outside it and 32 ps to spare by the estimate. The first form of this table,
   which decoded the target index in every composition and formed the running
   counts at clock 5, gave -426 ps in the composition and -400 ps from the
   violation events through the running counts. The earlier loop, which
-  walked the positions in its own clock, gave -1091 ps. The maximum build's
-  sequencer (``make synth-unit UNIT_TOP=pd_trigger_max``) has no figure,
-  because its one run was stopped unfinished. Its table and path walk grow
-  with the square of its 41 positions.
+  walked the positions in its own clock, gave -1091 ps.
+
+  The maximum build (``make synth-unit UNIT_TOP=pd_trigger_max``) gives
+  2,802,691 cells and 181,428 flip-flops, 808 CPU seconds and 7.7 GB at the
+  peak with three threads. It misses the period by 5,618 ps by ideal clocks
+  before repair and by 5,106 ps by the synthesis estimate of the layout, in
+  the composition of clock 8 from the exits of the earlier half
+  (``exit_late_q``) into the results, and the twenty worst paths all run
+  there. The run before the low-bit order and the registered bound gave
+  2,921,567 cells, -5,558 ps and -5,135 ps on the same path. About 69
+  percent of the gates of that run were in ``pd_trig_table``. Each composition costs about 320 ps at the slow corner,
+  and a clock holds about five, so a chain of half the 41 positions cannot
+  close in two clocks, and neither can any split of the present chain over
+  clocks 6 to 8. The maximum build needs a composition whose depth grows
+  with the logarithm of the positions rather than with the positions. One
+  such form merges groups of positions in a tree, six merges for 41
+  positions, where each entry keeps the first entry past its group on its
+  way and a merge replaces it with the first entry past the merged group.
+  That entry may be in any state, so an entry selects among every state at
+  each later position of the other group, where the present chain selects
+  only the targets of its own two branches. Over all pairs of positions this
+  is about eight times the selections of the present table. Spending clocks
+  instead would need about eight clocks of five compositions each, far past
+  the 10-clock target. Neither form has been built.
 
 Compression budget
 ------------------
