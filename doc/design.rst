@@ -260,6 +260,17 @@ pd_timebase
   load clock, one clock after the stamps use it. Every other output of the
   unit, ``now_o`` and the time-load record included, comes from a register.
 
+  ``make synth-unit UNIT_TOP=pd_timebase`` gives 1,682 cells and 375
+  flip-flops. Its worst path is the subtraction, from the stamp's internal
+  time into the offset register, at -21 ps by ideal clocks before repair,
+  and the synthesis estimate of the layout meets the clock with 3 ps to
+  spare. Synthesis reports the clock as loose and builds the subtraction as
+  a slow chain to save area, by its own guess a build for speed would have
+  about 768 ps to spare. Forms of the subtraction in two halves and in
+  16-bit sections, each section formed for both borrows, gave -15 ps and
+  -52 ps and met by the estimate with 4 ps, so the plain subtraction was
+  kept. ``systime_i`` reaches only the stamp register's multiplexer.
+
 pd_ingress
   One instance for all subchannels. Per subchannel it registers the slots,
   stamps them and writes the occupied ones into a 32-entry skid buffer that
@@ -693,10 +704,11 @@ pd_regs
   A read of ``TIME_OFFSET_LO`` or ``TIME_OFFSET_HI`` missed the period by
   723 ps in the reduced build while the offset was a subtraction in the read
   clock. With the offset register the read meets with 1,001 ps to spare from
-  the word select and 1,347 ps from the register. The subtraction now lies
-  between ``systime_i`` and that register, where it misses by 1,173 ps in the
-  reduced build, built as a ripple chain, and meets with 213 ps to spare when
-  the unit is synthesized alone (``make synth-unit UNIT_TOP=pd_timebase``).
+  the word select and 1,347 ps from the register. The subtraction then lay
+  between ``systime_i`` and that register, where it missed by 1,173 ps in the
+  reduced build, built as a ripple chain, and met with 213 ps to spare when
+  the unit was synthesized alone (``make synth-unit UNIT_TOP=pd_timebase``).
+  It now lies between registers of ``pd_timebase``.
   The reduced run misses the clock by 1,240 ps in the codec, so synthesis
   does not hold such paths to the period.
 
