@@ -152,8 +152,8 @@ module pd_timebase #(
 
   ap_load_applied :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rst_ni && systime_load_i |=> tl_valid_q && stamp_ts_q == tl_new_q
-    ##1 offset_q == (($past(tl_new_q) - $past(load_itime_q)) & TsMask));
+    rst_ni && systime_load_i |=> tl_valid_q && stamp_ts_q == tl_new_q &&
+    stamp_itime_q == load_itime_q);
 
   ap_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -163,9 +163,14 @@ module pd_timebase #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !tl_valid_q |=> $stable(offset_q));
 
   // the offset follows the stamp registers by one clock
+  pd_ts_t stamp_offset_q;
+
+  always_ff @(posedge clk_i) begin
+    stamp_offset_q <= (stamp_ts_q - pd_ts_t'(stamp_itime_q)) & TsMask;
+  end
+
   ap_offset_of_stamp :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rst_ni |=> offset_q == (($past(stamp_ts_q) - $past(stamp_itime_q)) & TsMask));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni |=> offset_q == stamp_offset_q);
 `endif
 
 endmodule

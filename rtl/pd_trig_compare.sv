@@ -137,8 +137,8 @@ module pd_trig_compare #(
           pair_same_clock[pair_of(low, high)] = 1'b0;
         end else begin
           pair_before[pair_of(low, high)] = order_before(low_order, high_order);
-          pair_same_clock[pair_of(low, high)] =
-              low_order[OrderBits-1:PhaseBits] == high_order[OrderBits-1:PhaseBits];
+          pair_same_clock[pair_of(low, high)] = low_order[OrderBits-1:PhaseBits] ==
+              high_order[OrderBits-1:PhaseBits];
         end
       end
     end

@@ -88,8 +88,7 @@ module pd_trigger #(
     for (int node = NumSubch - 1; node >= 1; node--) begin
       order_t distance;
       distance = released_tree[2*node+1][OrderBits-1:0] - released_tree[2*node][OrderBits-1:0];
-      released_tree[node] = distance[OrderBits-1] ? released_tree[2*node+1] :
-          released_tree[2*node];
+      released_tree[node] = distance[OrderBits-1] ? released_tree[2*node+1] : released_tree[2*node];
     end
   end
 
@@ -127,8 +126,8 @@ module pd_trigger #(
     pd_itime_t bound;
   } step_t;
 
-  step_t [CompareStages:0] step;
-  pd_itime_t               slot_itime;
+  step_t     [CompareStages:0] step;
+  pd_itime_t                   slot_itime;
 
   // the lanes seen just after an arming write belong to the step of its clock
   assign slot_itime         = stamp_itime_lane_q + pd_itime_t'(LastPhase);

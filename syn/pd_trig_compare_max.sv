@@ -3,20 +3,20 @@
 // drives them in pd_trigger, so that their port delay does not hide the
 // paths between the comparators' own registers.
 module pd_trig_compare_max (
-    input  logic                                                     clk_i,
-    input  logic                                                     rst_ni,
-    input  pd_pkg::pd_lanes_t           [                       7:0] lanes_i,
-    input  pd_trig_pkg::pd_trig_cmp_t   [                      31:0] cmp_i,
-    input  pd_trig_pkg::pd_trig_cross_t [pd_trig_pkg::NumCross-1:0] cross_i,
-    output logic                        [                      39:0] pos_valid_o,
-    output pd_pkg::pd_itime_t           [                      39:0] pos_itime_o,
-    output pd_pkg::pd_ts_t              [                      39:0] pos_ts_o,
-    output pd_pkg::pd_subch_t           [                      39:0] pos_subch_o,
-    output logic                        [                      39:0][                  31:0] pos_hits_o,
-    output logic                        [                      39:0][pd_trig_pkg::NumCross-1:0] pos_cross_o,
-    output logic                        [                      39:0][                  39:0] pos_src_o,
-    output logic                        [                      39:0] lane_valid_o,
-    output pd_pkg::pd_itime_t           [                      39:0] lane_itime_o
+    input logic clk_i,
+    input logic rst_ni,
+    input pd_pkg::pd_lanes_t [7:0] lanes_i,
+    input pd_trig_pkg::pd_trig_cmp_t [31:0] cmp_i,
+    input pd_trig_pkg::pd_trig_cross_t [pd_trig_pkg::NumCross-1:0] cross_i,
+    output logic [39:0] pos_valid_o,
+    output pd_pkg::pd_itime_t [39:0] pos_itime_o,
+    output pd_pkg::pd_ts_t [39:0] pos_ts_o,
+    output pd_pkg::pd_subch_t [39:0] pos_subch_o,
+    output logic [39:0][31:0] pos_hits_o,
+    output logic [39:0][pd_trig_pkg::NumCross-1:0] pos_cross_o,
+    output logic [39:0][39:0] pos_src_o,
+    output logic [39:0] lane_valid_o,
+    output pd_pkg::pd_itime_t [39:0] lane_itime_o
 );
 
   pd_trig_pkg::pd_trig_cross_t [pd_trig_pkg::NumCross-1:0] cross_q;
