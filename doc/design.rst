@@ -292,13 +292,26 @@ pd_timebase
   tracker with the internal time of the most recent load (for the straddle
   flag). It emits a time-load record per load to its side queue.
 
-  The time offset is a register of its own. A load writes it in the same
-  clock as the stamp registers, with the difference of ``systime_i`` and the
-  internal time of the stamped clock, so it equals the stamped timestamp less
-  the stamped internal time in every clock and a read of ``TIME_OFFSET_LO``
-  or ``TIME_OFFSET_HI`` starts at a register. Because ``systime_i`` arrives
-  late in the clock, the difference is formed in two 32-bit halves, and the
-  high half is formed for both values of the low half's borrow.
+  A load writes ``systime_i`` into the stamp register through a multiplexer
+  only, so the slots sampled in the load clock are stamped in the new base.
+  The time offset is a register of its own, written in the clock after the
+  load with the stamp register less the stamp's internal time, which is then
+  the internal time of the load clock. ``systime_i`` arrives late in the
+  clock, and this keeps the 64-bit subtraction between registers. The offset
+  register therefore holds the new offset from the second clock after the
+  load clock, one clock after the stamps use it. Every other output of the
+  unit, ``now_o`` and the time-load record included, comes from a register.
+
+  ``make synth-unit UNIT_TOP=pd_timebase`` gives 1,682 cells and 375
+  flip-flops. Its worst path is the subtraction, from the stamp's internal
+  time into the offset register, at -21 ps by ideal clocks before repair,
+  and the synthesis estimate of the layout meets the clock with 3 ps to
+  spare. Synthesis reports the clock as loose and builds the subtraction as
+  a slow chain to save area, by its own guess a build for speed would have
+  about 768 ps to spare. Forms of the subtraction in two halves and in
+  16-bit sections, each section formed for both borrows, gave -15 ps and
+  -52 ps and met by the estimate with 4 ps, so the plain subtraction was
+  kept. ``systime_i`` reaches only the stamp register's multiplexer.
 
 pd_ingress
   One instance for all subchannels. Per subchannel it registers the slots,
@@ -866,10 +879,11 @@ pd_regs
   A read of ``TIME_OFFSET_LO`` or ``TIME_OFFSET_HI`` missed the period by
   723 ps in the reduced build while the offset was a subtraction in the read
   clock. With the offset register the read meets with 1,001 ps to spare from
-  the word select and 1,347 ps from the register. The subtraction now lies
-  between ``systime_i`` and that register, where it misses by 1,173 ps in the
-  reduced build, built as a ripple chain, and meets with 213 ps to spare when
-  the unit is synthesized alone (``make synth-unit UNIT_TOP=pd_timebase``).
+  the word select and 1,347 ps from the register. The subtraction then lay
+  between ``systime_i`` and that register, where it missed by 1,173 ps in the
+  reduced build, built as a ripple chain, and met with 213 ps to spare when
+  the unit was synthesized alone (``make synth-unit UNIT_TOP=pd_timebase``).
+  It now lies between registers of ``pd_timebase``.
   The reduced run misses the clock by 1,240 ps in the codec, so synthesis
   does not hold such paths to the period.
 
@@ -1081,6 +1095,26 @@ pd_trigger
   ahead of the loop, the loop itself in ``pd_trig_loop`` and ``pd_trig_path``
   after it.
 
+  The order of clock 3 compares only the low bits of the internal times. A
+  record waits in its skid buffer only while records of its own or an
+  earlier tap clock leave ahead of it, and at least five of them leave in
+  every clock across the subchannels, because the subchannel whose first
+  record kept back is the earliest of all releases the five ahead of it. A
+  record
+  therefore leaves within ``(SkidDepth * NumSubch - 1) / 5`` clocks of its
+  arrival (12 in the default build, 51 in the maximum), and the records of
+  one step lie less than that many tap clocks plus one apart. The order of a
+  pair is the sign of the difference of the low ``OrderBits`` bits, the
+  number of bits that span this distance in CK plus one (8 in the default
+  build, 10 in the maximum), and the cross terms compare the same bits above
+  the phase. Every pair of records is ordered, and its tap clocks compared,
+  in clock 2 as the lanes arrive, so clock 3 only counts the earlier records
+  of each. The released times of the subchannels lie between the oldest
+  record still held and the next tap clock, so the lowest of them, which
+  bounds the step's trigger records, is found from the same low bits in a
+  tree of differences. Assertions check both spans on the full times, and
+  the check of the placed records compares full times as well.
+
   The comparators read the register block's settings directly, in clocks 2
   and 3. The stages from clock 5 on read a copy of the state and shared
   settings that is loaded at the end of clock 4 whenever the step about to
@@ -1181,7 +1215,13 @@ pd_trigger
   them within the step. The record's bound to the merger is that of the
   oldest step in flight that may still write one: an armed step up to the
   loop, or a step after it with a record-writing branch on its way. A
-  disarmed sequencer therefore holds no other source back.
+  disarmed sequencer therefore holds no other source back. The bound leaves
+  from a register, which is loaded with the bound of the steps as they
+  stand after the clock's shift, so it does not lag the steps. The loop's
+  writing flag for its own step comes last in the clock, so it only chooses
+  between that step's bound and the bound of the steps behind it, both
+  formed from registers. The lower of each step's slot time and released
+  time is taken in clock 2 and travels with the step.
 
   The trigger queue is merged as a sorted source, but a step can hold a
   record that left its skid buffer a clock late, with an internal time below
@@ -1193,27 +1233,77 @@ pd_trigger
   is unchanged, because the time only rises. An assertion in
   ``pd_side_queue`` checks that the queue's input is sorted.
 
-  ``make synth-unit UNIT_TOP=pd_trigger`` gives 380,694 cells and 51,261
-  flip-flops, of which about 3,500 hold the copy of the settings. By ideal
-  clocks before repair the sequencer's worst path misses the period by
-  214 ps. It runs from the one-hot targets through a chain of
+  ``make synth-unit UNIT_TOP=pd_trigger`` gives 366,583 cells and 51,310
+  flip-flops (77 CPU seconds and 1.3 GB at the peak with three threads). By
+  ideal clocks before repair the worst path is still the chain of
+  compositions at clock 8, from the one-hot targets into the results, which
+  misses the period by 206 ps, and the path walk of clock 11 misses by up to
+  179 ps. The register block's write path into the comparator settings
+  misses by 99 ps, and the comparators by 37 ps on the hit path from the
+  lanes' ports. The synthesis estimate of the layout misses the clock by
+  2 ps. Two runs on earlier forms of this revision gave 367,490 and 369,835
+  cells, -208 and -194 ps in the composition, +16 and -10 ps in the
+  comparators, and 15 and 17 ps to spare by the estimate. The run of
+  367,490 cells also showed the first exits of clock 6 at up to -205 ps,
+  from the arming flags through the counter factor, and the run of 369,835
+  cells the lowest released time at -174 ps from the ports, before it was
+  taken from the low bits.
+
+  Synthesized alone (``make synth-unit UNIT_TOP=pd_trig_compare``, the
+  default build with its ports under the port delays), the comparators gave
+  68,513 cells and a worst slack of -41 ps in the rank count with full
+  times. With the pairs ordered in clock 2 they give 64,655 cells and a
+  worst slack of +28 ps, on the hit path from the ports, and no rank or
+  cross-term path is among the twenty worst (all at or above +66 ps). In the
+  maximum build (``make synth-unit UNIT_TOP=pd_trig_compare_max``) they gave
+  503,669 cells with the rank count among the twenty worst paths (-102 to
+  -185 ps), and give 365,297 cells, with the twenty worst paths all on the
+  hits from the ports (-113 to -165 ps). The synthesis estimate of the
+  layout meets the clock in all four runs. Synthesis gives up spare time for
+  area in these runs, so their slacks tell mainly which paths are the
+  longest.
+
+  Before the low-bit order and the registered bound, the run gave 380,694
+  cells and 51,261 flip-flops, of which about 3,500 hold the copy of the
+  settings. By ideal clocks before repair the sequencer's worst path missed
+  the period by 214 ps. It runs from the one-hot targets through a chain of
   compositions at clock 8 into the results. The report names the worst path
   of each unit and the twenty worst paths of the run, so the slack of the
   loop and of the path walk, which is no worse than this, was not read
   separately. Outside the sequencer the register block's write path from the
-  APB request into the comparator settings misses by 306 ps and the
+  APB request into the comparator settings missed by 306 ps and the
   comparators by 64 ps, both under the 30 percent input delay of the unit's
-  ports. The synthesis estimate of the layout meets the clock with 9 ps to
+  ports. The synthesis estimate of the layout met the clock with 9 ps to
   spare, on the register read path. Before the copy of the settings the same
   run gave 362,161 cells, -239 ps in the sequencer, -298 ps and -31 ps
   outside it and 32 ps to spare by the estimate. The first form of this table,
   which decoded the target index in every composition and formed the running
   counts at clock 5, gave -426 ps in the composition and -400 ps from the
   violation events through the running counts. The earlier loop, which
-  walked the positions in its own clock, gave -1091 ps. The maximum build's
-  sequencer (``make synth-unit UNIT_TOP=pd_trigger_max``) has no figure,
-  because its one run was stopped unfinished. Its table and path walk grow
-  with the square of its 41 positions.
+  walked the positions in its own clock, gave -1091 ps.
+
+  The maximum build (``make synth-unit UNIT_TOP=pd_trigger_max``) gives
+  2,802,691 cells and 181,428 flip-flops, 808 CPU seconds and 7.7 GB at the
+  peak with three threads. It misses the period by 5,618 ps by ideal clocks
+  before repair and by 5,106 ps by the synthesis estimate of the layout, in
+  the composition of clock 8 from the exits of the earlier half
+  (``exit_late_q``) into the results, and the twenty worst paths all run
+  there. The run before the low-bit order and the registered bound gave
+  2,921,567 cells, -5,558 ps and -5,135 ps on the same path. About 69
+  percent of the gates of that run were in ``pd_trig_table``. Each composition costs about 320 ps at the slow corner,
+  and a clock holds about five, so a chain of half the 41 positions cannot
+  close in two clocks, and neither can any split of the present chain over
+  clocks 6 to 8. The maximum build needs a composition whose depth grows
+  with the logarithm of the positions rather than with the positions. One
+  such form merges groups of positions in a tree, six merges for 41
+  positions, where each entry keeps the first entry past its group on its
+  way and a merge replaces it with the first entry past the merged group.
+  That entry may be in any state, so an entry selects among every state at
+  each later position of the other group, where the present chain selects
+  only the targets of its own two branches. Over all pairs of positions this
+  is about eight times the selections of the present table. Spending clocks
+  instead would need about eight clocks of five compositions each, far past
+  the 10-clock target. Neither form has been built.
 
 Compression budget
 ------------------

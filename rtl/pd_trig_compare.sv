@@ -24,6 +24,19 @@ module pd_trig_compare #(
   localparam int unsigned NumRec = NumSubch * NumLanes;
   localparam int unsigned NumCmp = Cfg.TrigComparators;
   localparam int unsigned RankWidth = $clog2(NumRec + 1);
+  localparam int unsigned PhaseBits = $clog2(PhasesPerClock);
+
+  // A record waits in its skid buffer only while records of its own or an
+  // earlier tap clock leave ahead of it, at least NumLanes of them in every
+  // clock across the subchannels, so it leaves within TrailClocks clocks of
+  // its arrival. The records of one step then lie less than
+  // (TrailClocks + 1) tap clocks apart, and the low OrderBits bits of their
+  // internal times order them as a wrapping difference.
+  localparam int unsigned TrailClocks = (Cfg.SkidDepth * NumSubch - 1) / NumLanes;
+  localparam int unsigned SpanBits = $clog2(((TrailClocks + 1) << PhaseBits) + 1);
+  localparam int unsigned OrderBits = SpanBits + 1;
+
+  typedef logic [OrderBits-1:0] order_t;
 
   typedef logic [NumCmp-1:0] hits_t;
 
@@ -90,7 +103,63 @@ module pd_trig_compare #(
     end
   end
 
+  // Pairs of records, each pair once with its lower index first. A pair is
+  // ordered as the lanes arrive, so the next stage only counts.
+  localparam int unsigned NumPairs = NumRec * (NumRec - 1) / 2;
+
+  function automatic int unsigned pair_of(int unsigned low, int unsigned high);
+    return high * (high - 1) / 2 + low;
+  endfunction
+
+  // low lies before high when their difference is positive or zero, because
+  // at equal times the lower subchannel goes first
+  function automatic logic order_before(order_t low, order_t high);
+    order_t distance;
+    distance = high - low;
+    return !distance[OrderBits-1];
+  endfunction
+
+  logic [NumPairs-1:0] pair_before;
+  logic [NumPairs-1:0] pair_same_clock;
+  logic [NumPairs-1:0] a_before_q;
+  logic [NumPairs-1:0] a_same_clock_q;
+
+  always_comb begin
+    for (int high = 1; high < NumRec; high++) begin
+      for (int low = 0; low < high; low++) begin
+        order_t low_order;
+        order_t high_order;
+        low_order  = lanes_i[low/NumLanes][low%NumLanes].itime[OrderBits-1:0];
+        high_order = lanes_i[high/NumLanes][high%NumLanes].itime[OrderBits-1:0];
+        if (low / NumLanes == high / NumLanes) begin
+          // lanes of one subchannel leave in time order
+          pair_before[pair_of(low, high)]     = 1'b1;
+          pair_same_clock[pair_of(low, high)] = 1'b0;
+        end else begin
+          pair_before[pair_of(low, high)] = order_before(low_order, high_order);
+          pair_same_clock[pair_of(low, high)] = low_order[OrderBits-1:PhaseBits] ==
+              high_order[OrderBits-1:PhaseBits];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    a_before_q     <= pair_before;
+    a_same_clock_q <= pair_same_clock;
+  end
+
   // stage b: order of the step and cross terms
+  function automatic logic earlier_of(logic [NumPairs-1:0] ordered, int unsigned other,
+                                      int unsigned rec);
+    return (other < rec) ? ordered[pair_of(other, rec)] : !ordered[pair_of(rec, other)];
+  endfunction
+
+  function automatic logic same_clock_of(logic [NumPairs-1:0] same, int unsigned other,
+                                         int unsigned rec);
+    return (other < rec) ? same[pair_of(other, rec)] : same[pair_of(rec, other)];
+  endfunction
+
   logic [NumRec-1:0][RankWidth-1:0] b_rank;
   logic [NumRec-1:0][ NumCross-1:0] b_cross;
 
@@ -98,15 +167,10 @@ module pd_trig_compare #(
     for (int rec = 0; rec < NumRec; rec++) begin
       b_rank[rec] = '0;
       for (int other = 0; other < NumRec; other++) begin
-        logic earlier;
-        if (other / NumLanes == rec / NumLanes) begin
-          earlier = other < rec;
-        end else begin
-          earlier = a_itime_q[other] < a_itime_q[rec] ||
-              (a_itime_q[other] == a_itime_q[rec] && other < rec);
-        end
-        if (a_valid_q[other] && earlier) begin
-          b_rank[rec] = b_rank[rec] + 1'b1;
+        if (other != rec) begin
+          if (a_valid_q[other] && earlier_of(a_before_q, other, rec)) begin
+            b_rank[rec] = b_rank[rec] + 1'b1;
+          end
         end
       end
     end
@@ -118,9 +182,10 @@ module pd_trig_compare #(
         logic partner;
         partner = 1'b0;
         for (int other = 0; other < NumRec; other++) begin
-          if (other / NumLanes != rec / NumLanes && a_valid_q[other] &&
-              a_itime_q[other][ITimeWidth-1:3] == a_itime_q[rec][ITimeWidth-1:3]) begin
-            partner |= hit_of(MaxComparators'(a_hits_q[other]), cross_i[term].cmp_b);
+          if (other != rec) begin
+            if (a_valid_q[other] && same_clock_of(a_same_clock_q, other, rec)) begin
+              partner |= hit_of(MaxComparators'(a_hits_q[other]), cross_i[term].cmp_b);
+            end
           end
         end
         b_cross[rec][term] = partner && hit_of(MaxComparators'(a_hits_q[rec]), cross_i[term].cmp_a);
@@ -205,6 +270,16 @@ module pd_trig_compare #(
   end
 
 `ifndef SYNTHESIS
+  // the records of a step lie within the span that the low bits order
+  for (genvar rec = 0; rec < NumRec; rec++) begin : g_span
+    for (genvar other = 0; other < NumRec; other++) begin : g_other
+      ap_step_span :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        a_valid_q[rec] && a_valid_q[other] && a_itime_q[other] <= a_itime_q[rec]
+        |-> a_itime_q[rec] - a_itime_q[other] < (pd_itime_t'(1) << SpanBits));
+    end
+  end
+
   for (genvar pos = 0; pos < NumRec; pos++) begin : g_checks
     ap_one_source :
     assert property (@(posedge clk_i) disable iff (!rst_ni) pos_valid_o[pos] |-> $onehot(
