@@ -369,6 +369,24 @@ pd_bank_tracker and pd_timing_checker
   that the carry never overflows. The tracker's single report slot is no longer
   used.
 
+  Every output of ``pd_checker`` that another unit reads is a register of
+  the checker, with no logic after it:
+
+  ======================================== ==================================
+  Output                                   Register
+  ======================================== ==================================
+  delayed lanes, drops, ``released``       output stage of ``pd_timing_checker``
+  violation events, violation watermark    output stage of ``pd_timing_checker``,
+                                           clock 5
+  per-rule counts, skipped checks          ``pd_checker``, a clock after the
+                                           output stage's counts
+  minimum margins                          the minimum registers of
+                                           ``pd_margin_min``, fields selected
+  margin sample                            ``pd_margin_min``
+  ======================================== ==================================
+
+  The minimum-clear pulses of ``pd_regs`` reach only the minimum registers.
+
 pd_trace_fifo
   One per subchannel. Queues bundles of up to five lanes and accounts for
   losses. While it is backed up, arriving lanes are packed into full bundles,
@@ -673,20 +691,60 @@ pd_regs
   The APB4 subordinate, registers, counters and interrupts. Every unit window
   has its own request registers: the address, write data, read and write
   strobes and a unit select that is decoded at setup. No register of the
-  block then drives the read multiplexers of more than one unit, and the
-  read data of the units returns to the read-data register through an
-  AND-OR of the selects. The copies carry the ``keep`` attribute, because
-  synthesis would otherwise join them as equal registers. The access timing
-  of the specification is unchanged.
+  block then drives the decode of more than one unit. The copies carry the
+  ``keep`` attribute, because synthesis would otherwise join them as equal
+  registers.
 
-  In the reduced build (``make synth SYNTH_BUILD=reduced``) a read of a unit
-  window from the one shared address register through the unit's read
-  multiplexer missed the period by 245 ps with ideal clocks before repair.
-  With the copies the worst such read, through the statistics unit, meets
-  with 346 ps to spare, and the worst path from any address copy is a write
-  into the trigger's settings with 319 ps. A later run, with the offset
-  register of ``pd_timebase``, gave 439 ps for the worst read of a unit
-  window. The default build has not been synthesized with the copies.
+  A read of the block's own registers is multiplexed into the read-data
+  register in the first access clock. A unit loads its response register
+  (``hit`` and read data) from the address in that same clock, and in the
+  completing clock ``PRDATA`` is the read-data register ORed with the
+  responses, each gated by a select register of the block and by its
+  ``hit``. ``PSLVERR`` of a window access is the select without ``hit``.
+  Only this AND-OR lies between a unit's register and the APB port, so the
+  wait states of the specification are unchanged: one for a read, one for
+  every window access and at least two for ``LINE_DATA0``.
+
+  The write strobe of a window is raised in the completing clock of every
+  write to an aligned word of the window, because the unit's ``hit`` is not
+  known earlier. Each unit decodes its own words and writes nothing at a
+  word that holds no register. ``pd_trig_regs`` qualifies its settings
+  writes with its registered ``hit``, which belongs to the same address
+  because the address holds through the access.
+
+  The unit responses are registered as follows.
+
+  ================= =========================================================
+  Window            Response register
+  ================= =========================================================
+  trigger           ``rsp_o`` of ``pd_trig_regs``
+  trace path        ``rdata_o`` of every ``pd_qualifier`` and ``pd_codec``,
+                    ORed in ``pd_trace_path``, with ``hit`` registered there
+  statistics        ``ureg_rsp_o`` of ``pd_stats``
+  AXI drain         ``ureg_rsp_o`` of ``pd_axi_drain_regs``
+  left-out unit     constant in ``pd_top``: ``hit`` set, read data zero
+  ================= =========================================================
+
+  Every other output of the block is a register. Its inputs from the units
+  (status and pointers of the trace buffer, counter increments, minimum
+  margins, the time offset, the line copy acknowledge) reach only the
+  read-data register, the counters, the interrupt status and the control
+  state, and the software trigger and the line copy request are registers
+  that those inputs set.
+
+  Synthesized alone (``make synth-unit UNIT_TOP=pd_regs_default``, whose
+  wrapper registers the unit requests once more) the block has 16,708 cells,
+  3,200 of them registers, and a worst slack of 172.7 ps with ideal clocks
+  before repair, in the skipped-checks counter. By the layout estimate the
+  worst path has 142.5 ps and a unit response through the AND-OR to the APB
+  port 391.8 ps, under the port delays of ``syn/pd_top.sdc``.
+
+  Earlier figures, for the revision in which the read data of a unit was
+  multiplexed in the unit and registered here: in the reduced build
+  (``make synth SYNTH_BUILD=reduced``) a read of a unit window from the one
+  shared address register missed the period by 245 ps with ideal clocks
+  before repair, and with the copies the worst such read met with 346 ps
+  and later 439 ps to spare.
 
   A read of ``TIME_OFFSET_LO`` or ``TIME_OFFSET_HI`` missed the period by
   723 ps in the reduced build while the offset was a subtraction in the read

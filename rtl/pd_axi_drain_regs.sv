@@ -97,25 +97,35 @@ module pd_axi_drain_regs (
     .count_o(hold_clocks)
   );
 
-  // readback
+  // readback, registered
+  pd_pkg::pd_ureg_rsp_t rsp_d;
+
   always_comb begin
-    ureg_rsp_o = '{hit: 1'b1, rdata: '0};
+    rsp_d = '{hit: 1'b1, rdata: '0};
     case (ureg_req_i.addr)
-      AddrCtrl:        ureg_rsp_o.rdata = DataWidth'(fifo_mode_q);
-      AddrBaseLo:      ureg_rsp_o.rdata = {base_lo_q, 12'd0};
-      AddrBaseHi:      ureg_rsp_o.rdata = DataWidth'(base_hi_q);
-      AddrSize:        ureg_rsp_o.rdata = {2'd0, ring_blocks_q, 12'd0};
-      AddrWritePtr:    ureg_rsp_o.rdata = {write_lap_i, 1'b0, write_line_i, 6'd0};
-      AddrReadPtr:     ureg_rsp_o.rdata = {read_lap_q, 1'b0, read_line_q, 6'd0};
-      AddrTimeout:     ureg_rsp_o.rdata = DataWidth'(timeout_q);
-      AddrThreshold:   ureg_rsp_o.rdata = {2'd0, threshold_q, 6'd0};
-      AddrStatus:      ureg_rsp_o.rdata = DataWidth'(status_i);
-      AddrOutstanding: ureg_rsp_o.rdata = DataWidth'(outstanding_i);
-      AddrErrorPtr:    ureg_rsp_o.rdata = {error_lap_i, 1'b0, error_line_i, 6'd0};
-      AddrLinesSent:   ureg_rsp_o.rdata = lines_sent_i;
-      AddrHoldClocks:  ureg_rsp_o.rdata = hold_clocks;
-      default:         ureg_rsp_o.hit = 1'b0;
+      AddrCtrl:        rsp_d.rdata = DataWidth'(fifo_mode_q);
+      AddrBaseLo:      rsp_d.rdata = {base_lo_q, 12'd0};
+      AddrBaseHi:      rsp_d.rdata = DataWidth'(base_hi_q);
+      AddrSize:        rsp_d.rdata = {2'd0, ring_blocks_q, 12'd0};
+      AddrWritePtr:    rsp_d.rdata = {write_lap_i, 1'b0, write_line_i, 6'd0};
+      AddrReadPtr:     rsp_d.rdata = {read_lap_q, 1'b0, read_line_q, 6'd0};
+      AddrTimeout:     rsp_d.rdata = DataWidth'(timeout_q);
+      AddrThreshold:   rsp_d.rdata = {2'd0, threshold_q, 6'd0};
+      AddrStatus:      rsp_d.rdata = DataWidth'(status_i);
+      AddrOutstanding: rsp_d.rdata = DataWidth'(outstanding_i);
+      AddrErrorPtr:    rsp_d.rdata = {error_lap_i, 1'b0, error_line_i, 6'd0};
+      AddrLinesSent:   rsp_d.rdata = lines_sent_i;
+      AddrHoldClocks:  rsp_d.rdata = hold_clocks;
+      default:         rsp_d.hit = 1'b0;
     endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ureg_rsp_o <= '0;
+    end else begin
+      ureg_rsp_o <= rsp_d;
+    end
   end
 
   assign fifo_mode_o   = fifo_mode_q;

@@ -580,7 +580,13 @@ module pd_codec #(
       .count_o(bytes_count)
   );
 
-  assign rdata_o = cmds_sel ? cmds_count : (bytes_sel ? bytes_count : '0);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_o <= '0;
+    end else begin
+      rdata_o <= cmds_sel ? cmds_count : (bytes_sel ? bytes_count : '0);
+    end
+  end
 
   // the raw records' subchannel, length and timestamp are known already
   logic unused;

@@ -545,8 +545,9 @@ package pd_pkg;
   localparam int unsigned UnitDrain       = 3;
 
   // One access to a unit's registers. addr and wdata are held from the
-  // access's first clock to its last. read is high in the clock whose rdata
-  // is returned, write in the clock at whose end the write takes effect.
+  // access's first clock to its last. read is high in the first access clock
+  // of a read, write in the clock at whose end the write takes effect. A
+  // write reaches the unit whether or not its word holds a register.
   typedef struct packed {
     logic                     read;
     logic                     write;
@@ -554,7 +555,7 @@ package pd_pkg;
     logic [ApbDataWidth-1:0]  wdata;
   } pd_ureg_req_t;
 
-  // decoded from addr without a clock: hit names a register of the unit
+  // registered from addr, one clock behind it: hit names a register of the unit
   typedef struct packed {
     logic                    hit;
     logic [ApbDataWidth-1:0] rdata;

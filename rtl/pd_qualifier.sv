@@ -157,27 +157,37 @@ module pd_qualifier #(
       .count_o(filtered_count)
   );
 
-  // read data of this subchannel's registers
+  // read data of this subchannel's registers, registered
+  logic [31:0] rdata_d;
+
   always_comb begin
-    rdata_o = '0;
+    rdata_d = '0;
     if (filter_sel) begin
       for (int index = 0; index < NumFilters; index++) begin
         if (filter_index == 2'(index)) begin
           for (int word = 0; word < RawWords; word++) begin
             if (filter_word == WordMask + 3'(word)) begin
-              rdata_o = filter_q[index].mask[32*word+:32];
+              rdata_d = filter_q[index].mask[32*word+:32];
             end
             if (filter_word == WordMatch + 3'(word)) begin
-              rdata_o = filter_q[index].match[32*word+:32];
+              rdata_d = filter_q[index].match[32*word+:32];
             end
           end
           if (filter_word == WordCtrl) begin
-            rdata_o = {30'd0, filter_q[index].exclude, filter_q[index].enable};
+            rdata_d = {30'd0, filter_q[index].exclude, filter_q[index].enable};
           end
         end
       end
     end else if (count_sel) begin
-      rdata_o = filtered_count;
+      rdata_d = filtered_count;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_o <= '0;
+    end else begin
+      rdata_o <= rdata_d;
     end
   end
 

@@ -262,7 +262,7 @@ module pd_regs #(
   logic                     offset_high_read_q;
   logic                     rd_req_q;
   region_e                  region_d;
-  logic                     unit_hit;
+  logic                     unit_error;
   logic [    DataWidth-1:0] unit_word;
 
   assign decode_line_first = (decode_region == RegionLine) && (decode_index[3:0] == 4'd0);
@@ -272,7 +272,8 @@ module pd_regs #(
   // the setup phase, except after reset, when the setup phase may have been
   // driven while the block was still in reset. A read holds PREADY low for one
   // clock, so that the read mux ends at a flop rather than at the port. So
-  // does a write to a unit window, whose decode comes from the unit.
+  // does every access to a unit window, whose response register loads in the
+  // first access clock.
   always_comb begin
     state_d = state_q;
     capture = 1'b0;
@@ -329,9 +330,8 @@ module pd_regs #(
         offset_high_read_q <= decode_misc && decode_index == IndexWidth'(WordOffsetHi);
       end
       pready_q  <= state_d == StRespond;
-      pslverr_q <= (state_d == StRespond) &&
-                   ((region_d == RegionNone) || (region_d == RegionUnit && !unit_hit));
-      prdata_q  <= (state_q == StRead) ? (read_word | offset_word | unit_word) : '0;
+      pslverr_q <= (state_d == StRespond) && (region_d == RegionNone);
+      prdata_q  <= (state_q == StRead) ? (read_word | offset_word) : '0;
       rd_req_q  <= state_d == StLineWait;
     end
   end
@@ -671,10 +671,12 @@ module pd_regs #(
 
   // unit windows
   // Each unit has its own request registers, so that no one register drives
-  // the read multiplexers of every unit, and the read data returns through a
-  // one-hot select that was decoded at setup. keep holds the copies apart,
+  // the decode of every unit. The unit answers from its own response register
+  // in the completing clock, and that response reaches PRDATA and PSLVERR
+  // through an AND-OR of selects held here. keep holds the copies apart,
   // which synthesis would otherwise join as equal registers.
-  logic [pd_pkg::NumUnitWindows-1:0] unit_hits;
+  logic [pd_pkg::NumUnitWindows-1:0]                unit_answers;
+  logic [pd_pkg::NumUnitWindows-1:0]                unit_misses;
   logic [pd_pkg::NumUnitWindows-1:0][DataWidth-1:0] unit_words;
 
   for (genvar unit = 0; unit < pd_pkg::NumUnitWindows; unit++) begin : gen_unit
@@ -683,10 +685,13 @@ module pd_regs #(
     (* keep *) logic                     unit_select_q;
     (* keep *) logic                     unit_read_q;
     (* keep *) logic                     unit_write_q;
+    logic                                unit_answer_q;
     logic                                unit_select;
 
     assign unit_select = (decode_region == RegionUnit) && (decode_index == IndexWidth'(unit));
 
+    // The write strobe cannot wait for the unit's hit, which arrives in the
+    // same clock, so a unit ignores writes to words that hold no register.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         unit_addr_q   <= '0;
@@ -694,6 +699,7 @@ module pd_regs #(
         unit_select_q <= 1'b0;
         unit_read_q   <= 1'b0;
         unit_write_q  <= 1'b0;
+        unit_answer_q <= 1'b0;
       end else begin
         if (capture) begin
           unit_addr_q   <= decode_unit_addr;
@@ -702,9 +708,9 @@ module pd_regs #(
         end
 
         // read in the first access clock, write in the completing one
-        unit_read_q  <= capture && unit_select && !apb_req_i.pwrite;
-        unit_write_q <= (state_q == StRead) && write_q && unit_select_q &&
-                        unit_rsp_i[unit].hit;
+        unit_read_q   <= capture && unit_select && !apb_req_i.pwrite;
+        unit_write_q  <= (state_q == StRead) && write_q && unit_select_q;
+        unit_answer_q <= (state_q == StRead) && unit_select_q;
       end
     end
 
@@ -713,13 +719,14 @@ module pd_regs #(
     assign unit_req_o[unit].read  = unit_read_q;
     assign unit_req_o[unit].write = unit_write_q;
 
-    assign unit_hits[unit]  = unit_select_q && unit_rsp_i[unit].hit;
-    assign unit_words[unit] = unit_hits[unit] ? unit_rsp_i[unit].rdata : '0;
+    assign unit_answers[unit] = unit_answer_q;
+    assign unit_misses[unit]  = unit_answer_q && !unit_rsp_i[unit].hit;
+    assign unit_words[unit]  = unit_answer_q && unit_rsp_i[unit].hit ? unit_rsp_i[unit].rdata : '0;
   end
 
   always_comb begin
-    unit_hit  = |unit_hits;
-    unit_word = '0;
+    unit_error = |unit_misses;
+    unit_word  = '0;
     for (int unsigned unit = 0; unit < pd_pkg::NumUnitWindows; unit++) begin
       unit_word |= unit_words[unit];
     end
@@ -743,8 +750,8 @@ module pd_regs #(
   always_comb begin
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = pready_q;
-    apb_rsp_o.pslverr = pslverr_q;
-    apb_rsp_o.prdata  = prdata_q;
+    apb_rsp_o.pslverr = pslverr_q || unit_error;
+    apb_rsp_o.prdata  = prdata_q | unit_word;
   end
 
   assign ctrl_o = '{
@@ -855,6 +862,16 @@ module pd_regs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0(unit_writes) && $onehot0(unit_reads))
   else $error("unit window access reaches more than one unit");
+
+  a_unit_answer_completes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(unit_answers) && ((|unit_answers) == (pready_q && region_q == RegionUnit)))
+  else $error("unit window response taken outside the completing clock of its access");
+
+  a_unit_write_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (|unit_writes) |-> (|(unit_writes & unit_answers)))
+  else $error("unit window write without its response");
 
   // verilog_format: on
 `endif

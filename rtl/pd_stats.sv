@@ -557,43 +557,53 @@ module pd_stats #(
     end
   end
 
+  pd_ureg_rsp_t rsp_d;
+
   always_comb begin
     automatic logic [UnitAddrWidth-1:0] addr = ureg_req_i.addr;
     automatic int unsigned entry = int'(addr[6:1]);
-    ureg_rsp_o = '{hit: 1'b1, rdata: '0};
+    rsp_d = '{hit: 1'b1, rdata: '0};
     casez (addr)
-      AddrCmd: ureg_rsp_o.rdata = '0;
+      AddrCmd: rsp_d.rdata = '0;
       AddrStatus: begin
-        ureg_rsp_o.rdata[5:0] = {
+        rsp_d.rdata[5:0] = {
           dump_busy, hot_inexact, hot_ready, margin_inexact, margin_ready, margin_frozen
         };
       end
-      AddrWindow: ureg_rsp_o.rdata = 32'(window_q);
-      AddrWindowCount: ureg_rsp_o.rdata = window_count_q;
-      AddrDumpSkips: ureg_rsp_o.rdata = dump_skips;
-      AddrMarginBusy: ureg_rsp_o.rdata = margin_busy_count;
-      AddrMarginMissed: ureg_rsp_o.rdata = margin_missed_count;
-      AddrHotBusy: ureg_rsp_o.rdata = hot_busy_count;
-      AddrMarginFill: ureg_rsp_o.rdata = 32'(margin_fill);
-      AddrHotFill: ureg_rsp_o.rdata = 32'(hot_fill);
+      AddrWindow: rsp_d.rdata = 32'(window_q);
+      AddrWindowCount: rsp_d.rdata = window_count_q;
+      AddrDumpSkips: rsp_d.rdata = dump_skips;
+      AddrMarginBusy: rsp_d.rdata = margin_busy_count;
+      AddrMarginMissed: rsp_d.rdata = margin_missed_count;
+      AddrHotBusy: rsp_d.rdata = hot_busy_count;
+      AddrMarginFill: rsp_d.rdata = 32'(margin_fill);
+      AddrHotFill: rsp_d.rdata = 32'(hot_fill);
       // ACT_DROPS, then the two reports
       10'b00_0001_0???: begin
         if (int'(addr[2:0]) < NumSubch) begin
-          ureg_rsp_o.rdata = act_drops[addr[2:0]];
+          rsp_d.rdata = act_drops[addr[2:0]];
         end
       end
       10'b01_0???_????: begin
         if (entry < K && fill_t'(entry) < margin_fill) begin
-          ureg_rsp_o.rdata = addr[0] ? 32'(margin_read.tag) : 32'(margin_read.value);
+          rsp_d.rdata = addr[0] ? 32'(margin_read.tag) : 32'(margin_read.value);
         end
       end
       10'b01_1???_????: begin
         if (entry < K && fill_t'(entry) < hot_fill) begin
-          ureg_rsp_o.rdata = addr[0] ? 32'(hot_read.tag) : 32'(HotCountWidth'(~hot_read.value));
+          rsp_d.rdata = addr[0] ? 32'(hot_read.tag) : 32'(HotCountWidth'(~hot_read.value));
         end
       end
-      default: ureg_rsp_o.hit = 1'b0;
+      default: rsp_d.hit = 1'b0;
     endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ureg_rsp_o <= '0;
+    end else begin
+      ureg_rsp_o <= rsp_d;
+    end
   end
 
   logic unused;

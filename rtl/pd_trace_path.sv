@@ -189,12 +189,22 @@ module pd_trace_path #(
   end
 
   // trace path registers: filters, then the counter blocks
+  // The hit is registered here beside the units' read data, which reach the
+  // response through the OR alone.
+  logic hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_q <= 1'b0;
+    end else begin
+      hit_q <= (ureg_req_i.addr[9:8] == 2'b00 && ureg_req_i.addr[2:0] != 3'd7) ||
+               ureg_req_i.addr[9:3] inside {7'h20, 7'h21, 7'h22};
+    end
+  end
+
   always_comb begin
-    logic [UnitAddrWidth-1:0] addr;
-    addr             = ureg_req_i.addr;
     ureg_rsp_o       = '0;
-    ureg_rsp_o.hit   = (addr[9:8] == 2'b00 && addr[2:0] != 3'd7) ||
-        addr[9:3] inside {7'h20, 7'h21, 7'h22};
+    ureg_rsp_o.hit   = hit_q;
     ureg_rsp_o.rdata = '0;
     for (int subch = 0; subch < NumSubch; subch++) begin
       ureg_rsp_o.rdata |= qual_rdata[subch] | codec_rdata[subch];

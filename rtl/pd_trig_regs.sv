@@ -50,6 +50,7 @@ module pd_trig_regs #(
   word_t                              addr;
   logic               [         31:0] wdata;
   logic                               config_write;
+  ureg_rsp_t                          rsp_d;
 
   assign addr = req_i.addr;
   assign wdata = req_i.wdata;
@@ -181,93 +182,103 @@ module pd_trig_regs #(
   end
 
   always_comb begin
-    rsp_o       = '0;
-    rsp_o.hit   = 1'b0;
-    rsp_o.rdata = '0;
+    rsp_d       = '0;
+    rsp_d.hit   = 1'b0;
+    rsp_d.rdata = '0;
     if (int'(addr) == WordCtrl) begin
-      rsp_o.hit   = 1'b1;
-      rsp_o.rdata = {31'd0, arm_q};
+      rsp_d.hit   = 1'b1;
+      rsp_d.rdata = {31'd0, arm_q};
     end
     if (int'(addr) == WordStatus) begin
-      rsp_o.hit   = 1'b1;
-      rsp_o.rdata = {26'd0, ignored_q, arm_q, state_i};
+      rsp_d.hit   = 1'b1;
+      rsp_d.rdata = {26'd0, ignored_q, arm_q, state_i};
     end
     if (int'(addr) == WordFires) begin
-      rsp_o.hit   = 1'b1;
-      rsp_o.rdata = fires;
+      rsp_d.hit   = 1'b1;
+      rsp_d.rdata = fires;
     end
     if (int'(addr) == WordLost) begin
-      rsp_o.hit   = 1'b1;
-      rsp_o.rdata = lost;
+      rsp_d.hit   = 1'b1;
+      rsp_d.rdata = lost;
     end
     for (int index = 0; index < NumViolSel; index++) begin
       if (int'(addr) == WordViolSel + 2 * index) begin
-        rsp_o.hit   = 1'b1;
-        rsp_o.rdata = common_q.viol_sel[index][31:0];
+        rsp_d.hit   = 1'b1;
+        rsp_d.rdata = common_q.viol_sel[index][31:0];
       end
       if (int'(addr) == WordViolSel + 2 * index + 1) begin
-        rsp_o.hit   = 1'b1;
-        rsp_o.rdata = common_q.viol_sel[index][63:32];
+        rsp_d.hit   = 1'b1;
+        rsp_d.rdata = common_q.viol_sel[index][63:32];
       end
     end
     for (int index = 0; index < NumCross; index++) begin
       if (int'(addr) == WordCross + index) begin
-        rsp_o.hit = 1'b1;
-        rsp_o.rdata = {
+        rsp_d.hit = 1'b1;
+        rsp_d.rdata = {
           19'd0, common_q.cross_terms[index].cmp_b, 3'd0, common_q.cross_terms[index].cmp_a
         };
       end
     end
     for (int index = 0; index < NumCounters; index++) begin
       if (int'(addr) == WordCounterCfg + index) begin
-        rsp_o.hit   = 1'b1;
-        rsp_o.rdata = {23'd0, common_q.counter[index].clocks, 3'd0, common_q.counter[index].cmp};
+        rsp_d.hit   = 1'b1;
+        rsp_d.rdata = {23'd0, common_q.counter[index].clocks, 3'd0, common_q.counter[index].cmp};
       end
       if (int'(addr) == WordThreshold + index) begin
-        rsp_o.hit   = 1'b1;
-        rsp_o.rdata = common_q.counter[index].threshold;
+        rsp_d.hit   = 1'b1;
+        rsp_d.rdata = common_q.counter[index].threshold;
       end
       if (int'(addr) == WordCounter + index) begin
-        rsp_o.hit   = 1'b1;
-        rsp_o.rdata = counter_i[index];
+        rsp_d.hit   = 1'b1;
+        rsp_d.rdata = counter_i[index];
       end
     end
     for (int index = 0; index < NumCmp; index++) begin
       if (addr[UnitAddrWidth-1:3] == 7'(WordCmp / WordsPerCmp + index)) begin
-        rsp_o.hit = 1'b1;
+        rsp_d.hit = 1'b1;
         case (addr[2:0])
-          3'd0: rsp_o.rdata = cmp_q[index].mask[31:0];
-          3'd1: rsp_o.rdata = cmp_q[index].mask[63:32];
-          3'd2: rsp_o.rdata = cmp_q[index].mask[95:64];
-          3'd3: rsp_o.rdata = cmp_q[index].match[31:0];
-          3'd4: rsp_o.rdata = cmp_q[index].match[63:32];
-          3'd5: rsp_o.rdata = cmp_q[index].match[95:64];
-          3'd6: rsp_o.rdata = {28'd0, cmp_q[index].any, cmp_q[index].subch};
-          default: rsp_o.rdata = '0;
+          3'd0: rsp_d.rdata = cmp_q[index].mask[31:0];
+          3'd1: rsp_d.rdata = cmp_q[index].mask[63:32];
+          3'd2: rsp_d.rdata = cmp_q[index].mask[95:64];
+          3'd3: rsp_d.rdata = cmp_q[index].match[31:0];
+          3'd4: rsp_d.rdata = cmp_q[index].match[63:32];
+          3'd5: rsp_d.rdata = cmp_q[index].match[95:64];
+          3'd6: rsp_d.rdata = {28'd0, cmp_q[index].any, cmp_q[index].subch};
+          default: rsp_d.rdata = '0;
         endcase
       end
     end
     for (int index = 0; index < NumStates; index++) begin
       if (addr[UnitAddrWidth-1:4] == 6'(WordState / WordsPerState + index)) begin
-        rsp_o.hit = 1'b1;
+        rsp_d.hit = 1'b1;
         case (addr[3:0])
-          4'd0: rsp_o.rdata = state_q[index].branch[0].select & built_cmp;
-          4'd1: rsp_o.rdata = cond_to_word(state_q[index].branch[0].cond);
-          4'd2: rsp_o.rdata = 32'(state_q[index].branch[0].count);
-          4'd3: rsp_o.rdata = action_to_word(state_q[index].branch[0].action);
-          4'd4: rsp_o.rdata = state_q[index].branch[1].select & built_cmp;
-          4'd5: rsp_o.rdata = cond_to_word(state_q[index].branch[1].cond);
-          4'd6: rsp_o.rdata = 32'(state_q[index].branch[1].count);
-          4'd7: rsp_o.rdata = action_to_word(state_q[index].branch[1].action);
-          4'd8: rsp_o.rdata = 32'(state_q[index].timeout);
-          4'd9: rsp_o.rdata = action_to_word(state_q[index].timeout_action);
-          default: rsp_o.rdata = '0;
+          4'd0: rsp_d.rdata = state_q[index].branch[0].select & built_cmp;
+          4'd1: rsp_d.rdata = cond_to_word(state_q[index].branch[0].cond);
+          4'd2: rsp_d.rdata = 32'(state_q[index].branch[0].count);
+          4'd3: rsp_d.rdata = action_to_word(state_q[index].branch[0].action);
+          4'd4: rsp_d.rdata = state_q[index].branch[1].select & built_cmp;
+          4'd5: rsp_d.rdata = cond_to_word(state_q[index].branch[1].cond);
+          4'd6: rsp_d.rdata = 32'(state_q[index].branch[1].count);
+          4'd7: rsp_d.rdata = action_to_word(state_q[index].branch[1].action);
+          4'd8: rsp_d.rdata = 32'(state_q[index].timeout);
+          4'd9: rsp_d.rdata = action_to_word(state_q[index].timeout_action);
+          default: rsp_d.rdata = '0;
         endcase
       end
     end
   end
 
-  // reads are decoded without a clock
+  // The response register follows the address, which holds through an
+  // access, so its hit also qualifies the write of the completing clock.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_o <= '0;
+    end else begin
+      rsp_o <= rsp_d;
+    end
+  end
+
+  // reads are answered from the address alone
   logic unused_read;
   assign unused_read = req_i.read;
 
@@ -277,8 +288,8 @@ module pd_trig_regs #(
   assign common_o = common_q;
 
 `ifndef SYNTHESIS
-  ap_write_is_hit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.write |-> rsp_o.hit);
+  ap_write_address_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.write |-> $stable(req_i.addr));
 
   ap_config_held_while_armed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arm_q && $past(

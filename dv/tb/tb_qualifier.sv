@@ -102,8 +102,8 @@ module tb_qualifier;
     @(negedge clk);
     ureg_req.addr = UnitAddrWidth'(word);
     ureg_req.read = 1'b1;
-    #1 value = rdata;
     @(negedge clk);
+    value = rdata;
     ureg_req.read = 1'b0;
   endtask
 

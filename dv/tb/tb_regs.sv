@@ -167,27 +167,35 @@ module tb_regs;
   );
 
   // Each unit window holds UnitStandIns registers of this stand-in unit,
-  // which answers from its address alone and takes the write strobe. A unit
-  // left out of the build answers every word with zero, as the top ties it.
+  // which answers from its address a clock later, from a register, and takes
+  // the write strobe for the words it holds. A unit left out of the build
+  // answers every word with zero, as the top ties it.
   localparam int unsigned UnitStandIns = 8;
   localparam logic [NumUnitWindows-1:0] UnitsBuilt = NumUnitWindows'(
       {Cfg.HasAxiDrain, Cfg.HasStats, 2'b11});
   logic [NumUnitWindows-1:0][UnitStandIns-1:0][31:0] unit_regs;
 
-  always_comb begin
-    for (int unit = 0; unit < NumUnitWindows; unit++) begin
-      unit_rsp[unit].hit   = unit_req[unit].addr < UnitAddrWidth'(UnitStandIns) || !UnitsBuilt[unit];
-      unit_rsp[unit].rdata = !UnitsBuilt[unit] ? '0 : unit_rsp[unit].hit ?
-          unit_regs[unit][unit_req[unit].addr[2:0]] : 32'hdead_beef;
-    end
-  end
+  function automatic bit stand_in_hit(int unsigned unit, logic [UnitAddrWidth-1:0] addr);
+    return addr < UnitAddrWidth'(UnitStandIns) || !UnitsBuilt[unit];
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unit_regs <= '0;
+      for (int unit = 0; unit < NumUnitWindows; unit++) begin
+        unit_rsp[unit].hit   <= !UnitsBuilt[unit];
+        unit_rsp[unit].rdata <= '0;
+      end
     end else begin
       for (int unit = 0; unit < NumUnitWindows; unit++) begin
-        if (unit_req[unit].write) unit_regs[unit][unit_req[unit].addr[2:0]] <= unit_req[unit].wdata;
+        if (UnitsBuilt[unit]) begin
+          unit_rsp[unit].hit   <= stand_in_hit(unit, unit_req[unit].addr);
+          unit_rsp[unit].rdata <= stand_in_hit(unit, unit_req[unit].addr) ?
+              unit_regs[unit][unit_req[unit].addr[2:0]] : 32'hdead_beef;
+        end
+        if (unit_req[unit].write && stand_in_hit(unit, unit_req[unit].addr)) begin
+          unit_regs[unit][unit_req[unit].addr[2:0]] <= unit_req[unit].wdata;
+        end
       end
     end
   end
@@ -622,17 +630,18 @@ module tb_regs;
       trigger_write   = 1'b0;
       trigger_either  = 1'b0;
 
-      // a unit write strobe only in the completing clock of a write to a
-      // built unit's window
+      // a unit write strobe only in the completing clock of a write to an
+      // aligned word of a built unit's window, which the unit decodes
       target = decode(bus_addr);
       for (int unit = 0; unit < NumUnitWindows; unit++) begin
-        automatic bit expect_strobe = bus == BusLast && bus_write && target.kind == KUnit &&
-            target.index == unit;
+        automatic bit expect_strobe = bus == BusLast && bus_write && in_window(bus_addr) &&
+            bus_addr[1:0] == 2'b00 && (bus_addr - WindowBase) / WindowBytes == unit;
         if (!unit_built(unit)) continue;
         check($sformatf("unit %0d write strobe", unit), 64'(unit_req[unit].write),
               64'(expect_strobe));
         if (unit_req[unit].write) begin
-          check("unit write address", 64'(unit_req[unit].addr), 64'(target.word));
+          check("unit write address", 64'(unit_req[unit].addr),
+                64'(((bus_addr - WindowBase) % WindowBytes) / 4));
           check("unit write data", 64'(unit_req[unit].wdata), 64'(req.pwdata));
           cov_unit_writes++;
         end
