@@ -387,6 +387,19 @@ pd_bank_tracker and pd_timing_checker
 
   The minimum-clear pulses of ``pd_regs`` reach only the minimum registers.
 
+  Synthesized cut to one subchannel and one rank (``make synth-unit
+  UNIT_TOP=pd_checker_reduced``, inputs registered by the wrapper), the
+  checker has 331,486 cells, 52,372 of them registers. With ideal clocks
+  before repair the worst slack is -441.6 ps, from an entry of the drop
+  queue through the barrier and the bank table's view of a precharge's
+  banks into the tracker's lanes (the bank of a PRE's WR reference). By the
+  layout estimate the worst path has +24.9 ps, from the tracker's lanes
+  through the spacing compare into the rule evaluation. Before the split
+  subtraction and the carry-save compare the same run gave -416.9 ps by
+  ideal clocks, from the input lanes through the decode and the bank table
+  into the tracker's lanes (the RD reference of a PRE), and -237.8 ps by the
+  estimate on the path through the spacing adder.
+
 pd_trace_fifo
   One per subchannel. Queues bundles of up to five lanes and accounts for
   losses. While it is backed up, arriving lanes are packed into full bundles,
@@ -775,6 +788,16 @@ the reference time of a violation record from the later command's time and
 the spacing. Each rank's last refresh stays at full width in
 ``pd_refresh_track`` and reaches the checker beside the lane, for the
 REF_PULLIN record.
+
+The rule evaluation subtracts a stamp in two halves of 13 bits, the upper
+half formed for both borrows, and decides whether a spacing breaks its limit
+without waiting for the spacing. A limit has 17 bits, so the stamps must
+agree above them once the borrow of the lower bits is taken in. Below them
+the lane's bits, the inverted reference and the inverted limit are summed in
+carry-save form, and a single 19-bit carry chain gives the sign of the
+difference, with the threshold moved down by 2^17 when the lower bits
+borrow. The auto-precharge limit (tRTP or tWRPRE, plus tRP) is summed for
+both closers from the settings, and the closer only selects one.
 
 .. list-table::
    :header-rows: 1

@@ -56,6 +56,13 @@ module pd_margin_lanes #(
            {margin_key(b.valid, b.margin), b.rule, b.rank, b.bg, b.bank, b.source} ? a : b;
   endfunction
 
+  // the two sums of the auto-precharge rule, ahead of the closer's choice
+  logic [RegWidth-1:0] rp_after_rd;
+  logic [RegWidth-1:0] rp_after_wr;
+
+  assign rp_after_rd = rule_reg(pd_pkg::R_RP_AP, timing_i, pd_pkg::CMD_RD);
+  assign rp_after_wr = rule_reg(pd_pkg::R_RP_AP, timing_i, pd_pkg::CMD_WR);
+
   // checked pairs of each lane
   pair_t [Lanes-1:0][Pairs-1:0] pair_d;
 
@@ -74,14 +81,19 @@ module pd_margin_lanes #(
       for (int unsigned r = int'(pd_pkg::R_RFC); r < Rules; r++) begin
         pd_pkg::pd_rule_e rule;
         int unsigned s;
+        logic [RegWidth-1:0] limit;
         rule = pd_pkg::pd_rule_e'(r);
         s    = rule_slot(rule);
+        if (rule == pd_pkg::R_RP_AP) begin
+          limit = eval_i[k].cmd[s] == pd_pkg::CMD_WR ? rp_after_wr : rp_after_rd;
+        end else begin
+          limit = rule_reg(rule, timing_i, eval_i[k].cmd[s]);
+        end
         // at most one checked timing rule uses a slot for any one command
         if (eval_i[k].checked[r]) begin
           pair_d[k][s].valid  = 1'b1;
           pair_d[k][s].rule   = 6'(r);
-          pair_d[k][s].margin = margin_t'(eval_i[k].spacing[s]) -
-                                margin_t'(rule_reg(rule, timing_i, eval_i[k].cmd[s]));
+          pair_d[k][s].margin = margin_t'(eval_i[k].spacing[s]) - margin_t'(limit);
         end
       end
       pair_d[k][PairRaa].bg      = eval_i[k].bg[SlotBank];

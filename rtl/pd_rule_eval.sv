@@ -31,6 +31,74 @@ module pd_rule_eval #(
   assign postpone = count_t'(timing_i[pd_pkg::T_REF_POSTPONE]);
   assign pullin   = count_t'(timing_i[pd_pkg::T_REF_PULLIN]);
 
+  // The spacing of stamp_spacing, with the subtraction split in halves and
+  // the upper half formed for both borrows, so that no carry runs the whole
+  // stamp.
+  localparam int unsigned LowBits  = StampWidth / 2;
+  localparam int unsigned HighBits = StampWidth - LowBits;
+
+  function automatic logic [SpWidth-1:0] split_spacing(pd_stamp_t later, pd_stamp_t earlier,
+                                                       logic stale);
+    logic      [ LowBits:0] low;
+    logic      [HighBits-1:0] high;
+    logic      [HighBits-1:0] high_borrow;
+    pd_stamp_t              age;
+    low         = {1'b0, later[LowBits-1:0]} - {1'b0, earlier[LowBits-1:0]};
+    high        = later[StampWidth-1:LowBits] - earlier[StampWidth-1:LowBits];
+    high_borrow = later[StampWidth-1:LowBits] + ~earlier[StampWidth-1:LowBits];
+    age         = {low[LowBits] ? high_borrow : high, low[LowBits-1:0]};
+    if (stale || age[StampWidth-1:SpWidth] != '0) begin
+      return '1;
+    end
+    return age[SpWidth-1:0];
+  endfunction
+
+  // Whether the spacing is below a limit, decided without the spacing. A
+  // limit has RegWidth bits, so the age must be zero above them. Below them
+  // the lane's stamp less the reference and the limit is summed in
+  // carry-save form, and one carry chain gives its sign. The sum is one less
+  // than that difference, and a borrow out of the lower bits moves the
+  // threshold down by 2^RegWidth.
+  localparam int unsigned DiffWidth = RegWidth + 2;
+
+  function automatic logic spacing_below(pd_stamp_t later, pd_stamp_t earlier, logic stale,
+                                         logic [RegWidth-1:0] limit);
+    logic                 borrow;
+    logic                 upper_zero;
+    logic [DiffWidth-1:0] lane_bits;
+    logic [DiffWidth-1:0] ref_bits;
+    logic [DiffWidth-1:0] limit_bits;
+    logic [DiffWidth-1:0] sum;
+    logic [DiffWidth-2:0] carry;
+    logic [DiffWidth-1:0] total;
+    logic                 lower;
+    borrow     = later[RegWidth-1:0] < earlier[RegWidth-1:0];
+    upper_zero = borrow ?
+        later[StampWidth-1:RegWidth] == earlier[StampWidth-1:RegWidth] + 1'b1 :
+        later[StampWidth-1:RegWidth] == earlier[StampWidth-1:RegWidth];
+    lane_bits  = DiffWidth'(later[RegWidth-1:0]);
+    ref_bits   = ~DiffWidth'(earlier[RegWidth-1:0]);
+    limit_bits = ~DiffWidth'(limit);
+    sum        = lane_bits ^ ref_bits ^ limit_bits;
+    carry      = (lane_bits[DiffWidth-2:0] & ref_bits[DiffWidth-2:0]) |
+                 (lane_bits[DiffWidth-2:0] & limit_bits[DiffWidth-2:0]) |
+                 (ref_bits[DiffWidth-2:0] & limit_bits[DiffWidth-2:0]);
+    total      = sum + {carry, 1'b1};
+    if (borrow) begin
+      lower = total[DiffWidth-1-:2] == 2'b10 && !(&total[DiffWidth-3:0]);
+    end else begin
+      lower = total[DiffWidth-1] && !(&total);
+    end
+    return !stale && upper_zero && lower;
+  endfunction
+
+  // the two sums of the auto-precharge rule, ahead of the closer's choice
+  logic [RegWidth-1:0] rp_after_rd;
+  logic [RegWidth-1:0] rp_after_wr;
+
+  assign rp_after_rd = rule_reg(pd_pkg::R_RP_AP, timing_i, pd_pkg::CMD_RD);
+  assign rp_after_wr = rule_reg(pd_pkg::R_RP_AP, timing_i, pd_pkg::CMD_WR);
+
   pd_eval_t [Lanes-1:0] eval_d;
 
   always_comb begin
@@ -47,7 +115,8 @@ module pd_rule_eval #(
 
       // spacing to every reference
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        eval_d[k].spacing[s] = stamp_spacing(lane.lane.itime, lane.slot[s]);
+        eval_d[k].spacing[s] = split_spacing(stamp_of(lane.lane.itime), lane.slot[s].stamp,
+                                             lane.slot[s].stale);
         eval_d[k].cmd[s]     = lane.slot[s].cmd;
         eval_d[k].bg[s]      = lane.slot[s].bg;
         eval_d[k].bank[s]    = lane.slot[s].bank;
@@ -63,10 +132,16 @@ module pd_rule_eval #(
         s     = rule_slot(rule);
         st    = lane.check && rule_enable_i[r] && timing_applies(rule, lane.dec, lane.slot[s].cmd) ?
                 lane.slot[s].st : CHK_NONE;
-        value = rule_reg(rule, timing_i, lane.slot[s].cmd);
+        if (rule == pd_pkg::R_RP_AP) begin
+          value = lane.slot[s].cmd == pd_pkg::CMD_WR ? rp_after_wr : rp_after_rd;
+        end else begin
+          value = rule_reg(rule, timing_i, lane.slot[s].cmd);
+        end
         eval_d[k].checked[r] = st == CHK_CHECK;
         eval_d[k].skip[r]    = st == CHK_SKIP;
-        eval_d[k].broken[r]  = st == CHK_CHECK && {1'b0, eval_d[k].spacing[s]} < (SpWidth+1)'(value);
+        eval_d[k].broken[r]  = st == CHK_CHECK &&
+                               spacing_below(stamp_of(lane.lane.itime), lane.slot[s].stamp,
+                                             lane.slot[s].stale, value);
       end
 
       // legality rules

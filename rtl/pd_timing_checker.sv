@@ -143,6 +143,13 @@ module pd_timing_checker #(
     return !diff[OrderWidth-1] && diff != '0;
   endfunction
 
+  // the two sums of the auto-precharge rule, ahead of the winner's choice
+  logic [RegWidth-1:0] rp_after_rd;
+  logic [RegWidth-1:0] rp_after_wr;
+
+  assign rp_after_rd = rule_reg(pd_pkg::R_RP_AP, judged_timing_i, pd_pkg::CMD_RD);
+  assign rp_after_wr = rule_reg(pd_pkg::R_RP_AP, judged_timing_i, pd_pkg::CMD_WR);
+
   // broken rules, winner and event
   logic [Lanes:0][Rules-1:0] broken;
   pd_pkg::pd_viol_t [Lanes-1:0] viol_d;
@@ -172,7 +179,11 @@ module pd_timing_checker #(
       winner = pd_pkg::pd_rule_e'(pick[5:0]);
       full   = winner <= pd_pkg::R_RAA_MMT;
       slot   = rule_slot(winner);
-      value  = rule_reg(winner, judged_timing_i, eval[k].cmd[slot]);
+      if (winner == pd_pkg::R_RP_AP) begin
+        value = eval[k].cmd[slot] == pd_pkg::CMD_WR ? rp_after_wr : rp_after_rd;
+      end else begin
+        value = rule_reg(winner, judged_timing_i, eval[k].cmd[slot]);
+      end
 
       viol_d[k]              = '0;
       viol_d[k].valid        = pick[6];
