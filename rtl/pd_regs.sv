@@ -721,7 +721,7 @@ module pd_regs #(
 
     assign unit_answers[unit] = unit_answer_q;
     assign unit_misses[unit]  = unit_answer_q && !unit_rsp_i[unit].hit;
-    assign unit_words[unit]  = unit_answer_q && unit_rsp_i[unit].hit ? unit_rsp_i[unit].rdata : '0;
+    assign unit_words[unit]   = unit_answer_q && unit_rsp_i[unit].hit ? unit_rsp_i[unit].rdata : '0;
   end
 
   always_comb begin
