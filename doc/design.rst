@@ -389,16 +389,18 @@ pd_bank_tracker and pd_timing_checker
 
   Synthesized cut to one subchannel and one rank (``make synth-unit
   UNIT_TOP=pd_checker_reduced``, inputs registered by the wrapper), the
-  checker has 331,486 cells, 52,372 of them registers. With ideal clocks
-  before repair the worst slack is -441.6 ps, from an entry of the drop
-  queue through the barrier and the bank table's view of a precharge's
-  banks into the tracker's lanes (the bank of a PRE's WR reference). By the
-  layout estimate the worst path has +24.9 ps, from the tracker's lanes
-  through the spacing compare into the rule evaluation. Before the split
-  subtraction and the carry-save compare the same run gave -416.9 ps by
-  ideal clocks, from the input lanes through the decode and the bank table
-  into the tracker's lanes (the RD reference of a PRE), and -237.8 ps by the
-  estimate on the path through the spacing adder.
+  checker has 327,047 cells, 52,437 of them registers. With ideal clocks
+  before repair the worst slack is -364.8 ps, from a rank's refresh
+  deadline through the drop queue's late compare, the barrier and the bank
+  table's state of the lane's bank into the tracker's lanes (the stamp of
+  an ACT reference). By the layout estimate the worst path has +1.5 ps,
+  from the rule evaluation through the winner's choice into the violation
+  events. Before the split subtraction and the carry-save compare the same
+  run gave -416.9 ps by ideal clocks, from the input lanes through the
+  decode and the bank table into the tracker's lanes (the RD reference of a
+  PRE), and -237.8 ps by the estimate on the path through the spacing
+  adder. With them, and before the bank table ORed the bank and bank group
+  of its one-hot choice, it gave -441.6 ps and +24.9 ps.
 
 pd_trace_fifo
   One per subchannel. Queues bundles of up to five lanes and accounts for

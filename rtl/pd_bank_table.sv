@@ -384,12 +384,13 @@ module pd_bank_table #(
       result.bg    = place_at(lanes_i, pick[LaneSrcWidth-1:0])[4:2];
       result.bank  = place_at(lanes_i, pick[LaneSrcWidth-1:0])[1:0];
     end else if (|set) begin
+      // sel is one-hot, so the bank's place is ORed rather than chosen in order
       result.st = CHK_CHECK;
       for (int unsigned b = 0; b < BanksPerRank; b++) begin
         if (sel[b]) begin
           held        = held | times[b];
-          result.bg   = pd_pkg::pd_bg_t'(b / Cfg.NumBanksPerGroup);
-          result.bank = pd_pkg::pd_bank_t'(b % Cfg.NumBanksPerGroup);
+          result.bg   = result.bg | pd_pkg::pd_bg_t'(b / Cfg.NumBanksPerGroup);
+          result.bank = result.bank | pd_pkg::pd_bank_t'(b % Cfg.NumBanksPerGroup);
         end
       end
       result.stale = held.stale;
@@ -533,5 +534,25 @@ module pd_bank_table #(
     end
     return result;
   endfunction
+
+`ifndef SYNTHESIS
+  // every order holds each place once, so the newest bank of a set is unique
+  function automatic logic order_distinct(order_t order);
+    for (int unsigned a = 0; a < BanksPerRank; a++) begin
+      for (int unsigned b = a + 1; b < BanksPerRank; b++) begin
+        if (order[a] == order[b]) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  for (genvar r = 0; r < Ranks; r++) begin : g_order_assert
+    ap_orders_distinct: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      order_distinct(act_order_q[r]) && order_distinct(rd_order_q[r]) &&
+      order_distinct(wr_order_q[r]));
+  end
+`endif
 
 endmodule
