@@ -402,6 +402,15 @@ pd_bank_tracker and pd_timing_checker
   adder. With them, and before the bank table ORed the bank and bank group
   of its one-hot choice, it gave -441.6 ps and +24.9 ps.
 
+  The whole checker of the default build (``make synth-unit
+  UNIT_TOP=pd_checker``, two subchannels, ports under the 30 percent delays)
+  has 918,194 cells, 103,903 of them registers. It misses by 706.4 ps with
+  ideal clocks, from the lanes at the input port into the RAA counters, and
+  by 91.0 ps by the layout estimate, from the lanes at the input port into
+  the high debt bound of the refresh tracker. Both start at a port, whose
+  delay of 30 percent of the period the reduced run does not have, because
+  its wrapper registers the inputs.
+
 pd_trace_fifo
   One per subchannel. Queues bundles of up to five lanes and accounts for
   losses. While it is backed up, arriving lanes are packed into full bundles,
@@ -740,12 +749,13 @@ pd_regs
   left-out unit     constant in ``pd_top``: ``hit`` set, read data zero
   ================= =========================================================
 
-  Every other output of the block is a register. Its inputs from the units
-  (status and pointers of the trace buffer, counter increments, minimum
-  margins, the time offset, the line copy acknowledge) reach only the
-  read-data register, the counters, the interrupt status and the control
-  state, and the software trigger and the line copy request are registers
-  that those inputs set.
+  Every output of the block toward another unit is a register. Its inputs
+  from the units (status and pointers of the trace buffer, counter
+  increments, minimum margins, the time offset, the line copy acknowledge)
+  reach only the read-data register, the counters, the interrupt status and
+  the transfer state. The software trigger, which depends on the capturing
+  flag, and the line copy request, which depends on the acknowledge, are
+  registers formed from those inputs.
 
   Synthesized alone (``make synth-unit UNIT_TOP=pd_regs_default``, whose
   wrapper registers the unit requests once more) the block has 16,708 cells,
