@@ -498,18 +498,6 @@ package pd_chk_pkg;
     return itime[StampWidth-1:0];
   endfunction
 
-  // A reference 2^24 CK or more before the lane reads as exactly 2^24 - 1 CK
-  // before it, which the specification defines as the kept horizon.
-  function automatic logic [pd_pkg::SpacingWidth-1:0] stamp_spacing(pd_pkg::pd_itime_t later,
-                                                                    pd_ref_t earlier);
-    pd_stamp_t age;
-    age = stamp_of(later) - earlier.stamp;
-    if (earlier.stale || age[StampWidth-1:pd_pkg::SpacingWidth] != '0) begin
-      return '1;
-    end
-    return age[pd_pkg::SpacingWidth-1:0];
-  endfunction
-
   // a reference to a lane of the same clock
   function automatic pd_ref_t ref_at(pd_ref_t base, pd_pkg::pd_itime_t itime);
     pd_ref_t result;

@@ -31,18 +31,20 @@ module pd_rule_eval #(
   assign postpone = count_t'(timing_i[pd_pkg::T_REF_POSTPONE]);
   assign pullin   = count_t'(timing_i[pd_pkg::T_REF_PULLIN]);
 
-  // The spacing of stamp_spacing, with the subtraction split in halves and
-  // the upper half formed for both borrows, so that no carry runs the whole
+  // Spacing of a reference to the lane. A reference 2^24 CK or more before
+  // the lane reads as exactly 2^24 - 1 CK before it, which the specification
+  // defines as the kept horizon. The subtraction is split in halves, the
+  // upper half formed for both borrows, so that no carry runs the whole
   // stamp.
   localparam int unsigned LowBits  = StampWidth / 2;
   localparam int unsigned HighBits = StampWidth - LowBits;
 
   function automatic logic [SpWidth-1:0] split_spacing(pd_stamp_t later, pd_stamp_t earlier,
                                                        logic stale);
-    logic      [ LowBits:0] low;
+    logic      [   LowBits:0] low;
     logic      [HighBits-1:0] high;
     logic      [HighBits-1:0] high_borrow;
-    pd_stamp_t              age;
+    pd_stamp_t                age;
     low         = {1'b0, later[LowBits-1:0]} - {1'b0, earlier[LowBits-1:0]};
     high        = later[StampWidth-1:LowBits] - earlier[StampWidth-1:LowBits];
     high_borrow = later[StampWidth-1:LowBits] + ~earlier[StampWidth-1:LowBits];
