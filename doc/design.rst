@@ -389,18 +389,33 @@ pd_bank_tracker and pd_timing_checker
 
   Synthesized cut to one subchannel and one rank (``make synth-unit
   UNIT_TOP=pd_checker_reduced``, inputs registered by the wrapper), the
-  checker has 327,047 cells, 52,437 of them registers. With ideal clocks
-  before repair the worst slack is -364.8 ps, from a rank's refresh
-  deadline through the drop queue's late compare, the barrier and the bank
-  table's state of the lane's bank into the tracker's lanes (the stamp of
-  an ACT reference). By the layout estimate the worst path has +1.5 ps,
-  from the rule evaluation through the winner's choice into the violation
-  events. Before the split subtraction and the carry-save compare the same
-  run gave -416.9 ps by ideal clocks, from the input lanes through the
-  decode and the bank table into the tracker's lanes (the RD reference of a
-  PRE), and -237.8 ps by the estimate on the path through the spacing
-  adder. With them, and before the bank table ORed the bank and bank group
-  of its one-hot choice, it gave -441.6 ps and +24.9 ps.
+  checker has 326,547 cells, 52,438 of them registers. With ideal clocks
+  before repair the worst slack is -329.9 ps, from the tracker's lane stage
+  into the RAA counters, and the 20 worst endpoints of the run's report
+  (-274 to -330 ps) all lie in the RAA tracker. By the layout estimate the
+  worst path has +9.8 ps, from the input lanes through the newest lane's
+  time offset into the tracker's offset register.
+
+  The figures of the same run moved with these changes:
+
+  ============================================== ============ ==========
+  Revision                                       Ideal clocks Estimate
+  ============================================== ============ ==========
+  release                                        -416.9 ps    -237.8 ps
+  split spacing and carry-save compare           -441.6 ps    +24.9 ps
+  bank and bank group of the one-hot choice ORed -364.8 ps    +1.5 ps
+  REF_PULLIN timestamp summed in halves          -329.9 ps    +9.8 ps
+  ============================================== ============ ==========
+
+  The second row includes the auto-precharge limits summed for both
+  closers. The release's worst path by ideal clocks ran from the input
+  lanes through the decode and the bank table into the tracker's lanes (the
+  RD reference of a PRE), and by the estimate through the spacing adder
+  into the rule evaluation. The second row's ran from a drop-queue entry through the
+  barrier into the bank of a PRE's WR reference, the third's from a rank's
+  refresh deadline through the drop queue's late compare into the stamp of
+  an ACT reference, and by the estimate from the rule evaluation through
+  the REF_PULLIN timestamp sum into the violation events.
 
   The whole checker of the default build (``make synth-unit
   UNIT_TOP=pd_checker``, two subchannels, ports under the 30 percent delays)

@@ -131,6 +131,20 @@ module pd_timing_checker #(
     return {low[SpWidth] ? high_dec : later[63:SpWidth], low[SpWidth-1:0]};
   endfunction
 
+  // Sum of a time and an offset, in halves, the upper half formed for both
+  // carries, so that no carry runs the whole timestamp. a - ~b is a + b + 1.
+  localparam int unsigned HalfWidth = pd_pkg::TsMaxWidth / 2;
+
+  function automatic pd_pkg::pd_ts_t split_sum(pd_pkg::pd_ts_t a, pd_pkg::pd_ts_t b);
+    logic [HalfWidth:0]   low;
+    logic [HalfWidth-1:0] high;
+    logic [HalfWidth-1:0] high_carry;
+    low        = {1'b0, a[HalfWidth-1:0]} + {1'b0, b[HalfWidth-1:0]};
+    high       = a[pd_pkg::TsMaxWidth-1:HalfWidth] + b[pd_pkg::TsMaxWidth-1:HalfWidth];
+    high_carry = a[pd_pkg::TsMaxWidth-1:HalfWidth] - ~b[pd_pkg::TsMaxWidth-1:HalfWidth];
+    return {low[HalfWidth] ? high_carry : high, low[HalfWidth-1:0]};
+  endfunction
+
   function automatic logic [SpWidth-1:0] saturate_count(logic [CountWidth-1:0] count);
     return SpWidth'(count);
   endfunction
@@ -200,7 +214,7 @@ module pd_timing_checker #(
         viol_d[k].first_cmd   = eval[k].full_cmd;
         if (eval[k].full_wide) begin
           viol_d[k].first_itime = eval[k].full_itime;
-          viol_d[k].first_ts    = (eval[k].full_itime + eval[k].offset) & TsMask;
+          viol_d[k].first_ts    = split_sum(eval[k].full_itime, eval[k].offset) & TsMask;
           viol_d[k].straddle    = eval[k].load_valid && eval[k].full_itime < eval[k].load_itime;
         end else begin
           viol_d[k].first_itime = minus_spacing(eval[k].lane.itime, eval[k].itime_high_dec,
