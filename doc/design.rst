@@ -419,12 +419,14 @@ pd_bank_tracker and pd_timing_checker
 
   The whole checker of the default build (``make synth-unit
   UNIT_TOP=pd_checker``, two subchannels, ports under the 30 percent delays)
-  has 918,194 cells, 103,903 of them registers. It misses by 706.4 ps with
-  ideal clocks, from the lanes at the input port into the RAA counters, and
-  by 91.0 ps by the layout estimate, from the lanes at the input port into
-  the high debt bound of the refresh tracker. Both start at a port, whose
-  delay of 30 percent of the period the reduced run does not have, because
-  its wrapper registers the inputs.
+  has 921,605 cells, 103,903 of them registers. It misses by 856.9 ps with
+  ideal clocks, from the lanes at the input port into the RAA tracker's
+  decrement sums, and by 69.9 ps by the layout estimate, from the lanes at
+  the input port into the high debt bound of the refresh tracker. The run
+  before the REF_PULLIN sum was split, which does not touch these paths,
+  gave -706.4 ps and -91.0 ps, so the port paths move by about 150 ps from
+  run to run. Both start at a port, whose delay of 30 percent of the period
+  the reduced run does not have, because its wrapper registers the inputs.
 
 pd_trace_fifo
   One per subchannel. Queues bundles of up to five lanes and accounts for
