@@ -131,6 +131,20 @@ module pd_timing_checker #(
     return {low[SpWidth] ? high_dec : later[63:SpWidth], low[SpWidth-1:0]};
   endfunction
 
+  // Sum of a time and an offset, in halves, the upper half formed for both
+  // carries, so that no carry runs the whole timestamp. a - ~b is a + b + 1.
+  localparam int unsigned HalfWidth = pd_pkg::TsMaxWidth / 2;
+
+  function automatic pd_pkg::pd_ts_t split_sum(pd_pkg::pd_ts_t a, pd_pkg::pd_ts_t b);
+    logic [HalfWidth:0]   low;
+    logic [HalfWidth-1:0] high;
+    logic [HalfWidth-1:0] high_carry;
+    low        = {1'b0, a[HalfWidth-1:0]} + {1'b0, b[HalfWidth-1:0]};
+    high       = a[pd_pkg::TsMaxWidth-1:HalfWidth] + b[pd_pkg::TsMaxWidth-1:HalfWidth];
+    high_carry = a[pd_pkg::TsMaxWidth-1:HalfWidth] - ~b[pd_pkg::TsMaxWidth-1:HalfWidth];
+    return {low[HalfWidth] ? high_carry : high, low[HalfWidth-1:0]};
+  endfunction
+
   function automatic logic [SpWidth-1:0] saturate_count(logic [CountWidth-1:0] count);
     return SpWidth'(count);
   endfunction
@@ -142,6 +156,13 @@ module pd_timing_checker #(
     diff = a - b;
     return !diff[OrderWidth-1] && diff != '0;
   endfunction
+
+  // the two sums of the auto-precharge rule, ahead of the winner's choice
+  logic [RegWidth-1:0] rp_after_rd;
+  logic [RegWidth-1:0] rp_after_wr;
+
+  assign rp_after_rd = rule_reg(pd_pkg::R_RP_AP, judged_timing_i, pd_pkg::CMD_RD);
+  assign rp_after_wr = rule_reg(pd_pkg::R_RP_AP, judged_timing_i, pd_pkg::CMD_WR);
 
   // broken rules, winner and event
   logic [Lanes:0][Rules-1:0] broken;
@@ -172,7 +193,11 @@ module pd_timing_checker #(
       winner = pd_pkg::pd_rule_e'(pick[5:0]);
       full   = winner <= pd_pkg::R_RAA_MMT;
       slot   = rule_slot(winner);
-      value  = rule_reg(winner, judged_timing_i, eval[k].cmd[slot]);
+      if (winner == pd_pkg::R_RP_AP) begin
+        value = eval[k].cmd[slot] == pd_pkg::CMD_WR ? rp_after_wr : rp_after_rd;
+      end else begin
+        value = rule_reg(winner, judged_timing_i, eval[k].cmd[slot]);
+      end
 
       viol_d[k]              = '0;
       viol_d[k].valid        = pick[6];
@@ -189,7 +214,7 @@ module pd_timing_checker #(
         viol_d[k].first_cmd   = eval[k].full_cmd;
         if (eval[k].full_wide) begin
           viol_d[k].first_itime = eval[k].full_itime;
-          viol_d[k].first_ts    = (eval[k].full_itime + eval[k].offset) & TsMask;
+          viol_d[k].first_ts    = split_sum(eval[k].full_itime, eval[k].offset) & TsMask;
           viol_d[k].straddle    = eval[k].load_valid && eval[k].full_itime < eval[k].load_itime;
         end else begin
           viol_d[k].first_itime = minus_spacing(eval[k].lane.itime, eval[k].itime_high_dec,
