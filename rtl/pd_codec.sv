@@ -47,13 +47,14 @@ module pd_codec #(
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [EntryWidth-1:0] entry_t;
 
-  // flow: the input buffer takes a whole bundle, the first stage reads it,
-  // the second codes it into the head
+  // flow: the first stage reads a bundle from the input buffer, or straight
+  // from the port when the buffer is empty, and the second codes it into the head
   logic   a_valid_q;
   logic   head_valid_q;
   count_t head_count_q;
   logic   head_sent_q;
   logic   head_free;
+  logic   a_free;
   logic   a_move;
   logic   accept;
 
@@ -61,13 +62,14 @@ module pd_codec #(
   logic   format_move;
 
   assign head_free   = !head_valid_q || head_sent_q;
+  assign a_free      = !a_valid_q || head_free;
   assign a_move      = a_valid_q && head_free;
   assign format_move = (a_valid_q || alone) && head_free;
 
   // Input buffer of two bundles. Its ready is a register that is high only
-  // while the spare place is free, and the records go into flip-flops
-  // unchanged, so that neither the trace FIFO's head nor the merger's
-  // credits reach the first stage's logic in the same clock.
+  // while the spare place is free, so the merger's credits never reach the
+  // trace FIFO's head in the same clock. A bundle that arrives while the
+  // buffer is empty and the first stage is free skips the buffer.
   typedef struct packed {
     logic            valid;
     logic            gap;
@@ -103,7 +105,7 @@ module pd_codec #(
 
   assign in_push    = in_ready_q && in_recs_i[0].valid;
   assign in_ready_o = in_ready_q;
-  assign accept     = enable_i && (!a_valid_q || head_free) && front_valid_q;
+  assign accept     = enable_i && a_free && (front_valid_q || in_push);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,13 +122,13 @@ module pd_codec #(
     end else if (!enable_i) begin
       front_valid_q <= 1'b0;
       spare_valid_q <= 1'b0;
-    end else begin
-      if (!front_valid_q || accept) begin
-        front_valid_q <= spare_valid_q || in_push;
-        spare_valid_q <= 1'b0;
-      end else if (in_push) begin
-        spare_valid_q <= 1'b1;
-      end
+    end else if (!front_valid_q) begin
+      front_valid_q <= in_push && !accept;
+    end else if (accept) begin
+      front_valid_q <= spare_valid_q || in_push;
+      spare_valid_q <= 1'b0;
+    end else if (in_push) begin
+      spare_valid_q <= 1'b1;
     end
   end
 
@@ -152,7 +154,48 @@ module pd_codec #(
     end
   end
 
-  // fields of the arriving records
+  // first stage
+  pd_codec_in_t [Records-1:0] a_recs_q;
+  logic         [Records-1:0] a_marks_q;
+  pd_rec_t                    a_gap_q;
+  in_bundle_t                 source;
+
+  assign source = front_valid_q ? front_q : arriving_bundle;
+
+  // The last command ahead of the bundle that the first stage takes is the
+  // first stage's own last one, which is coded in the same clock, or else
+  // the last one coded. Every command's delta to the one before it is then
+  // formed here, and the coding stage's join chain starts from registers.
+  pd_itime_t last_itime_q;
+  pd_ts_t    last_ts_q;
+  pd_itime_t before_itime;
+  pd_ts_t    before_ts;
+
+  always_comb begin
+    before_itime = last_itime_q;
+    before_ts    = last_ts_q;
+    for (int index = 0; index < Records; index++) begin
+      if (a_valid_q && a_recs_q[index].valid && !a_recs_q[index].gap) begin
+        before_itime = a_recs_q[index].itime;
+        before_ts    = a_recs_q[index].ts;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_itime_q <= '0;
+      last_ts_q    <= '0;
+    end else if (!capture_i || !enable_i) begin
+      last_itime_q <= '0;
+      last_ts_q    <= '0;
+    end else if (a_move) begin
+      last_itime_q <= before_itime;
+      last_ts_q    <= before_ts;
+    end
+  end
+
+  // fields of the records taken
   pd_codec_in_t [Records-1:0] arriving;
   entry_t       [Records-1:0] entry;
   logic         [Records-1:0] entry_ok;
@@ -161,35 +204,42 @@ module pd_codec #(
   always_comb begin
     for (int index = 0; index < Records; index++) begin
       pd_codec_in_t parsed;
+      pd_itime_t    prev_itime;
+      pd_ts_t       prev_ts;
       parsed           = '0;
-      parsed.valid     = front_q.recs[index].valid;
-      parsed.gap       = front_q.recs[index].gap;
-      parsed.itime     = front_q.recs[index].itime;
-      parsed.ts        = front_q.recs[index].ts;
-      parsed.cmd       = front_q.recs[index].data[4:0];
-      parsed.ap        = front_q.recs[index].data[5];
-      parsed.rank      = front_q.recs[index].data[12:9];
-      parsed.bg        = front_q.recs[index].data[15:13];
-      parsed.bank      = front_q.recs[index].data[17:16];
-      parsed.field     = front_q.recs[index].data[RowLsb+:RowWidth];
-      parsed.col       = front_q.recs[index].data[ColLsb+:ColWidth];
-      parsed.row_valid = front_q.recs[index].data[RowValidBit];
-      if (index > 0) begin
-        {parsed.pair_near, parsed.pair_delta} = codec_delta(
-          front_q.recs[index].itime,
-          front_q.recs[index-1].itime,
-          front_q.recs[index].ts,
-          front_q.recs[index-1].ts,
-          Cfg.TsWidth
-        );
+      parsed.valid     = source.recs[index].valid;
+      parsed.gap       = source.recs[index].gap;
+      parsed.itime     = source.recs[index].itime;
+      parsed.ts        = source.recs[index].ts;
+      parsed.cmd       = source.recs[index].data[4:0];
+      parsed.ap        = source.recs[index].data[5];
+      parsed.rank      = source.recs[index].data[12:9];
+      parsed.bg        = source.recs[index].data[15:13];
+      parsed.bank      = source.recs[index].data[17:16];
+      parsed.field     = source.recs[index].data[RowLsb+:RowWidth];
+      parsed.col       = source.recs[index].data[ColLsb+:ColWidth];
+      parsed.row_valid = source.recs[index].data[RowValidBit];
+      if (index == 0 || (index == 1 && source.recs[0].gap)) begin
+        prev_itime = before_itime;
+        prev_ts    = before_ts;
+      end else begin
+        prev_itime = source.recs[index-1].itime;
+        prev_ts    = source.recs[index-1].ts;
       end
+      {parsed.pair_near, parsed.pair_delta} = codec_delta(
+        source.recs[index].itime,
+        prev_itime,
+        source.recs[index].ts,
+        prev_ts,
+        Cfg.TsWidth
+      );
       arriving[index] = parsed;
 
       entry_ok[index] = 32'(parsed.rank) < Cfg.NumRanks &&
           32'(parsed.bg) < Cfg.NumBankGroups && 32'(parsed.bank) < Cfg.NumBanksPerGroup;
       entry[index] = entry_t'(32'(parsed.rank) * BanksPerRank +
                               32'(parsed.bg) * Cfg.NumBanksPerGroup + 32'(parsed.bank));
-      row_write[index] = front_q.recs[index].valid && !parsed.gap && entry_ok[index] &&
+      row_write[index] = source.recs[index].valid && !parsed.gap && entry_ok[index] &&
           (parsed.cmd == CMD_ACT ||
            ((parsed.cmd == CMD_RD || parsed.cmd == CMD_WR) && parsed.row_valid));
     end
@@ -244,11 +294,6 @@ module pd_codec #(
     end
   end
 
-  // first stage
-  pd_codec_in_t [Records-1:0] a_recs_q;
-  logic         [Records-1:0] a_marks_q;
-  pd_rec_t                    a_gap_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q <= 1'b0;
@@ -263,31 +308,30 @@ module pd_codec #(
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      a_recs_q              <= looked_up;
-      a_marks_q             <= front_q.marks;
-      a_gap_q               <= '0;
-      a_gap_q.valid         <= front_q.recs[0].valid;
-      a_gap_q.itime         <= front_q.recs[0].itime;
-      a_gap_q.ts            <= front_q.recs[0].ts;
-      a_gap_q.cls           <= CLS_GAP;
-      a_gap_q.subch         <= pd_subch_t'(Subch);
-      a_gap_q.len           <= 6'(GapBytes);
-      a_gap_q.data[127:0]   <= front_q.recs[0].data;
+      a_recs_q            <= looked_up;
+      a_marks_q           <= source.marks;
+      a_gap_q             <= '0;
+      a_gap_q.valid       <= source.recs[0].valid;
+      a_gap_q.itime       <= source.recs[0].itime;
+      a_gap_q.ts          <= source.recs[0].ts;
+      a_gap_q.cls         <= CLS_GAP;
+      a_gap_q.subch       <= pd_subch_t'(Subch);
+      a_gap_q.len         <= 6'(GapBytes);
+      a_gap_q.data[127:0] <= source.recs[0].data;
     end
   end
 
   // codec state
   pd_codec_ctx_t               state_q;
-  pd_itime_t                   itime_q;
   logic                        force_q;
   pd_codec_run_t               held_q;
   logic                        flush_q;
   pd_codec_ctx_t               state_next;
-  pd_itime_t                   itime_next;
   logic                        force_next;
   pd_codec_run_t               held_next;
   pd_rec_t       [  Coded-1:0] coded;
   logic          [        7:0] cmds;
+  count_t                      coded_count;
   logic          [        7:0] bytes;
 
   // The held run comes first, as the first member it would be written with.
@@ -417,13 +461,12 @@ module pd_codec #(
       .close_i     (close),
       .held_itime_i(held_itime),
       .state_i     (state_q),
-      .itime_i     (itime_q),
       .force_i     (force_q),
       .recs_o      (coded),
       .held_o      (held_next),
       .state_o     (state_next),
-      .itime_o     (itime_next),
       .force_o     (force_next),
+      .count_o     (coded_count),
       .cmds_o      (cmds),
       .bytes_o     (bytes)
   );
@@ -431,20 +474,17 @@ module pd_codec #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= '0;
-      itime_q <= '0;
       force_q <= 1'b1;
       held_q  <= '0;
       flush_q <= 1'b0;
     end else if (!capture_i || !enable_i) begin
       state_q <= '0;
-      itime_q <= '0;
       force_q <= 1'b1;
       held_q  <= '0;
       flush_q <= 1'b0;
     end else begin
       if (format_move) begin
         state_q <= state_next;
-        itime_q <= itime_next;
         force_q <= force_next;
         held_q  <= held_next;
       end
@@ -461,20 +501,11 @@ module pd_codec #(
   // so the merger's credit return only reaches a few flip-flops.
   pd_rec_t    [Coded-1:0] head_recs_q;
   logic       [Coded-1:0] sent_valid_q;
-  count_t                 coded_count;
   logic [CreditWidth-1:0] credits;
   logic                   credits_enough;
   logic                   head_valid_next;
   logic                   send_next;
 
-  always_comb begin
-    coded_count = '0;
-    for (int index = 0; index < Coded; index++) begin
-      if (coded[index].valid) begin
-        coded_count = count_t'(index + 1);
-      end
-    end
-  end
 
   pd_credit_count #(
     .Depth      (Credits),
@@ -533,34 +564,57 @@ module pd_codec #(
     end
   end
 
-  // bound on everything behind the head, the first stage and the held run included
-  pd_itime_t behind_head;
-  pd_itime_t out_bound_q;
+  // Bound on everything behind the head, the first stage and the held run
+  // included. The oldest place that holds a record is chosen after it has
+  // been compared with the held run's times, because a compare behind the
+  // choice would follow the trace FIFO's head in series with a second one.
+  localparam int unsigned Places = 4;
+
+  pd_itime_t [Places-1:0] place_itime;
+  logic      [Places-1:0] place_sel;
+  logic      [Places-1:0] place_above_cap;
+  logic      [Places-1:0] place_above_held;
+  pd_itime_t              behind_head;
+  pd_itime_t              out_bound_q;
+  logic                   cap_below;
+  logic                   held_below;
+
+  assign place_itime = {in_bound_i, in_recs_i[0].itime, front_q.recs[0].itime, a_recs_q[0].itime};
+  assign place_sel   = {
+    !a_valid_q && !front_valid_q && !in_recs_i[0].valid,
+    !a_valid_q && !front_valid_q && in_recs_i[0].valid,
+    !a_valid_q && front_valid_q,
+    a_valid_q
+  };
 
   always_comb begin
-    if (a_valid_q) begin
-      behind = a_recs_q[0].itime;
-    end else if (front_valid_q) begin
-      behind = front_q.recs[0].itime;
-    end else if (in_recs_i[0].valid) begin
-      behind = in_recs_i[0].itime;
-    end else begin
-      behind = in_bound_i;
+    behind     = '0;
+    cap_below  = 1'b0;
+    held_below = 1'b0;
+    for (int place = 0; place < Places; place++) begin
+      place_above_cap[place]  = cap < place_itime[place];
+      place_above_held[place] = held_itime < place_itime[place];
+      behind     = behind | (place_sel[place] ? place_itime[place] : '0);
+      cap_below  = cap_below | (place_sel[place] && place_above_cap[place]);
+      held_below = held_below | (place_sel[place] && place_above_held[place]);
     end
   end
 
-  assign behind_head = (held_q.valid && cap < behind) ? cap : behind;
+  assign behind_head = (held_q.valid && cap_below) ? cap : behind;
 
   // The bound is registered and covers what is sent in the next clock or
   // later: a head that stays, else the new head and all behind it. A held
   // run written into the new head may take the watermark of the clock
   // before, below the one of this clock, so its time is counted as well.
   pd_itime_t bound_next;
+  logic      held_first;
+
+  assign held_first = held_q.valid && (cap_below ? held_itime < cap : held_below);
 
   always_comb begin
     if (!head_free) begin
       bound_next = head_recs_q[0].itime;
-    end else if (format_move && held_q.valid && held_itime < behind_head) begin
+    end else if (format_move && held_first) begin
       bound_next = held_itime;
     end else begin
       bound_next = behind_head;

@@ -9,13 +9,12 @@ module pd_codec_format #(
     input  logic                                         close_i,
     input  pd_pkg::pd_itime_t                            held_itime_i,
     input  pd_pkg::pd_codec_ctx_t                        state_i,
-    input  pd_pkg::pd_itime_t                            itime_i,
     input  logic                                         force_i,
     output pd_pkg::pd_rec_t       [pd_pkg::NumLanes+1:0] recs_o,
     output pd_pkg::pd_codec_run_t                        held_o,
     output pd_pkg::pd_codec_ctx_t                        state_o,
-    output pd_pkg::pd_itime_t                            itime_o,
     output logic                                         force_o,
+    output logic                  [                 2:0] count_o,
     output logic                  [                 7:0] cmds_o,
     output logic                  [                 7:0] bytes_o
 );
@@ -84,31 +83,23 @@ module pd_codec_format #(
     end
   end
 
-  // delta to the previous command of the subchannel, which for the first one
-  // of the bundle is the held run's last member, and the commands that need
-  // an absolute time (a marked one follows a skid gap)
-  logic      [Records-1:0]       near;
-  logic      [Records-1:0][15:0] delta;
-  logic      [Records-1:0]       forced;
-  pd_itime_t                     prev_itime;
-  pd_ts_t                        prev_ts;
-
-  assign prev_itime = held_i.valid ? held_i.last_itime : itime_i;
-  assign prev_ts    = held_i.valid ? held_i.last_ts : state_i.ts;
+  // Every command comes with its delta to the previous command of the
+  // subchannel, the held run's last member included. The first command of
+  // the bundle and a marked one (after a skid gap) may need an absolute time.
+  logic [Records-1:0]       near;
+  logic [Records-1:0][15:0] delta;
+  logic [Records-1:0]       forced;
 
   always_comb begin
-    near[0]   = recs_i[0].pair_near;
-    delta[0]  = recs_i[0].pair_delta;
-    forced[0] = marks_i[0];
-    for (int index = 1; index < Records; index++) begin
+    for (int index = 0; index < Records; index++) begin
+      near[index]  = recs_i[index].pair_near;
+      delta[index] = recs_i[index].pair_delta;
       if (index > 1 && is_cmd[index-1]) begin
-        near[index]   = recs_i[index].pair_near;
-        delta[index]  = recs_i[index].pair_delta;
         forced[index] = marks_i[index];
-      end else begin
-        {near[index], delta[index]} =
-            codec_delta(recs_i[index].itime, prev_itime, recs_i[index].ts, prev_ts, Cfg.TsWidth);
+      end else if (index > 0) begin
         forced[index] = force_i || gap_in || marks_i[index];
+      end else begin
+        forced[index] = marks_i[index];
       end
     end
   end
@@ -160,37 +151,83 @@ module pd_codec_format #(
 
   // Runs: a refresh joins the open run when it repeats the run's command at
   // the run's spacing and step. The second member sets both, so a later
-  // member only has to match the member before it.
+  // member only has to match the member before it. Only the held run can
+  // reach its last member in a bundle, so the chain carries single bits and
+  // the held run's room is compared against its count alone.
+  logic [Records-1:0]      fits;
+  logic [Records-1:0]      repeats;
+  logic [Records-1:0]      room;
   logic [Records-1:0]      join_run;
-  logic [Records-1:0][4:0] count;
+  logic [Records-1:0]      from_held;
   logic [Records-1:0]      open;
+  logic [Records-1:0][4:0] count;
 
   always_comb begin
-    logic       run_open;
-    logic [4:0] run_count;
-    join_run  = '0;
-    count     = '0;
-    open      = '0;
-    run_open  = held_i.valid && !close_i && !gap_in;
-    run_count = held_i.count;
-    count[0]  = held_i.valid ? held_i.count : 5'd0;
-    open[0]   = run_open;
+    fits    = '0;
+    repeats = '0;
+    room    = '0;
     for (int index = 1; index < Records; index++) begin
       logic pattern;
       if (first_cmd[index]) begin
-        pattern = delta[index] == held_i.spacing && step[index] == held_i.step;
+        pattern = held_i.count == 5'd1 ||
+            (delta[index] == held_i.spacing && step[index] == held_i.step);
       end else begin
         pattern = delta[index] == delta[index-1] && step[index] == step[index-1];
       end
+      fits[index] = is_ref[index] && !forced[index] && near[index] && delta[index] != '0 &&
+          same_kind[index] && step_ok[index];
+      repeats[index] = fits[index] && pattern;
+      room[index]    = held_i.count < 5'(RunMembers - index);
+    end
+  end
+
+  always_comb begin
+    logic run_open;
+    logic run_single;
+    logic run_held;
+    join_run   = '0;
+    from_held  = '0;
+    open       = '0;
+    run_open   = held_i.valid && !close_i && !gap_in;
+    run_single = 1'b1;
+    run_held   = held_i.valid;
+    open[0]    = run_open;
+    from_held[0] = held_i.valid;
+    for (int index = 1; index < Records; index++) begin
       if (is_cmd[index]) begin
-        join_run[index] = is_ref[index] && run_open && !forced[index] && near[index] &&
-            delta[index] != '0 && same_kind[index] && step_ok[index] &&
-            (run_count == 5'd1 || pattern);
-        run_count = join_run[index] ? run_count + 1'b1 : (is_ref[index] ? 5'd1 : 5'd0);
-        run_open  = is_ref[index] && run_count < 5'(RunMembers);
+        join_run[index] = run_open &&
+            (repeats[index] || (!first_cmd[index] && run_single && fits[index]));
+        run_held   = run_held && join_run[index];
+        run_single = is_ref[index] && !join_run[index];
+        run_open   = is_ref[index] && (!run_held || room[index]);
       end
-      count[index] = run_count;
-      open[index]  = run_open;
+      from_held[index] = run_held;
+      open[index]      = run_open;
+    end
+  end
+
+  // members so far of the run that each command belongs to
+  always_comb begin
+    count    = '0;
+    count[0] = held_i.valid ? held_i.count : 5'd0;
+    for (int index = 1; index < Records; index++) begin
+      logic [4:0] length;
+      length = 5'd0;
+      for (int start = 1; start < index; start++) begin
+        logic joined;
+        joined = !join_run[start];
+        for (int member = start + 1; member <= index; member++) begin
+          joined = joined && join_run[member];
+        end
+        if (joined) begin
+          length = 5'(index - start + 1);
+        end
+      end
+      if (is_cmd[index] && join_run[index]) begin
+        count[index] = from_held[index] ? held_i.count + 5'(index) : length;
+      end else if (is_ref[index]) begin
+        count[index] = 5'd1;
+      end
     end
   end
 
@@ -421,35 +458,48 @@ module pd_codec_format #(
   // A run that ends in the bundle is placed at its last member. A held run
   // that ends before the bundle may already be passed by other sources in
   // the merger, so it takes the codec's bound instead.
-  logic [Records-1:0] emit;
+  // Each record's slot is the count of records emitted ahead of it, formed
+  // for every position at once rather than along the bundle.
+  logic    [Records-1:0]      emit;
+  logic    [Records-1:0][2:0] position;
+  pd_rec_t [Records-1:0]      out;
 
   always_comb begin
-    logic [2:0] position;
-    recs_o   = '0;
-    position = '0;
     for (int index = 0; index < Records; index++) begin
-      pd_rec_t out;
       emit[index] = (written[index] && !join_run[index]) ||
           (index > 0 && recs_i[index].valid && recs_i[index].gap);
-      out = '0;
+    end
+    for (int index = 0; index < Records; index++) begin
+      position[index] = 3'($countones(emit & ((Records'(1) << index) - Records'(1))));
+    end
+  end
+
+  assign count_o = 3'($countones(emit));
+
+  always_comb begin
+    for (int index = 0; index < Records; index++) begin
+      out[index] = '0;
       if (index > 0 && recs_i[index].gap) begin
-        out = gap_i;
+        out[index] = gap_i;
       end else begin
-        out.valid = 1'b1;
-        out.itime = run_start[index] ? close_itime[index] : recs_i[index].itime;
-        out.ts    = run_start[index] ? run_after[index].ts : recs_i[index].ts;
-        out.cls   = CLS_COMMAND;
-        out.subch = pd_subch_t'(Subch);
-        out.len   = 6'(coded_len[index]);
-        out.data  = {CtxBits'(run_after[index]), coded[index]};
+        out[index].valid = 1'b1;
+        out[index].itime = run_start[index] ? close_itime[index] : recs_i[index].itime;
+        out[index].ts    = run_start[index] ? run_after[index].ts : recs_i[index].ts;
+        out[index].cls   = CLS_COMMAND;
+        out[index].subch = pd_subch_t'(Subch);
+        out[index].len   = 6'(coded_len[index]);
+        out[index].data  = {CtxBits'(run_after[index]), coded[index]};
       end
-      if (emit[index]) begin
-        for (int slot = 0; slot <= index; slot++) begin
-          if (position == 3'(slot)) begin
-            recs_o[slot] = out;
-          end
+    end
+  end
+
+  always_comb begin
+    recs_o = '0;
+    for (int slot = 0; slot < Records; slot++) begin
+      for (int index = slot; index < Records; index++) begin
+        if (emit[index] && position[index] == 3'(slot)) begin
+          recs_o[slot] = recs_o[slot] | out[index];
         end
-        position = position + 1'b1;
       end
     end
   end
@@ -490,13 +540,11 @@ module pd_codec_format #(
 
   // state that is not part of the context
   always_comb begin
-    itime_o = itime_i;
     force_o = force_i || gap_in;
     cmds_o  = '0;
     bytes_o = '0;
     for (int index = 0; index < Records; index++) begin
       if (index > 0 && is_cmd[index]) begin
-        itime_o = recs_i[index].itime;
         force_o = 1'b0;
         cmds_o  = cmds_o + 1'b1;
       end
