@@ -387,6 +387,7 @@ module pd_codec #(
   pd_itime_t   cap;
   logic        due_passed;
   logic        close;
+  logic        held_late;
   pd_itime_t   held_itime;
 
   // one less than the load's time, each bit flipped where every lower bit is zero
@@ -443,8 +444,8 @@ module pd_codec #(
   // The watermark of the clock before can still lie below the last member
   // when the run closes in the clock after it was formed, so the record never
   // takes a time ahead of its own members.
-  assign held_itime = due_passed ? due_q :
-                      (due_valid_q && behind_q > held_q.last_itime ? behind_q : held_q.last_itime);
+  assign held_late  = !due_passed && due_valid_q && behind_q > held_q.last_itime;
+  assign held_itime = due_passed ? due_q : (held_late ? behind_q : held_q.last_itime);
   // Near the end of capture every run is closed, from registers only, so the
   // close stays off the coding stage's join chain.
   assign close      = flush_q || ending_q;
@@ -565,19 +566,22 @@ module pd_codec #(
   end
 
   // Bound on everything behind the head, the first stage and the held run
-  // included. The oldest place that holds a record is chosen after it has
-  // been compared with the held run's times, because a compare behind the
-  // choice would follow the trace FIFO's head in series with a second one.
+  // included. Each place that may hold the oldest record is compared with
+  // every time that the held run's cap and record time are chosen from, and
+  // the results are chosen after, so that no compare follows another or the
+  // trace FIFO's head.
   localparam int unsigned Places = 4;
 
   pd_itime_t [Places-1:0] place_itime;
   logic      [Places-1:0] place_sel;
-  logic      [Places-1:0] place_above_cap;
-  logic      [Places-1:0] place_above_held;
+  logic      [Places-1:0] due_below;
+  logic      [Places-1:0] last_below;
+  logic      [Places-1:0] late_below;
   pd_itime_t              behind_head;
   pd_itime_t              out_bound_q;
   logic                   cap_below;
   logic                   held_below;
+  logic                   held_under_cap;
 
   assign place_itime = {in_bound_i, in_recs_i[0].itime, front_q.recs[0].itime, a_recs_q[0].itime};
   assign place_sel   = {
@@ -592,15 +596,20 @@ module pd_codec #(
     cap_below  = 1'b0;
     held_below = 1'b0;
     for (int place = 0; place < Places; place++) begin
-      place_above_cap[place]  = cap < place_itime[place];
-      place_above_held[place] = held_itime < place_itime[place];
-      behind     = behind | (place_sel[place] ? place_itime[place] : '0);
-      cap_below  = cap_below | (place_sel[place] && place_above_cap[place]);
-      held_below = held_below | (place_sel[place] && place_above_held[place]);
+      due_below[place]  = due_q < place_itime[place];
+      last_below[place] = held_q.last_itime < place_itime[place];
+      late_below[place] = behind_q < place_itime[place];
+      behind            = behind | (place_sel[place] ? place_itime[place] : '0);
+      cap_below         = cap_below | (place_sel[place] &&
+          (due_valid_q ? due_below[place] : last_below[place]));
+      held_below        = held_below | (place_sel[place] &&
+          (due_passed ? due_below[place] : (held_late ? late_below[place] : last_below[place])));
     end
   end
 
-  assign behind_head = (held_q.valid && cap_below) ? cap : behind;
+  assign behind_head    = (held_q.valid && cap_below) ? cap : behind;
+  assign held_under_cap = !due_passed && due_valid_q &&
+      (held_late ? behind_q < due_q : held_q.last_itime < due_q);
 
   // The bound is registered and covers what is sent in the next clock or
   // later: a head that stays, else the new head and all behind it. A held
@@ -609,7 +618,7 @@ module pd_codec #(
   pd_itime_t bound_next;
   logic      held_first;
 
-  assign held_first = held_q.valid && (cap_below ? held_itime < cap : held_below);
+  assign held_first = held_q.valid && (cap_below ? held_under_cap : held_below);
 
   always_comb begin
     if (!head_free) begin
@@ -732,6 +741,15 @@ module pd_codec #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     held_q.valid |-> held_q.count != '0 && held_q.count < 5'(RunMembers) &&
       (!due_valid_q || due_q >= held_q.last_itime));
+
+  ap_held_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_q.valid |-> held_first == (held_itime < behind_head));
+
+  // the first stage forms the first command's delta against these
+  ap_held_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_q.valid |-> held_q.last_itime == last_itime_q && held_q.last_ts == last_ts_q);
 
   ap_held_after_members :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
