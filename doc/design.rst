@@ -201,7 +201,8 @@ merger, and its latency was never measured.
 Command's path, edge at which it ends    Release raw  Budget, both builds
 ======================================== ============ ==================
 command bundle at the trace FIFO's       7            7
-output, or in the codec's input register
+output register
+bundle in the codec's first stage        --           8
 codec's pushed records                   --           9
 command record in a node buffer          8            8 raw, 10 codec
 merger output                            12           13
@@ -216,7 +217,12 @@ in two clocks after the merger's output instead of three, so that the trace
 buffer only steers them onto the macros. With the codec off the records
 wait for the side leaf's bound, so the raw path keeps the same edges from
 the merger on. The trace FIFO hands a bundle straight to its output
-register, or to the codec's input register, when it is empty.
+register, or to the codec's input register, when it is empty. The codec
+reads the trace FIFO's output register as its input register, because a
+bundle that finds the codec's buffer empty goes straight into its first
+stage. With that, ``make latency`` measures 17 clocks in the default build
+with the codec on and 16 with it off, so the codec-on path still waits for
+the merger's clock.
 
 The side leaf's bound passes the later command's time at edge 10 only if the
 sequencer publishes its trigger-record bound from the loop at clock 9. An
@@ -457,20 +463,32 @@ pd_qualifier
 
 pd_codec and pd_codec_format
   One codec per subchannel, between the trace FIFO's head and the merger,
-  built when HasCodec is set. A two-bundle input buffer takes the whole head
-  bundle (a gap record and up to five commands) into flip-flops. Its ready
-  is a register, set while the spare place will be free after the clock, so
-  a high ready promises room for a bundle whatever the clock brings, and
-  neither the trace FIFO's head nor the merger's credits reach the coding
-  logic in the same clock. The first stage parses the raw records,
-  computes the deltas between neighbouring records and reads the row table,
-  and the second stage (pd_codec_format) codes the bundle into the head
-  register, so the codec adds three clocks and no stall at five records per
-  clock. The second stage resolves the chain through the bundle: every
+  built when HasCodec is set. The trace FIFO's output register offers a whole
+  bundle (a gap record and up to five commands), which moves in a clock in
+  which the codec's ready is high. A bundle that arrives while the codec's
+  two-bundle input buffer is empty and its first stage is free goes straight
+  into the first stage's register, and otherwise waits in the buffer. The
+  ready is a register, set while the spare place will be free after the
+  clock, so a high ready promises room for a bundle whatever the clock
+  brings, and the merger's credits never reach the trace FIFO's head in the
+  same clock. The first stage lies between the input port and its register.
+  It parses the raw records, reads the row table and forms each command's
+  delta to the command before it. For the bundle's first command that is the
+  last command of the bundle in the first stage, which is coded in the same
+  clock, or else the last command coded, which is kept in a register. The
+  second stage (pd_codec_format) codes the bundle into the head register, so
+  on an idle path the codec adds two clocks after the trace FIFO's output
+  register, and it does not stall at five records per clock.
+
+  The second stage resolves the chain through the bundle: every
   command's previous timestamp, delta register, ACT row, column command and
   spacing come from the last earlier command of the bundle that writes them,
   or from the state registers, so the loop from one bundle to the next is
-  only the state registers. The coded bundle sits in a head register of up
+  only the state registers. Only the held run can reach its limit of members
+  within a bundle, so the chain of joins carries one bit per position, and
+  the held run's room is compared against its count before the chain. A
+  record's slot in the head is the number of records emitted ahead of it,
+  counted for every position at once. The coded bundle sits in a head register of up
   to seven records, which is sent whole to the command leaf for one clock
   when the codec holds credits for seven. Whether the head is sent in the
   next clock is settled from the credit count in registers of their own, so
@@ -480,7 +498,12 @@ pd_codec and pd_codec_format
   FIFO's, and the due time of its held run. The bound that the merger sees
   is registered from the head while it waits, and otherwise from that
   watermark, lowered to the held run's time in a clock that may write the
-  run, because the run can take the watermark of the clock before.
+  run, because the run can take the watermark of the clock before. Each
+  place that may hold the oldest record (the first stage, the input buffer,
+  the input port and the trace FIFO's bound) is compared with each time that
+  the held run's cap and record time are chosen from, and the results are
+  chosen after, so that no compare follows another on the way to the bound
+  register.
 
   Refresh runs span clocks. A refresh that may still be joined by the next
   one is not written but held, together with the run that it extends, in a
@@ -545,22 +568,22 @@ pd_codec and pd_codec_format
   has the same bytes and the same latency as without the codec.
 
   Synthesized alone in the default build at 1818 ps (the ASAP7 slow corner,
-  ``make synth-unit UNIT_TOP=pd_codec``), the codec has 8,171 flip-flops and
-  64,153 cells and infers no memory. Its worst path by ideal clocks, before
-  repair, misses by 379 ps. It runs from the held run's register through the
-  compare of the bundle's first command with it, the chain of joins and the
-  search for a run still open at the bundle's end, into the head register's
-  count and valid bit. Before refresh runs spanned clocks the codec missed by
-  152 ps, on the path from the first-stage register through the delta test
-  and the form choice into the head register. The held run's due time and the
-  load's time each went through an add or a compare into the head register
-  or the watermark output, and once both were registered the slack moved from
-  -445 ps to the figure above. The close of runs near the end of capture
-  takes two registers into the join chain where one was before. In one run
-  of the same target on the revision before it and on the revision with it,
-  the worst slack was -371 ps and -274 ps (64,034 and 63,817 cells), on the
-  same path from the held run's register into the head register, so the
-  close did not lengthen it.
+  ``make synth-unit UNIT_TOP=pd_codec``), the codec has 8,311 flip-flops and
+  60,452 cells and infers no memory. By the synthesis estimate of the layout
+  it meets the clock, with a worst slack of +32.5 ps between registers (the
+  first stage into the head register) and +55.0 ps from the input ports (the
+  trace FIFO's bundle into the first stage's register). By ideal clocks
+  before repair it misses by 219.7 ps, from the first stage's valid bit
+  through the chain of joins, the slot count and the slot select, whose
+  drivers each load a whole record, into the head register. A run of the
+  same target a revision earlier, before the bound's compares were moved
+  ahead of the choice, gave -130.3 ps by ideal clocks on the first stage's
+  delta from the input port and -25.1 ps by the estimate on the bound, so the
+  figure by ideal clocks moves by about 90 ps between runs. Before the input
+  buffer could be skipped and the joins became single bits, the codec missed
+  by 477.4 ps by ideal clocks on the path from the held run's register
+  through the chain of joins into the head register, and by 185.6 ps by the
+  estimate from the input port into the bound register.
 
 pd_side_queue
   Formats violation, trigger and time-load records and queues them. Losses are
