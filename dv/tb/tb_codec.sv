@@ -496,8 +496,13 @@ module tb_codec;
   int unsigned idle_left;
   int unsigned drained;
   pd_rec_t     received[$];
+  pd_rec_t     sent[$];
+  bit          taken;
 
-  always_comb begin
+  // Drive the inputs and read the outputs at the falling edge only. A change
+  // in the time step of the rising edge races the codec's flip-flops, and
+  // Verilator runs the testbench first, so a taken bundle was lost.
+  task automatic show_bundle();
     in_recs  = '0;
     in_marks = '0;
     in_bound = itime_now + 1;
@@ -507,7 +512,7 @@ module tb_codec;
         in_marks[index] = bundle_marks[0][index];
       end
     end
-  end
+  endtask
 
   initial begin
     if (!$value$plusargs("clocks=%d", clocks)) clocks = 20000;
@@ -542,6 +547,7 @@ module tb_codec;
     last_itime    = '0;
     out_credit    = '0;
     ureg_req      = '0;
+    show_bundle();
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     for (int clock = 0; clock < int'(clocks); clock++) begin
@@ -555,6 +561,7 @@ module tb_codec;
         make_bundle();
       end
       @(negedge clk);
+      show_bundle();
       block_start = ($urandom % 64) == 0;
       flush       = ($urandom % 100) == 0;
       // the credits of the entries freed in the clock before
@@ -565,18 +572,24 @@ module tb_codec;
         if ($urandom % 2) drained = LeafWidth;
         if (drained > received.size()) drained = received.size();
       end
-      @(posedge clk);
-      // a merger leaf's queue: the sent records arrive, the oldest leave
-      for (int index = 0; index < int'(drained); index++) decode(received.pop_front());
+
+      // what the coming edge moves
+      taken = in_ready && in_recs[0].valid;
+      sent  = {};
       for (int index = 0; index < Coded; index++) begin
         if (out_recs[index].valid) begin
           if (index > 0 && !out_recs[index-1].valid) fail("sent records not packed");
           if (out_recs[index].itime < out_bound) fail("record sent below the bound");
-          received.push_back(out_recs[index]);
+          sent.push_back(out_recs[index]);
         end
       end
+
+      @(posedge clk);
+      // a merger leaf's queue: the sent records arrive, the oldest leave
+      for (int index = 0; index < int'(drained); index++) decode(received.pop_front());
+      foreach (sent[index]) received.push_back(sent[index]);
       if (received.size() > Credits) fail("more records sent than credits");
-      if (in_ready && in_recs[0].valid) begin
+      if (taken) begin
         void'(bundles.pop_front());
         void'(bundle_marks.pop_front());
       end
