@@ -2,7 +2,7 @@ module pd_trig_loop #(
     parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg,
     localparam int unsigned NumPos = Cfg.NumSubch * pd_pkg::NumLanes + 1,
     localparam int unsigned PosWidth = $clog2(NumPos + 1),
-    localparam int unsigned ResultWidth = 4 * PosWidth + pd_trig_pkg::StateWidth + 2
+    localparam int unsigned ResultWidth = 5 * PosWidth + pd_trig_pkg::StateWidth + 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,6 +26,7 @@ module pd_trig_loop #(
     output logic armed_o,
     output logic writes_o,
     output logic writes_next_o,
+    output logic [PosWidth-1:0] first_write_o,
     output pd_trig_pkg::pd_trig_state_t start_o,
     output logic [NumPos-1:0] exit_at_o,
     output logic exit_branch_o,
@@ -42,6 +43,7 @@ module pd_trig_loop #(
   typedef logic [ThrWidth-1:0] thr_t;
 
   typedef struct packed {
+    pos_t                   first_write;
     logic                   fire;
     logic                   write;
     pd_trig_state_t         state;
@@ -73,6 +75,7 @@ module pd_trig_loop #(
   logic                              reload_d;
   logic                              fire_d;
   logic                              writes_d;
+  pos_t                              first_write_d;
   logic           [      NumPos-1:0] take0;
   logic           [      NumPos-1:0] take1;
   logic                              exit_any;
@@ -142,6 +145,19 @@ module pd_trig_loop #(
     writes_d = arm_i && (|take0 && write_i[state_q][0] || |take1 && write_i[state_q][1] ||
                          exit_any && landing.write || timed_out && write_i[state_q][NumBranches]);
 
+    // first position that writes: the exit itself, then the landing's path
+    first_write_d = landing.first_write;
+    if (|take0 && write_i[state_q][0] || |take1 && write_i[state_q][1]) begin
+      first_write_d = '0;
+      for (int pos = 0; pos < NumPos; pos++) begin
+        if (take0[pos] || take1[pos]) begin
+          first_write_d |= pos_t'(pos);
+        end
+      end
+    end else if (!exit_any) begin
+      first_write_d = pos_t'(Last);
+    end
+
     // A state entered in this step takes its timeout length at the start of
     // the next one, which keeps that table off the end of the exit search.
     reload_d = exit_any || timed_out;
@@ -199,6 +215,7 @@ module pd_trig_loop #(
 
   assign state_o       = state_q;
   assign writes_next_o = writes_d;
+  assign first_write_o = first_write_d;
 
 `ifndef SYNTHESIS
   ap_exit_once :

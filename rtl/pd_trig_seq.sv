@@ -46,7 +46,7 @@ module pd_trig_seq #(
   localparam int unsigned NumCmp = Cfg.TrigComparators;
   localparam int unsigned PosWidth = $clog2(NumPos + 1);
   localparam int unsigned ThrWidth = OccWidth + 1;
-  localparam int unsigned ResultWidth = 4 * PosWidth + StateWidth + 2;
+  localparam int unsigned ResultWidth = 5 * PosWidth + StateWidth + 2;
   localparam int unsigned ExitWidth = PosWidth + 2;
   localparam int unsigned TrigBytes = 16;
   localparam int unsigned NumEvents = NumLanes + 1;
@@ -345,13 +345,62 @@ module pd_trig_seq #(
     end
   end
 
-  // stage l: the loop
   localparam int unsigned LoopStage = TableStages + 1;
+
+  // stage t1: the first position where any state's branch may write, from
+  // the conditions alone, bounds the step's record before the loop knows
+  // its path. The counter factor and the carried counts only remove writes.
+  logic      [NumPos-1:0] may_write_at;
+  pd_itime_t              early_itime;
+
+  always_comb begin
+    for (int pos = 0; pos < NumPos; pos++) begin
+      may_write_at[pos] = 1'b0;
+      for (int state = 0; state < NumStates; state++) begin
+        for (int branch = 0; branch < NumBranches; branch++) begin
+          may_write_at[pos] |= cond_q[pos][state][branch] && write_q[state][branch];
+        end
+        if (pos == Slot) begin
+          may_write_at[pos] |= write_q[state][NumBranches];
+        end
+      end
+    end
+    early_itime = side_q[1].slot_itime;
+    for (int pos = NumRec - 1; pos >= 0; pos--) begin
+      if (may_write_at[pos]) begin
+        early_itime = side_q[1].itime[pos];
+      end
+    end
+  end
+
+  logic      [LoopStage:2] early_any_q;
+  pd_itime_t [LoopStage:2] early_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_any_q <= '0;
+    end else begin
+      early_any_q[2] <= arm_q[1] && may_write_at != '0;
+      for (int stage = 3; stage <= LoopStage; stage++) begin
+        early_any_q[stage] <= early_any_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    early_q[2] <= early_itime;
+    for (int stage = 3; stage <= LoopStage; stage++) begin
+      early_q[stage] <= early_q[stage-1];
+    end
+  end
+
+  // stage l: the loop
 
   logic                        loop_trig;
   logic                        loop_armed;
   logic                        loop_writes;
   logic                        loop_writes_next;
+  pos_count_t                  loop_first_write;
   pd_trig_state_t              loop_start;
   logic           [NumPos-1:0] loop_exit_at;
   logic                        loop_exit_branch;
@@ -379,6 +428,7 @@ module pd_trig_seq #(
       .armed_o         (loop_armed),
       .writes_o        (loop_writes),
       .writes_next_o   (loop_writes_next),
+      .first_write_o   (loop_first_write),
       .start_o         (loop_start),
       .exit_at_o       (loop_exit_at),
       .exit_branch_o   (loop_exit_branch),
@@ -411,8 +461,22 @@ module pd_trig_seq #(
 
   assign last = side_q[Depth];
 
-  // steps past the loop that write a trigger record
-  logic [Depth:LoopStage+2] writes_q;
+  // The first position that writes bounds the step's trigger record, which
+  // takes the later of that position's time and the last record's.
+  pd_itime_t loop_first_itime;
+
+  always_comb begin
+    loop_first_itime = side_q[LoopStage].slot_itime;
+    for (int pos = 0; pos < NumRec; pos++) begin
+      if (loop_first_write == pos_count_t'(pos)) begin
+        loop_first_itime = side_q[LoopStage].itime[pos];
+      end
+    end
+  end
+
+  // steps past the loop that write a trigger record, and their bounds
+  logic      [Depth:LoopStage+2] writes_q;
+  pd_itime_t [Depth:LoopStage+1] first_itime_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -425,36 +489,79 @@ module pd_trig_seq #(
     end
   end
 
-  // Lower bound of later trigger records: the step nearest the record that
-  // may still write one, where steps up to the loop may if they are armed.
-  // The bound is registered, so it is formed from the steps as they stand
-  // after this clock's shift. The loop's writing flag arrives last, so only
-  // the final selection waits for it.
-  logic      older_writes;
-  pd_itime_t older_bound;
-  pd_itime_t younger_bound;
-  pd_itime_t bound_q;
+  always_ff @(posedge clk_i) begin
+    first_itime_q[LoopStage+1] <= loop_first_itime;
+    for (int stage = LoopStage + 2; stage <= Depth; stage++) begin
+      first_itime_q[stage] <= first_itime_q[stage-1];
+    end
+  end
+
+  // Lower bound of later trigger records, formed from the steps as they
+  // stand after this clock's shift, the step whose record enters the output
+  // register included. The oldest step past the loop that writes bounds
+  // every record after it, because each record is raised to the time of the
+  // one before. Otherwise the bound is the lowest of what the armed steps up
+  // to the loop may write, and of the steps still to come. The loop's flag
+  // and first position arrive last, so only the final selection waits for
+  // them.
+  localparam int unsigned NumYounger = LoopStage + 1;
+  localparam int unsigned YoungerLeaves = 1 << $clog2(NumYounger);
+
+  function automatic pd_itime_t lowest(pd_itime_t [NumYounger-1:0] value);
+    pd_itime_t [2*YoungerLeaves-1:1] tree;
+    for (int index = 0; index < YoungerLeaves; index++) begin
+      tree[YoungerLeaves+index] = (index < NumYounger) ? value[index] : '1;
+    end
+    for (int node = YoungerLeaves - 1; node >= 1; node--) begin
+      tree[node] = (tree[2*node+1] < tree[2*node]) ? tree[2*node+1] : tree[2*node];
+    end
+    return tree[1];
+  endfunction
+
+  logic                       older_writes;
+  pd_itime_t                  older_bound;
+  pd_itime_t [NumYounger-1:0] younger;
+  pd_itime_t                  younger_bound;
+  pd_itime_t                  bound_q;
 
   always_comb begin
     older_writes = 1'b0;
     older_bound  = '0;
-    for (int stage = Depth - 1; stage >= LoopStage + 2; stage--) begin
+    for (int stage = Depth; stage >= LoopStage + 2; stage--) begin
       if (writes_q[stage] && !older_writes) begin
-        older_bound = side_q[stage].bound;
+        older_bound = first_itime_q[stage];
       end
       older_writes |= writes_q[stage];
     end
     if (loop_writes && !older_writes) begin
-      older_bound = side_q[LoopStage+1].bound;
+      older_bound = first_itime_q[LoopStage+1];
     end
     older_writes |= loop_writes;
-    younger_bound = next_bound_i;
-    if (step_arm_i) begin
-      younger_bound = side_in.bound;
+
+    younger[0] = next_bound_i;
+    younger[1] = step_arm_i ? side_in.bound : '1;
+    younger[2] = arm_q[1] ? side_q[1].bound : '1;
+    for (int stage = 2; stage < LoopStage; stage++) begin
+      younger[stage+1] = (arm_q[stage] && early_any_q[stage]) ? early_q[stage] : '1;
     end
-    for (int stage = 1; stage < LoopStage; stage++) begin
-      if (arm_q[stage]) begin
-        younger_bound = side_q[stage].bound;
+    younger_bound = lowest(younger);
+  end
+
+  // The bound never falls. It may come out lower when an older writing step
+  // leaves, but the one already published still holds every record to come.
+  // The loop's position selects a compare made beside it.
+  logic [NumPos-1:0] pos_above;
+  logic              loop_above;
+
+  always_comb begin
+    for (int pos = 0; pos < NumRec; pos++) begin
+      pos_above[pos] = side_q[LoopStage].itime[pos] > bound_q;
+    end
+    pos_above[Slot] = side_q[LoopStage].slot_itime > bound_q;
+    loop_above = pos_above[Slot];
+    for (int pos = 0; pos < NumRec; pos++) begin
+      if (loop_first_write == pos_count_t'(pos)) begin
+        loop_above = pos_above[pos];
       end
     end
   end
@@ -463,10 +570,14 @@ module pd_trig_seq #(
     if (!rst_ni) begin
       bound_q <= '0;
     end else if (older_writes) begin
-      bound_q <= older_bound;
+      if (older_bound > bound_q) begin
+        bound_q <= older_bound;
+      end
     end else if (loop_writes_next) begin
-      bound_q <= side_q[LoopStage].bound;
-    end else begin
+      if (loop_above) begin
+        bound_q <= loop_first_itime;
+      end
+    end else if (younger_bound > bound_q) begin
       bound_q <= younger_bound;
     end
   end
@@ -690,33 +801,57 @@ module pd_trig_seq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rec_q.valid |-> rec_q.cls == CLS_TRIGGER && rec_q.data[7:0] == KIND_TRIGGER);
 
-  // the registered bound equals the one formed from the steps now in flight
-  logic      [Depth:1] may_write;
-  pd_itime_t           bound_now;
+  // the early bound of a step lies at or below its first writing position
+  ap_early_below_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    loop_writes_next |-> early_any_q[LoopStage] && early_q[LoopStage] <= loop_first_itime);
+
+  // No record leaves below a bound already published, the bound of its own
+  // clock included. The bound may fall back when an older writing step
+  // leaves, so it is checked against the highest so far.
+  pd_itime_t highest_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      highest_q <= '0;
+    end else if (bound_o > highest_q) begin
+      highest_q <= bound_o;
+    end
+  end
+
+  ap_bound_covers_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_q.valid |-> rec_q.itime >= bound_o);
+
+  ap_bound_monotone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> bound_o >= $past(bound_o));
+
+  ap_bound_never_passed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_q.valid |-> rec_q.itime >= highest_q);
+
+  // a step that writes does so at or after its first writing position
+  ap_first_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_d.valid |-> writes_q[Depth] && rec_d.itime >= first_itime_q[Depth]);
+
+  // and the table and loop found exactly that position
+  pd_itime_t first_own;
 
   always_comb begin
-    for (int stage = 1; stage <= LoopStage; stage++) begin
-      may_write[stage] = arm_q[stage];
-    end
-    may_write[LoopStage+1] = loop_writes;
-    for (int stage = LoopStage + 2; stage <= Depth; stage++) begin
-      may_write[stage] = writes_q[stage];
-    end
-    bound_now = side_in.bound;
-    for (int stage = 1; stage <= Depth; stage++) begin
-      if (may_write[stage]) begin
-        bound_now = side_q[stage].bound;
+    first_own = '0;
+    for (int pos = NumPos - 1; pos >= 0; pos--) begin
+      if (writes[pos]) begin
+        first_own = (pos == Slot) ? last.slot_itime : last.itime[pos%NumRec];
       end
     end
   end
 
-  ap_bound_registered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni |=> bound_o == bound_now);
+  ap_first_write_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_d.valid |-> first_own == first_itime_q[Depth]);
 
-  ap_bound_holds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_q.valid |-> rec_q.itime >= $past(
-      bound_o
-  ));
+  ap_writes_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writes_q[Depth] |-> rec_d.valid);
 `endif
 
 endmodule

@@ -2,7 +2,7 @@ module pd_trig_table #(
     parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg,
     localparam int unsigned NumPos = Cfg.NumSubch * pd_pkg::NumLanes + 1,
     localparam int unsigned PosWidth = $clog2(NumPos + 1),
-    localparam int unsigned ResultWidth = 4 * PosWidth + pd_trig_pkg::StateWidth + 2
+    localparam int unsigned ResultWidth = 5 * PosWidth + pd_trig_pkg::StateWidth + 2
 ) (
     input logic clk_i,
     // conditions of the step, and the counter factor of each branch
@@ -32,6 +32,7 @@ module pd_trig_table #(
   typedef logic [PosWidth+1:0] wide_t;
 
   typedef struct packed {
+    pos_t                   first_write;
     logic                   fire;
     logic                   write;
     pd_trig_state_t         state;
@@ -111,13 +112,16 @@ module pd_trig_table #(
   // there, with the branch's own actions added.
   // the target is one-hot, so the selection is an AND-OR
   function automatic result_t follow(result_t [MaxStates-1:0] entered, logic [MaxStates-1:0] target,
-                                     logic fire, logic write);
+                                     logic fire, logic write, pos_t at);
     result_t result;
     result = '0;
     for (int state = 0; state < MaxStates; state++) begin
       if (target[state]) begin
         result |= entered[state];
       end
+    end
+    if (write) begin
+      result.first_write = at;
     end
     result.fire  = result.fire || fire;
     result.write = result.write || write;
@@ -154,7 +158,12 @@ module pd_trig_table #(
       for (int state = 0; state < NumStates; state++) begin
         for (int branch = 0; branch < NumBranches; branch++) begin
           late_landing[after][state][branch] = follow(
-              late[after], next_i[state][branch], fire_i[state][branch], write_i[state][branch]);
+              late[after],
+              next_i[state][branch],
+              fire_i[state][branch],
+              write_i[state][branch],
+              pos_t'(after)
+          );
         end
       end
     end
@@ -193,7 +202,12 @@ module pd_trig_table #(
       for (int state = 0; state < NumStates; state++) begin
         for (int branch = 0; branch < NumBranches; branch++) begin
           early_landing[after][state][branch] = follow(
-              early[after], next_i[state][branch], fire_i[state][branch], write_i[state][branch]);
+              early[after],
+              next_i[state][branch],
+              fire_i[state][branch],
+              write_i[state][branch],
+              pos_t'(after)
+          );
         end
       end
     end
