@@ -6,6 +6,8 @@ module pd_merge_leaf #(
   parameter  int unsigned Width       = 1,
   parameter  int unsigned Depth       = 2,
   parameter  bit          BoundLate   = 1'b1,
+  // takes the sequencer's bound beside its sender's
+  parameter  bit          TrigBound   = 1'b0,
   localparam int unsigned HiWidth     = pd_pkg::ITimeWidth - RelBits,
   localparam int unsigned CountWidth  = $clog2(Width + 1)
 ) (
@@ -17,6 +19,7 @@ module pd_merge_leaf #(
   input  logic              [   HiWidth-1:0] base_next_hi_i,
   input  pd_pkg::pd_rec_t   [   InWidth-1:0] recs_i,
   input  pd_pkg::pd_itime_t                  bound_i,
+  input  pd_pkg::pd_itime_t                  trig_bound_i,
   output logic              [CountWidth-1:0] credit_o,
   input  logic                               ready_i,
   output entry_t            [     Width-1:0] out_entries_o,
@@ -161,8 +164,19 @@ module pd_merge_leaf #(
   // has a clock to itself, and it then reads as the bottom of the window.
   // While nothing is queued or arriving, the bound of the clock before still
   // covers all that is to come.
+  //
+  // The side leaf also takes the sequencer's bound, which its sender's
+  // bound leaves out. Every record to come from the sequencer is a trigger
+  // record at or above it, so that bound is a key with the trigger class and
+  // passes commands and violations of its own time.
+  localparam logic [TagWidth-1:0] TrigTag = {CLS_TRIGGER, pd_subch_t'(0)};
+
   pd_itime_t bound_q;
-  logic      bound_below;
+  pd_itime_t trig_bound_q;
+  logic [HiWidth-1:0] wm_bound_hi;
+  key_t      source_key;
+  key_t      trig_key;
+  key_t      low_key;
   key_t      bound_key;
   key_t      last_taken_q;
   key_t      last_taken;
@@ -171,26 +185,37 @@ module pd_merge_leaf #(
   if (BoundLate) begin : g_bound_register
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        bound_q <= '0;
+        bound_q      <= '0;
+        trig_bound_q <= '0;
       end else begin
-        bound_q <= bound_i;
+        bound_q      <= bound_i;
+        trig_bound_q <= trig_bound_i;
       end
     end
   end else begin : g_bound_direct
-    assign bound_q = bound_i;
+    assign bound_q      = bound_i;
+    assign trig_bound_q = trig_bound_i;
   end
 
-  assign bound_below = bound_q[ITimeWidth-1:RelBits] < base_hi_i;
+  assign source_key = (bound_q[ITimeWidth-1:RelBits] < base_hi_i) ? '0
+                    : {relative(bound_q, base_hi_i, base_next_hi_i), TagWidth'(0)};
 
-  always_comb begin
-    if (candidate[0].valid) begin
-      bound_key = rec_key[0];
-    end else if (bound_below) begin
-      bound_key = '0;
-    end else begin
-      bound_key = {relative(bound_q, base_hi_i, base_next_hi_i), TagWidth'(0)};
-    end
+  if (TrigBound) begin : g_trig_bound
+    assign trig_key = (trig_bound_q[ITimeWidth-1:RelBits] < base_hi_i) ? '0
+                    : {relative(trig_bound_q, base_hi_i, base_next_hi_i), TrigTag};
+    assign low_key  = (trig_key < source_key) ? trig_key : source_key;
+    assign wm_bound_hi = (trig_bound_i[ITimeWidth-1:RelBits] < bound_i[ITimeWidth-1:RelBits]) ?
+        trig_bound_i[ITimeWidth-1:RelBits] : bound_i[ITimeWidth-1:RelBits];
+  end else begin : g_no_trig_bound
+    assign trig_key = '0;
+    assign low_key  = source_key;
+    assign wm_bound_hi = bound_i[ITimeWidth-1:RelBits];
+
+    logic unused_trig_bound;
+    assign unused_trig_bound = ^{trig_bound_q, trig_key};
   end
+
+  assign bound_key = candidate[0].valid ? rec_key[0] : low_key;
 
   always_comb begin
     last_taken = last_taken_q;
@@ -231,7 +256,7 @@ module pd_merge_leaf #(
 
   // full-width watermark for the base
   assign wm_hi_o = candidate[0].valid ? candidate[0].itime[ITimeWidth-1:RelBits]
-                                      : bound_i[ITimeWidth-1:RelBits];
+                                      : wm_bound_hi;
 
 `ifndef SYNTHESIS
   ap_record_not_below_base :

@@ -12,6 +12,7 @@ module pd_merger #(
   input  logic                                                     rst_ni,
   input  pd_pkg::pd_rec_t   [          NumLeaves-1:0][SendMax-1:0] src_recs_i,
   input  pd_pkg::pd_itime_t [          NumLeaves-1:0]              src_bound_i,
+  input  pd_pkg::pd_itime_t                                        trig_bound_i,
   output logic              [          NumLeaves-1:0][        2:0] src_credit_o,
   output pd_pkg::pd_rec_t   [           MergeOut-1:0]              out_recs_o,
   output logic                                                     out_valid_o,
@@ -172,7 +173,8 @@ module pd_merger #(
       .InWidth  (InWidth),
       .Width    (LeafWidth),
       .Depth    (credits_of(leaf)),
-      .BoundLate(1'b0)
+      .BoundLate(1'b0),
+      .TrigBound(leaf == NumLeaves - 1)
     ) u_leaf (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -182,6 +184,7 @@ module pd_merger #(
       .base_next_hi_i(base_next_hi_q),
       .recs_i        (src_recs_i[leaf][InWidth-1:0]),
       .bound_i       (src_bound_i[leaf]),
+      .trig_bound_i  (trig_bound_i),
       .credit_o      (credit),
       .ready_i       (stream_ready[Position]),
       .out_entries_o (entries),

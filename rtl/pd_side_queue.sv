@@ -267,11 +267,15 @@ module pd_side_queue #(
     .gap_event_o (load_gap)
   );
 
-  // Sequencer trigger records, sorted as subchannel 0. They and their bound
-  // go to the queue without a register, because that bound is the last to
-  // pass a violation record and the side stream registers it on the way out.
+  // Sequencer trigger records, sorted as subchannel 0. The side stream's
+  // bound leaves the sequencer's own bound out, because the side leaf takes
+  // it straight from the sequencer's register, so the queue's bound is kept
+  // only while it comes from a record: the shown one, a gap record pushed
+  // into the empty queue, or one arriving. A gap that waits for room has a
+  // full queue in front of it.
   pd_rec_t         seq_in;
   pd_rec_t         seq_rec;
+  pd_itime_t       seq_held;
   pd_itime_t       seq_bound;
   logic            seq_take;
   logic      [7:0] seq_drops;
@@ -302,6 +306,9 @@ module pd_side_queue #(
     .drop_count_o(seq_drops),
     .gap_event_o (seq_gap)
   );
+
+  assign seq_held = (seq_rec.valid || seq_gap || capture_i && seq_trig_rec_i.valid) ? seq_bound
+                  : '1;
 
   // Statistics records wait at the source rather than being lost. Outside
   // capture they are taken and dropped, so the source never stalls there.
@@ -541,6 +548,25 @@ module pd_side_queue #(
     .out_take_i (joined_take)
   );
 
+  // The side stream's bound without the sequencer's later records: each
+  // pair's shown record, else the lower of its inputs as the pair sees them.
+  function automatic pd_itime_t low_of(logic valid, pd_itime_t itime, pd_itime_t bound);
+    return valid ? itime : bound;
+  endfunction
+
+  function automatic pd_itime_t lower(pd_itime_t a, pd_itime_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  pd_itime_t trig_held;
+  pd_itime_t joined_held;
+
+  assign trig_held = trig_rec.valid ? trig_rec.itime
+                   : lower(low_of(sw_rec.valid, sw_rec.itime, sw_bound),
+                           low_of(seq_rec.valid, seq_rec.itime, seq_held));
+  assign joined_held = joined_rec.valid ? joined_rec.itime
+                     : lower(trig_held, low_of(late_rec[1].valid, late_rec[1].itime, late_bound[1]));
+
   // Side stream, sent one record a clock from a register against credits.
   // Its bound is registered here and taken by the side leaf as it comes.
   logic [$clog2(SideCredits+1)-1:0] side_credits;
@@ -564,8 +590,9 @@ module pd_side_queue #(
 
   assign joined_take = joined_rec.valid && side_enough;
 
+  // the pair's own bound includes the sequencer's, which the leaf takes itself
   logic unused_side_credits;
-  assign unused_side_credits = ^side_credits;
+  assign unused_side_credits = ^{side_credits, joined_bound};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -573,7 +600,7 @@ module pd_side_queue #(
       side_bound_q <= '0;
     end else begin
       side_valid_q <= joined_take;
-      side_bound_q <= side_valid_q ? side_rec_q.itime : joined_bound;
+      side_bound_q <= side_valid_q ? side_rec_q.itime : joined_held;
     end
   end
 
@@ -666,6 +693,11 @@ module pd_side_queue #(
     1'b1 |=> !seq_trig_rec_i.valid || seq_trig_rec_i.itime >= $past(
     seq_trig_bound_i
   ));
+
+  // the sequencer's bound covers the record in its output register
+  ap_seq_covered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_trig_rec_i.valid |-> seq_trig_rec_i.itime >= seq_trig_bound_i);
 
   // the queue is taken as sorted
   pd_itime_t seq_last_q;

@@ -282,6 +282,7 @@ module pd_trace_path #(
     .rst_ni     (rst_ni),
     .src_recs_i  (src_recs),
     .src_bound_i (src_bound),
+    .trig_bound_i(seq_trig_bound_i),
     .src_credit_o(src_credit),
     .out_recs_o  (out_recs_o),
     .out_valid_o (out_valid_o),

@@ -575,6 +575,8 @@ module tb_merger #(
         if (itime < seq_last) itime = seq_last;
         seq_last = itime;
         seq_rec  = seq_record(itime, (itime + offset_now) & TsMask);
+        // the bound covers the record it is sent with
+        seq_bound = itime;
         if (capture) offer(seq_rec);
       end
     end
