@@ -62,10 +62,9 @@ root. The maximum build has not been measured with the two-stage packer.
 The steps up to edge 12 were read from a trace of the default build's
 test.
 
-The trigger source's bound passes the later command's time in the clock
-before edge 10, because sequencer trigger records trail the commands by the
-sequencer's latency. That bound meets exactly one node below the root, so a
-second clock in the node that joins the violations adds a clock to the path.
+The side leaf's bound passes the later command's time in the clock before
+edge 10. It meets exactly one node below the root, so a second clock in the
+node that joins the violations adds a clock to the path.
 The clock that the packer no longer spends is the one that the codec-on path
 needs in the merger (Latency budgets).
 
@@ -146,7 +145,7 @@ pd_ingress               checker, trigger,      lanes, drops, ``released``      
 pd_checker               trace path             delayed lanes, drops and ``released``          registered event 1
 pd_checker               trigger, side queue    violation events, violation watermark          registered event 1
 pd_checker               stats, regs            margin sample, per-rule minimum and counts     registered event 1
-pd_trigger               side queue             trigger record and its bound                   registered event 1
+pd_trigger               side queue, merger     trigger record and its bound                   registered event 1
 pd_trigger               top                    ``trig_o``                                     registered event 1
 pd_stats                 side queue             statistics record and bound, ``ready`` back    registered ready 1
 pd_qualifier, trace FIFO codec                  command bundle, marks and bound                registered ready 1
@@ -219,13 +218,15 @@ the merger on. The trace FIFO hands a bundle straight to its output
 register, or to the codec's input register, when it is empty.
 
 The side leaf's bound passes the later command's time at edge 10 only if the
-sequencer publishes its trigger-record bound from the loop at clock 9. An
-armed sequencer whose step writes a record otherwise holds the bound at the
-step's first position until the record leaves at clock 13, and the violation
-record reaches the SRAM at edge 18. Each end-of-step result therefore
-carries the first position whose branch writes a record, and bounds are
-compared as keys with their record class, so that a trigger bound at time
-``T`` passes a violation record at ``T``.
+sequencer's bound has passed it at edge 9. An armed sequencer whose step
+writes a record used to hold the bound at the step's first position until
+the record left at clock 13. The sequencer's bound now reaches the side leaf
+from its own register, as a key with the trigger class, and an armed step
+counts from clock 7 at the first position where a record-writing branch
+holds. A trigger record written at the later command therefore holds its
+violation record back by no clock. ``make latency`` measures 16 clocks for
+``top_viol_latency_armed`` and 18 for ``top_codec_viol_latency_armed``, as
+without the sequencer, with ``trig_o`` at 10 clocks in both.
 
 The maximum build's eight command leaves spend three levels of two clocks
 below the root in the release (19 clocks raw), so its commands' side must
@@ -599,10 +600,11 @@ pd_side_queue
   stage's bound except at the skid queues (whose sender registers it) and at
   the last stage. A last pair joins the late stream to the triggers, and the
   joined stream is sent to the side leaf from a register against credits,
-  with its bound registered beside it. The sequencer's records and bound
-  reach their queue without a register, because that bound is the last to
-  pass a violation record and the register at the side stream's output takes
-  the place of the one at the input.
+  with its bound registered beside it. That bound covers only the records
+  that the side queue holds or takes in the clock, because the side leaf
+  takes the sequencer's bound straight from the sequencer's register. The
+  sequencer's records reach their queue without a register, and the pair
+  that orders the triggers uses the sequencer's bound.
 
 pd_merger
   A binary tree of merge nodes over three kinds of leaf: the commands of each
@@ -639,7 +641,8 @@ pd_merger
   which also counts the records entering the tree. Every source registers
   its bound, so each leaf takes the bound as it arrives. The leaf's bound is
   its first queued or arriving record, else the source's bound, and never
-  below the last record passed on.
+  below the last record passed on. The side leaf takes the lower of the side
+  stream's bound and the sequencer's, as keys (pd_trigger).
 
   ================ ============= ========= ============== ================
   Leaf             Source        Sent      Queue, credits Credit return
@@ -1190,8 +1193,9 @@ pd_trigger
   clock is half the positions. A result holds the state at
   the end of the step, the remaining count of each branch saturated at
   ``NumPos`` (no step holds that many conditions of one branch), the count
-  the state has reached since its entry, and whether a fire or a
-  record-writing branch lies on the way. Pointer doubling over the positions
+  the state has reached since its entry, whether a fire or a
+  record-writing branch lies on the way, and the first position whose
+  branch writes a record. Pointer doubling over the positions
   was not used, because each of its rounds reads the result of any entry from
   every entry, which is ``(NumPos * TrigStates)^2`` selections a round
   against ``2 * NumPos`` candidates an entry here.
@@ -1212,16 +1216,31 @@ pd_trigger
   on and mark, at each position, the state that left there and its branch.
   Clock 12 selects the actions, counts the fires and lost records, chooses
   the trigger record and updates the counters, as the specification orders
-  them within the step. The record's bound to the merger is that of the
-  oldest step in flight that may still write one: an armed step up to the
-  loop, or a step after it with a record-writing branch on its way. A
-  disarmed sequencer therefore holds no other source back. The bound leaves
-  from a register, which is loaded with the bound of the steps as they
-  stand after the clock's shift, so it does not lag the steps. The loop's
-  writing flag for its own step comes last in the clock, so it only chooses
-  between that step's bound and the bound of the steps behind it, both
-  formed from registers. The lower of each step's slot time and released
-  time is taken in clock 2 and travels with the step.
+  them within the step.
+
+  The record's bound to the merger is a register loaded with the bound of
+  the steps as they stand after the clock's shift. Each record takes at
+  least the time of the one before, so the oldest step past the loop that
+  writes bounds every record to come, at the time of its first writing
+  position. Each end-of-step result carries that position, and the loop
+  publishes its time for its own step at clock 9. When no step past the
+  loop writes, the bound is the lowest of what the armed steps up to the
+  loop may write and of the steps still to come. A step at clock 7 or later
+  may write no earlier than the first position where a record-writing
+  branch of any state holds, which is found at clock 6 from the conditions
+  alone, and a step that has no such position holds nothing back, as a
+  disarmed step does. A younger step counts at the lower of its slot time
+  and released time, taken in clock 2. The bound covers the record in the
+  output register and never falls, so no record leaves below a bound
+  already published, which assertions in ``pd_trig_seq`` check.
+
+  Every record from the sequencer is a trigger record of subchannel 0, so
+  the side leaf compares its bound as a key with the trigger class, which
+  passes commands and violations of the same time. The bound goes to the
+  side leaf from the sequencer's register, beside the side stream's bound,
+  which covers only the records already in the side queue. The violation
+  record then waits for the sequencer only when the sequencer may write a
+  record below it.
 
   The trigger queue is merged as a sorted source, but a step can hold a
   record that left its skid buffer a clock late, with an internal time below
