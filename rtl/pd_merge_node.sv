@@ -1,48 +1,54 @@
 module pd_merge_node #(
-  parameter  type         entry_t     = logic,
-  parameter  int unsigned KeyWidth    = 18,
-  parameter  int unsigned RelBits     = 10,
-  parameter  int unsigned Width       = 10,
-  parameter  int unsigned WidthA      = 10,
-  parameter  int unsigned WidthB      = 10,
-  parameter  bit          Root        = 1'b0,
-  // the selection goes to the parent in its own clock (a small inner node)
-  parameter  bit          Fused       = 1'b0,
-  parameter  bit          DirectA     = 1'b0,
-  parameter  bit          DirectB     = 1'b0,
-  localparam int unsigned CountWidth  = $clog2(Width + 1),
-  localparam int unsigned CountWidthA = $clog2(WidthA + 1),
-  localparam int unsigned CountWidthB = $clog2(WidthB + 1)
+  parameter  type                     entry_t    = logic,
+  parameter  int unsigned             KeyWidth   = 18,
+  parameter  int unsigned             RelBits    = 10,
+  parameter  int unsigned             Inputs     = 2,
+  // widest input batch, and each input's own width (zero for the widest)
+  parameter  int unsigned             WidthIn    = 12,
+  parameter  logic [Inputs-1:0][7:0]  InWidths   = '0,
+  // inputs written by a leaf in the clock the leaf offers its batch
+  parameter  logic [Inputs-1:0]       Direct     = '0,
+  // keys of each input that the selection reads
+  parameter  int unsigned             Window     = 12,
+  parameter  int unsigned             Width      = 12,
+  parameter  bit                      Root       = 1'b0,
+  localparam int unsigned             CountWidth = $clog2(Width + 1),
+  localparam int unsigned             CountIn    = $clog2(WidthIn + 1)
 ) (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  logic                     step_i,
-  input  logic                     jump_i,
-  input  entry_t [     WidthA-1:0] a_entries_i,
-  input  logic   [CountWidthA-1:0] a_count_i,
-  input  logic   [   KeyWidth-1:0] a_bound_i,
-  output logic                     a_ready_o,
-  input  entry_t [     WidthB-1:0] b_entries_i,
-  input  logic   [CountWidthB-1:0] b_count_i,
-  input  logic   [   KeyWidth-1:0] b_bound_i,
-  output logic                     b_ready_o,
-  output entry_t [      Width-1:0] out_entries_o,
-  output logic   [ CountWidth-1:0] out_count_o,
-  output logic   [   KeyWidth-1:0] out_bound_o,
-  input  logic                     out_ready_i
+  input  logic                                        clk_i,
+  input  logic                                        rst_ni,
+  input  logic                                        step_i,
+  input  logic                                        jump_i,
+  input  entry_t [    Inputs-1:0][ WidthIn-1:0]       in_entries_i,
+  input  logic   [    Inputs-1:0][ CountIn-1:0]       in_count_i,
+  input  logic   [    Inputs-1:0][KeyWidth-1:0]       in_bound_i,
+  output logic   [    Inputs-1:0]                     in_ready_o,
+  output entry_t [     Width-1:0]                     out_entries_o,
+  output logic   [CountWidth-1:0]                     out_count_o,
+  output logic   [  KeyWidth-1:0]                     out_bound_o,
+  input  logic                                        out_ready_i
 );
 
   localparam int unsigned RelWidth = RelBits + 2;
   localparam int unsigned TagWidth = KeyWidth - RelWidth;
   localparam int unsigned LenWidth = 6;
-  localparam int unsigned OffsetWidth = (Width > 1) ? $clog2(Width) : 1;
-  localparam int unsigned PtrWidthA = $clog2(2 * Width + 3 * WidthA);
-  localparam int unsigned PtrWidthB = $clog2(2 * Width + 3 * WidthB);
+  localparam int unsigned OffsetWidth = (Window > 1) ? $clog2(Window) : 1;
+  localparam int unsigned FromWidth = (Inputs > 1) ? $clog2(Inputs) : 1;
+  localparam int unsigned PtrWidth = $clog2(2 * Window + 3 * WidthIn);
+  localparam int unsigned RankWidth = $clog2(Inputs * Window + 1);
+  localparam int unsigned Span = 1 << $clog2(KeyWidth);
 
   typedef logic [KeyWidth-1:0] key_t;
   typedef logic [RelWidth-1:0] rel_t;
   typedef logic [OffsetWidth-1:0] offset_t;
   typedef logic [LenWidth-1:0] len_t;
+  typedef logic [FromWidth-1:0] from_t;
+  typedef logic [PtrWidth-1:0] ptr_t;
+  typedef logic [RankWidth-1:0] rank_t;
+
+  function automatic int unsigned input_width(int unsigned index);
+    return (InWidths[index] == '0) ? WidthIn : int'(InWidths[index]);
+  endfunction
 
   function automatic key_t rebase(key_t key);
     rel_t rel;
@@ -55,409 +61,390 @@ module pd_merge_node #(
     return '0;
   endfunction
 
-  // A thermometer's count is the place of its edge, so no adder is needed.
-  function automatic logic [CountWidth-1:0] edge_of(logic [Width-1:0] thermometer);
-    logic [CountWidth-1:0] place;
-    place = '0;
-    for (int index = 0; index <= Width; index++) begin
-      if ((index == 0 || thermometer[index-1]) && (index == Width || !thermometer[index])) begin
-        place = place | CountWidth'(index);
+  // a below b, as a tree of bit groups rather than a ripple from the top
+  function automatic logic below(key_t a, key_t b);
+    logic [Span-1:0] less;
+    logic [Span-1:0] same;
+    less = '0;
+    same = '1;
+    for (int bit_index = 0; bit_index < KeyWidth; bit_index++) begin
+      less[bit_index] = !a[bit_index] && b[bit_index];
+      same[bit_index] = a[bit_index] == b[bit_index];
+    end
+    for (int span = 1; span < Span; span = 2 * span) begin
+      for (int group = 0; group < Span; group += 2 * span) begin
+        less[group] = less[group+span] || (same[group+span] && less[group]);
+        same[group] = same[group+span] && same[group];
       end
+    end
+    return less[0];
+  endfunction
+
+  function automatic logic [Window:0] edge_of(logic [Window-1:0] thermometer);
+    logic [Window:0] place;
+    for (int index = 0; index <= Window; index++) begin
+      place[index] = (index == 0 || thermometer[index-1]) && (index == Window || !thermometer[index]);
     end
     return place;
   endfunction
 
+  function automatic logic [CountWidth-1:0] count_of(logic [Window-1:0] thermometer);
+    logic [CountWidth-1:0] count;
+    count = '0;
+    for (int index = 0; index < Window; index++) begin
+      count = count + CountWidth'(thermometer[index]);
+    end
+    return count;
+  endfunction
+
   // selection stage: which records left in the last clock, and from where
-  logic                     sel_load;
-  logic                     sel_advance;
-  logic    [CountWidth-1:0] sel_count_q;
-  logic    [CountWidth-1:0] sel_count_a_q;
-  logic    [CountWidth-1:0] sel_count_b_q;
-  logic    [     Width-1:0] sel_valid_q;
-  logic    [     Width-1:0] sel_from_a_q;
-  offset_t [     Width-1:0] sel_offset_q;
-  key_t    [     Width-1:0] sel_key_q;
-  logic    [ PtrWidthA-1:0] sel_base_a_q;
-  logic    [ PtrWidthB-1:0] sel_base_b_q;
+  logic                                sel_load;
+  logic                                sel_advance;
+  logic                                enable;
+  logic    [CountWidth-1:0]            sel_count_q;
+  logic    [    Inputs-1:0][Window-1:0] sel_pop_q;
+  logic    [     Width-1:0]            sel_valid_q;
+  from_t   [     Width-1:0]            sel_from_q;
+  offset_t [     Width-1:0]            sel_offset_q;
+  key_t    [     Width-1:0]            sel_key_q;
+  len_t    [     Width-1:0]            sel_len_q;
+  ptr_t    [    Inputs-1:0]            sel_base_q;
 
-  // what leaves in this clock: the registered selection, or for a fused
-  // node the choice of this clock
-  logic    [     Width-1:0] leave_valid;
-  logic    [     Width-1:0] leave_from_a;
-  key_t    [     Width-1:0] leave_key;
-  logic    [ PtrWidthA-1:0] read_base_a;
-  logic    [ PtrWidthB-1:0] read_base_b;
-  offset_t [     Width-1:0] read_offset;
+  // input buffers and their windows
+  logic    [    Inputs-1:0][  Window:0] window_valid;
+  key_t    [    Inputs-1:0][  Window:0] window_key;
+  len_t    [    Inputs-1:0][  Window:0] window_len;
+  ptr_t    [    Inputs-1:0]            read_ptr;
+  entry_t  [    Inputs-1:0][ Width-1:0] read;
+  logic    [    Inputs-1:0][Window-1:0] chosen;
+  logic    [    Inputs-1:0][Window-1:0] free;
 
-  // input buffers
-  logic    [     Width-1:0] valid_a;
-  logic    [     Width-1:0] valid_b;
-  key_t    [     Width-1:0] key_a;
-  key_t    [     Width-1:0] key_b;
-  len_t    [     Width-1:0] len_a;
-  len_t    [     Width-1:0] len_b;
-  logic    [ PtrWidthA-1:0] read_ptr_a;
-  logic    [ PtrWidthB-1:0] read_ptr_b;
-  entry_t  [     Width-1:0] read_a;
-  entry_t  [     Width-1:0] read_b;
-  logic    [CountWidth-1:0] pop_a;
-  logic    [CountWidth-1:0] pop_b;
-  logic    [CountWidth-1:0] free_a;
-  logic    [CountWidth-1:0] free_b;
+  for (genvar index = 0; index < Inputs; index++) begin : g_input
+    localparam int unsigned InWidth = input_width(index);
+    localparam int unsigned InPtrWidth = $clog2(2 * Window + 3 * InWidth);
 
-  pd_merge_buffer #(
-    .entry_t (entry_t),
-    .KeyWidth(KeyWidth),
-    .RelBits (RelBits),
-    .WidthIn (WidthA),
-    .Window  (Width),
-    .Direct  (DirectA)
-  ) u_buffer_a (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .step_i        (step_i),
-    .in_entries_i  (a_entries_i),
-    .in_count_i    (a_count_i),
-    .ready_o       (a_ready_o),
-    .window_valid_o(valid_a),
-    .window_keys_o (key_a),
-    .window_lens_o (len_a),
-    .read_ptr_o    (read_ptr_a),
-    .pop_i         (pop_a),
-    .free_i        (free_a),
-    .read_base_i   (read_base_a),
-    .read_offset_i (read_offset),
-    .read_data_o   (read_a)
-  );
+    logic [InPtrWidth-1:0] buffer_ptr;
 
-  pd_merge_buffer #(
-    .entry_t (entry_t),
-    .KeyWidth(KeyWidth),
-    .RelBits (RelBits),
-    .WidthIn (WidthB),
-    .Window  (Width),
-    .Direct  (DirectB)
-  ) u_buffer_b (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .step_i        (step_i),
-    .in_entries_i  (b_entries_i),
-    .in_count_i    (b_count_i),
-    .ready_o       (b_ready_o),
-    .window_valid_o(valid_b),
-    .window_keys_o (key_b),
-    .window_lens_o (len_b),
-    .read_ptr_o    (read_ptr_b),
-    .pop_i         (pop_b),
-    .free_i        (free_b),
-    .read_base_i   (read_base_b),
-    .read_offset_i (read_offset),
-    .read_data_o   (read_b)
-  );
+    pd_merge_buffer #(
+      .entry_t (entry_t),
+      .KeyWidth(KeyWidth),
+      .RelBits (RelBits),
+      .WidthIn (InWidth),
+      .Window  (Window),
+      .Reads   (Width),
+      .Direct  (Direct[index])
+    ) u_buffer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .step_i        (step_i),
+      .in_entries_i  (in_entries_i[index][InWidth-1:0]),
+      .in_count_i    (in_count_i[index][$clog2(InWidth+1)-1:0]),
+      .ready_o       (in_ready_o[index]),
+      .window_valid_o(window_valid[index]),
+      .window_keys_o (window_key[index]),
+      .window_lens_o (window_len[index]),
+      .read_ptr_o    (buffer_ptr),
+      .pop_i         (chosen[index]),
+      .free_i        (free[index]),
+      .read_base_i   (sel_base_q[index][InPtrWidth-1:0]),
+      .read_offset_i (sel_offset_q),
+      .read_data_o   (read[index])
+    );
 
-  // records that may leave: not above the other input's bound
-  logic [Width-1:0] free_to_a;
-  logic [Width-1:0] free_to_b;
+    assign read_ptr[index] = ptr_t'(buffer_ptr);
 
-  always_comb begin
-    for (int index = 0; index < Width; index++) begin
-      free_to_a[index] = valid_a[index] && key_a[index] <= b_bound_i;
-      free_to_b[index] = valid_b[index] && key_b[index] <= a_bound_i;
+    if (InPtrWidth < PtrWidth) begin : g_unused_base
+      logic unused_base;
+      assign unused_base = ^sel_base_q[index][PtrWidth-1:InPtrWidth];
     end
   end
 
-  // One compare per pair on or above the anti-diagonal. Row p of before_a
-  // marks the records of A among the first p of the merge, ties to A.
-  logic [Width-1:0][Width-1:0] a_first;
-  logic [  Width:0][Width-1:0] before_a;
-  logic [Width-1:0]            before_b;
+  // What an input may still show lies at or above its bound, and above the
+  // last key of a full window. A record leaves only at or below that limit
+  // of every other input.
+  key_t [Inputs-1:0]             limit;
+  logic [Inputs-1:0][Window-1:0] eligible;
 
   always_comb begin
-    a_first  = '0;
-    before_a = '0;
-    before_b = '0;
-    for (int index_a = 0; index_a < Width; index_a++) begin
-      for (int index_b = 0; index_b < Width - index_a; index_b++) begin
-        a_first[index_a][index_b] = key_a[index_a] <= key_b[index_b];
-      end
+    for (int index = 0; index < Inputs; index++) begin
+      limit[index] = window_valid[index][Window-1] ? window_key[index][Window-1] : in_bound_i[index];
     end
-    for (int row = 1; row <= Width; row++) begin
-      for (int index_a = 0; index_a < row; index_a++) begin
-        before_a[row][index_a] = free_to_a[index_a] &&
-            (!free_to_b[row-1-index_a] || a_first[index_a][row-1-index_a]);
+    for (int index = 0; index < Inputs; index++) begin
+      for (int place = 0; place < Window; place++) begin
+        eligible[index][place] = window_valid[index][place];
+        for (int other = 0; other < Inputs; other++) begin
+          if (other != index && below(limit[other], window_key[index][place])) begin
+            eligible[index][place] = 1'b0;
+          end
+        end
       end
-    end
-    for (int index_b = 0; index_b < Width; index_b++) begin
-      before_b[index_b] = free_to_b[index_b] &&
-          (!free_to_a[Width-1-index_b] || !a_first[Width-1-index_b][index_b]);
     end
   end
 
-  // how many leave from each side
-  logic                  enable;
-  logic [CountWidth-1:0] count_a;
-  logic [CountWidth-1:0] count_b;
+  // ahead[i][n][j][m]: record n of input i goes before record m of input j.
+  // One compare per pair of places, ties to the lower input.
+  logic [Inputs-1:0][Window-1:0][Inputs-1:0][Window-1:0] ahead;
+
+  always_comb begin
+    ahead = '0;
+    for (int first = 0; first < Inputs; first++) begin
+      for (int second = first + 1; second < Inputs; second++) begin
+        for (int place_first = 0; place_first < Window; place_first++) begin
+          for (int place_second = 0; place_second < Window; place_second++) begin
+            logic second_first;
+            second_first = below(window_key[second][place_second], window_key[first][place_first]);
+            ahead[first][place_first][second][place_second] =
+                window_valid[first][place_first] && !second_first;
+            ahead[second][place_second][first][place_first] =
+                window_valid[second][place_second] && second_first;
+          end
+        end
+      end
+    end
+  end
+
+  // place of each record in the merged order
+  rank_t [Inputs-1:0][Window-1:0] rank;
+
+  always_comb begin
+    for (int index = 0; index < Inputs; index++) begin
+      for (int place = 0; place < Window; place++) begin
+        rank[index][place] = rank_t'(place);
+        for (int other = 0; other < Inputs; other++) begin
+          for (int other_place = 0; other_place < Window; other_place++) begin
+            if (other != index) begin
+              rank[index][place] = rank[index][place] + rank_t'(ahead[other][other_place][index][place]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Records that leave: eligible and among the first Width of the merge.
+  // With two inputs that is one lookup, whether the other input's record
+  // at Width-1-m goes first, and no sum.
+  always_comb begin
+    for (int index = 0; index < Inputs; index++) begin
+      for (int place = 0; place < Window; place++) begin
+        logic in_first;
+        if (place >= Width) begin
+          in_first = 1'b0;
+        end else if (Inputs == 1) begin
+          in_first = 1'b1;
+        end else if (Inputs == 2) begin
+          in_first = (Width - 1 - place >= Window)
+              || !ahead[1-index][Width-1-place][index][place];
+        end else begin
+          in_first = 32'(rank[index][place]) < Width;
+        end
+        chosen[index][place] = enable && eligible[index][place] && in_first;
+      end
+    end
+  end
+
+  // merged order: slot s takes the chosen record of rank s
+  logic    [Width-1:0] slot_valid;
+  from_t   [Width-1:0] slot_from;
+  offset_t [Width-1:0] slot_offset;
+  key_t    [Width-1:0] slot_key;
+  key_t    [Width-1:0] slot_key_now;
+  len_t    [Width-1:0] slot_len;
   logic [CountWidth-1:0] count_out;
 
-  assign count_a   = edge_of(before_a[Width]);
-  assign count_b   = edge_of(before_b);
-  assign count_out = count_a + count_b;
-  assign enable    = sel_load && (Root || out_ready_i);
-  assign pop_a     = enable ? count_a : '0;
-  assign pop_b     = enable ? count_b : '0;
-
-  // Merged order: slot p takes A's next record when row p+1 holds one more
-  // A record than row p, else B's. Only keys and places are chosen here, and
-  // the records are read from the buffers in the next clock.
-  // Rows and keys are padded to a power of two so that no index runs past
-  // them.
-  localparam int unsigned Padded = 1 << OffsetWidth;
-
-  logic    [ Width-1:0] choice_from_a;
-  offset_t [ Width-1:0] choice_offset;
-  key_t    [ Width-1:0] choice_key;
-  key_t    [ Width-1:0] choice_key_now;
-  len_t    [ Width-1:0] choice_len;
-  key_t    [Padded-1:0] padded_a;
-  key_t    [Padded-1:0] padded_b;
-  len_t    [Padded-1:0] padded_len_a;
-  len_t    [Padded-1:0] padded_len_b;
-
   always_comb begin
-    padded_a            = '0;
-    padded_b            = '0;
-    padded_a[Width-1:0] = key_a;
-    padded_b[Width-1:0] = key_b;
-    padded_len_a = '0;
-    padded_len_b = '0;
-    padded_len_a[Width-1:0] = len_a;
-    padded_len_b[Width-1:0] = len_b;
     for (int slot = 0; slot < Width; slot++) begin
-      offset_t taken_a;
-      logic [Padded-1:0] next_row;
-      taken_a = offset_t'(edge_of(before_a[slot]));
-      next_row = '0;
-      next_row[Width-1:0] = before_a[slot+1];
-      choice_from_a[slot] = next_row[taken_a];
-      choice_offset[slot] = choice_from_a[slot] ? taken_a : offset_t'(slot) - taken_a;
-      choice_key[slot]    = choice_from_a[slot] ? padded_a[choice_offset[slot]]
-                                                : padded_b[choice_offset[slot]];
-      choice_len[slot]    = choice_from_a[slot] ? padded_len_a[choice_offset[slot]]
-                                                : padded_len_b[choice_offset[slot]];
-      choice_key_now[slot] = choice_key[slot];
-      if (step_i) begin
-        choice_key[slot] = rebase(choice_key[slot]);
+      slot_valid[slot]  = 1'b0;
+      slot_from[slot]   = '0;
+      slot_offset[slot] = '0;
+      slot_key[slot]    = '0;
+      slot_len[slot]    = '0;
+      for (int index = 0; index < Inputs; index++) begin
+        for (int place = 0; place < Window; place++) begin
+          if (chosen[index][place] && 32'(rank[index][place]) == slot) begin
+            slot_valid[slot]  = 1'b1;
+            slot_from[slot]   = slot_from[slot] | from_t'(index);
+            slot_offset[slot] = slot_offset[slot] | offset_t'(place);
+            slot_key[slot]    = slot_key[slot] | window_key[index][place];
+            slot_len[slot]    = slot_len[slot] | window_len[index][place];
+          end
+        end
       end
+      slot_key_now[slot] = slot_key[slot];
+      if (step_i) begin
+        slot_key[slot] = rebase(slot_key[slot]);
+      end
+    end
+    count_out = '0;
+    for (int index = 0; index < Inputs; index++) begin
+      count_out = count_out + count_of(chosen[index]);
     end
   end
 
-  // An inner node's selection is read by its parent in the next clock. The
-  // root's selection is the merger's output and is held, with its records
-  // in the buffers, until the packer takes it. The packer registers it, so
-  // the root has no output register of its own.
+  // An inner node's selection is read by its parent in the next clock, and
+  // the parent sees its keys in that clock. The root's selection is held,
+  // with its records in the buffers, until the output register takes it.
   if (Root) begin : g_root_flow
     assign sel_advance = sel_count_q != '0 && out_ready_i;
     assign sel_load    = sel_count_q == '0 || sel_advance;
-    assign out_count_o = sel_count_q;
-  end else if (Fused) begin : g_fused_flow
-    assign sel_advance = 1'b1;
-    assign sel_load    = 1'b1;
-    assign out_count_o = enable ? count_out : '0;
+    assign enable      = sel_load;
   end else begin : g_inner_flow
     assign sel_advance = 1'b1;
     assign sel_load    = 1'b1;
-    assign out_count_o = sel_count_q;
+    assign enable      = out_ready_i;
   end
 
-  // A fused node's choice is read from the buffers at once, and its records
-  // stay held for a clock like those of a registered selection.
-  if (Fused) begin : g_fused_read
-    always_comb begin
-      for (int slot = 0; slot < Width; slot++) begin
-        leave_valid[slot] = enable && CountWidth'(slot) < count_out;
-      end
+  assign out_count_o = sel_count_q;
+
+  always_comb begin
+    for (int index = 0; index < Inputs; index++) begin
+      free[index] = sel_advance ? sel_pop_q[index] : '0;
     end
-
-    assign leave_from_a = choice_from_a;
-    assign leave_key    = choice_key_now;
-    assign read_base_a  = read_ptr_a;
-    assign read_base_b  = read_ptr_b;
-    assign read_offset  = choice_offset;
-
-    logic unused_selection;
-    assign unused_selection = ^{sel_valid_q, sel_from_a_q, sel_offset_q, sel_key_q, sel_base_a_q,
-                                sel_base_b_q};
-  end else begin : g_registered_read
-    assign leave_valid  = sel_valid_q;
-    assign leave_from_a = sel_from_a_q;
-    assign leave_key    = sel_key_q;
-    assign read_base_a  = sel_base_a_q;
-    assign read_base_b  = sel_base_b_q;
-    assign read_offset  = sel_offset_q;
-
-    logic unused_choice;
-    assign unused_choice = ^choice_key_now;
   end
-
-  assign free_a = sel_advance ? sel_count_a_q : '0;
-  assign free_b = sel_advance ? sel_count_b_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sel_count_q   <= '0;
-      sel_count_a_q <= '0;
-      sel_count_b_q <= '0;
-      sel_valid_q   <= '0;
+      sel_count_q <= '0;
+      sel_pop_q   <= '0;
+      sel_valid_q <= '0;
     end else if (sel_load) begin
-      sel_count_q   <= enable ? count_out : '0;
-      sel_count_a_q <= pop_a;
-      sel_count_b_q <= pop_b;
-      for (int slot = 0; slot < Width; slot++) begin
-        sel_valid_q[slot] <= enable && CountWidth'(slot) < count_out;
-      end
+      sel_count_q <= count_out;
+      sel_pop_q   <= chosen;
+      sel_valid_q <= slot_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (sel_load) begin
-      sel_from_a_q <= choice_from_a;
-      sel_offset_q <= choice_offset;
-      sel_base_a_q <= read_ptr_a;
-      sel_base_b_q <= read_ptr_b;
+      sel_from_q   <= slot_from;
+      sel_offset_q <= slot_offset;
+      sel_len_q    <= slot_len;
+      sel_base_q   <= read_ptr;
     end
     for (int slot = 0; slot < Width; slot++) begin
       if (sel_load) begin
-        sel_key_q[slot] <= choice_key[slot];
+        sel_key_q[slot] <= slot_key[slot];
       end else if (step_i) begin
         sel_key_q[slot] <= rebase(sel_key_q[slot]);
       end
     end
   end
 
-  // The root registers the lengths of its selection, so that the packer
-  // can add up the bundle's offsets without waiting for the record reads.
-  len_t [Width-1:0] sel_len;
-
-  if (Root) begin : g_root_lengths
-    len_t [Width-1:0] sel_len_q;
-
-    always_ff @(posedge clk_i) begin
-      if (sel_load) begin
-        sel_len_q <= choice_len;
-      end
-    end
-
-    assign sel_len = sel_len_q;
-  end else begin : g_no_lengths
-    logic unused_lengths;
-    assign unused_lengths = ^choice_len;
-    assign sel_len = '0;
-  end
-
-  // records of the selection
+  // Records of the selection. Keys and lengths come from registers, so the
+  // parent's window reads no record.
   entry_t [Width-1:0] selected;
 
   always_comb begin
     for (int slot = 0; slot < Width; slot++) begin
       selected[slot] = '0;
-      if (leave_valid[slot]) begin
-        selected[slot]           = leave_from_a[slot] ? read_a[slot] : read_b[slot];
-        selected[slot].key       = leave_key[slot];
+      if (sel_valid_q[slot]) begin
+        selected[slot]           = read[sel_from_q[slot]][slot];
+        selected[slot].key       = sel_key_q[slot];
         selected[slot].rec.valid = 1'b1;
-        if (Root) begin
-          selected[slot].rec.len = sel_len[slot];
-        end
+        selected[slot].rec.len   = sel_len_q[slot];
       end
     end
   end
 
   assign out_entries_o = selected;
 
-  // Lower bound of what the parent has not received yet: the lower of the
-  // two heads before this clock's pops, raised to the last record already
-  // sent, so that it never falls below a record in the parent's buffer.
-  key_t first_a;
-  key_t first_b;
-  key_t lower_first;
-  key_t last_out_q;
-  key_t last_out;
-  key_t bound_next;
-
-  assign first_a     = valid_a[0] ? key_a[0] : a_bound_i;
-  assign first_b     = valid_b[0] ? key_b[0] : b_bound_i;
-  assign lower_first = (first_a <= first_b) ? first_a : first_b;
+  // Lower bound of what the parent has not seen: the lowest first record
+  // that stays in each input after this clock's pops, or that input's bound
+  // past its records. The parent sees this clock's selection with the
+  // bound, so the bound already passes it.
+  key_t [Inputs-1:0] remaining;
+  key_t              lowest;
 
   always_comb begin
-    last_out = last_out_q;
-    for (int slot = 0; slot < Width; slot++) begin
-      if (leave_valid[slot]) begin
-        last_out = leave_key[slot];
+    for (int index = 0; index < Inputs; index++) begin
+      logic [Window:0] place_next;
+      place_next       = edge_of(chosen[index]);
+      remaining[index] = '0;
+      for (int place = 0; place <= Window; place++) begin
+        if (place_next[place]) begin
+          remaining[index] = remaining[index]
+              | (window_valid[index][place] ? window_key[index][place] : in_bound_i[index]);
+        end
       end
     end
-    bound_next = (lower_first > last_out) ? lower_first : last_out;
+    lowest = remaining[0];
+    for (int index = 1; index < Inputs; index++) begin
+      if (below(remaining[index], lowest)) begin
+        lowest = remaining[index];
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_bound_o <= '0;
-      last_out_q  <= '0;
     end else if (jump_i) begin
       out_bound_o <= '0;
-      last_out_q  <= '0;
     end else begin
-      out_bound_o <= step_i ? rebase(bound_next) : bound_next;
-      last_out_q  <= step_i ? rebase(last_out) : last_out;
+      out_bound_o <= step_i ? rebase(lowest) : lowest;
     end
   end
 
 `ifndef SYNTHESIS
   ap_count_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_a) + 32'(count_b) <= Width);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_out) <= Width);
 
   ap_jump_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    jump_i |-> !valid_a[0] && !valid_b[0] && (Fused || sel_count_q == '0));
-
-  initial begin
-    assert (!(Fused && Root));
-  end
+    jump_i |-> sel_count_q == '0 && !(|{window_valid}));
 
   ap_selection_packed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sel_valid_q == Width'((1 << sel_count_q) - 1));
 
-  for (genvar index = 0; index < Width; index++) begin : g_window_checks
-    ap_a_within_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_a[index] |-> key_a[index] <= a_bound_i);
+  ap_slots_packed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slot_valid == Width'((1 << count_out) - 1));
 
-    ap_b_within_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_b[index] |-> key_b[index] <= b_bound_i);
+  for (genvar index = 0; index < Inputs; index++) begin : g_input_checks
+    ap_chosen_thermometer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(edge_of(chosen[index])));
+
+    for (genvar place = 0; place < Window; place++) begin : g_window
+      ap_within_bound :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        window_valid[index][place] |-> window_key[index][place] <= in_bound_i[index]);
+    end
   end
 
   for (genvar slot = 0; slot < Width; slot++) begin : g_slot_checks
-    ap_choice_below_other_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      enable && CountWidth'(slot) < count_out && !step_i
-      |-> choice_key[slot] <= (choice_from_a[slot] ? b_bound_i : a_bound_i));
+    for (genvar index = 0; index < Inputs; index++) begin : g_other
+      ap_slot_below_bound :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_valid[slot] && 32'(slot_from[slot]) != index
+        |-> slot_key_now[slot] <= in_bound_i[index]);
+    end
 
     if (slot > 0) begin : g_order
-      ap_choice_ordered :
+      ap_slot_ordered :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        enable && CountWidth'(slot) < count_out && !step_i
-        |-> choice_key[slot] >= choice_key[slot-1]);
+        slot_valid[slot] |-> slot_key_now[slot] >= slot_key_now[slot-1]);
+    end
+
+    ap_len_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sel_valid_q[slot] |-> sel_len_q[slot] == read[sel_from_q[slot]][slot].rec.len);
+  end
+
+  key_t chosen_last;
+
+  always_comb begin
+    chosen_last = '0;
+    for (int slot = 0; slot < Width; slot++) begin
+      if (slot_valid[slot]) begin
+        chosen_last = slot_key_now[slot];
+      end
     end
   end
 
-  if (Root) begin : g_root_len_checks
-    for (genvar slot = 0; slot < Width; slot++) begin : g_len
-      ap_len_matches :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        sel_valid_q[slot] |-> sel_len[slot] ==
-          (sel_from_a_q[slot] ? read_a[slot].rec.len : read_b[slot].rec.len));
-    end
-  end
+  ap_bound_passes_selection :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_out != '0 && !step_i && !jump_i |=> out_bound_o >= $past(chosen_last));
 
   if (Root) begin : g_root_checks
     // a held selection keeps its records, and its keys follow the base

@@ -2,7 +2,6 @@ module pd_merger #(
   parameter  pd_pkg::pd_cfg_t Cfg       = pd_pkg::PdDefaultCfg,
   parameter  int unsigned     ViolOut   = 2,
   parameter  int unsigned     RelBits   = 10,
-  parameter  int unsigned     FuseWidth = 5,
   localparam int unsigned     NumLeaves = 2 * Cfg.NumSubch + 1,
   localparam int unsigned     LeafMax   = pd_pkg::NumLanes + 1,
   localparam int unsigned     MergeOut  = pd_pkg::merge_out(Cfg.NumSubch)
@@ -21,11 +20,11 @@ module pd_merger #(
 
   // Leaves: the commands and the violations of each subchannel, then one
   // leaf for the triggers, skid gaps, time loads and statistics, which the
-  // trace path merges ahead. They sit in a heap with holes, and a node with
-  // one empty side passes the other through at no cost. The commands merge
-  // under one side of the root, and the violations with the side leaf under
-  // the other. The side leaf's bound trails the commands by the sequencer's
-  // latency, so it meets a single node below the root.
+  // trace path merges ahead. The leaves keep their heap places, which only
+  // name them. The commands meet in one node of all subchannels, the
+  // violations in another, which a node joins to the side leaf, and the
+  // root takes the commands and the join. The side leaf's bound trails the
+  // commands, so it meets a single node below the root.
   localparam int unsigned NumSubch = Cfg.NumSubch;
   localparam int unsigned SubchLevels = $clog2(NumSubch);
   localparam int unsigned Levels = 2 + SubchLevels;
@@ -108,24 +107,12 @@ module pd_merger #(
 
   localparam width_table_t Widths = width_table();
 
-  // A node with one empty side passes the other through, so its parent reads
-  // the stream where it is made.
-  function automatic int unsigned made_at(int unsigned position);
-    int unsigned index;
-    index = position;
-    while (index < HeapLeaves && (Widths[2*index] == '0 || Widths[2*index+1] == '0)) begin
-      index = (Widths[2*index] != '0) ? 2 * index : 2 * index + 1;
-    end
-    return index;
-  endfunction
-
   // merge base, in units of 2^RelBits CK
   hi_t                         base_hi_q;
   hi_t                         base_next_hi_q;
   logic                        step_q;
   logic                        jump;
   logic                        step;
-  logic                        root_valid;
 
   // streams between heap positions
   entry_t [    Width-1:0]      stream_entries [HeapSize];
@@ -199,98 +186,256 @@ module pd_merger #(
     end
   end
 
+  for (genvar position = 0; position < HeapLeaves; position++) begin : g_inner_streams
+    assign stream_entries[position] = '0;
+    assign stream_count[position]   = '0;
+    assign stream_bound[position]   = '1;
+    assign stream_ready[position]   = 1'b0;
+  end
+
   assign src_take_o = leaf_take;
 
-  // A narrow inner node selects and hands on in one clock, like a leaf.
-  function automatic bit fused(int unsigned position);
-    return position > 1 && position < HeapLeaves && Widths[2*position] != '0
-        && Widths[2*position+1] != '0 && int'(Widths[position]) <= FuseWidth;
+  // inner nodes
+  localparam int unsigned ViolWidth = (NumSubch * ViolOut > Width) ? Width : NumSubch * ViolOut;
+  localparam int unsigned JoinWidth = (ViolWidth + 1 > Width) ? Width : ViolWidth + 1;
+
+  // Two inputs see a whole output's keys each. Wider nodes see one batch of
+  // each input, so that the selection stays within a clock, and a backlog
+  // of one subchannel drains at its leaf's width.
+  localparam int unsigned CommandWindow = (NumSubch > 2) ? LeafMax : Width;
+  localparam int unsigned ViolWindow = (NumSubch > 2) ? ViolOut : ViolWidth;
+  localparam int unsigned CommandCount = $clog2(LeafMax + 1);
+  localparam int unsigned ViolCount = $clog2(ViolOut + 1);
+  localparam int unsigned WidthCount = $clog2(Width + 1);
+  localparam int unsigned ViolWidthCount = $clog2(ViolWidth + 1);
+  localparam int unsigned JoinCount = $clog2(JoinWidth + 1);
+  localparam int unsigned SideLeaf = NumLeaves - 1;
+
+  function automatic int unsigned leaf_position(int unsigned leaf);
+    return HeapLeaves + leaf_slot(leaf);
   endfunction
 
-  // merge nodes
-  for (genvar node = 1; node < HeapLeaves; node++) begin : g_node
-    localparam int unsigned Left = made_at(2 * node);
-    localparam int unsigned Right = made_at(2 * node + 1);
-    localparam int unsigned NodeWidth = int'(Widths[node]);
-    localparam int unsigned LeftWidth = int'(Widths[2*node]);
-    localparam int unsigned RightWidth = int'(Widths[2*node+1]);
+  // commands of every subchannel
+  entry_t [NumSubch-1:0][LeafMax-1:0] command_entries;
+  logic   [NumSubch-1:0][CommandCount-1:0] command_counts;
+  key_t   [NumSubch-1:0]              command_bounds;
+  logic   [NumSubch-1:0]              command_ready;
+  entry_t [   Width-1:0]              commands;
+  logic   [WidthCount-1:0]            commands_count;
+  key_t                               commands_bound;
+  logic                               commands_ready;
 
-    if (LeftWidth != 0 && RightWidth != 0) begin : g_merge
-      entry_t [          NodeWidth-1:0] entries;
-      logic   [$clog2(NodeWidth+1)-1:0] count;
+  // violations of every subchannel
+  entry_t [NumSubch-1:0][ViolOut-1:0] viol_entries;
+  logic   [NumSubch-1:0][ViolCount-1:0] viol_counts;
+  key_t   [NumSubch-1:0]              viol_bounds;
+  logic   [NumSubch-1:0]              viol_ready;
+  entry_t [ViolWidth-1:0]             violations;
+  logic   [ViolWidthCount-1:0]        violations_count;
+  key_t                               violations_bound;
+  logic                               violations_ready;
 
-      pd_merge_node #(
-        .entry_t (entry_t),
-        .KeyWidth(KeyWidth),
-        .RelBits (RelBits),
-        .Width   (NodeWidth),
-        .WidthA  (LeftWidth),
-        .WidthB  (RightWidth),
-        .Root    (node == 1),
-        .Fused   (fused(node)),
-        .DirectA (Left >= HeapLeaves || fused(Left)),
-        .DirectB (Right >= HeapLeaves || fused(Right))
-      ) u_node (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .step_i       (step),
-        .jump_i       (jump),
-        .a_entries_i  (stream_entries[Left][LeftWidth-1:0]),
-        .a_count_i    (stream_count[Left][$clog2(LeftWidth+1)-1:0]),
-        .a_bound_i    (stream_bound[Left]),
-        .a_ready_o    (stream_ready[Left]),
-        .b_entries_i  (stream_entries[Right][RightWidth-1:0]),
-        .b_count_i    (stream_count[Right][$clog2(RightWidth+1)-1:0]),
-        .b_bound_i    (stream_bound[Right]),
-        .b_ready_o    (stream_ready[Right]),
-        .out_entries_o(entries),
-        .out_count_o  (count),
-        .out_bound_o  (stream_bound[node]),
-        .out_ready_i  (stream_ready[node])
-      );
+  // violations with the side leaf
+  entry_t [1:0][ViolWidth-1:0]        join_entries;
+  logic   [1:0][ViolWidthCount-1:0]   join_counts;
+  key_t   [1:0]                       join_bounds;
+  logic   [1:0]                       join_ready;
+  entry_t [JoinWidth-1:0]             joined;
+  logic   [JoinCount-1:0]             joined_count;
+  key_t                               joined_bound;
+  logic                               joined_ready;
 
-      always_comb begin
-        stream_entries[node] = '0;
-        stream_entries[node][NodeWidth-1:0] = entries;
-        stream_count[node] = '0;
-        stream_count[node][$bits(count)-1:0] = count;
-      end
+  // root
+  entry_t [1:0][Width-1:0]            root_entries;
+  logic   [1:0][WidthCount-1:0]       root_counts;
+  key_t   [1:0]                       root_bounds;
+  logic   [1:0]                       root_ready;
+  entry_t [Width-1:0]                 root_out;
+  logic   [WidthCount-1:0]            root_count;
+  key_t                               root_bound;
+  logic                               out_load;
 
-      // read apart from the stream arrays, which the leaves' takes also drive
-      if (node == 1) begin : g_root_valid
-        assign root_valid = count != '0;
-      end
-    end else begin : g_pass
-      assign stream_entries[node] = '0;
-      assign stream_count[node]   = '0;
-      assign stream_bound[node]   = '1;
-      assign stream_ready[node]   = 1'b0;
-    end
+  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_leaf_streams
+    localparam int unsigned CommandAt = leaf_position(subch);
+    localparam int unsigned ViolAt = leaf_position(NumSubch + subch);
+
+    assign command_entries[subch] = stream_entries[CommandAt][LeafMax-1:0];
+    assign command_counts[subch]  = stream_count[CommandAt][CommandCount-1:0];
+    assign command_bounds[subch]  = stream_bound[CommandAt];
+    assign stream_ready[CommandAt] = command_ready[subch];
+
+    assign viol_entries[subch]    = stream_entries[ViolAt][ViolOut-1:0];
+    assign viol_counts[subch]     = stream_count[ViolAt][ViolCount-1:0];
+    assign viol_bounds[subch]     = stream_bound[ViolAt];
+    assign stream_ready[ViolAt]   = viol_ready[subch];
   end
 
-  assign stream_entries[0] = '0;
-  assign stream_count[0]   = '0;
-  assign stream_bound[0]   = '1;
-  assign stream_ready[0]   = 1'b0;
+  pd_merge_node #(
+    .entry_t (entry_t),
+    .KeyWidth(KeyWidth),
+    .RelBits (RelBits),
+    .Inputs  (NumSubch),
+    .WidthIn (LeafMax),
+    .Direct  ({NumSubch{1'b1}}),
+    .Window  (CommandWindow),
+    .Width   (Width)
+  ) u_commands (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .step_i       (step),
+    .jump_i       (jump),
+    .in_entries_i (command_entries),
+    .in_count_i   (command_counts),
+    .in_bound_i   (command_bounds),
+    .in_ready_o   (command_ready),
+    .out_entries_o(commands),
+    .out_count_o  (commands_count),
+    .out_bound_o  (commands_bound),
+    .out_ready_i  (commands_ready)
+  );
 
-  // output
-  assign stream_ready[1]   = out_ready_i;
+  pd_merge_node #(
+    .entry_t (entry_t),
+    .KeyWidth(KeyWidth),
+    .RelBits (RelBits),
+    .Inputs  (NumSubch),
+    .WidthIn (ViolOut),
+    .Direct  ({NumSubch{1'b1}}),
+    .Window  (ViolWindow),
+    .Width   (ViolWidth)
+  ) u_violations (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .step_i       (step),
+    .jump_i       (jump),
+    .in_entries_i (viol_entries),
+    .in_count_i   (viol_counts),
+    .in_bound_i   (viol_bounds),
+    .in_ready_o   (viol_ready),
+    .out_entries_o(violations),
+    .out_count_o  (violations_count),
+    .out_bound_o  (violations_bound),
+    .out_ready_i  (violations_ready)
+  );
+
+  // The side leaf's bound reaches the root through this node's bound
+  // register alone.
+  localparam int unsigned SideAt = leaf_position(SideLeaf);
 
   always_comb begin
-    for (int slot = 0; slot < Width; slot++) begin
-      out_recs_o[slot] = stream_entries[1][slot].rec;
+    join_entries       = '0;
+    join_counts        = '0;
+    join_entries[0]    = violations;
+    join_counts[0]     = violations_count;
+    join_entries[1][0] = stream_entries[SideAt][0];
+    join_counts[1][0]  = stream_count[SideAt][0];
+  end
+
+  assign join_bounds[0]         = violations_bound;
+  assign join_bounds[1]         = stream_bound[SideAt];
+  assign violations_ready       = join_ready[0];
+  assign stream_ready[SideAt]   = join_ready[1];
+
+  pd_merge_node #(
+    .entry_t (entry_t),
+    .KeyWidth(KeyWidth),
+    .RelBits (RelBits),
+    .Inputs  (2),
+    .WidthIn (ViolWidth),
+    .InWidths({8'd1, 8'(ViolWidth)}),
+    .Direct  (2'b10),
+    .Window  (JoinWidth),
+    .Width   (JoinWidth)
+  ) u_join (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .step_i       (step),
+    .jump_i       (jump),
+    .in_entries_i (join_entries),
+    .in_count_i   (join_counts),
+    .in_bound_i   (join_bounds),
+    .in_ready_o   (join_ready),
+    .out_entries_o(joined),
+    .out_count_o  (joined_count),
+    .out_bound_o  (joined_bound),
+    .out_ready_i  (joined_ready)
+  );
+
+  always_comb begin
+    root_entries                   = '0;
+    root_counts                    = '0;
+    root_entries[0]                = commands;
+    root_counts[0]                 = commands_count;
+    root_entries[1][JoinWidth-1:0] = joined;
+    root_counts[1][JoinCount-1:0]  = joined_count;
+  end
+
+  assign root_bounds[0] = commands_bound;
+  assign root_bounds[1] = joined_bound;
+  assign commands_ready = root_ready[0];
+  assign joined_ready   = root_ready[1];
+
+  pd_merge_node #(
+    .entry_t (entry_t),
+    .KeyWidth(KeyWidth),
+    .RelBits (RelBits),
+    .Inputs  (2),
+    .WidthIn (Width),
+    .InWidths({8'(JoinWidth), 8'(Width)}),
+    .Direct  (2'b00),
+    .Window  (Width),
+    .Width   (Width),
+    .Root    (1'b1)
+  ) u_root (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .step_i       (step),
+    .jump_i       (jump),
+    .in_entries_i (root_entries),
+    .in_count_i   (root_counts),
+    .in_bound_i   (root_bounds),
+    .in_ready_o   (root_ready),
+    .out_entries_o(root_out),
+    .out_count_o  (root_count),
+    .out_bound_o  (root_bound),
+    .out_ready_i  (out_load)
+  );
+
+  logic unused_root_bound;
+  assign unused_root_bound = ^root_bound;
+
+  // output register, loaded from the root's selection while it is empty or
+  // the packer takes its bundle
+  pd_rec_t [Width-1:0] out_recs_q;
+  logic                out_valid_q;
+
+  assign out_load = !out_valid_q || out_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= root_count != '0;
     end
   end
 
-  assign out_valid_o = root_valid;
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      for (int slot = 0; slot < Width; slot++) begin
+        out_recs_q[slot] <= root_out[slot].rec;
+      end
+    end
+  end
+
+  assign out_recs_o  = out_recs_q;
+  assign out_valid_o = out_valid_q;
 
   // Records in the nodes, counted a clock after their take so that the
-  // takes stay off this path, and counted high while a root batch is
-  // settled. Records taken in the clock before are seen apart.
-  logic                      root_took_q;
-  logic                      root_fresh;
+  // takes stay off this path, until they leave the root's selection for the
+  // output register. Records taken in the clock before are seen apart.
   logic [TreeCountWidth-1:0] in_tree_q;
   logic [TreeCountWidth-1:0] taken;
+  logic [TreeCountWidth-1:0] moved;
   logic                      leaves_empty;
 
   always_comb begin
@@ -301,16 +446,13 @@ module pd_merger #(
   end
 
   assign leaves_empty = taken == '0;
-
-  assign root_fresh   = root_took_q && out_valid_o;
+  assign moved        = out_load ? TreeCountWidth'(root_count) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      root_took_q <= 1'b0;
-      in_tree_q   <= '0;
+      in_tree_q <= '0;
     end else begin
-      root_took_q <= !out_valid_o || out_ready_i;
-      in_tree_q   <= in_tree_q + taken - (root_fresh ? TreeCountWidth'(stream_count[1]) : '0);
+      in_tree_q <= in_tree_q + taken - moved;
     end
   end
 
@@ -340,21 +482,21 @@ module pd_merger #(
     end
   end
 
-  // The base steps when the root has emitted a record of the second window,
-  // and jumps to the lowest watermark when the tree and the output are empty.
-  // Both only ever move it up to a value that no record still to come can be
-  // below.
+  // The base steps when the root has selected a record of the second
+  // window, read from its registered keys, and jumps to the lowest watermark
+  // when the tree and the output are empty. Both only ever move it up to a
+  // value that no record still to come can be below.
   hi_t  low_q;
   hi_t  low_next_q;
   logic low_above_q;
   logic base_settled_q;
-  hi_t  last_hi;
+  logic root_second;
 
   always_comb begin
-    last_hi = out_recs_o[0].itime[ITimeWidth-1:RelBits];
-    for (int slot = 1; slot < Width; slot++) begin
-      if (out_recs_o[slot].valid) begin
-        last_hi = out_recs_o[slot].itime[ITimeWidth-1:RelBits];
+    root_second = 1'b0;
+    for (int slot = 0; slot < Width; slot++) begin
+      if (root_out[slot].rec.valid && root_out[slot].key[KeyWidth-1-:2] == 2'b01) begin
+        root_second = 1'b1;
       end
     end
   end
@@ -379,7 +521,7 @@ module pd_merger #(
         base_hi_q      <= base_next_hi_q;
         base_next_hi_q <= base_next_hi_q + 1'b1;
       end
-      step_q         <= out_valid_o && last_hi == base_next_hi_q && !step && !jump;
+      step_q         <= root_second && !step && !jump;
       low_q          <= wm_level_q[WmLevels][0];
       low_next_q     <= wm_level_q[WmLevels][0] + 1'b1;
       low_above_q    <= wm_level_q[WmLevels][0] > base_hi_q;
@@ -406,7 +548,7 @@ module pd_merger #(
 
   ap_tree_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(in_tree_q) + 32'(taken) >= (root_fresh ? 32'(stream_count[1]) : 0));
+    32'(in_tree_q) + 32'(taken) >= 32'(moved));
 
   ap_out_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -414,12 +556,26 @@ module pd_merger #(
       out_recs_o
   ));
 
+  // the root's selection in the clock it is made, before a step it causes
+  logic root_loaded_q;
+  logic root_fresh;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      root_loaded_q <= 1'b0;
+    end else begin
+      root_loaded_q <= root_count == '0 || out_load;
+    end
+  end
+
+  assign root_fresh = root_loaded_q && root_count != '0;
+
   for (genvar slot = 0; slot < Width; slot++) begin : g_out_checks
     ap_out_in_window :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      root_fresh && out_recs_o[slot].valid
-      |-> out_recs_o[slot].itime[ITimeWidth-1:RelBits] == base_hi_q
-          || out_recs_o[slot].itime[ITimeWidth-1:RelBits] == base_next_hi_q);
+      root_fresh && root_out[slot].rec.valid
+      |-> root_out[slot].rec.itime[ITimeWidth-1:RelBits] == base_hi_q
+          || root_out[slot].rec.itime[ITimeWidth-1:RelBits] == base_next_hi_q);
 
     if (slot > 0) begin : g_order
       ap_out_packed :

@@ -1,8 +1,8 @@
 // The merge node of the default build that joins the violations to the side
-// leaf (five records, fused), for a synthesis run of one node alone. Its
-// inputs are registered as the violation node and the side leaf register
-// their batches, and its output goes into a buffer of the root's size as it
-// does in the tree.
+// leaf (five records), for a synthesis run of one node alone. Its inputs are
+// registered as the violation node and the side leaf register their
+// batches, and the root's buffer on its side reads its selection as it does
+// in the tree.
 module pd_merge_join_default #(
   localparam int unsigned RelBits  = 10,
   localparam int unsigned KeyWidth = RelBits + 2 + $bits(pd_pkg::pd_class_e)
@@ -27,11 +27,11 @@ module pd_merge_join_default #(
   input  logic                                           b_count_i,
   input  logic            [KeyWidth-1:0]                 b_bound_i,
   output logic                                           b_ready_o,
-  output logic            [Window-1:0]                   window_valid_o,
-  output logic            [Window-1:0][KeyWidth-1:0]     window_keys_o,
+  output logic            [Window:0]                     window_valid_o,
+  output logic            [Window:0][KeyWidth-1:0]       window_keys_o,
   output logic            [KeyWidth-1:0]                 out_bound_o,
-  input  logic            [$clog2(Window+1)-1:0]         pop_i,
-  input  logic            [$clog2(Window+1)-1:0]         free_i,
+  input  logic            [Window-1:0]                   pop_i,
+  input  logic            [Window-1:0]                   free_i,
   input  logic            [Window-1:0][$clog2(Window)-1:0] read_offset_i,
   output pd_pkg::pd_rec_t [Window-1:0]                   read_recs_o
 );
@@ -84,44 +84,49 @@ module pd_merge_join_default #(
   logic   [$clog2(2*Window+3*Width)-1:0] read_ptr;
   entry_t [Window-1:0]            read_entries;
 
+  entry_t [1:0][WidthA-1:0]          in_entries;
+
+  always_comb begin
+    in_entries       = '0;
+    in_entries[0]    = a_entries_q;
+    in_entries[1][0] = b_entry_q;
+  end
+
   pd_merge_node #(
     .entry_t (entry_t),
     .KeyWidth(KeyWidth),
     .RelBits (RelBits),
-    .Width   (Width),
-    .WidthA  (WidthA),
-    .WidthB  (WidthB),
-    .Root    (1'b0),
-    .Fused   (1'b1),
-    .DirectA (1'b1),
-    .DirectB (1'b1)
+    .Inputs  (2),
+    .WidthIn (WidthA),
+    .InWidths({8'(WidthB), 8'(WidthA)}),
+    .Direct  (2'b10),
+    .Window  (Width),
+    .Width   (Width)
   ) u_node (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .step_i       (step_q),
     .jump_i       (jump_q),
-    .a_entries_i  (a_entries_q),
-    .a_count_i    (a_count_q),
-    .a_bound_i    (a_bound_q),
-    .a_ready_o    (a_ready_o),
-    .b_entries_i  (b_entry_q),
-    .b_count_i    (b_count_q),
-    .b_bound_i    (b_bound_q),
-    .b_ready_o    (b_ready_o),
+    .in_entries_i (in_entries),
+    .in_count_i   ({3'(b_count_q), a_count_q}),
+    .in_bound_i   ({b_bound_q, a_bound_q}),
+    .in_ready_o   ({b_ready_o, a_ready_o}),
     .out_entries_o(out_entries),
     .out_count_o  (out_count),
     .out_bound_o  (out_bound_o),
     .out_ready_i  (out_ready)
   );
 
-  // the root's buffer on this side, which the fused node writes directly
+  // the root's buffer on this side, which sees the selection's keys in the
+  // clock they are registered
   pd_merge_buffer #(
     .entry_t (entry_t),
     .KeyWidth(KeyWidth),
     .RelBits (RelBits),
     .WidthIn (Width),
     .Window  (Window),
-    .Direct  (1'b1)
+    .Reads   (Window),
+    .Direct  (1'b0)
   ) u_parent (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),

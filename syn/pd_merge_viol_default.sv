@@ -1,9 +1,9 @@
-// The fused merge node of the default build that joins the violations of
-// the two subchannels (four records), with the buffer of the fused node above
-// it that it writes, for a layout run of one node alone. The leaves' batches
-// are registered here, which leaves out the leaves' key logic. The upper
-// node's read offsets, pops and frees are registered too, so that no path
-// runs from an input port to an output port under both port delays.
+// The merge node of the default build that joins the violations of the two
+// subchannels (four records), with the buffer of the node above it that reads
+// its selection, for a layout run of one node alone. The leaves' batches are
+// registered here, which leaves out the leaves' key logic. The upper node's
+// read offsets, pops and frees are registered too, so that no path runs from
+// an input port to an output port under both port delays.
 module pd_merge_viol_default #(
   localparam int unsigned RelBits  = 10,
   localparam int unsigned KeyWidth = RelBits + 2 + $bits(pd_pkg::pd_class_e)
@@ -28,11 +28,11 @@ module pd_merge_viol_default #(
   input  logic            [$clog2(WidthB+1)-1:0]           b_count_i,
   input  logic            [KeyWidth-1:0]                   b_bound_i,
   output logic                                             b_ready_o,
-  output logic            [Window-1:0]                     window_valid_o,
-  output logic            [Window-1:0][KeyWidth-1:0]       window_keys_o,
+  output logic            [Window:0]                       window_valid_o,
+  output logic            [Window:0][KeyWidth-1:0]         window_keys_o,
   output logic            [KeyWidth-1:0]                   out_bound_o,
-  input  logic            [$clog2(Window+1)-1:0]           pop_i,
-  input  logic            [$clog2(Window+1)-1:0]           free_i,
+  input  logic            [Window-1:0]                     pop_i,
+  input  logic            [Window-1:0]                     free_i,
   input  logic            [Window-1:0][$clog2(Window)-1:0] read_offset_i,
   output pd_pkg::pd_rec_t [Window-1:0]                     read_recs_o
 );
@@ -52,8 +52,8 @@ module pd_merge_viol_default #(
   logic   [KeyWidth-1:0]                  b_bound_q;
   logic                                   step_q;
   logic                                   jump_q;
-  logic   [$clog2(Window+1)-1:0]          pop_q;
-  logic   [$clog2(Window+1)-1:0]          free_q;
+  logic   [Window-1:0]                    pop_q;
+  logic   [Window-1:0]                    free_q;
   logic   [Window-1:0][$clog2(Window)-1:0] read_offset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -100,40 +100,36 @@ module pd_merge_viol_default #(
     .entry_t (entry_t),
     .KeyWidth(KeyWidth),
     .RelBits (RelBits),
-    .Width   (Width),
-    .WidthA  (WidthA),
-    .WidthB  (WidthB),
-    .Root    (1'b0),
-    .Fused   (1'b1),
-    .DirectA (1'b1),
-    .DirectB (1'b1)
+    .Inputs  (2),
+    .WidthIn (WidthA),
+    .Direct  (2'b11),
+    .Window  (Width),
+    .Width   (Width)
   ) u_node (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .step_i       (step_q),
     .jump_i       (jump_q),
-    .a_entries_i  (a_entries_q),
-    .a_count_i    (a_count_q),
-    .a_bound_i    (a_bound_q),
-    .a_ready_o    (a_ready_o),
-    .b_entries_i  (b_entries_q),
-    .b_count_i    (b_count_q),
-    .b_bound_i    (b_bound_q),
-    .b_ready_o    (b_ready_o),
+    .in_entries_i ({b_entries_q, a_entries_q}),
+    .in_count_i   ({b_count_q, a_count_q}),
+    .in_bound_i   ({b_bound_q, a_bound_q}),
+    .in_ready_o   ({b_ready_o, a_ready_o}),
     .out_entries_o(out_entries),
     .out_count_o  (out_count),
     .out_bound_o  (out_bound_o),
     .out_ready_i  (out_ready)
   );
 
-  // the upper fused node's buffer on this side, written in the same clock
+  // the upper node's buffer on this side, which sees the selection's keys
+  // in the clock they are registered
   pd_merge_buffer #(
     .entry_t (entry_t),
     .KeyWidth(KeyWidth),
     .RelBits (RelBits),
     .WidthIn (Width),
     .Window  (Window),
-    .Direct  (1'b1)
+    .Reads   (Window),
+    .Direct  (1'b0)
   ) u_parent (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),

@@ -8,7 +8,7 @@ FORMAL_TIMEOUT ?= 600
 SBY            ?= sby
 
 # proof: its sby file and task
-FORMAL_PROOFS := fifo_depth3 fifo_depth4 merge_pair merge_node merge_node_fused merge_node_reach merge_node_fused_reach axi_limits axi_beats axi_reach ingress ingress_reach
+FORMAL_PROOFS := fifo_depth3 fifo_depth4 merge_pair merge_node merge_node_direct merge_node_reach merge_node_direct_reach axi_limits axi_beats axi_reach ingress ingress_reach
 fifo_depth3.sby  := dv/formal/fv_fifo.sby
 fifo_depth3.task := depth3
 fifo_depth4.sby  := dv/formal/fv_fifo.sby
@@ -16,12 +16,12 @@ fifo_depth4.task := depth4
 merge_pair.sby   := dv/formal/fv_merge_pair.sby
 merge_node.sby   := dv/formal/fv_merge_node.sby
 merge_node.task  := registered
-merge_node_fused.sby  := dv/formal/fv_merge_node.sby
-merge_node_fused.task := fused
+merge_node_direct.sby  := dv/formal/fv_merge_node.sby
+merge_node_direct.task := direct
 merge_node_reach.sby  := dv/formal/fv_merge_node.sby
 merge_node_reach.task := registered_reach
-merge_node_fused_reach.sby  := dv/formal/fv_merge_node.sby
-merge_node_fused_reach.task := fused_reach
+merge_node_direct_reach.sby  := dv/formal/fv_merge_node.sby
+merge_node_direct_reach.task := direct_reach
 axi_limits.sby   := dv/formal/fv_axi_drain.sby
 axi_limits.task  := limits
 axi_beats.sby    := dv/formal/fv_axi_drain.sby

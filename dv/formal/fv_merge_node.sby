@@ -1,8 +1,8 @@
 [tasks]
 registered check
-fused check
+direct check
 registered_reach registered reach
-fused_reach fused reach
+direct_reach direct reach
 
 [options]
 check: mode bmc
@@ -16,7 +16,7 @@ reach: smtbmc yices
 
 [script]
 registered: read_slang -D FORMAL -D SYNTHESIS pd_pkg.sv pd_merge_buffer.sv pd_merge_node.sv fv_merge_node.sv --top fv_merge_node -G WidthIn=1
-fused: read_slang -D FORMAL -D SYNTHESIS pd_pkg.sv pd_merge_buffer.sv pd_merge_node.sv fv_merge_node.sv --top fv_merge_node -G WidthIn=1 -G Fused=1
+direct: read_slang -D FORMAL -D SYNTHESIS pd_pkg.sv pd_merge_buffer.sv pd_merge_node.sv fv_merge_node.sv --top fv_merge_node -G WidthIn=1 -G Direct=1
 prep -top fv_merge_node
 
 [files]

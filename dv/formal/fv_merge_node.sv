@@ -1,7 +1,8 @@
 module fv_merge_node #(
   parameter  int unsigned Width      = 2,
   parameter  int unsigned WidthIn    = 2,
-  parameter  bit          Fused      = 1'b0,
+  // children that write in the clock they offer, as leaves do
+  parameter  bit          Direct     = 1'b0,
   parameter  int unsigned RelBits    = 2,
   localparam int unsigned KeyWidth   = RelBits + 4,
   localparam int unsigned CountIn    = $clog2(WidthIn + 1),
@@ -68,26 +69,20 @@ module fv_merge_node #(
     .entry_t (entry_t),
     .KeyWidth(KeyWidth),
     .RelBits (RelBits),
-    .Width   (Width),
-    .WidthA  (WidthIn),
-    .WidthB  (WidthIn),
-    .Root    (1'b0),
-    .Fused   (Fused),
-    .DirectA (1'b0),
-    .DirectB (1'b0)
+    .Inputs  (2),
+    .WidthIn (WidthIn),
+    .Direct  ({2{Direct}}),
+    .Window  (Width),
+    .Width   (Width)
   ) u_node (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .step_i       (1'b0),
     .jump_i       (1'b0),
-    .a_entries_i  (a_entries),
-    .a_count_i    (a_count_i),
-    .a_bound_i    (a_bound_i),
-    .a_ready_o    (a_ready),
-    .b_entries_i  (b_entries),
-    .b_count_i    (b_count_i),
-    .b_bound_i    (b_bound_i),
-    .b_ready_o    (b_ready),
+    .in_entries_i ({b_entries, a_entries}),
+    .in_count_i   ({b_count_i, a_count_i}),
+    .in_bound_i   ({b_bound_i, a_bound_i}),
+    .in_ready_o   ({b_ready, a_ready}),
     .out_entries_o(out_entries),
     .out_count_o  (out_count),
     .out_bound_o  (out_bound),
@@ -104,6 +99,7 @@ module fv_merge_node #(
   logic b_ready_q;
   seq_t a_out_q;
   seq_t b_out_q;
+  key_t out_bound_q;
   logic out_seen_q;
   key_t out_last_q;
   key_t a_top;
@@ -127,6 +123,7 @@ module fv_merge_node #(
   logic out_ordered;
   logic out_numbered;
   logic out_not_ahead;
+  logic out_bounded;
   seq_t a_expect;
   seq_t b_expect;
   key_t previous;
@@ -134,16 +131,16 @@ module fv_merge_node #(
   key_t a_limit;
   key_t b_limit;
 
-  // A record sent now was chosen against the bounds of the clock before, or
-  // of this clock in a fused node. A side's records sent from then on lie at
-  // or above that bound.
-  assign a_limit = Fused ? a_bound_i : a_bound_q;
-  assign b_limit = Fused ? b_bound_i : b_bound_q;
+  // A record sent now was chosen against the bounds of the clock before. A
+  // side's records sent from then on lie at or above that bound.
+  assign a_limit = a_bound_q;
+  assign b_limit = b_bound_q;
 
   always_comb begin
     out_ordered   = 1'b1;
     out_numbered  = 1'b1;
     out_not_ahead = 1'b1;
+    out_bounded   = out_bound >= out_bound_q;
     a_expect      = a_out_q;
     b_expect      = b_out_q;
     previous      = out_last_q;
@@ -173,6 +170,10 @@ module fv_merge_node #(
           end
           a_expect++;
         end
+        // the node's bound passes what it sends and stays below the rest
+        if (out_entries[slot].key > out_bound || out_entries[slot].key < out_bound_q) begin
+          out_bounded = 1'b0;
+        end
         previous      = out_entries[slot].key;
         previous_seen = 1'b1;
       end
@@ -191,6 +192,7 @@ module fv_merge_node #(
       b_ready_q  <= 1'b0;
       a_out_q    <= '0;
       b_out_q    <= '0;
+      out_bound_q <= '0;
       out_seen_q <= 1'b0;
       out_last_q <= '0;
     end else begin
@@ -204,29 +206,38 @@ module fv_merge_node #(
       b_ready_q  <= b_ready;
       a_out_q    <= a_expect;
       b_out_q    <= b_expect;
+      out_bound_q <= out_bound;
       out_seen_q <= previous_seen;
       out_last_q <= previous;
     end
   end
 
-  // children: a batch only after a ready clock, keys rising within and
-  // across batches and at or above the bound of their clock, and a bound
-  // that never falls and covers every key sent in the clocks before
+  // Children: a batch only after a ready clock, keys rising within and
+  // across batches, and a bound that never falls. A child that writes
+  // directly, as a leaf does, sends its batch at or above the bound of its
+  // clock, and that bound covers every key sent in the clocks before. A
+  // registered child's bound already covers the batch of its clock, which
+  // its parent sees at once, and the batch lies at or above the bound of
+  // the clock before.
   logic a_batch_ok;
   logic b_batch_ok;
 
   always_comb begin
-    a_batch_ok = a_count_i == '0 || (a_ready_q && 32'(a_count_i) <= WidthIn);
-    b_batch_ok = b_count_i == '0 || (b_ready_q && 32'(b_count_i) <= WidthIn);
+    a_batch_ok = a_count_i == '0 || ((Direct ? a_ready : a_ready_q) && 32'(a_count_i) <= WidthIn);
+    b_batch_ok = b_count_i == '0 || ((Direct ? b_ready : b_ready_q) && 32'(b_count_i) <= WidthIn);
     for (int slot = 0; slot < WidthIn; slot++) begin
       if (slot < int'(a_count_i)) begin
-        a_batch_ok &= a_keys_i[slot] >= a_bound_i && a_keys_i[slot] >= a_last_q;
+        a_batch_ok &= a_keys_i[slot] >= a_last_q;
+        a_batch_ok &= Direct ? a_keys_i[slot] >= a_bound_i
+                             : a_keys_i[slot] >= a_bound_q && a_keys_i[slot] <= a_bound_i;
         if (slot > 0) begin
           a_batch_ok &= a_keys_i[slot] >= a_keys_i[slot-1];
         end
       end
       if (slot < int'(b_count_i)) begin
-        b_batch_ok &= b_keys_i[slot] >= b_bound_i && b_keys_i[slot] >= b_last_q;
+        b_batch_ok &= b_keys_i[slot] >= b_last_q;
+        b_batch_ok &= Direct ? b_keys_i[slot] >= b_bound_i
+                             : b_keys_i[slot] >= b_bound_q && b_keys_i[slot] <= b_bound_i;
         if (slot > 0) begin
           b_batch_ok &= b_keys_i[slot] >= b_keys_i[slot-1];
         end
@@ -270,6 +281,7 @@ module fv_merge_node #(
       assert (out_ordered);
       assert (out_numbered);
       assert (out_not_ahead);
+      assert (out_bounded);
       cover (mixed_batch);
       cover (both_through);
     end
@@ -289,6 +301,9 @@ module fv_merge_node #(
 
   ap_out_not_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_not_ahead);
+
+  ap_out_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_bounded);
 
   cp_mixed_batch :
   cover property (@(posedge clk_i) disable iff (!rst_ni) mixed_batch);

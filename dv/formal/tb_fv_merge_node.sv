@@ -24,12 +24,16 @@ module tb_fv_merge_node;
       foreach (keys[slot]) keys[slot] = '0;
     endfunction
 
-    function void step(bit ready_before);
+    // A registered child's bound covers the batch of its own clock, where
+    // a leaf's bound lies below the batch it offers.
+    function void step(bit ready_before, bit registered);
       key_t key;
-      if (last > bound) begin
-        bound = last;
+      if (!registered) begin
+        if (last > bound) begin
+          bound = last;
+        end
+        bound = bound + key_t'($urandom_range(1));
       end
-      bound = bound + key_t'($urandom_range(1));
       count = 0;
       key   = bound;
       if (ready_before && $urandom_range(99) < send_bias) begin
@@ -41,6 +45,12 @@ module tb_fv_merge_node;
             last = key;
           end
         end
+      end
+      if (registered) begin
+        if (last > bound) begin
+          bound = last;
+        end
+        bound = bound + key_t'($urandom_range(1));
       end
     endfunction
   endclass
@@ -71,7 +81,7 @@ module tb_fv_merge_node;
     fv_merge_node #(
       .Width  (Width),
       .WidthIn(WidthIn),
-      .Fused  (variant == 1),
+      .Direct (variant == 1),
       .RelBits(RelBits)
     ) u_harness (
       .clk_i      (clk),
@@ -102,8 +112,8 @@ module tb_fv_merge_node;
         child_a.restart();
         child_b.restart();
       end else begin
-        child_a.step(a_ready_seen);
-        child_b.step(b_ready_seen);
+        child_a.step(variant == 1 ? u_harness.a_ready : a_ready_seen, variant == 0);
+        child_b.step(variant == 1 ? u_harness.b_ready : b_ready_seen, variant == 0);
       end
       a_count = CountIn'(child_a.count);
       b_count = CountIn'(child_b.count);
@@ -141,7 +151,7 @@ module tb_fv_merge_node;
     if (sent[0] < Cycles / 2 || sent[1] < Cycles / 2) begin
       $error("stimulus too weak: %0d and %0d records sent", sent[0], sent[1]);
     end
-    $display("tb_fv_merge_node: %0d clocks, %0d records through the registered node, %0d through the fused one",
+    $display("tb_fv_merge_node: %0d clocks, %0d records through the node with registered children, %0d with direct ones",
              Cycles, sent[0], sent[1]);
     $finish;
   end
