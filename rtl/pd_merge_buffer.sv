@@ -130,8 +130,9 @@ module pd_merge_buffer #(
       in_tags[slot].key   = in_entries_i[slot].key;
       in_tags[slot].len   = in_entries_i[slot].rec.len;
     end
-    for (int index = 0; index < Depth; index++) begin
-      append_at[index] = (index == 0 || valid_q[index-1]) && !valid_q[index];
+    append_at[0] = !valid_q[0];
+    for (int index = 1; index < Depth; index++) begin
+      append_at[index] = valid_q[index-1] && !valid_q[index];
     end
   end
 
@@ -141,8 +142,8 @@ module pd_merge_buffer #(
         joined[index] = '{valid: 1'b1, key: keys_q[index], len: lens_q[index]};
       end else begin
         joined[index] = '0;
-        for (int slot = 0; slot < WidthIn; slot++) begin
-          if (slot <= index && append_at[index-slot]) begin
+        for (int slot = 0; slot < WidthIn && slot <= index; slot++) begin
+          if (append_at[index-slot]) begin
             joined[index] = joined[index] | in_tags[slot];
           end
         end
@@ -166,17 +167,68 @@ module pd_merge_buffer #(
 
   // The node sees a registered writer's batch in the clock it arrives, as
   // if it had landed. A leaf's batch is formed from the source's ports in
-  // this clock and is seen from the next.
+  // this clock and is seen from the next. Each place of the window keeps
+  // its own register of the incoming slot that would land there, so that
+  // the window's multiplexers have no shared select.
+  logic [Window:0][WidthIn-1:0] window_pick_q;
+  logic [  Depth:0]             valid_next;
+  logic [ Window:0]             append_next;
+
   always_comb begin
+    valid_next[0] = 1'b1;
+    for (int index = 0; index < Depth; index++) begin
+      valid_next[index+1] = shifted[index].valid;
+    end
     for (int index = 0; index <= Window; index++) begin
-      if (Direct) begin
+      append_next[index] = valid_next[index] && !valid_next[index+1];
+    end
+  end
+
+  if (Direct) begin : g_direct_window
+    always_comb begin
+      for (int index = 0; index <= Window; index++) begin
         window_valid_o[index] = valid_q[index];
         window_keys_o[index]  = keys_q[index];
         window_lens_o[index]  = lens_q[index];
-      end else begin
-        window_valid_o[index] = joined[index].valid;
-        window_keys_o[index]  = joined[index].key;
-        window_lens_o[index]  = joined[index].len;
+      end
+    end
+
+    logic unused_pick;
+    assign unused_pick = ^window_pick_q;
+  end else begin : g_bypass_window
+    always_comb begin
+      for (int index = 0; index <= Window; index++) begin
+        tag_t tag;
+        tag = '0;
+        if (valid_q[index]) begin
+          tag = '{valid: 1'b1, key: keys_q[index], len: lens_q[index]};
+        end else begin
+          for (int slot = 0; slot < WidthIn; slot++) begin
+            if (window_pick_q[index][slot]) begin
+              tag = tag | in_tags[slot];
+            end
+          end
+        end
+        window_valid_o[index] = tag.valid;
+        window_keys_o[index]  = tag.key;
+        window_lens_o[index]  = tag.len;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int index = 0; index <= Window; index++) begin
+        for (int slot = 0; slot < WidthIn; slot++) begin
+          window_pick_q[index][slot] <= index == slot;
+        end
+      end
+    end else begin
+      for (int index = 0; index <= Window; index++) begin
+        window_pick_q[index] <= '0;
+        for (int slot = 0; slot < WidthIn && slot <= index; slot++) begin
+          window_pick_q[index][slot] <= append_next[index-slot];
+        end
       end
     end
   end
@@ -293,6 +345,19 @@ module pd_merge_buffer #(
     ap_valid_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[index] == (count_t'(index) < count_q));
+  end
+
+  for (genvar index = 0; index <= Window; index++) begin : g_pick_checks
+    for (genvar slot = 0; slot < WidthIn; slot++) begin : g_slot
+      if (slot <= index) begin : g_reach
+        ap_pick_matches :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+          window_pick_q[index][slot] == append_at[index-slot]);
+      end else begin : g_beyond
+        ap_pick_empty :
+        assert property (@(posedge clk_i) disable iff (!rst_ni) !window_pick_q[index][slot]);
+      end
+    end
   end
 
   for (genvar slot = 0; slot < WidthIn; slot++) begin : g_in_checks
