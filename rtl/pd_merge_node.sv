@@ -203,6 +203,25 @@ module pd_merge_node #(
     end
   end
 
+  // With two inputs, the other input's records ahead of a record form a
+  // thermometer, framed here by a leading one and a trailing zero. Its
+  // edge gives the record's place in the merge without a sum.
+  logic [Inputs-1:0][Window-1:0][Window+1:0] ahead_other;
+
+  always_comb begin
+    ahead_other = '0;
+    for (int index = 0; index < Inputs; index++) begin
+      for (int place = 0; place < Window; place++) begin
+        ahead_other[index][place][0] = 1'b1;
+        if (Inputs == 2) begin
+          for (int other_place = 0; other_place < Window; other_place++) begin
+            ahead_other[index][place][other_place+1] = ahead[1-index][other_place][index][place];
+          end
+        end
+      end
+    end
+  end
+
   // place of each record in the merged order
   rank_t [Inputs-1:0][Window-1:0] rank;
 
@@ -221,6 +240,8 @@ module pd_merge_node #(
     end
   end
 
+  logic [Inputs-1:0][Window-1:0] leaving;
+
   // Records that leave: eligible and among the first Width of the merge.
   // With two inputs that is one lookup, whether the other input's record
   // at Width-1-m goes first, and no sum.
@@ -238,7 +259,8 @@ module pd_merge_node #(
         end else begin
           in_first = 32'(rank[index][place]) < Width;
         end
-        chosen[index][place] = enable && eligible[index][place] && in_first;
+        leaving[index][place] = eligible[index][place] && in_first;
+        chosen[index][place]  = enable && leaving[index][place];
       end
     end
   end
@@ -260,8 +282,17 @@ module pd_merge_node #(
       slot_key[slot]    = '0;
       slot_len[slot]    = '0;
       for (int index = 0; index < Inputs; index++) begin
-        for (int place = 0; place < Window; place++) begin
-          if (chosen[index][place] && 32'(rank[index][place]) == slot) begin
+        for (int place = 0; place < Window && place <= slot; place++) begin
+          logic at_slot;
+          if (Inputs == 1) begin
+            at_slot = place == slot;
+          end else if (Inputs == 2) begin
+            at_slot = slot - place <= Window && ahead_other[index][place][slot-place]
+                && !ahead_other[index][place][slot-place+1];
+          end else begin
+            at_slot = 32'(rank[index][place]) == slot;
+          end
+          if (chosen[index][place] && at_slot) begin
             slot_valid[slot]  = 1'b1;
             slot_from[slot]   = slot_from[slot] | from_t'(index);
             slot_offset[slot] = slot_offset[slot] | offset_t'(place);
@@ -351,14 +382,16 @@ module pd_merge_node #(
   // Lower bound of what the parent has not seen: the lowest first record
   // that stays in each input after this clock's pops, or that input's bound
   // past its records. The parent sees this clock's selection with the
-  // bound, so the bound already passes it.
+  // bound, so the bound already passes it. The places are taken from the
+  // records that may leave, ahead of the enable, so that the bound stays
+  // off the pops' wide fan-out.
   key_t [Inputs-1:0] remaining;
   key_t              lowest;
 
   always_comb begin
     for (int index = 0; index < Inputs; index++) begin
       logic [Window:0] place_next;
-      place_next       = edge_of(chosen[index]);
+      place_next       = enable ? edge_of(leaving[index]) : (Window + 1)'(1);
       remaining[index] = '0;
       for (int place = 0; place <= Window; place++) begin
         if (place_next[place]) begin
