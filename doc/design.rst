@@ -29,39 +29,48 @@ Violation-record latency
 The record of a violation is written after the record of the later command
 of its pair, and the merger releases either only when every source's bound
 has passed it. The command's path through the tree and the bound of the
-slowest source, the sequencer's trigger records, therefore set the latency.
-In ``top_viol_latency`` the steps fall on these edges, counted from the edge
-that samples the later command:
+slowest source therefore set the latency. In ``top_viol_latency`` the steps
+fall on these edges, counted from the edge that samples the later command:
 
 ==== ==================================================================
 Edge Step
 ==== ==================================================================
 5    violation event in the checker's output register
 6    violation record in its side queue
-7    violation record in the buffer of the violation node
-8    command record in the buffer of the command node, violation record
-     in the buffer of the node that joins the violations and the side leaf
-9    selection of the command node
-10   command record in the root's buffers, and the side leaf's bound past
-     both records
-11   violation record in the root's buffers
-12   root selection of both records, the merger's output
-13   packer bundle register
-14   packer placement register
-15   closed and open lines at the packer's outputs
-16   line written into the trace buffer
+7    violation record in the buffer of the violations' node
+8    command record in the buffer of the commands' node, the violations'
+     node's selection, which the join node sees
+9    the commands' node's selection, which the root sees
+10   the side leaf's bound past both records
+11   the join node's selection of the violation record, with its bound
+     past the command
+12   root selection of both records
+13   the merger's output register
+14   packer bundle register
+15   packer placement register
+16   closed and open lines at the packer's outputs
+17   line written into the trace buffer
 ==== ==================================================================
 
-``make latency`` measures 16 clocks in the simulator in the default build and
-19 in the maximum build, whose eight command leaves meet in three levels of
-two clocks before the root. The steps were read from a trace of the default
-build's test.
+``make latency`` measures 17 clocks in the simulator in the default build
+and 19 in the maximum build. The steps were read from a trace of both
+builds' tests. The merger's output is registered, and the packer spends
+three clocks after it, so the default build meets its 16 clocks only once
+the packer forms its lines in two clocks (Latency budgets).
 
-The trigger source's bound passes the later command's time in the clock
-before edge 10, because sequencer trigger records trail the commands by the
-sequencer's latency. That bound meets exactly one node below the root, so a
-register between the packer and the trace buffer, or a second clock in the
-node that joins the violations, would make the path 17 clocks.
+The side leaf's bound is the late stream's: the skid gaps and time loads
+lag the sequencer's trigger bound by two clocks in the default build,
+because their pairs register the bound at every level. The maximum build's
+nine late sources pass four levels of pairs where the default build's three
+pass two, so its side leaf's bound, and with it the merger's output, comes
+two clocks later, although its commands reach the root on the same edges.
+
+With the codec on, the command record reaches the commands' node at edge
+10, its node selects it at edge 11, the root at edge 12, and the output
+register holds it at edge 13. The side leaf's bound passes the command at
+edge 10 in either mode and meets one node below the root, so it holds the
+raw path to the same edge 13. That path was not measured, because
+``top_viol_latency`` with the codec on cannot parse its coded records.
 
 Interfaces between units
 ------------------------
@@ -508,43 +517,66 @@ pd_side_queue
   merger keeps its leaves.
 
 pd_merger
-  A binary tree of merge nodes over three kinds of leaf: the commands of each
-  subchannel, the violations of each subchannel, and one side leaf. The trace
-  path merges the skid gaps of every subchannel and the time-load and
-  statistics stream in a tree of ``pd_merge_pair`` stages into one late
-  stream, registering each stage's bound, and a last pair joins that stream
-  to the triggers. The side leaf carries one record per clock. The leaves sit
-  in a heap with holes, where a node with one empty side passes the other on
-  at no cost. The command leaves meet under one side of the root, and the
-  violation leaves meet and then join the side leaf under the other, so the
-  command records and the violation records are two merges from the output.
+  Merge nodes over three kinds of leaf: the commands of each subchannel, the
+  violations of each subchannel, and one side leaf. The trace path merges the
+  skid gaps of every subchannel and the time-load and statistics stream in a
+  tree of ``pd_merge_pair`` stages into one late stream, registering each
+  stage's bound, and a last pair joins that stream to the triggers. The side
+  leaf carries one record per clock. One node merges the command leaves of
+  every subchannel and another the violation leaves. A join node merges the
+  violations with the side leaf, and the root takes the commands and the
+  join, so the command records and the violation records are two merges from
+  the output.
 
-  Each node passes on the next records of its two inputs in order. A node of
-  more than five records takes two clocks (its input buffer, then its
-  registered selection). A node of up to five records is fused: its
-  selection is read from its buffers in the clock it is made and lands in
-  the parent's buffer like a leaf's batch, which the parent's buffer admits
-  by its own count alone. In the default build the violation node (four
-  records) and the node that joins it to the side leaf (five) are fused, and
-  the command node and the root (twelve) are not. The side leaf takes its
-  source's bound in the clock it is offered, where the other leaves register
-  it first, because that bound is the last to pass a violation record. The
-  root's selection is the merger's output, held with its records in the
-  root's buffers until the packer takes it, and the root keeps the lengths
-  of its selection in registers of its own beside the keys.
+  Every node registers its selection: which records leave, from which input
+  and place, with their keys and lengths. The parent reads those records
+  from the node's buffers in the next clock. In that same clock the parent's
+  selection already sees their keys, because a buffer written by a node
+  shows the incoming batch in its window as if it had landed. A node thus
+  costs one clock per level, while no selection feeds another in the same
+  clock. A leaf's batch is formed from its source's ports in its own clock,
+  so the node sees it from the next clock.
+
+  A node's bound covers the selection it has just registered. It is the
+  lowest record left in any input after the clock's pops, where an input
+  with no record left gives its own bound. A leaf registers its source's
+  bound first, except the side leaf, which takes its source's bound in the
+  clock it is offered, because that bound is the last to pass a violation
+  record.
+
+  A node of two inputs sees as many keys of each input as it has outputs.
+  Whether a record leaves is one compare, against the other input's record
+  at the place that would push it past the last output, and its place in
+  the output is the edge of the other input's records ahead of it, so no
+  sum is formed. A node of more
+  inputs (the command and violation nodes of the maximum build, eight
+  inputs) sees one leaf batch of each input and ranks each key by the count
+  of the other inputs' keys ahead of it. A record may leave only at or below
+  the limit of every other input, which is that input's bound, or the last
+  key of its window when the window is full. A backlog of one subchannel
+  therefore drains at its leaf's width in the maximum build. The buffers
+  take their pops as thermometers, whose edges pick the next read pointer
+  and counts from values prepared from registers, so no adder follows the
+  selection.
+
+  The root's selection is held, with its records in the root's buffers,
+  until the output register takes it. That register loads when it is empty
+  or the packer's ready is high, so ``out_recs_o`` and ``out_valid_o`` come
+  from flip-flops.
 
   Keys are 18 bits, 12 bits of time relative to a merge base counted in
   1024-CK blocks, then class and subchannel. A record enters the tree only
   when its time lies in the base block or the next, and the base moves only
-  as records leave, so the reduced keys never alias. When the tree and the
-  leaves are empty and the lowest bound has passed the base block, the base
-  jumps to that bound's block, so a pause of the tap longer than a block
-  never leaves a record outside the window. The root passes up to
-  twelve records per clock with two subchannels or more and eight with one
-  (``merge_out`` in ``pd_pkg``). Two subchannels at five commands per clock
-  give ten records per clock, and the two spare places let the tree catch up
-  after a block end and carry the gap, violation and sync traffic that the
-  trace path adds.
+  as records leave, so the reduced keys never alias. The base steps when the
+  root's selection holds a key of the next block. When the tree, the leaves
+  and the output register are empty and the lowest bound has passed the base
+  block, the base jumps to that bound's block, so a pause of the tap longer
+  than a block never leaves a record outside the window. The root passes up
+  to twelve records per clock with two subchannels or more and eight with
+  one (``merge_out`` in ``pd_pkg``). Two subchannels at five commands per
+  clock give ten records per clock, and the two spare places let the tree
+  catch up after a block end and carry the gap, violation and sync traffic
+  that the trace path adds.
 
 pd_packer
   Packs records into 512-bit lines, closes up to three lines per clock (two

@@ -517,15 +517,19 @@ events that the proof is meant to see are reached within its bound.
        bound, the output holds until taken, and after a clock in which the
        reader took what was shown the lower side is taken at once.
      - smtbmc yices, k-induction, complete
-   * - merge_node, merge_node_fused
+   * - merge_node, merge_node_direct
      - ``pd_merge_node``, two records a clock from two inputs of one record
-       a clock, keys of 6 bits, no base step; registered and fused
+       a clock, keys of 6 bits, no base step; inputs written by nodes, whose
+       batch the selection sees in its own clock, and inputs written
+       directly as by leaves
      - Records leave in key order within and across clocks. Each input's
        records leave in their own order, none lost or repeated. No record
        leaves above the other input's bound of the clock it was chosen in,
-       so no record still to come can precede it.
+       so no record still to come can precede it. The node's bound never
+       falls, lies at or above every record it sends, and at or below every
+       record it sends in later clocks.
      - smtbmc bitwuzla, bounded to 9 clocks
-   * - merge_node_reach, merge_node_fused_reach
+   * - merge_node_reach, merge_node_direct_reach
      - as merge_node
      - A clock whose two records come from both inputs, and three records of
        each input through the node, are reached within 12 clocks.
@@ -576,8 +580,9 @@ them.
 
 The simulation runs are ``tb_fv_fifo`` (20,000 clocks), ``tb_fv_merge_pair``
 (20,000 clocks, with stretches of a reader that takes every record),
-``tb_fv_merge_node`` (20,000 clocks of the registered and the fused node side
-by side, inputs of two records a clock and 24-bit keys),
+``tb_fv_merge_node`` (20,000 clocks of a node with inputs written by nodes and
+one with inputs written directly, side by side, inputs of two records a clock
+and 24-bit keys),
 ``tb_fv_axi_drain`` (12 captures with errors, fifo mode and held responses
 that reach 32 bursts) and ``tb_fv_ingress`` (4,000 clocks of two subchannels
 with overload, 32 chosen commands), each with a reset in mid-run. The
