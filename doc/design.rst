@@ -69,7 +69,9 @@ maximum build's nine late sources pass four levels of pairs where the
 default build's three pass two, so its side leaf's bound, and with it the
 merger's output, comes two clocks later, although its commands reach the
 root on the same edges. The codec adds no clock in the maximum build, so
-that bound, not the command's path, holds it there.
+that bound, not the command's path, holds it there. A copy of the RTL whose
+late pairs register no bound gave 16 clocks raw and 18 coded in both builds
+in the simulator (the latency tests run alone, not a make target).
 
 With the codec on, the command record should reach the commands' node at
 edge 10, its node select it at edge 11 and the root at edge 12, which would
