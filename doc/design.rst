@@ -64,7 +64,7 @@ The trigger source's bound passes the later command's time in the clock
 before edge 10, because sequencer trigger records trail the commands by the
 sequencer's latency. The side leaf's bound is the late stream's: the skid
 gaps and time loads lag the sequencer's trigger bound by two clocks in the
-default build, because their pairs register the bound at every level. The
+default build, because their pairs register the bound on the way. The
 maximum build's nine late sources pass four levels of pairs where the
 default build's three pass two, so its side leaf's bound, and with it the
 merger's output, comes two clocks later, although its commands reach the
