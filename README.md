@@ -43,14 +43,18 @@ ASAP7.
 | Hot-row tables and top-k units, window dumps, report records and registers | built |
 | AXI4 drain, 128 to 512 bits, memory ring in stop, trigger and FIFO modes | built |
 
-This revision is release 1.0. Every feature is wired into `pd_top` and
-tested at the top level, and the known-issues list holds no known data
-corruption or hang. Several targets are missed and stand there with their
-best figures: the default build misses 550 MHz in the codec, the checker,
-the hot-row table, the trigger unit and others, the maximum build misses the
-16-clock violation-record latency, and the whole checker, the trigger unit,
-the codec, the merger and the trace buffer have no passing layout of this
-revision (Results and Known issues).
+Release 1.0 has every feature wired into `pd_top` and tested at the top
+level, and the known-issues list holds no known data corruption or hang.
+This revision follows it with registered interfaces between the units: every
+output that another unit reads comes from a flip-flop of its sender, record
+streams into the merger move by credits, and the packer forms the SRAM
+banks and addresses (`doc/design.rst`, Interfaces between units). Several
+targets are still missed and stand in the known-issues list with their best
+figures: the whole top misses 550 MHz, several units alone miss it by ideal
+clocks, the violation record takes 17 clocks with the codec on and 18 in
+the maximum build, the maximum build's sequencer misses the clock by about
+5 ns, and the codec, the checker, the trigger unit, the merger and the
+trace buffer have no passing layout (Results and Known issues).
 
 The specification is in `doc/interface.rst`, the microarchitecture in
 `doc/design.rst` and the review findings in `doc/design_review.rst`. Software
