@@ -149,31 +149,35 @@ Each row is one run of `make synth-unit UNIT_TOP=<unit>` at 550 MHz (1818 ps)
 at the ASAP7 slow corner, the unit's ports under the 30 percent port delay of
 `syn/pd_top.sdc`. Slack is given by ideal clocks before repair and by the
 synthesis estimate of the layout. Units that were laid out are in the layout
-table below.
+table below. The rows of pd_trigger, pd_stats, pd_ingress, pd_topk_k64,
+pd_regs_default and pd_timebase are of the RTL in which every output read by
+another unit comes from a flip-flop (`doc/design.rst`, Interfaces between
+units), and the other rows are of the release RTL.
 
 | Unit | Flip-flops | Cells | Worst slack, ideal / estimate | Worst path |
 | --- | --- | --- | --- | --- |
-| pd_trigger | 51,261 | 380,694 | -306 ps / +9 ps | register block's APB write into the comparator settings; the sequencer -214 ps, the comparators -64 ps |
+| pd_trigger | 51,779 | 392,219 | -237 ps / +7 ps | the sequencer's loop state (`u_seq.u_loop.state_q`) into its trigger bound (`u_seq.bound_q`) by ideal clocks, and the sequencer's next-state flags into its table's result register by the estimate. The comparators -91 ps from `lanes_i`, the register block -68 ps from `req_i` |
 | pd_checker (both subchannels) | not kept | not kept | -861 ps / -585 ps | refresh tracker, before the delayed copies of the limits |
 | pd_checker_reduced (one subchannel, one rank) | 52,447 | 312,006 | -416.9 ps / -238 ps | registered input lanes into the tracker's lane stage by ideal clocks, the tracker's lanes through the spacing adder into the rule evaluation by the estimate (-431.8 ps / -68 ps and 51,297 flip-flops before the delayed copies of the limits) |
-| pd_stats | 20,005 | 124,614 | -89 ps / about 0 ps | inside the hot-row top-k unit |
+| pd_stats | 20,102 | 124,859 | -82 ps / +1 ps | the margin top-k unit's draining flags into its store by ideal clocks, the hot-row table of subchannel 0 (its occupancy into the head-hit register) by the estimate |
 | pd_merger_default | 111,132 | 1,096,432 | -377 ps / -132 ps | a node's registered bound through a fused node's selection into a buffer's read pointer |
 | pd_merge_join_default (one fused node) | 32,953 | 295,933 | -485 ps / -112 ps | read port under the port delays, and the fused selection |
 | pd_codec | 8,168 | 63,817 | -274 ps / not kept | held-run register through the join chain into the head register |
 | pd_packer_default | 15,667 | 108,085 | +14.1 ps / met | the packing loop (the synthesis of `make pnr UNITS=pd_packer_default`) |
-| pd_timebase | not kept | 1,710 | +213 ps / met | `systime_i` through the offset subtraction into the offset register |
-| pd_ingress | not kept | 64,435 | -149 ps / met | |
+| pd_timebase | 375 | 1,682 | -21 ps / +3 ps | the registered internal time of a load (`stamp_itime_q`) through the offset subtraction into the offset register |
+| pd_ingress | 13,075 | 64,435 | -149 ps / +11 ps | `stamp_ts_i`, under its port delay, into the phase timestamps (`phase_ts_q`) by ideal clocks, a skid buffer's write pointer into its ring by the estimate. The note that ends the synthesis run gives a miss of 146 ps on the port path, by a timing of the whole unit rather than by the estimate |
 | pd_axi_drain_default | not kept | 10,415 | +29 ps / met | |
-| pd_topk_k64 | 4,513 | 29,493 | +26 ps / met | |
+| pd_topk_k64 | 4,513 | 29,493 | +26 ps / +8 ps | the draining flags into the store |
+| pd_regs_default (the unit-window requests registered once more by the wrapper) | 3,200 | 16,708 | +173 ps / +143 ps | the carry of the skipped-checks counter |
 
 ### Whole top
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,053,133 cells and 407,813 flip-flops, 2,684 CPU seconds and 10.5 GB at the peak with two threads, on the revision before the packer's separate RECORDS count (its RTL differs from the release only there). The clock is missed by 982 ps by the synthesis estimate of the layout, on the codec's held-run register into its head register, and by 1,464 ps by ideal clocks before repair. Worst path into each unit by ideal clocks: codec -1,464 ps (into the head register), checker -1,223 ps (the tracker's drop queue into its lanes), hot-row table -1,077 ps, trigger -971 ps (the sequencer's path stage into a counter), time base -882 ps (`systime_i` into the offset register), AXI drain -638 ps (the ring's capturing flag into the address FIFO), packer -572 ps (from a merge node's selection), trace buffer -419 ps (the ring's ending flag), ingress -364 ps, registers -286 ps (a unit-window address into the read data). The synthesis reported the clock out of reach, so it did not push other paths below the worst miss and these figures move between runs. The earlier runs missed by 386, 1,165 and 896 ps by the estimate | `make synth` |
-| Timing of the reduced build | no negative slack | 983,457 cells and 178,931 flip-flops, on the same revision. Worst slack -1,460 ps by ideal clocks before repair, in the codec from the held-run register to the head records, and the clock is missed by 1,026 ps by the synthesis estimate of the layout on the same path. 639 CPU seconds and 3.0 GB at the peak with two threads | `make synth SYNTH_BUILD=reduced` |
+| Timing of the reduced build | no negative slack | 1,228,870 cells and 212,814 flip-flops, on the RTL in which every output read by another unit comes from a flip-flop. Worst slack -745 ps by ideal clocks before repair, in the codec of subchannel 0 from its first stage (`a_valid_q`) into its head records (`head_recs_q`), and the clock is missed by 355 ps by the synthesis estimate of the layout between the same two stages (from `a_recs_q`). 435 CPU seconds and 4.4 GB at the peak with three threads. The reports do not give the worst path into each unit. The per-unit report splits at the top's own instances, and the reduced top holds every unit inside its one instance of `pd_top`, while the 20 worst endpoints of the timing report all lie in that codec | `make synth SYNTH_BUILD=reduced` |
 | Paths from one unit into another in one clock, reduced build with every unit kept in place | no path across units | 74 pairs of driving unit and end unit carry such paths, 33 of them with failing endpoints (97,986, counted once per pair). The worst, -1,134 ps, runs from the side queue's trigger bound into a merger leaf's bound. Paths run through a third unit in the merger's takes, the codec's bound and take, the qualifier's lanes, the trace buffer's intake, start and staging grant, the side queue's statistics ready and load bound, the statistics unit's bound, the drain's window response and the window responses of the trigger, statistics, qualifier and codec. Ideal clocks before repair, in a netlist that misses the clock by 852 ps by the estimate | `make synth-boundaries` |
-| Synthesized netlist of the reduced build from unknown values | every control output known after reset, one test passing | top_random with the codec on passes on that netlist in the simulator, every register starting unknown: 4,605 of 4,605 commands decoded from the monitor and from the buffer, and trig_o, irq_o, the APB response and the AXI valid and ready lines known at every clock edge from the first one in reset (4 clocks of reset) | `make pnr-xcheck` after `make synth SYNTH_BUILD=reduced` |
+| Synthesized netlist of the reduced build from unknown values | every control output known after reset, one test passing | top_random with the codec on passed in the simulator on the reduced build's netlist of an earlier revision (not run on this revision's netlist), every register starting unknown: 4,605 of 4,605 commands decoded from the monitor and from the buffer, and trig_o, irq_o, the APB response and the AXI valid and ready lines known at every clock edge from the first one in reset (4 clocks of reset) | `make pnr-xcheck` after `make synth SYNTH_BUILD=reduced` |
 
 ### Layouts
 
