@@ -53,12 +53,42 @@ Edge Step
 16   line written into the trace buffer
 ==== ==================================================================
 
+With the codec on, the command record takes two more clocks through the
+codec, and the root still selects it with its violation record at edge 12.
+The edges below were read from a trace of ``top_codec_viol_latency`` in the
+simulator, with the raw test traced beside it on the same revision:
+
+==== ==================================================================
+Edge Step, codec on
+==== ==================================================================
+7    command bundle in the trace FIFO's output register
+8    bundle in the codec's first stage
+9    coded record in the codec's head register, sent to the command leaf
+10   command record in the buffer of the commands' node, the codec's
+     bound past it
+11   the commands' node's selection, with its bound past the violation
+     record, the join node's selection of the violation record
+12   root selection of both records
+13   the merger's output register
+==== ==================================================================
+
+The violation's steps and the side leaf's bound fall on the raw edges. The
+codec's bound can pass the command only at edge 10, because the command is
+on the wire to the leaf at edge 9. The commands' node therefore forms its
+bound from each command leaf's bound of the clock (the lower of the leaf's
+first queued or arriving record and the sender's bound of that clock),
+and not from the leaf's registered bound, which passes the command at edge
+11. With the registered bound the commands' node passed the violation record
+at edge 12, and the root selected the command at edge 12 and its violation
+record at edge 13, one clock late. The node's selection still compares
+against the registered bounds, so a command of the other subchannel in the
+same tap clock still holds the record back a clock
+(``top_codec_viol_latency_other``).
+
 ``make latency`` measures 16 clocks in the simulator in the default build
-and 18 in the maximum build with the codec off, and 18 in both builds with
-the codec on. The steps up to edge 13 were read from a trace of the
-default build's test before the leaves took credit pushes, which leaves
-edges 7 and 8 where they were, and the packer's steps from a trace of the
-two-stage packer. On this revision only the totals were measured.
+with the codec on and off, and 18 in the maximum build with the codec on
+and off. The packer's steps were read from a trace of the two-stage packer
+and were not traced on this revision.
 
 The sequencer publishes its trigger-record bound from its loop at clock 9
 (Trigger unit), and the side leaf takes that bound straight from the
@@ -74,11 +104,6 @@ clocks raw and 18 coded in both builds in the simulator (the latency tests
 run alone, not a make target), before the codec's first stage took a bundle
 straight from its input port.
 
-With the codec on, the command record should reach the commands' node at
-edge 10, its node select it at edge 11 and the root at edge 12, which would
-hold the coded path to the raw edges. ``make latency`` measures a clock
-more than raw in the default build, and where that clock is spent has not
-been traced.
 
 Interfaces between units
 ------------------------
@@ -231,9 +256,9 @@ the merger on. The trace FIFO hands a bundle straight to its output
 register, or to the codec's input register, when it is empty. The codec
 reads the trace FIFO's output register as its input register, because a
 bundle that finds the codec's buffer empty goes straight into its first
-stage. With that, ``make latency`` measures 17 clocks in the default build
-with the codec on and 16 with it off, so the codec-on path still waits for
-the merger's clock.
+stage. The commands' node takes its leaves' bounds of the clock for its own
+bound (Violation-record latency), and with that ``make latency`` measures
+16 clocks in the default build with the codec on and off.
 
 The side leaf's bound passes the later command's time at edge 10 only if the
 sequencer's bound has passed it at edge 9. An armed sequencer whose step
@@ -243,7 +268,7 @@ from its own register, as a key with the trigger class, and an armed step
 counts from clock 7 at the first position where a record-writing branch
 holds. A trigger record written at the later command therefore holds its
 violation record back by no clock. ``make latency`` measures 16 clocks for
-``top_viol_latency_armed`` and 18 for ``top_codec_viol_latency_armed``, as
+``top_viol_latency_armed`` and ``top_codec_viol_latency_armed``, as
 without the sequencer, with ``trig_o`` at 10 clocks in both.
 
 The maximum build's eight command leaves spend three levels of two clocks

@@ -25,6 +25,7 @@ module pd_merge_leaf #(
   output entry_t            [     Width-1:0] out_entries_o,
   output logic              [CountWidth-1:0] out_count_o,
   output logic              [  KeyWidth-1:0] out_bound_o,
+  output logic              [  KeyWidth-1:0] ahead_bound_o,
   output logic              [   HiWidth-1:0] wm_hi_o
 );
 
@@ -254,6 +255,13 @@ module pd_merge_leaf #(
 
   assign out_count_o = take;
 
+  // Lower bound of what the node's buffer does not hold before this edge,
+  // formed from the sender's bound of this clock. It does not depend on the
+  // take, so a node can use it for its own bound in the same clock, one
+  // clock ahead of out_bound_o.
+  assign ahead_bound_o = candidate[0].valid ? rec_key[0]
+                       : ((low_key > last_taken_q) ? low_key : last_taken_q);
+
   // full-width watermark for the base
   assign wm_hi_o = candidate[0].valid ? candidate[0].itime[ITimeWidth-1:RelBits]
                                       : wm_bound_hi;
@@ -282,6 +290,10 @@ module pd_merge_leaf #(
   ap_arrivals_above_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     1'b1 |=> !recs_i[0].valid || recs_i[0].itime >= $past(bound_i));
+
+  ap_ahead_below_arrivals :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !step_i && !jump_i |=> !candidate[0].valid || rec_key[0] >= $past(ahead_bound_o));
 
   ap_queue_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

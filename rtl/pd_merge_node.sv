@@ -8,6 +8,8 @@ module pd_merge_node #(
   parameter  logic [Inputs-1:0][7:0]  InWidths   = '0,
   // inputs written by a leaf in the clock the leaf offers its batch
   parameter  logic [Inputs-1:0]       Direct     = '0,
+  // inputs whose leaf gives its bound of the clock for this node's own bound
+  parameter  logic [Inputs-1:0]       Ahead      = '0,
   // keys of each input that the selection reads
   parameter  int unsigned             Window     = 12,
   parameter  int unsigned             Width      = 12,
@@ -22,6 +24,7 @@ module pd_merge_node #(
   input  entry_t [    Inputs-1:0][ WidthIn-1:0]       in_entries_i,
   input  logic   [    Inputs-1:0][ CountIn-1:0]       in_count_i,
   input  logic   [    Inputs-1:0][KeyWidth-1:0]       in_bound_i,
+  input  logic   [    Inputs-1:0][KeyWidth-1:0]       in_ahead_i,
   output logic   [    Inputs-1:0]                     in_ready_o,
   output entry_t [     Width-1:0]                     out_entries_o,
   output logic   [CountWidth-1:0]                     out_count_o,
@@ -385,18 +388,26 @@ module pd_merge_node #(
   // bound, so the bound already passes it. The places are taken from the
   // records that may leave, ahead of the enable, so that the bound stays
   // off the pops' wide fan-out.
+  //
+  // An input marked in Ahead takes its leaf's bound of this clock in place
+  // of the registered one. The leaf's register would pass the sender's bound
+  // a clock later, which held a coded command's violation record at the root
+  // for a clock. The selection's limits keep the registered bound, so that
+  // the port stays off the selection.
   key_t [Inputs-1:0] remaining;
+  key_t [Inputs-1:0] beyond;
   key_t              lowest;
 
   always_comb begin
     for (int index = 0; index < Inputs; index++) begin
       logic [Window:0] place_next;
+      beyond[index]    = Ahead[index] ? in_ahead_i[index] : in_bound_i[index];
       place_next       = enable ? edge_of(leaving[index]) : (Window + 1)'(1);
       remaining[index] = '0;
       for (int place = 0; place <= Window; place++) begin
         if (place_next[place]) begin
           remaining[index] = remaining[index]
-              | (window_valid[index][place] ? window_key[index][place] : in_bound_i[index]);
+              | (window_valid[index][place] ? window_key[index][place] : beyond[index]);
         end
       end
     end
@@ -405,6 +416,13 @@ module pd_merge_node #(
       if (below(remaining[index], lowest)) begin
         lowest = remaining[index];
       end
+    end
+  end
+
+  for (genvar index = 0; index < Inputs; index++) begin : g_ahead
+    if (!Ahead[index]) begin : g_unused_ahead
+      logic unused_ahead;
+      assign unused_ahead = ^in_ahead_i[index];
     end
   end
 

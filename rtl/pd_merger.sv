@@ -134,6 +134,7 @@ module pd_merger #(
   entry_t [    Width-1:0]      stream_entries [HeapSize];
   logic   [WidthBits-1:0]      stream_count   [HeapSize];
   key_t                        stream_bound   [HeapSize];
+  key_t                        stream_ahead   [HeapSize];
   logic                        stream_ready   [HeapSize];
 
   // Leaves. Each takes a credit push from its source into a queue of
@@ -177,6 +178,7 @@ module pd_merger #(
       .out_entries_o (entries),
       .out_count_o   (count),
       .out_bound_o   (stream_bound[Position]),
+      .ahead_bound_o (stream_ahead[Position]),
       .wm_hi_o       (leaf_wm_hi[leaf])
     );
 
@@ -203,6 +205,7 @@ module pd_merger #(
       assign stream_entries[HeapLeaves+slot] = '0;
       assign stream_count[HeapLeaves+slot]   = '0;
       assign stream_bound[HeapLeaves+slot]   = '1;
+      assign stream_ahead[HeapLeaves+slot]   = '1;
       assign stream_ready[HeapLeaves+slot]   = 1'b0;
     end
   end
@@ -211,10 +214,21 @@ module pd_merger #(
     assign stream_entries[position] = '0;
     assign stream_count[position]   = '0;
     assign stream_bound[position]   = '1;
+    assign stream_ahead[position]   = '1;
     assign stream_ready[position]   = 1'b0;
   end
 
   assign src_credit_o = leaf_taken_q;
+
+  // only the commands' node reads its leaves' bounds of the clock
+  logic unused_ahead;
+
+  always_comb begin
+    unused_ahead = 1'b0;
+    for (int leaf = NumSubch; leaf < NumLeaves; leaf++) begin
+      unused_ahead = unused_ahead ^ (^stream_ahead[HeapLeaves+leaf_slot(leaf)]);
+    end
+  end
 
   // inner nodes
   localparam int unsigned ViolWidth = (NumSubch * ViolOut > Width) ? Width : NumSubch * ViolOut;
@@ -240,6 +254,7 @@ module pd_merger #(
   entry_t [NumSubch-1:0][LeafMax-1:0] command_entries;
   logic   [NumSubch-1:0][CommandCount-1:0] command_counts;
   key_t   [NumSubch-1:0]              command_bounds;
+  key_t   [NumSubch-1:0]              command_aheads;
   logic   [NumSubch-1:0]              command_ready;
   entry_t [   Width-1:0]              commands;
   logic   [WidthCount-1:0]            commands_count;
@@ -283,6 +298,7 @@ module pd_merger #(
     assign command_entries[subch] = stream_entries[CommandAt][LeafMax-1:0];
     assign command_counts[subch]  = stream_count[CommandAt][CommandCount-1:0];
     assign command_bounds[subch]  = stream_bound[CommandAt];
+    assign command_aheads[subch]  = stream_ahead[CommandAt];
     assign stream_ready[CommandAt] = command_ready[subch];
 
     assign viol_entries[subch]    = stream_entries[ViolAt][ViolOut-1:0];
@@ -298,6 +314,7 @@ module pd_merger #(
     .Inputs  (NumSubch),
     .WidthIn (LeafMax),
     .Direct  ({NumSubch{1'b1}}),
+    .Ahead   ({NumSubch{1'b1}}),
     .Window  (CommandWindow),
     .Width   (Width)
   ) u_commands (
@@ -308,6 +325,7 @@ module pd_merger #(
     .in_entries_i (command_entries),
     .in_count_i   (command_counts),
     .in_bound_i   (command_bounds),
+    .in_ahead_i   (command_aheads),
     .in_ready_o   (command_ready),
     .out_entries_o(commands),
     .out_count_o  (commands_count),
@@ -332,6 +350,7 @@ module pd_merger #(
     .in_entries_i (viol_entries),
     .in_count_i   (viol_counts),
     .in_bound_i   (viol_bounds),
+    .in_ahead_i   (viol_bounds),
     .in_ready_o   (viol_ready),
     .out_entries_o(violations),
     .out_count_o  (violations_count),
@@ -375,6 +394,7 @@ module pd_merger #(
     .in_entries_i (join_entries),
     .in_count_i   (join_counts),
     .in_bound_i   (join_bounds),
+    .in_ahead_i   (join_bounds),
     .in_ready_o   (join_ready),
     .out_entries_o(joined),
     .out_count_o  (joined_count),
@@ -415,6 +435,7 @@ module pd_merger #(
     .in_entries_i (root_entries),
     .in_count_i   (root_counts),
     .in_bound_i   (root_bounds),
+    .in_ahead_i   (root_bounds),
     .in_ready_o   (root_ready),
     .out_entries_o(root_out),
     .out_count_o  (root_count),

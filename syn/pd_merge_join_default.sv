@@ -110,6 +110,7 @@ module pd_merge_join_default #(
     .in_entries_i (in_entries),
     .in_count_i   ({3'(b_count_q), a_count_q}),
     .in_bound_i   ({b_bound_q, a_bound_q}),
+    .in_ahead_i   ({b_bound_q, a_bound_q}),
     .in_ready_o   ({b_ready_o, a_ready_o}),
     .out_entries_o(out_entries),
     .out_count_o  (out_count),

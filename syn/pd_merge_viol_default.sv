@@ -113,6 +113,7 @@ module pd_merge_viol_default #(
     .in_entries_i ({b_entries_q, a_entries_q}),
     .in_count_i   ({b_count_q, a_count_q}),
     .in_bound_i   ({b_bound_q, a_bound_q}),
+    .in_ahead_i   ({b_bound_q, a_bound_q}),
     .in_ready_o   ({b_ready_o, a_ready_o}),
     .out_entries_o(out_entries),
     .out_count_o  (out_count),

@@ -82,6 +82,7 @@ module fv_merge_node #(
     .in_entries_i ({b_entries, a_entries}),
     .in_count_i   ({b_count_i, a_count_i}),
     .in_bound_i   ({b_bound_i, a_bound_i}),
+    .in_ahead_i   ({b_bound_i, a_bound_i}),
     .in_ready_o   ({b_ready, a_ready}),
     .out_entries_o(out_entries),
     .out_count_o  (out_count),
