@@ -180,7 +180,7 @@ units), and the other rows are of the release RTL.
 | --- | --- | --- | --- |
 | Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,053,133 cells and 407,813 flip-flops, 2,684 CPU seconds and 10.5 GB at the peak with two threads, on the revision before the packer's separate RECORDS count (its RTL differs from the release only there). The clock is missed by 982 ps by the synthesis estimate of the layout, on the codec's held-run register into its head register, and by 1,464 ps by ideal clocks before repair. Worst path into each unit by ideal clocks: codec -1,464 ps (into the head register), checker -1,223 ps (the tracker's drop queue into its lanes), hot-row table -1,077 ps, trigger -971 ps (the sequencer's path stage into a counter), time base -882 ps (`systime_i` into the offset register), AXI drain -638 ps (the ring's capturing flag into the address FIFO), packer -572 ps (from a merge node's selection), trace buffer -419 ps (the ring's ending flag), ingress -364 ps, registers -286 ps (a unit-window address into the read data). The synthesis reported the clock out of reach, so it did not push other paths below the worst miss and these figures move between runs. The earlier runs missed by 386, 1,165 and 896 ps by the estimate | `make synth` |
 | Timing of the reduced build | no negative slack | 1,228,870 cells and 212,814 flip-flops, on the RTL in which every output read by another unit comes from a flip-flop. Worst slack -745 ps by ideal clocks before repair, in the codec of subchannel 0 from its first stage (`a_valid_q`) into its head records (`head_recs_q`), and the clock is missed by 355 ps by the synthesis estimate of the layout between the same two stages (from `a_recs_q`). 435 CPU seconds and 4.4 GB at the peak with three threads. The reports do not give the worst path into each unit. The per-unit report splits at the top's own instances, and the reduced top holds every unit inside its one instance of `pd_top`, while the 20 worst endpoints of the timing report all lie in that codec | `make synth SYNTH_BUILD=reduced` |
-| Paths from one unit into another in one clock, reduced build with every unit kept in place | no path across units | 74 pairs of driving unit and end unit carry such paths, 33 of them with failing endpoints (97,986, counted once per pair). The worst, -1,134 ps, runs from the side queue's trigger bound into a merger leaf's bound. Paths run through a third unit in the merger's takes, the codec's bound and take, the qualifier's lanes, the trace buffer's intake, start and staging grant, the side queue's statistics ready and load bound, the statistics unit's bound, the drain's window response and the window responses of the trigger, statistics, qualifier and codec. Ideal clocks before repair, in a netlist that misses the clock by 852 ps by the estimate | `make synth-boundaries` |
+| Paths from one unit into another in one clock, reduced build with every unit kept in place | no path across units | On the release RTL, 74 pairs of driving unit and end unit carried such paths, 33 of them with failing endpoints (97,986, counted once per pair), the worst -1,134 ps from the side queue's trigger bound into a merger leaf's bound, and paths ran through a third unit in the merger's takes, the codec's bound and take, the qualifier's lanes, the trace buffer's flags and every unit window. On a revision with the credit push, the registered packer, trace buffer, drain, time base and trigger bound but before the registered window responses, the codec's skipped input buffer and the new merger tree (1,110,681 cells), 65 pairs remain, 19 with failing endpoints (45,550), the worst -787.9 ps from the checker's registered violation events into the side queue's logic, and 7 pairs still run through a third unit: the qualifier's lanes into the trace FIFO and the unit-window reads, which are registered since. The failing paths now start at a flip-flop of the driving unit and fail in the receiver's logic, under a clock that the run reports out of reach. Not run on the final revision | `make synth-boundaries` |
 | Synthesized netlist of the reduced build from unknown values | every control output known after reset, one test passing | top_random with the codec on passed in the simulator on the reduced build's netlist of an earlier revision (not run on this revision's netlist), every register starting unknown: 4,605 of 4,605 commands decoded from the monitor and from the buffer, and trig_o, irq_o, the APB response and the AXI valid and ready lines known at every clock edge from the first one in reset (4 clocks of reset) | `make pnr-xcheck` after `make synth SYNTH_BUILD=reduced` |
 
 ### Layouts
