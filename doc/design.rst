@@ -727,7 +727,10 @@ pd_merger
   its bound, so each leaf takes the bound as it arrives. The leaf's bound is
   its first queued or arriving record, else the source's bound, and never
   below the last record passed on. The side leaf takes the lower of the side
-  stream's bound and the sequencer's, as keys (pd_trigger).
+  stream's bound and the sequencer's, as keys (pd_trigger), and never lets
+  its bound fall, because the side stream's bound has no class and would
+  otherwise drop below a trigger key that the join node has already passed
+  violations against.
 
   ================ ============= ========= ============== ================
   Leaf             Source        Sent      Queue, credits Credit return

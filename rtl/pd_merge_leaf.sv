@@ -203,7 +203,14 @@ module pd_merge_leaf #(
   if (TrigBound) begin : g_trig_bound
     assign trig_key = (trig_bound_q[ITimeWidth-1:RelBits] < base_hi_i) ? '0
                     : {relative(trig_bound_q, base_hi_i, base_next_hi_i), TrigTag};
-    assign low_key  = (trig_key < source_key) ? trig_key : source_key;
+
+    // The side stream's bound has no class, so a trigger record that reaches
+    // it at the sequencer's bound would pull the bound below the trigger key
+    // already sent. The bound is held there instead, because the join node
+    // has passed violations of that time against it.
+    assign low_key = (trig_key < source_key) ?
+        ((trig_key < out_bound_o) ? out_bound_o : trig_key) :
+        ((source_key < out_bound_o) ? out_bound_o : source_key);
     assign wm_bound_hi = (trig_bound_i[ITimeWidth-1:RelBits] < bound_i[ITimeWidth-1:RelBits]) ?
         trig_bound_i[ITimeWidth-1:RelBits] : bound_i[ITimeWidth-1:RelBits];
   end else begin : g_no_trig_bound
@@ -286,6 +293,16 @@ module pd_merge_leaf #(
   ap_queue_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     queue_count_q != '0 |-> queue_q[0].valid);
+
+  if (TrigBound) begin : g_trig_checks
+    ap_record_above_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      candidate[0].valid |-> rec_key[0] >= out_bound_o);
+
+    ap_bound_never_falls :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !step_i && !jump_i |=> out_bound_o >= $past(out_bound_o));
+  end
 
   for (genvar index = 1; index < InWidth; index++) begin : g_checks
     ap_packed :
