@@ -128,9 +128,9 @@ unit testbenches add their own extremes: `tb_checker_min`/`_max`,
 
 ## Results
 
-The release revision's RTL was measured as each row says. Where a run was
-made on an earlier revision, the row names what differs, and the known-issues
-list gives the reason for every miss.
+Each row names the revision it was measured on: this revision, the release
+revision or an earlier one. The known-issues list gives the reason for every
+miss.
 
 ### Function and latency
 
@@ -139,8 +139,8 @@ list gives the reason for every miss.
 | Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | Not run on the release revision: the runs were started and stopped when the disk filled. Before the end-of-capture close, the trigger and checker fixes and this release's changes, five commands in every clock on both subchannels (top_stress_peak) lost 0 of 1,010,000 in Verilator in 101,258 clocks, and legal traffic (top_stress_legal) 0 of 1,000,171 in 894,258 clocks | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=9000` |
 | Lost records with the codec on, the same streams | none | Not run on the release revision, as above. On the same earlier revision top_codec_stress_peak lost 0 of 1,010,000 in Verilator in 109,488 clocks at 2.58:1 and top_codec_stress_legal 0 of 1,000,171 in 902,488 clocks at 2.20:1. top_codec_stress_legal also lost 0 of 1,000,516 in the simulator (903,554 clocks, 2.20:1) after the end-of-capture close. An earlier revision lost 1,270 of 110,000 in Verilator, which did not come back, and its cause was not found | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=9000` |
 | Compression against the 96-bit raw record over every byte written, default build: sequential reads with page hits, uniform random addresses | 3:1 and 1.8:1 | 6.86:1 and 2.38:1 (top_codec_compression_seq and _random). An idle stream of REFab at tREFI 17,160 CK: 22.67:1 on the coded bytes and 12.75:1 on the bytes written for one rank, 2.96:1 and 2.55:1 for two ranks issued in turn (top_codec_compression_refresh1 and _refresh2). Simulator, on the revision before this release's changes, whose codec and packer format are the same; the run on the release revision was stopped when the disk filled | `make compression` |
-| Violation record in the trace after the slot that samples the later command | 16 clocks | 16 clocks in the default build, 19 in the maximum build (top_viol_latency, top_max_viol_latency, simulator, release RTL) | `make latency` |
-| Trigger out after the matching command, after the command of a violation-event condition, and after trig_i (skid buffers empty) | 10 clocks | 10, 10 and 10 clocks, and 10 for the third of four violations in one clock (simulator, release RTL) | `make trig-latency` |
+| Violation record in the trace after the slot that samples the later command | 16 clocks | Default build: 16 clocks with the codec off and on, also with the sequencer armed to write a trigger record on the violation (top_viol_latency, top_codec_viol_latency, top_viol_latency_armed, top_codec_viol_latency_armed) and with a command of the other subchannel in the same tap clock (top_viol_latency_other); 17 with the codec on in that case (top_codec_viol_latency_other). Maximum build: 18 with the codec off and on (top_max_viol_latency, top_max_codec_viol_latency). Simulator, this revision | `make latency` |
+| Trigger out after the matching command, after the command of a violation-event condition, and after trig_i (skid buffers empty) | 10 clocks | 10, 10 and 10 clocks, and 10 for the third of four violations in one clock (simulator, this revision, and 10 clocks with the sequencer armed in the latency tests) | `make trig-latency` |
 | Inexact events, worst-case stream, k = 32, victim banks of 8, one pair per clock | 0 | 0 of 100,000 pairs in the simulator and in Verilator (topk_worst, checked in every clock against the C model of the ordered buffer), on an earlier revision with the same top-k RTL; the run on the release revision was stopped when the disk filled | `make topk-inexact` |
 | Long checker runs: references at the 2^24 - 1 CK horizon, a postponement report 16.8 million CK after its REFab, 1,000,000 legal commands against the reference model | pass | checker_horizon, checker_ref_horizon and checker_soak_long pass in the simulator (release checker RTL) | `make test TEST_LISTS="dv/tests/long/checker_horizon.list dv/tests/long/checker_soak.list" TEST_TOOLS=sim` |
 
@@ -153,24 +153,26 @@ Each row is one run of `make synth-unit UNIT_TOP=<unit>` at 550 MHz (1818 ps)
 at the ASAP7 slow corner, the unit's ports under the 30 percent port delay of
 `syn/pd_top.sdc`. Slack is given by ideal clocks before repair and by the
 synthesis estimate of the layout. Units that were laid out are in the layout
-table below. The rows of pd_trigger, pd_stats, pd_ingress, pd_topk_k64,
-pd_regs_default and pd_timebase are of the RTL in which every output read by
-another unit comes from a flip-flop (`doc/design.rst`, Interfaces between
-units), and the other rows are of the release RTL.
+table below. Every row is of the RTL in which every output read by another
+unit comes from a flip-flop (`doc/design.rst`, Interfaces between units), and
+a row whose unit changed after its run says so. Every unit but the checker
+and the maximum build's trigger unit meets by the estimate, and most miss by
+ideal clocks (known issues, target:*-timing).
 
 | Unit | Flip-flops | Cells | Worst slack, ideal / estimate | Worst path |
 | --- | --- | --- | --- | --- |
 | pd_trigger | 51,779 | 392,219 | -237 ps / +7 ps | the sequencer's loop state (`u_seq.u_loop.state_q`) into its trigger bound (`u_seq.bound_q`) by ideal clocks, and the sequencer's next-state flags into its table's result register by the estimate. The comparators -91 ps from `lanes_i`, the register block -68 ps from `req_i` |
-| pd_checker (both subchannels) | not kept | not kept | -861 ps / -585 ps | refresh tracker, before the delayed copies of the limits |
-| pd_checker_reduced (one subchannel, one rank) | 52,447 | 312,006 | -416.9 ps / -238 ps | registered input lanes into the tracker's lane stage by ideal clocks, the tracker's lanes through the spacing adder into the rule evaluation by the estimate (-431.8 ps / -68 ps and 51,297 flip-flops before the delayed copies of the limits) |
+| pd_trigger_max (41 positions a step) | not kept | 2,802,691 | -5,618 ps / -5,106 ps | the chain of compositions at clock 8. Run before the trigger bound was published from the loop |
+| pd_checker (both subchannels) | not kept | not kept | -856.9 ps / -69.9 ps | input ports into the RAA decrement sums by ideal clocks, into the refresh tracker's high bound by the estimate |
+| pd_checker_reduced (one subchannel, one rank) | not kept | not kept | -329.9 ps / +9.8 ps | the RAA tracker's counters by ideal clocks, the input lanes into the tracker's time-offset register by the estimate |
 | pd_stats | 20,102 | 124,859 | -82 ps / +1 ps | the margin top-k unit's draining flags into its store by ideal clocks, the hot-row table of subchannel 0 (its occupancy into the head-hit register) by the estimate |
-| pd_merger_default | 111,132 | 1,096,432 | -377 ps / -132 ps | a node's registered bound through a fused node's selection into a buffer's read pointer |
-| pd_merge_join_default (one fused node) | 32,953 | 295,933 | -485 ps / -112 ps | read port under the port delays, and the fused selection |
-| pd_codec | 8,168 | 63,817 | -274 ps / not kept | held-run register through the join chain into the head register |
-| pd_packer_default | 15,667 | 108,085 | +14.1 ps / met | the packing loop (the synthesis of `make pnr UNITS=pd_packer_default`) |
+| pd_merger_default | not kept | 1,281,185 | -408.1 ps / +7.0 ps | a buffer's valid bit into the commands' node's bound by ideal clocks, a command leaf's bound path by the estimate. Run before the side leaf's bound was held from falling |
+| pd_codec | 8,311 | 60,452 | -219.7 ps / +32.5 ps | the first stage's valid flag through the join chain, the slot count and the slot select into the head register |
+| pd_trace_fifo_qual (qualifier and trace FIFO of one subchannel) | 23,664 | 96,411 | -231.5 ps / +2.3 ps | the mark queue |
+| pd_packer_default | 11,982 | 107,845 | -318.6 ps / +3.2 ps | a record length at the input port through the end-offset sums and the fit into the chunk limit |
 | pd_timebase | 375 | 1,682 | -21 ps / +3 ps | the registered internal time of a load (`stamp_itime_q`) through the offset subtraction into the offset register |
-| pd_ingress | 13,075 | 64,435 | -149 ps / +11 ps | `stamp_ts_i`, under its port delay, into the phase timestamps (`phase_ts_q`) by ideal clocks, a skid buffer's write pointer into its ring by the estimate. The note that ends the synthesis run gives a miss of 146 ps on the port path, by a timing of the whole unit rather than by the estimate |
-| pd_axi_drain_default | not kept | 10,415 | +29 ps / met | |
+| pd_ingress | 13,075 | 64,435 | -149 ps / +11 ps | `stamp_ts_i`, under its port delay, into the phase timestamps (`phase_ts_q`) by ideal clocks, a skid buffer's write pointer into its ring by the estimate |
+| pd_axi_drain_default (inputs no longer registered by the wrapper) | 4,124 | 15,602 | -189.9 ps / +16.7 ps | the B response at the bus port through the burst record into the sent-line count |
 | pd_topk_k64 | 4,513 | 29,493 | +26 ps / +8 ps | the draining flags into the store |
 | pd_regs_default (the unit-window requests registered once more by the wrapper) | 3,200 | 16,708 | +173 ps / +143 ps | the carry of the skipped-checks counter |
 
@@ -189,7 +191,9 @@ Each unit is laid out alone at 550 MHz, WC and BC corners, by `make pnr
 UNITS=<unit>`. The targets are every net routed, no DRC violation of the
 router, no negative setup or hold slack at either corner and the routed
 netlist proved equal to its RTL. The rows down to pd_trigger are of the
-release RTL of their units, and the last one of earlier RTL.
+release RTL of their units, and the last one of earlier RTL. The interfaces of this revision changed the RTL of every unit in the
+table but pd_topk_k64 and pd_ingress, and none of them was laid out again, so
+the table describes the release, not this revision.
 
 | Unit | Cells | Nets, all routed | DRC | Setup slack WC / BC | Hold slack WC / BC | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- |
