@@ -103,6 +103,10 @@ same edges. A copy of the RTL whose late pairs register no bound gave 16
 clocks raw and 18 coded in both builds in the simulator (the latency tests
 run alone, not a make target), before the codec's first stage took a bundle
 straight from its input port.
+A tree that formed the late stream's bound two levels a clock apart gave 16
+clocks raw in the maximum build, but its fresher bound passed the side
+stream's bound when a sequencer record arrived and released records out of
+order, so it was not kept (known issue target:violation-latency-max).
 
 
 Interfaces between units

@@ -140,17 +140,17 @@ to 73 the findings of the design review. Nothing in this review was run.
      - Registering every merger node and the packer-to-SRAM path pushes the default violation record from 16 to 18 clocks (join selection into the root's buffer, packer line into the SRAM address), and with the codec on the command record spends about three more clocks.
      - High
      - The rule holds at the ports of units timed alone, with the merger one unit. The packer's line stage forms the SRAM bank, line address and write enables. The budget covers the codec on and off, and the clocks of the codec are found in the merger and the packer.
-     - make latency in the default and maximum builds with the codec off and on
+     - make latency: 16 clocks in the default build with the codec off and on, 18 in the maximum build with the codec off and on (listed, target:violation-latency-max)
    * - 61
      - The maximum build cannot meet 16 clocks for the violation record (19 in the release, three levels of two-clock command nodes) nor 10 for trigger out with 41 positions a step.
      - High
      - Per-build budgets in the design document. The maximum build's command merge and its sequencer composition are redesigned for them, and a miss is listed with its best figure.
-     - make latency and make trig-latency on the maximum build, make synth-unit UNIT_TOP=pd_trigger_max
+     - make latency: 18 clocks in the maximum build (listed). make synth-unit UNIT_TOP=pd_trigger_max: -5,618 ps by ideal clocks, -5,106 ps by the estimate (listed, target:max-trigger-timing). The maximum build's trigger-out latency was not measured
    * - 62
      - An armed sequencer fires on a violation event and its step writes a trigger record. The record is chosen at clock 12 and reaches the side queue at 13, so until then the trigger bound stays at the step's first position, at or below the later command's time. The side leaf passes three clocks after edge 10 and the violation record reaches the SRAM at edge 18.
      - High
      - Each end-of-step result carries the first position whose branch writes a record, the loop publishes the trigger bound at clock 9, and bounds are compared as keys with their class.
-     - top_viol_latency_armed and top_codec_viol_latency_armed (make latency). trig_o rises at 10 clocks, and the violation record takes 16 clocks with the codec off and 18 with it on, the figures without the sequencer, once armed steps also bound their record from clock 7 and the side leaf takes the sequencer's bound from its register
+     - top_viol_latency_armed and top_codec_viol_latency_armed (make latency): 16 clocks with the codec off and on, trig_o at 10. The side leaf floors its bound at what it has already sent, because the side stream's bound falls when a sequencer record reaches it (top_boundary_stop released a violation ahead of a command until then)
    * - 63
      - The codec's bound left out its head register, which holds records waiting for credits. With the packer held by the drain, subchannel 0's last commands wait in the codec's head while its bound follows the trace FIFO's, so the node releases later records of subchannel 1 first.
      - High
@@ -160,32 +160,32 @@ to 73 the findings of the design review. Nothing in this review was run.
      - With the codec on, a command of the other subchannel three CK earlier in the same tap clock holds the commands' node for a clock, because its leaf registers the sender's bound first, so the record reaches the SRAM at edge 17.
      - High
      - Command leaves use the sender's bound in the clock it arrives, as the side leaf does.
-     - top_viol_latency_other and top_codec_viol_latency_other (make latency). 15 clocks with the codec off, and 18 with it on, one more than the later command alone, listed as a known issue
+     - top_viol_latency_other and top_codec_viol_latency_other (make latency): 16 clocks with the codec off, 17 with it on, one more than the later command alone, because the commands' node's selection still compares against the registered leaf bounds (listed)
    * - 65
      - The maximum build's 41-position step composes about 20 results in each of clocks 7 and 8, against six in the default build, which already takes the whole period.
      - High
      - The maximum build composes within blocks of a few positions in parallel and chains the blocks, or its trigger-out latency is listed as a miss with its best figure.
-     - make synth-unit UNIT_TOP=pd_trigger_max, make trig-latency on the maximum build
+     - Not built. make synth-unit UNIT_TOP=pd_trigger_max misses by 5,106 ps by the estimate on the serial composition (listed, target:max-trigger-timing)
    * - 66
      - The maximum build's eight command leaves meet in three levels of two clocks below the root, so the violation record reaches the SRAM at 18 raw and 20 with the codec.
      - High
      - A command merge over more leaves in fewer levels, with its timing from the merger's own run, or the misses are listed with their best figures.
-     - make latency on the maximum build, codec off and on
+     - Built as one commands' node of eight inputs, whose records reach the root on the default build's edges. make latency: 18 clocks in the maximum build, held by the late stream's bound (listed, target:violation-latency-max)
    * - 67
      - The credit return counted only the queue entries freed, so records passed straight on from an empty queue never returned their credits, and the sender stopped after ``D`` records.
      - Medium
      - The returned count is every record that left the receiver in the clock before, from the queue or passed straight on.
-     - merger_sustain and top_stress_peak_short (a stalled credit would stop the trace), the credit assertions at every receiver
+     - merger_sustain, top_stress_peak_short and top_codec_stress_peak_short pass, and the credit counter's assertions hold in every test
    * - 68
      - Merger to packer with a registered ready. A bundle that needs two packing clocks enters as the drain's hold lands, ready is already high for the next bundle, and the packer has no register to keep it.
      - Medium
-     - The packer keeps a second bundle register, which a bundle passes when the first is empty, and sets its ready from both.
-     - top_axi_backpressure, top_axi_stop_held, the packer's assertion that no bundle arrives while both registers are full
+     - Fixed differently. The packer's ready, a register, is high only while its loop holds no records, so a bundle that moves always finds the loop empty and goes into it in its arrival clock, and what does not fit stays in the loop's registers.
+     - The packer's ready is high only while its loop holds no records, and a bundle that moves goes into the loop in its arrival clock, so no second register is needed. top_axi_backpressure and the top_axi_stop_held tests pass
    * - 69
      - The merger's output was its registered selection read through the root's buffers, not a flip-flop, and a register there costs a clock on the codec's path.
      - Medium
      - The selected records are read out in the root's selection clock into output flip-flops, with the merger's own run showing the slack, or the clock is found elsewhere on the path.
-     - make synth-unit UNIT_TOP=pd_merger_default, make latency
+     - The root's selection is registered into the merger's output register, and the clock is found in the packer's two stages. make latency: 16 clocks in the default build. make synth-unit UNIT_TOP=pd_merger_default: +7.0 ps by the estimate
    * - 70
      - A software stop in the maximum build with all eight subchannels overloaded. The trace FIFOs alone hold about 640 commands stamped before the stop, which need more than 54 clocks at twelve records a clock, so some are still in the path when the 64-clock stop drain ends.
      - Medium
@@ -200,7 +200,7 @@ to 73 the findings of the design review. Nothing in this review was run.
      - The drain's hold of the trace buffer was the AND of two drain registers, so it crossed into the trace buffer through a gate.
      - Low
      - The drain registers the hold itself, beside the packer's hold.
-     - make synth-boundaries on the reduced build, top_axi_stop_held
+     - The drain hold is a register of the drain. make synth-boundaries was not run on the final revision (known issue target:boundaries). top_axi_stop_held tests pass
    * - 73
      - The plan did not size the credit queues. A credit returns two edges after its record is sent, so a sender of ``W`` records a clock needs ``D`` of at least ``2W``.
      - Low
@@ -218,7 +218,7 @@ Code review
      - Failing case
      - Severity
      - Fix
-     - Covering test or run
+     - Command leaves take 14 credits for up to seven records a clock, violation leaves 4 for two, the side leaf 2 for one, and the leaf queues are counted in the capture-ending reserve. merger_sustain and top_stress_peak_short pass
    * - 18
      - Five REFab in 5,200 CK before a reset left the debt at minus four. After the reset the first REFab restarted the debt at zero, and six tREFI later the legal traffic was reported as a postponement.
      - High
