@@ -500,8 +500,8 @@ module tb_codec;
   bit          taken;
 
   // Drive the inputs and read the outputs at the falling edge only. A change
-  // in the time step of the rising edge races the codec's flip-flops, and
-  // Verilator runs the testbench first, so a taken bundle was lost.
+  // in the time step of the rising edge races the codec's flip-flops, and a
+  // simulator that runs the testbench first then loses a taken bundle.
   task automatic show_bundle();
     in_recs  = '0;
     in_marks = '0;
