@@ -85,28 +85,39 @@ against the registered bounds, so a command of the other subchannel in the
 same tap clock still holds the record back a clock
 (``top_codec_viol_latency_other``).
 
-``make latency`` measures 16 clocks in the simulator in the default build
-with the codec on and off, and 18 in the maximum build with the codec on
-and off. The packer's steps were read from a trace of the two-stage packer
-and were not traced on this revision.
+``make latency`` measures 15 clocks in the simulator in the default build
+with the codec off and 16 with it on, and 16 in the maximum build with the
+codec on and off. The packer's steps were read from a trace of the
+two-stage packer and were not traced on this revision.
 
 The sequencer publishes its trigger-record bound from its loop at clock 9
 (Trigger unit), and the side leaf takes that bound straight from the
 trigger unit's register, so an armed sequencer holds the merger back no
 longer than a disarmed one. The side leaf's bound is then the late
-stream's: the skid gaps and time loads lag by two clocks in the default
-build, because their pairs register the bound on the way. The maximum
-build's nine late sources pass four levels of pairs where the default
-build's three pass two, so its side leaf's bound, and with it the merger's
-output, comes two clocks later, although its commands reach the root on the
-same edges. A copy of the RTL whose late pairs register no bound gave 16
-clocks raw and 18 coded in both builds in the simulator (the latency tests
-run alone, not a make target), before the codec's first stage took a bundle
-straight from its input port.
-A tree that formed the late stream's bound two levels a clock apart gave 16
-clocks raw in the maximum build, but its fresher bound passed the side
-stream's bound when a sequencer record arrived and released records out of
-order, so it was not kept (known issue target:violation-latency-max).
+stream's (skid gaps and time loads). The pairs that merge the late stream
+register their bounds, which would cost a clock a level, so the side queue
+forms the late stream's bound in a tree of its own, two levels a clock
+(pd_side_queue). Between the skid queues and the side stream's bound
+register it passes no register in the default build and one in the
+maximum build, whose nine sources pass four levels. The maximum build's
+commands reach the root on the default build's edges, so both builds now
+meet the 16-clock target. With the codec off the default build's side
+leaf's bound runs a clock ahead of the first table, which a probe of the side leaf in a
+copy of the RTL showed (not a make target), and its records are written at
+edge 15. The later edges of that path were not traced again.
+
+This bound runs above the sequencer's whenever the sequencer lags. A
+sequencer record that then reaches the side queue pulls the side stream's
+bound back to its own time, and that bound has no class, so it falls below
+the trigger-class key that the side leaf may already have sent. The side
+leaf therefore holds its bound at or above the one it has sent. That key
+still lies below every record to come, because the sequencer's records are
+at or above their own key and the rest of the side stream is at or above
+the side stream's bound. With the hold taken out of a copy of the RTL,
+``merger_sources`` fails on ``ap_bound_never_falls``, and before the hold
+was added the same tree made it write a command record twice. The armed
+tests measure the same figures as the unarmed ones, so the side stream's
+bound was left without a class.
 
 
 Interfaces between units
@@ -262,25 +273,25 @@ reads the trace FIFO's output register as its input register, because a
 bundle that finds the codec's buffer empty goes straight into its first
 stage. The commands' node takes its leaves' bounds of the clock for its own
 bound (Violation-record latency), and with that ``make latency`` measures
-16 clocks in the default build with the codec on and off.
+16 clocks in the default build with the codec on, and 15 with it off.
 
-The side leaf's bound passes the later command's time at edge 10 only if the
-sequencer's bound has passed it at edge 9. An armed sequencer whose step
+On the edges of the table the side leaf's bound passes the later command's
+time at edge 10 only if the sequencer's bound has passed it at edge 9. An armed sequencer whose step
 writes a record used to hold the bound at the step's first position until
 the record left at clock 13. The sequencer's bound now reaches the side leaf
 from its own register, as a key with the trigger class, and an armed step
 counts from clock 7 at the first position where a record-writing branch
 holds. A trigger record written at the later command therefore holds its
-violation record back by no clock. ``make latency`` measures 16 clocks for
-``top_viol_latency_armed`` and ``top_codec_viol_latency_armed``, as
+violation record back by no clock. ``make latency`` measures 15 clocks for
+``top_viol_latency_armed`` and 16 for ``top_codec_viol_latency_armed``, as
 without the sequencer, with ``trig_o`` at 10 clocks in both.
 
 The maximum build's eight command leaves spend three levels of two clocks
 below the root in the release (19 clocks raw), so its commands' side must
 reach the root within the default build's clocks, with a node over more
 leaves or fewer levels. The commands' node of all subchannels does this,
-and the maximum build's 18 clocks (``make latency``) are now set by its side
-leaf's bound (Violation-record latency). The violation's path (event at edge
+and with the late stream's bound formed in a tree of its own the maximum
+build meets 16 clocks (``make latency``, Violation-record latency). The violation's path (event at edge
 5, record in the violations' node at edge 7) has room in every mode.
 
 ========================================= ======= =======
@@ -721,15 +732,42 @@ pd_side_queue
   clock each. Two pairs merge the software and sequencer triggers, and the
   time loads and statistics. The skid-gap records of each subchannel arrive
   from the trace FIFO by credits into a three-entry queue, and a tree of pairs
-  merges them with the time loads into one late stream, registering each
-  stage's bound except at the skid queues (whose sender registers it) and at
-  the last stage. A last pair joins the late stream to the triggers, and the
-  joined stream is sent to the side leaf from a register against credits,
-  with its bound registered beside it. That bound covers only the records
-  that the side queue holds or takes in the clock, because the side leaf
-  takes the sequencer's bound straight from the sequencer's register. The
-  sequencer's records reach their queue without a register, and the pair
-  that orders the triggers uses the sequencer's bound.
+  merges them with the time loads into one late stream. The pairs pick by
+  bounds registered at each stage except at the skid queues (whose sender
+  registers them) and at the last stage. A last pair joins the late stream
+  to the triggers, and the joined stream is sent to the side leaf from a
+  register against credits, with its bound registered beside it. That bound
+  covers only the records that the side queue holds or takes in the clock,
+  because the side leaf takes the sequencer's bound straight from the
+  sequencer's register. The sequencer's records reach their queue without a
+  register, and the pair that orders the triggers uses the sequencer's
+  bound.
+
+  The late stream's part of that bound is not taken from the pairs, whose
+  registers would add a clock per level. A pair's shown record is the
+  lowest of everything below it, so the lowest time in a subtree is that
+  record, or else the lower of the two subtrees' lowest times. A separate
+  tree forms this value two levels at a time: the eleven compares of the
+  two levels (the pair below each side against the other side's
+  candidates, and the two pairs of grandchildren) run side by side and a
+  one-hot selection picks the result, so a step costs one compare and a
+  few gates. Only every second level is registered, counted from the
+  root, whose value goes unregistered into the join with the triggers and
+  then into the bound register. The value of a registered level is a clock
+  older than the shown records above it, but a record that moved up in
+  that clock was below it then, so the value never runs above a record
+  still in flight. Between the skid queues and the bound register the
+  late stream's bound therefore passes no register in the default build's
+  two levels and one in the maximum build's four, where the pairs' bounds
+  passed one and three. The time loads' leaf keeps its registered bound,
+  which runs well ahead of the skid gaps'. The last clock holds one
+  two-level step and the join's compare, as many compares in series as
+  the pairs' own last stage and the join did before.
+
+  The late stream's bound is not held under the sequencer's, so a
+  sequencer record that arrives below it pulls the side stream's bound
+  back to the record's time. The side leaf keeps its own bound from falling
+  (Violation-record latency).
 
 pd_merger
   Merge nodes over three kinds of leaf: the commands of each subchannel, the

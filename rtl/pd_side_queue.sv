@@ -529,6 +529,112 @@ module pd_side_queue #(
     end
   end
 
+  // The late stream's bound is formed apart from the pairs, whose own bounds
+  // lose a clock at every level. A pair's shown record is the lowest of its
+  // subtree, so a node's value is that record, else the lower of its
+  // children's values. Two levels are taken in one clock, with the cross
+  // compares of both levels side by side, and only every second level is
+  // registered. A registered value is a clock older than the shown records
+  // above it, and a record that moved up in that clock was still below it,
+  // so the value stays under every record in flight.
+  localparam int unsigned LateLevels = $clog2(LateLeaves);
+
+  function automatic int unsigned depth_of(int unsigned node);
+    return $clog2(node + 1) - 1;
+  endfunction
+
+  function automatic pd_itime_t lowest_of_two_levels(logic head_valid, pd_itime_t head,
+                                                     logic [1:0] child_valid,
+                                                     pd_itime_t [1:0] child_head,
+                                                     pd_itime_t [3:0] grand);
+    pd_itime_t [1:0][2:0] side;
+    logic      [1:0][2:0] select;
+    logic      [2:0][2:0] left_low;
+    logic                 left_wins;
+    pd_itime_t            result;
+
+    for (int half = 0; half < 2; half++) begin
+      side[half][0]   = child_head[half];
+      side[half][1]   = grand[2*half];
+      side[half][2]   = grand[2*half+1];
+      select[half][0] = child_valid[half];
+      select[half][1] = !child_valid[half] && grand[2*half] <= grand[2*half+1];
+      select[half][2] = !child_valid[half] && grand[2*half] > grand[2*half+1];
+    end
+
+    // cross compares, all in parallel
+    for (int left = 0; left < 3; left++) begin
+      for (int right = 0; right < 3; right++) begin
+        left_low[left][right] = side[0][left] <= side[1][right];
+      end
+    end
+
+    left_wins = 1'b0;
+    for (int left = 0; left < 3; left++) begin
+      for (int right = 0; right < 3; right++) begin
+        left_wins |= select[0][left] && select[1][right] && left_low[left][right];
+      end
+    end
+
+    result = head_valid ? head : '0;
+    for (int half = 0; half < 2; half++) begin
+      for (int index = 0; index < 3; index++) begin
+        if (!head_valid && select[half][index] && (left_wins == (half == 0))) begin
+          result |= side[half][index];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  pd_itime_t late_value[2*LateLeaves];
+
+  for (genvar stream = LateLeaves; stream < 2 * LateLeaves; stream++) begin : g_late_leaf_value
+    assign late_value[stream] = bound_registered(stream) ? late_bound_q[stream] : late_bound[stream];
+  end
+
+  assign late_value[0] = '0;
+
+  for (genvar node = 1; node < LateLeaves; node++) begin : g_late_value
+    if ((LateLevels - depth_of(node)) % 2 == 1) begin : g_one
+      // one level at the root of an odd number, none below it
+      if (node == 1) begin : g_root
+        assign late_value[node] = late_rec[node].valid ? late_rec[node].itime
+                                : lower(late_value[2*node], late_value[2*node+1]);
+      end
+    end else begin : g_two
+      pd_itime_t value;
+
+      assign value = lowest_of_two_levels(
+          late_rec[node].valid,
+          late_rec[node].itime,
+          {late_rec[2*node+1].valid, late_rec[2*node].valid},
+          {late_rec[2*node+1].itime, late_rec[2*node].itime},
+          {late_value[4*node+3], late_value[4*node+2], late_value[4*node+1], late_value[4*node]}
+      );
+
+      if (node == 1) begin : g_root
+        assign late_value[node] = value;
+      end else begin : g_registered
+        pd_itime_t value_q;
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            value_q <= '0;
+          end else begin
+            value_q <= value;
+          end
+        end
+
+        assign late_value[node] = value_q;
+      end
+    end
+  end
+
+  pd_itime_t late_held;
+
+  assign late_held = late_value[1];
+
   // triggers and the late stream
   pd_rec_t   joined_rec;
   pd_itime_t joined_bound;
@@ -564,8 +670,10 @@ module pd_side_queue #(
   assign trig_held = trig_rec.valid ? trig_rec.itime
                    : lower(low_of(sw_rec.valid, sw_rec.itime, sw_bound),
                            low_of(seq_rec.valid, seq_rec.itime, seq_held));
-  assign joined_held = joined_rec.valid ? joined_rec.itime
-                     : lower(trig_held, low_of(late_rec[1].valid, late_rec[1].itime, late_bound[1]));
+  // The late stream's bound may run past the sequencer's. A sequencer record
+  // that then arrives pulls this bound back below the trigger-class key the
+  // side leaf has sent, and the leaf holds its bound there.
+  assign joined_held = joined_rec.valid ? joined_rec.itime : lower(trig_held, late_held);
 
   // Side stream, sent one record a clock from a register against credits.
   // Its bound is registered here and taken by the side leaf as it comes.
@@ -666,6 +774,21 @@ module pd_side_queue #(
 
   ap_stats_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stats_push |-> stats_push_ready);
+
+  // every record still in the late stream is at or above its bound
+  for (genvar stream = 1; stream < 2 * LateLeaves; stream++) begin : g_late_checks
+    ap_late_above_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      late_rec[stream].valid |-> late_rec[stream].itime >= late_held);
+  end
+
+  ap_load_above_late_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_rec.valid |-> load_rec.itime >= late_held);
+
+  ap_stats_above_late_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stats_rec.valid |-> stats_rec.itime >= late_held);
 
   ap_side_above_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
