@@ -140,12 +140,12 @@ to 73 the findings of the design review. Nothing in this review was run.
      - Registering every merger node and the packer-to-SRAM path pushes the default violation record from 16 to 18 clocks (join selection into the root's buffer, packer line into the SRAM address), and with the codec on the command record spends about three more clocks.
      - High
      - The rule holds at the ports of units timed alone, with the merger one unit. The packer's line stage forms the SRAM bank, line address and write enables. The budget covers the codec on and off, and the clocks of the codec are found in the merger and the packer.
-     - make latency: 16 clocks in the default build with the codec off and on, 18 in the maximum build with the codec off and on (listed, target:violation-latency-max)
+     - make latency: 15 clocks in the default build with the codec off and 16 with it on, 16 in the maximum build with the codec off and on
    * - 61
      - The maximum build cannot meet 16 clocks for the violation record (19 in the release, three levels of two-clock command nodes) nor 10 for trigger out with 41 positions a step.
      - High
      - Per-build budgets in the design document. The maximum build's command merge and its sequencer composition are redesigned for them, and a miss is listed with its best figure.
-     - make latency: 18 clocks in the maximum build (listed). make synth-unit UNIT_TOP=pd_trigger_max: -5,618 ps by ideal clocks, -5,106 ps by the estimate (listed, target:max-trigger-timing). The maximum build's trigger-out latency was not measured
+     - make latency: 16 clocks in the maximum build with the codec off and on. make synth-unit UNIT_TOP=pd_trigger_max: -5,618 ps by ideal clocks, -5,106 ps by the estimate (listed, target:max-trigger-timing). The maximum build's trigger-out latency was not measured
    * - 62
      - An armed sequencer fires on a violation event and its step writes a trigger record. The record is chosen at clock 12 and reaches the side queue at 13, so until then the trigger bound stays at the step's first position, at or below the later command's time. The side leaf passes three clocks after edge 10 and the violation record reaches the SRAM at edge 18.
      - High
@@ -170,7 +170,7 @@ to 73 the findings of the design review. Nothing in this review was run.
      - The maximum build's eight command leaves meet in three levels of two clocks below the root, so the violation record reaches the SRAM at 18 raw and 20 with the codec.
      - High
      - A command merge over more leaves in fewer levels, with its timing from the merger's own run, or the misses are listed with their best figures.
-     - Built as one commands' node of eight inputs, whose records reach the root on the default build's edges. make latency: 18 clocks in the maximum build, held by the late stream's bound (listed, target:violation-latency-max)
+     - Built as one commands' node of eight inputs, whose records reach the root on the default build's edges, and a late-stream bound formed two levels a clock. make latency: 16 clocks in the maximum build with the codec off and on
    * - 67
      - The credit return counted only the queue entries freed, so records passed straight on from an empty queue never returned their credits, and the sender stopped after ``D`` records.
      - Medium

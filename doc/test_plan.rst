@@ -190,7 +190,7 @@ The test names are those of the list files.
      - CI, simulator and Verilator; checker_ref_horizon not run in CI
    * - Violation-record latency, from the edge that samples the later command to the write of the line that holds the last byte of its record, target 16 clocks, with the codec off and on. An ACT and a RD 16 CK later break tRCD on every subchannel in turn, each pair alone in the pipeline. The lines that reach the buffer are decoded again in every clock that changes them, so a coded trace is read as a raw one, and a pair whose record is not found fails
      - top_viol_latency, top_codec_viol_latency, top_max_viol_latency, top_max_codec_viol_latency, make latency
-     - CI, in the simulator. make latency measures 16 clocks in the default build and 18 in the maximum build with the codec off, and 18 in both builds with it on. All but top_viol_latency are known issues (target:violation-latency-max, target:violation-latency-codec)
+     - CI, in the simulator. make latency measures 15 clocks in the default build with the codec off, 16 with it on, and 16 in the maximum build with the codec off and on
    * - The same pairs with the sequencer armed on a program whose state 0 fires, writes a trigger record and stays in state 0 on every tRCD violation event (branch 0, violation condition), codec off and on. trig_o is compared in every clock with the sequencer's model, which takes its events from the timing model, and the rise after each later command is measured against 10 clocks. Each pair's trigger record of source 1 must reach the trace, and its write clock is printed
      - top_viol_latency_armed, top_codec_viol_latency_armed, make latency
      - CI. make latency, in the simulator, measures 24 clocks for the violation record with the codec off and on, and 10 clocks for trig_o. Both tests are known issues
