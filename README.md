@@ -232,9 +232,9 @@ out whole on this flow in reasonable time. Each is a line of
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Formal proofs at small sizes (`doc/test_plan.rst`, Formal proofs) | every proof complete or to its stated depth | 17 checks pass: pd_fifo, the merge pair and the AXI drain's limits proved complete, the merge node and the fused merge node to 9 clocks, the AXI W beats to 20 clocks and the ingress to 5 clocks, with their cover checks and a random run of each harness in the simulator (63 s in the CI run of the release revision) | `make formal` |
-| Lines and branch points of `rtl/` hit by the Verilator tests of `make test`, and hits on every cover point | 90%, 90%, every point hit | 6,274 of 6,399 lines (98.0%) and 1,971 of 2,047 branch points (96.3%) over 196 Verilator runs of the clean-clone CI run of the release revision, no exclusion, and all 46 cover points hit (cp_viol_late and cp_viol_straddle once) | `make coverage` |
-| Deliberate test bugs (mutants) of `dv/mutants/mutants.tsv` killed by their tests | every row killed, or shown equivalent with its reason | 51 of 53 killed in the CI run of the release revision; m034 and m065 survive and are waived with their reasons (m065 is equivalent) | `make mutants` |
-| CI time, clean clone | half an hour with coverage and formal | 39 minutes (2,336 s) on the release revision, every stage passing: test 2,112 s (256 of 257 tests passing, top_max_viol_latency failing as listed), coverage 7 s and mutants 213 s in turn, and lint 1,151 s, elab 178 s and formal 63 s beside the test stage, with two low-priority layouts on the machine beside it | `bash .ci/run` |
+| Lines and branch points of `rtl/` hit by the Verilator tests of `make test`, and hits on every cover point | 90%, 90%, every point hit | 6,915 of 7,055 lines (98.0%) and 2,197 of 2,285 branch points (96.1%) over 200 Verilator runs of the clean-clone CI run of this revision, no exclusion, and all 46 cover points hit. The two listed Verilator tests that fail (top_codec_viol_latency_other, top_codec_run_viol) leave no data | `make coverage` |
+| Deliberate test bugs (mutants) of `dv/mutants/mutants.tsv` killed by their tests | every row killed, or shown equivalent with its reason | 43 of 45 killed in the CI run of this revision; m034 and m065 survive and are waived with their reasons (m065 is equivalent). Eight rows left the table because their lines are gone (known issue mutants:new-units) | `make mutants` |
+| CI time, clean clone | half an hour with coverage and formal | 19 minutes (1,148 s) on this revision, every stage passing: test 1,053 s (266 of 268 tests passing, top_codec_viol_latency_other and top_codec_run_viol failing as listed), coverage 4 s and mutants 88 s in turn, and lint 525 s, elab 109 s and formal 36 s beside the test stage, with no other job on the machine | `bash .ci/run` |
 
 The unit and top-level tests, their state and the review findings they cover
 are listed in `doc/test_plan.rst` and `doc/design_review.rst`.
