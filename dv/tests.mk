@@ -180,7 +180,8 @@ $(foreach key,$(BUILD_KEYS),$(if $(build.$(key).after),$(eval \
 # Violation-record latency at the top level, raw and coded, in the default
 # and maximum builds (LATENCY_TESTS in dv/tests/top.list), and trigger-out
 # latency of the tests that arm the sequencer on the violation
-# (LATENCY_TRIG_TESTS). Each figure is printed even when its test fails, and
+# (LATENCY_TRIG_TESTS). The tests armed on a branch that does not fire have
+# no trigger-out figure and are in LATENCY_TESTS only. Each figure is printed even when its test fails, and
 # a log without it fails the target. The target fails when a test fails or a
 # figure is above its limit, unless the test is listed in KNOWN_ISSUES, which
 # the line then says.
@@ -189,7 +190,9 @@ LATENCY_LIMIT      := 16
 LATENCY_TRIG_LIMIT := 10
 LATENCY_TRIG_TESTS := top_viol_latency_armed top_codec_viol_latency_armed
 LATENCY_TESTS      := top_viol_latency top_codec_viol_latency top_max_viol_latency top_max_codec_viol_latency \
-  $(LATENCY_TRIG_TESTS) top_viol_latency_other top_codec_viol_latency_other
+  $(LATENCY_TRIG_TESTS) top_viol_latency_other top_codec_viol_latency_other \
+  top_viol_latency_armed_zero top_codec_viol_latency_armed_zero \
+  top_viol_latency_armed_record top_codec_viol_latency_armed_record
 
 latency:
 	@mkdir -p $(BUILD)

@@ -240,14 +240,50 @@
     pd_checker_model_pkg::pdtm_set_enable(trig_tm, 0);
   endtask
 
-  // state 0 fires, records and stays in state 0 on every tRCD violation event
+  // state 0 takes a branch and stays in state 0 on every tRCD violation event. The branch fires and records,
+  // or with +viol_armed_zero has an action word of zero (no fire, no record), or with +viol_armed_record only
+  // records (a trigger record of source 2, no fire).
   task automatic latency_arm();
+    int action;
+    action = ActionFire | ActionRecord | 0;
+    if ($test$plusargs("viol_armed_zero")) action = 0;
+    if ($test$plusargs("viol_armed_record")) action = ActionRecord | 0;
     pd_checker_model_pkg::pdtm_set_enable(trig_tm, 1);
     trig_program_clear();
     trig_write(ViolSel0, 1 << RuleRcd);
-    trig_branch(0, 0, 0, CondViolation, 0, ActionFire | ActionRecord | 0);
+    trig_branch(0, 0, 0, CondViolation, 0, action);
     trig_arm();
   endtask
+
+  // With a branch that does not fire, trig_o never rises, and each violation has a trigger record of source 2
+  // at its later command's timestamp when the branch records, and none when its action word is zero.
+  function automatic void latency_trig_match_quiet(expected_viol_t expected[$], bit records);
+    check(latency_trig_rises.size() == 0,
+          $sformatf("trig_o rose %0d times with a branch that does not fire", latency_trig_rises.size()));
+    if (!records) begin
+      check(latency_triggers.size() == 0,
+            $sformatf("%0d trigger records written with an action word of zero", latency_triggers.size()));
+      return;
+    end
+    foreach (expected[e]) begin
+      bit record_found;
+      record_found = 1'b0;
+      foreach (latency_triggers[index]) begin
+        if (latency_triggers[index].ts == expected[e].second_ts) begin
+          record_found = 1'b1;
+          check(latency_triggers[index].source == 2,
+                $sformatf("pair %0d: trigger record of source %0d, expected 2", e, latency_triggers[index].source));
+          $display("pair %0d: trigger record %0d written at clock %0d, %0d clocks", e, index,
+                   latency_triggers[index].cycle, latency_triggers[index].cycle - expected[e].second_cycle);
+          break;
+        end
+      end
+      check(record_found, $sformatf("pair %0d: no trigger record at 0x%0h reached the buffer", e,
+                                    expected[e].second_ts));
+    end
+    check(latency_triggers.size() == expected.size(),
+          $sformatf("%0d trigger records written, expected %0d", latency_triggers.size(), expected.size()));
+  endfunction
 
   // The rise of trig_o and the trigger record of every expected violation. Returns the largest trig_o
   // latency, or -1 when a pair did not raise it.
@@ -301,6 +337,8 @@
   // One ACT and a RD to its bank 16 CK later against a tRCD of 100, each pair alone in the pipeline. By
   // default the pairs take every subchannel in turn, at a different phase and bank each time.
   // +viol_armed: the sequencer fires and writes a trigger record on every pair's violation event.
+  // +viol_armed_zero, +viol_armed_record: the sequencer is armed on every pair's violation event by a branch
+  // whose action word is zero, or that only records; trig_o stays low and the sequencer fires no step.
   // +viol_other: every RD is on subchannel 0, with a PREpb of subchannel 1 in its tap clock, 3 CK earlier in
   // the first four pairs and at the same phase in the last four. A PREpb breaks no rule with these settings.
   task automatic run_viol_latency();
@@ -310,6 +348,8 @@
     int worst;
     int trig_worst;
     bit armed;
+    bit quiet_arm;
+    bit quiet_records;
     bit other;
     int other_phase [8];
     int neighbour_subch;
@@ -317,13 +357,17 @@
     longint unsigned lines;
     longint unsigned first_seq;
     longint unsigned first_count;
-    armed = $test$plusargs("viol_armed");
+    quiet_records = $test$plusargs("viol_armed_record");
+    quiet_arm = $test$plusargs("viol_armed_zero") || quiet_records;
+    armed = $test$plusargs("viol_armed") || quiet_arm;
     other = $test$plusargs("viol_other");
     other_phase = '{3, 4, 6, 7, 0, 2, 5, 7};
     neighbour_subch = (NumSubch > 1) ? 1 : 0;
     if (other) check(NumSubch > 1, "+viol_other needs two subchannels");
     mode = codec_on ? ", codec on" : "";
-    if (armed) mode = {mode, ", sequencer armed"};
+    if (armed && !quiet_arm) mode = {mode, ", sequencer armed"};
+    if (quiet_arm) mode = {mode, quiet_records ? ", sequencer armed on a record-only branch" :
+                                                 ", sequencer armed on a branch of action word zero"};
     if (other) mode = {mode, ", subchannel 1 in the tap clock"};
     latency_timing_clear();
     apb_write(RegTiming0 + 16'(4 * TimingRcd), 32'd100);
@@ -405,7 +449,12 @@
       $display("violation latency: %0d clocks from the sampling edge to the line write, the largest of %0d pairs%s",
                worst, expected.size(), mode);
     end
-    if (armed) begin
+    if (armed && quiet_arm) begin
+      trig_finish();
+      latency_trig_match_quiet(expected, quiet_records);
+      check(pd_dpi_trig_read(trig_model, SeqFires) == 0,
+            $sformatf("the model fired %0d times, expected none", pd_dpi_trig_read(trig_model, SeqFires)));
+    end else if (armed) begin
       trig_finish();
       trig_worst = latency_trig_match(expected);
       if (trig_worst >= 0) begin
