@@ -801,6 +801,7 @@ module tb_top #(
   `include "top/axi.svh"
   `include "top/axi_cases.svh"
   `include "top/boundary.svh"
+  `include "top/edges.svh"
 
   initial begin
     rst_ni = 1'b1;
@@ -889,6 +890,7 @@ module tb_top #(
       "top_axi_flush_time": run_axi_flush_time();
       "top_axi_stop_held": run_axi_stop_held();
       "top_axi_stop_wait": run_axi_stop_wait();
+      "top_time_offset_load": run_time_offset_load();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 
