@@ -891,6 +891,9 @@ module tb_top #(
       "top_axi_stop_held": run_axi_stop_held();
       "top_axi_stop_wait": run_axi_stop_wait();
       "top_time_offset_load": run_time_offset_load();
+      "top_restart_backlog": run_restart_backlog();
+      "top_stop_drain_overload": run_stop_drain_overload();
+      "top_codec_gap_run": run_codec_gap_run();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 

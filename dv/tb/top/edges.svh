@@ -26,8 +26,8 @@
     while (apb_busy) @(posedge clk);
     apb_busy = 1'b1;
     #1;
-    check(cycle + 1 < first_access, $sformatf("APB access placed at clock %0d, reached in clock %0d", first_access,
-                                              cycle));
+    check(cycle < first_access, $sformatf("APB access placed at clock %0d, reached in clock %0d", first_access,
+                                          cycle));
     wait_clock(first_access - 1);
     apb_req.paddr <= address;
     apb_req.pwrite <= write;
@@ -233,4 +233,376 @@
       end
     end
     $display("time offset around a load: %0d of 4 software triggers in the wrong base", failures);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------------------
+  // Overload of every subchannel from a process of its own: per clock, subchannel s issues edge_feed_count
+  // commands or more, one-CK precharges and self-refresh entries with an ACT at phase 0 on the odd
+  // subchannels, and no refresh, so that no refresh run is open. Subchannel 0 has an SRE at phase 0 every
+  // fourth clock, on which the sequencer can be armed.
+  bit edge_feeding;
+  int edge_feed_count;
+  longint unsigned edge_feed_clock;
+
+  function automatic bundle_t edge_overload_bundle(longint unsigned k);
+    bundle_t bundle;
+    bundle = '0;
+    for (int s = 0; s < NumSubch; s++) begin
+      int first;
+      first = 0;
+      if (s % 2 == 1) begin
+        bundle[s][0] = make_slot(CmdAct);
+        first = 2;
+      end
+      for (int p = first; p < 8 && p - first < edge_feed_count - (s % 2); p++) begin
+        bundle[s][p] = make_slot(($urandom_range(3) == 0) ? CmdPreSb : CmdPrePb);
+      end
+      if (s == 0 && k % 4 == 0) bundle[0][0] = make_slot(CmdSre);
+    end
+    return bundle;
+  endfunction
+
+  task automatic edge_feed();
+    longint unsigned k;
+    k = 0;
+    while (edge_feeding) begin
+      while (bundle_queue.size() < 4) begin
+        bundle_queue.push_back(edge_overload_bundle(k));
+        k++;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------------------
+  // Restart at once after a freeze under backlog (Trace buffer; AXI drain, Flushing and the end of capture).
+  // Both subchannels issue eight and seven commands a clock, so the skid buffers stay full and drop, and
+  // the sequencer fires and records on every SRE of subchannel 0. The stop mode fills the ring; in the
+  // first clock after capture ends software clears CTRL.capture and sets it again two clocks later (the
+  // earliest the APB allows), while the traffic goes on. The new capture must hold exactly the commands
+  // stamped from the access clock of the setting write on, each once at its timestamp or counted by a gap,
+  // none stamped before it, every coded delta decodable, and its trigger records and TRIG_COUNT/TRIG_LINE
+  // only those of its own steps.
+  task automatic run_restart_backlog();
+    longint unsigned start_clock;
+    longint unsigned start_ts;
+    longint unsigned freeze_clock;
+    longint unsigned clear_access;
+    longint unsigned lines;
+    longint unsigned first_seq;
+    longint unsigned first_count;
+    longint unsigned sre_ts [longint unsigned];
+    longint unsigned sre_decoded [longint unsigned];
+    longint unsigned trig_found [longint unsigned];
+    longint unsigned first_trig_index;
+    longint unsigned first_trig_line;
+    longint unsigned old_records;
+    longint unsigned seq_gaps;
+    bit have_trig;
+    logic [31:0] value;
+    int waited;
+    int kind;
+    int subch;
+    longint unsigned index;
+    longint unsigned line;
+    longint unsigned ts;
+    longint unsigned field_a;
+    longint unsigned field_b;
+    longint unsigned field_c;
+    int run_clocks;
+    check(NumSubch > 1, "the restart test needs two subchannels");
+    if (!$value$plusargs("run_clocks=%d", run_clocks)) run_clocks = 600;
+    // comparator 0 on SRE of subchannel 0; state 0 fires and records on it and stays
+    apb_write(TrigBase + 16'(Comparator0), 32'h1F);
+    apb_write(TrigBase + 16'(Comparator0 + 'hC), 32'(CmdSre));
+    apb_write(TrigBase + 16'(Comparator0 + 'h18), 32'h0);
+    apb_write(TrigBase + 16'(State0 + 'h00), 32'h1);
+    apb_write(TrigBase + 16'(State0 + 'h04), 32'(CondComparator));
+    apb_write(TrigBase + 16'(State0 + 'h08), 32'd1);
+    apb_write(TrigBase + 16'(State0 + 'h0C), 32'(ActionFire | ActionRecord));
+    apb_write(TrigBase + 16'(SeqCtrl), 32'h1);
+    pd_dpi_dec_keep(mon_dec, 1);
+    traffic = TrafficIdle;
+    skid_limit = 0;
+    edge_feed_count = 8;
+    // the first capture, stop mode, not decoded: only its end matters here
+    begin_capture(32'h0);
+    monitor_on = 1'b0;
+    log_on = 1'b0;
+    edge_feeding = 1'b1;
+    fork
+      edge_feed();
+    join_none
+    waited = 0;
+    while (dut.capturing && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(!dut.capturing, "the first capture did not end in stop mode");
+    // the first clock in which capture is off
+    #1;
+    freeze_clock = cycle;
+    // the clear's setup phase in this clock, its access in the next
+    clear_access = cycle + 1;
+    apb_placed(1'b1, RegCtrl, ctrl_value & ~32'h1, clear_access, value);
+    start_clock = clear_access + 2;
+    fork
+      begin
+        wait_clock(start_clock);
+        // commands sampled from the end of this clock on belong to the new capture
+        pd_dpi_sb_reset(sb);
+        capture_offset_known = 1'b1;
+        capture_offset = offset;
+        capture_reference = (8 * start_clock + offset) & TsMask;
+        start_ts = capture_reference;
+        pd_dpi_dec_begin(mon_dec, 1, 1, capture_offset);
+        pd_dpi_dec_reference(mon_dec, capture_reference);
+        monitor_lines = 0;
+        open_pending = 1'b0;
+        shadow.delete();
+        stray_lines = 0;
+        monitor_on = 1'b1;
+        log_on = 1'b1;
+      end
+      apb_placed(1'b1, RegCtrl, ctrl_value, start_clock, value);
+    join
+    $display("capture ended in clock %0d, CTRL.capture cleared in clock %0d and set in clock %0d (timestamp 0x%0h)",
+             freeze_clock, clear_access, start_clock, start_ts);
+    repeat (4) @(posedge clk);
+    check(dut.capturing, "capture did not start again after the clear and the set of CTRL.capture");
+    repeat (run_clocks) @(posedge clk);
+    edge_feeding = 1'b0;
+    repeat (2) @(posedge clk);
+    bundle_queue.delete();
+    // the last SREs leave the skid buffer and reach the sequencer before it is disarmed
+    repeat (QuietClocks) @(posedge clk);
+    apb_write(TrigBase + 16'(SeqCtrl), 32'h0);
+    end_capture();
+    $display("restart: %0d lines left the packer between the two captures", stray_lines);
+
+    // records of the new capture
+    old_records = 0;
+    seq_gaps = 0;
+    have_trig = 1'b0;
+    first_trig_index = 0;
+    first_trig_line = 0;
+    while (pd_dpi_dec_pop(mon_dec, kind, subch, index, line, ts, field_a, field_b, field_c) != 0) begin
+      bit stamped_early;
+      stamped_early = ((ts - start_ts) & TsMask) > (TsMask >> 1);
+      if (kind == KindCommand || kind == KindGap || kind == KindTrigger || kind == KindTimeLoad ||
+          kind == KindViolation) begin
+        if (stamped_early) begin
+          old_records++;
+          if (old_records <= 8) begin
+            check(1'b0, $sformatf("record %0d of kind 0x%0h (subch %0d) at 0x%0h is stamped before the start at 0x%0h",
+                                  index, kind, subch, ts, start_ts));
+          end
+        end
+      end
+      if (kind == KindCommand && subch == 0 && field_a[4:0] == 5'(CmdSre) && !stamped_early) sre_decoded[ts] = index;
+      if (kind == KindGap && field_a[7:0] == 3) seq_gaps++;
+      // the first trigger record of the new capture is the one that TRIG_COUNT and TRIG_LINE must give
+      if (kind == KindTrigger && field_a[7:0] <= 1 && !stamped_early) begin
+        if (!have_trig) begin
+          have_trig = 1'b1;
+          first_trig_index = index;
+          first_trig_line = line;
+        end
+        check(field_a[7:0] == 1, $sformatf("trigger record %0d of source %0d, only the sequencer fires here", index,
+                                           field_a[7:0]));
+        trig_found[ts] = index;
+      end
+    end
+    check(old_records == 0, $sformatf("%0d records of the new capture are stamped before its start", old_records));
+    // each trigger record is the fire on a decoded SRE of the new capture, and each such SRE has its record
+    foreach (trig_found[t]) begin
+      check(sre_decoded.exists(t), $sformatf("trigger record %0d at 0x%0h matches no SRE of the new capture",
+                                             trig_found[t], t));
+    end
+    if (seq_gaps == 0) begin
+      foreach (sre_decoded[t]) begin
+        check(trig_found.exists(t), $sformatf("no trigger record for the SRE at 0x%0h (record %0d)", t,
+                                              sre_decoded[t]));
+      end
+    end
+    check(have_trig, "no trigger record in the new capture");
+    $display("restart: %0d SRE commands and %0d trigger records decoded, %0d sequencer gap records", sre_decoded.size(),
+             trig_found.size(), seq_gaps);
+    if (have_trig) begin
+      expect_reg(RegTrigCount, 32'(first_trig_index), '1, "TRIG_COUNT (the new capture's first trigger record)");
+      expect_reg(RegTrigLine, 32'(first_trig_line % BufferLines), '1,
+                 "TRIG_LINE (the new capture's first trigger record)");
+    end
+    expect_reg(RegRecords, 32'(pd_dpi_dec_count(mon_dec, CountRecords)), '1, "RECORDS");
+    apb_read(RegStatus, value);
+    check(!value[StatusCapturing] && value[StatusDone] && (value[StatusTriggered] == have_trig),
+          $sformatf("STATUS 0x%08h after the stop of the new capture", value));
+    $display("restart: %0d commands decoded, %0d lost in gaps, %0d errors in the monitored trace",
+             pd_dpi_dec_count(mon_dec, CountCommands), pd_dpi_dec_count(mon_dec, CountGapLost),
+             pd_dpi_dec_errors(mon_dec));
+    read_buffer(1'b0, 1'b0, 1'b1, lines, first_seq, first_count);
+    check(pd_dpi_dec_count(buf_dec, CountCommands) == pd_dpi_dec_count(mon_dec, CountCommands),
+          "readout and monitor decode different numbers of commands");
+  endtask
+
+  // ---------------------------------------------------------------------------------------------------------
+  // Software stop with every subchannel overloaded (Trace buffer). Every subchannel issues seven or eight
+  // commands a clock, far above the twelve records a clock that the packer takes, so the skid buffers drop
+  // and the trace FIFOs fill and drop, and the traffic goes on through the stop. During the stop drain the
+  // trace path must take every command and skid loss stamped before the clock of the clear and capture
+  // ends only once they have all reached the buffer, at least 64 clocks after the clear: every command
+  // stamped before that clock is in the trace once or counted by a gap, and none stamped from it on.
+  task automatic run_stop_drain_overload();
+    longint unsigned clear_clock;
+    longint unsigned end_clock;
+    longint unsigned lines;
+    longint unsigned first_seq;
+    longint unsigned first_count;
+    logic [31:0] value;
+    int waited;
+    int load_clocks;
+    int full_fifos;
+    if (!$value$plusargs("load_clocks=%d", load_clocks)) load_clocks = 150;
+    traffic = TrafficIdle;
+    skid_limit = 0;
+    edge_feed_count = 8;
+    begin_capture(32'h0);
+    edge_feeding = 1'b1;
+    fork
+      edge_feed();
+    join_none
+    repeat (load_clocks) @(posedge clk);
+    #1;
+    clear_clock = cycle + 2;
+    ctrl_value &= ~32'h1;
+    fork
+      begin
+        // commands sampled from the end of the clear's clock on are stamped after the stop
+        wait_clock(clear_clock);
+        log_on = 1'b0;
+      end
+      apb_placed(1'b1, RegCtrl, ctrl_value, clear_clock, value);
+    join
+    waited = 0;
+    while (dut.capturing && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    #1;
+    end_clock = cycle;
+    check(!dut.capturing, "capture still on 20,000 clocks after the software stop");
+    edge_feeding = 1'b0;
+    repeat (2) @(posedge clk);
+    bundle_queue.delete();
+    $display("stop drain under overload: CTRL.capture cleared in clock %0d, capture off from clock %0d (%0d clocks)",
+             clear_clock, end_clock, end_clock - clear_clock);
+    check(end_clock >= clear_clock + 64, $sformatf("capture ended %0d clocks after the clear, at least 64 expected",
+                                                   end_clock - clear_clock));
+    traffic = TrafficIdle;
+    repeat (QuietClocks) @(posedge clk);
+    finish_monitor(1'b0, 1'b0);
+    full_fifos = 0;
+    for (int s = 0; s < NumSubch; s++) begin
+      if (pd_dpi_dec_count(mon_dec, CountTraceLost0 + s) > 0) full_fifos++;
+    end
+    $display("stop drain under overload: %0d commands decoded, %0d lost in skid gaps and trace FIFO gaps, trace FIFO gaps on %0d of %0d subchannels",
+             pd_dpi_dec_count(mon_dec, CountCommands), pd_dpi_dec_count(mon_dec, CountGapLost), full_fifos, NumSubch);
+    check(full_fifos == NumSubch, $sformatf("the trace FIFOs of only %0d of %0d subchannels dropped records",
+                                            full_fifos, NumSubch));
+    expect_reg(RegRecords, 32'(pd_dpi_dec_count(mon_dec, CountRecords)), '1, "RECORDS");
+    apb_read(RegStatus, value);
+    check(!value[StatusCapturing] && value[StatusDone], $sformatf("STATUS 0x%08h after the stop", value));
+    if (!$test$plusargs("no_readout")) begin
+      read_buffer(1'b0, 1'b0, 1'b1, lines, first_seq, first_count);
+      check(pd_dpi_dec_count(buf_dec, CountCommands) == pd_dpi_dec_count(mon_dec, CountCommands),
+            "readout and monitor decode different numbers of commands");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------------------
+  // A refresh run open when its skid buffer overflows, codec on (Coded command records, Choice of forms and
+  // Refresh runs). Subchannel 0 issues a refresh at every phase for twelve clocks, REFab or REFsb of one
+  // rank, bank group and bank, so the commands join runs at a spacing of 1 CK with no step (17 members a
+  // run) and the skid buffer overflows in the middle of a run. The bursts start at each phase in turn, so
+  // the first lost command falls at different places of its run, and subchannel 1 issues a PREpb every
+  // clock. Every command must decode at its timestamp or lie in a gap, the first command record of the
+  // subchannel after each of its gap records must carry an absolute time (the decoder checks that), and a
+  // run whose first member lies before a gap's first lost command must be written before that gap record.
+  task automatic run_codec_gap_run();
+    typedef struct {
+      longint unsigned index;
+      longint unsigned first_ts;
+      int source;
+    } gap_seen_t;
+    gap_seen_t gaps [$];
+    longint unsigned member_index [$];
+    longint unsigned member_ts [$];
+    int kind;
+    int subch;
+    longint unsigned index;
+    longint unsigned line;
+    longint unsigned ts;
+    longint unsigned field_a;
+    longint unsigned field_b;
+    longint unsigned field_c;
+    int late_runs;
+    int bursts;
+    check(codec_on, "the gap-run test needs +codec and a build with the codec");
+    check(NumSubch > 1, "the gap-run test needs two subchannels");
+    if (!$value$plusargs("bursts=%d", bursts)) bursts = 16;
+    traffic = TrafficIdle;
+    skid_limit = 0;
+    pd_dpi_dec_keep(mon_dec, 1);
+    begin_capture(32'h0);
+    for (int b = 0; b < bursts; b++) begin
+      int cmd;
+      int length;
+      cmd = (b % 2 == 0) ? CmdRefAb : CmdRefSb;
+      length = 10 + b % 5;
+      for (int c = 0; c < length; c++) begin
+        bundle_t bundle;
+        bundle = '0;
+        for (int p = (c == 0) ? b % 8 : 0; p < 8; p++) begin
+          bundle[0][p] = refresh_slot(cmd, b % int'(Cfg.NumRanks), (b / 2) % int'(Cfg.NumBankGroups),
+                                      (b / 4) % int'(Cfg.NumBanksPerGroup));
+        end
+        bundle[1][(c + b) % 8] = refresh_slot(CmdPrePb, 0, c % int'(Cfg.NumBankGroups), 0);
+        bundle_queue.push_back(bundle);
+      end
+      idle_clocks(60);
+    end
+    wait_bundles();
+    end_capture();
+    check_capture_registers();
+    // the gap records of subchannel 0 and the place of every command of subchannel 0
+    while (pd_dpi_dec_pop(mon_dec, kind, subch, index, line, ts, field_a, field_b, field_c) != 0) begin
+      if (kind == KindGap && subch == 0 && field_a[7:0] <= 1) begin
+        gaps.push_back('{index: index, first_ts: ts, source: int'(field_a[7:0])});
+      end
+      if (kind == KindCommand && subch == 0) begin
+        member_index.push_back(index);
+        member_ts.push_back(ts);
+      end
+    end
+    check(gaps.size() >= bursts, $sformatf("%0d gap records of subchannel 0 for %0d bursts that overflow its skid buffer",
+                                           gaps.size(), bursts));
+    // every command stamped before a gap's first lost command is written before the gap record
+    late_runs = 0;
+    foreach (gaps[g]) begin
+      foreach (member_ts[m]) begin
+        if (((gaps[g].first_ts - member_ts[m]) & TsMask) != 0 &&
+            ((gaps[g].first_ts - member_ts[m]) & TsMask) < (TsMask >> 1) && member_index[m] > gaps[g].index) begin
+          late_runs++;
+          if (late_runs <= 8) begin
+            check(1'b0, $sformatf("the command of subchannel 0 at 0x%0h (record %0d) is written after the gap record %0d whose first lost command is at 0x%0h",
+                                  member_ts[m], member_index[m], gaps[g].index, gaps[g].first_ts));
+          end
+          break;
+        end
+      end
+    end
+    $display("gap-run: %0d gap records of subchannel 0, %0d commands of it decoded, %0d gaps with an earlier command written after them, %0d runs",
+             gaps.size(), member_ts.size(), late_runs, pd_dpi_dec_count(mon_dec, CountRuns));
+    check(late_runs == 0, $sformatf("%0d gap records are followed by a command stamped before their first lost command",
+                                    late_runs));
   endtask
