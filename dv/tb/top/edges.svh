@@ -465,7 +465,11 @@
     if (!$value$plusargs("load_clocks=%d", load_clocks)) load_clocks = 150;
     traffic = TrafficIdle;
     skid_limit = 0;
-    edge_feed_count = 8;
+    if (!$value$plusargs("feed=%d", edge_feed_count)) edge_feed_count = 8;
+    // The trace is judged from the buffer: the packer's lines are not decoded, because lines that it
+    // finishes after the end of capture are not in the buffer.
+    shadow_on = 1'b0;
+    monitor_limit = 0;
     begin_capture(32'h0);
     edge_feeding = 1'b1;
     fork
@@ -500,23 +504,22 @@
                                                    end_clock - clear_clock));
     traffic = TrafficIdle;
     repeat (QuietClocks) @(posedge clk);
-    finish_monitor(1'b0, 1'b0);
-    full_fifos = 0;
-    for (int s = 0; s < NumSubch; s++) begin
-      if (pd_dpi_dec_count(mon_dec, CountTraceLost0 + s) > 0) full_fifos++;
-    end
-    $display("stop drain under overload: %0d commands decoded, %0d lost in skid gaps and trace FIFO gaps, trace FIFO gaps on %0d of %0d subchannels",
-             pd_dpi_dec_count(mon_dec, CountCommands), pd_dpi_dec_count(mon_dec, CountGapLost), full_fifos, NumSubch);
-    check(full_fifos == NumSubch, $sformatf("the trace FIFOs of only %0d of %0d subchannels dropped records",
-                                            full_fifos, NumSubch));
-    expect_reg(RegRecords, 32'(pd_dpi_dec_count(mon_dec, CountRecords)), '1, "RECORDS");
+    monitor_on = 1'b0;
     apb_read(RegStatus, value);
     check(!value[StatusCapturing] && value[StatusDone], $sformatf("STATUS 0x%08h after the stop", value));
-    if (!$test$plusargs("no_readout")) begin
-      read_buffer(1'b0, 1'b0, 1'b1, lines, first_seq, first_count);
-      check(pd_dpi_dec_count(buf_dec, CountCommands) == pd_dpi_dec_count(mon_dec, CountCommands),
-            "readout and monitor decode different numbers of commands");
+    read_buffer(1'b0, 1'b0, 1'b1, lines, first_seq, first_count);
+    expect_reg(RegRecords, 32'(pd_dpi_dec_count(buf_dec, CountRecords)), '1, "RECORDS against the buffer's records");
+    full_fifos = 0;
+    for (int s = 0; s < NumSubch; s++) begin
+      if (pd_dpi_dec_count(buf_dec, CountTraceLost0 + s) > 0) full_fifos++;
     end
+    $display("stop drain under overload: %0d commands in the buffer, %0d counted by gap records, %0d stamped before the clear neither, trace FIFO gaps on %0d of %0d subchannels",
+             pd_dpi_dec_count(buf_dec, CountCommands), pd_dpi_dec_count(buf_dec, CountGapLost),
+             pd_dpi_dec_count(buf_dec, CountMissing), full_fifos, NumSubch);
+    check(full_fifos == NumSubch, $sformatf("the trace FIFOs of only %0d of %0d subchannels dropped records",
+                                            full_fifos, NumSubch));
+    shadow_on = 1'b1;
+    monitor_limit = 64'hFFFF_FFFF_FFFF_FFFF;
   endtask
 
   // ---------------------------------------------------------------------------------------------------------
@@ -537,6 +540,8 @@
     gap_seen_t gaps [$];
     longint unsigned member_index [$];
     longint unsigned member_ts [$];
+    bit member_refresh [$];
+    int open_at_loss;
     int kind;
     int subch;
     longint unsigned index;
@@ -547,9 +552,11 @@
     longint unsigned field_c;
     int late_runs;
     int bursts;
+    int edge_run_clocks;
     check(codec_on, "the gap-run test needs +codec and a build with the codec");
     check(NumSubch > 1, "the gap-run test needs two subchannels");
     if (!$value$plusargs("bursts=%d", bursts)) bursts = 16;
+    if (!$value$plusargs("edge_clocks=%d", edge_run_clocks)) edge_run_clocks = 360;
     traffic = TrafficIdle;
     skid_limit = 0;
     pd_dpi_dec_keep(mon_dec, 1);
@@ -571,6 +578,59 @@
       end
       idle_clocks(60);
     end
+    // Then six to eight commands a clock on subchannel 0 for a long stretch: precharges with one to three
+    // refreshes of one location at 1 CK in a row among them. At six or more a clock the full skid buffer takes
+    // five and drops the rest, so the refreshes before the first lost command of a clock form a run that is
+    // open at the loss and that the next clock's first precharge closes.
+    for (int c = 0; c < edge_run_clocks; c++) begin
+      bundle_t bundle;
+      int count;
+      int members;
+      int at;
+      bundle = '0;
+      count = 6 + c % 3;
+      members = 1 + (c / 3) % 3;
+      at = 1 + (c / 9) % 5;
+      if (at + members > count) at = count - members;
+      for (int p = 0; p < count; p++) begin
+        if (p >= at && p < at + members) begin
+          bundle[0][p] = refresh_slot(((c / 45) % 2 == 0) ? CmdRefAb : CmdRefSb, (c / 90) % int'(Cfg.NumRanks), 1,
+                                      c % int'(Cfg.NumBanksPerGroup));
+        end else begin
+          bundle[0][p] = refresh_slot(CmdPrePb, p % int'(Cfg.NumRanks), p % int'(Cfg.NumBankGroups), 0);
+        end
+      end
+      bundle[1][c % 8] = refresh_slot(CmdPrePb, 0, c % int'(Cfg.NumBankGroups), 1);
+      bundle_queue.push_back(bundle);
+    end
+    idle_clocks(60);
+    // Last, bursts of eight a clock that end in a clock whose refreshes at phases 5 - m to 4 are the last
+    // commands the full skid buffer takes, after which subchannel 0 is quiet for 300 clocks, so the run is
+    // not closed by a later command of its subchannel (one member is due 65,535 CK later).
+    for (int t = 0; t < 6; t++) begin
+      int members;
+      members = 1 + t % 3;
+      for (int c = 0; c < 13; c++) begin
+        bundle_t bundle;
+        bundle = '0;
+        for (int p = 0; p < 8; p++) begin
+          if (c == 12 && p >= 5 - members && p <= 4) begin
+            bundle[0][p] = refresh_slot((t < 3) ? CmdRefAb : CmdRefSb, t % int'(Cfg.NumRanks), 2,
+                                        t % int'(Cfg.NumBanksPerGroup));
+          end else begin
+            bundle[0][p] = refresh_slot(CmdPrePb, p % int'(Cfg.NumRanks), p % int'(Cfg.NumBankGroups), 1);
+          end
+        end
+        bundle[1][c % 8] = refresh_slot(CmdPrePb, 1, c % int'(Cfg.NumBankGroups), 2);
+        bundle_queue.push_back(bundle);
+      end
+      for (int c = 0; c < 300; c++) begin
+        bundle_t bundle;
+        bundle = '0;
+        if (c % 4 == 0) bundle[1][c % 8] = refresh_slot(CmdPrePb, 1, c % int'(Cfg.NumBankGroups), 3);
+        bundle_queue.push_back(bundle);
+      end
+    end
     wait_bundles();
     end_capture();
     check_capture_registers();
@@ -582,10 +642,29 @@
       if (kind == KindCommand && subch == 0) begin
         member_index.push_back(index);
         member_ts.push_back(ts);
+        member_refresh.push_back(field_a[4:0] == 5'(CmdRefAb) || field_a[4:0] == 5'(CmdRefSb));
       end
     end
     check(gaps.size() >= bursts, $sformatf("%0d gap records of subchannel 0 for %0d bursts that overflow its skid buffer",
                                            gaps.size(), bursts));
+    // the gaps whose last decoded command of subchannel 0 before the first lost one is a refresh, which is
+    // then a member of a run that is open at the loss
+    open_at_loss = 0;
+    foreach (gaps[g]) begin
+      longint unsigned nearest;
+      int at;
+      at = -1;
+      foreach (member_ts[m]) begin
+        longint unsigned before_gap;
+        before_gap = (gaps[g].first_ts - member_ts[m]) & TsMask;
+        if (before_gap != 0 && before_gap < (TsMask >> 1) && (at < 0 || before_gap < nearest)) begin
+          nearest = before_gap;
+          at = m;
+        end
+      end
+      if (at >= 0 && member_refresh[at]) open_at_loss++;
+    end
+    check(open_at_loss > 0, "no gap of subchannel 0 follows a refresh directly: the case was not built");
     // every command stamped before a gap's first lost command is written before the gap record
     late_runs = 0;
     foreach (gaps[g]) begin
@@ -601,8 +680,8 @@
         end
       end
     end
-    $display("gap-run: %0d gap records of subchannel 0, %0d commands of it decoded, %0d gaps with an earlier command written after them, %0d runs",
-             gaps.size(), member_ts.size(), late_runs, pd_dpi_dec_count(mon_dec, CountRuns));
+    $display("gap-run: %0d gap records of subchannel 0, %0d of them with a refresh run open at the first lost command, %0d commands of it decoded, %0d gaps with an earlier command written after them, %0d runs",
+             gaps.size(), open_at_loss, member_ts.size(), late_runs, pd_dpi_dec_count(mon_dec, CountRuns));
     check(late_runs == 0, $sformatf("%0d gap records are followed by a command stamped before their first lost command",
                                     late_runs));
   endtask
