@@ -310,7 +310,9 @@
     longint unsigned field_b;
     longint unsigned field_c;
     int run_clocks;
+    int restart_quiet;
     check(NumSubch > 1, "the restart test needs two subchannels");
+    if (!$value$plusargs("restart_quiet=%d", restart_quiet)) restart_quiet = 0;
     if (!$value$plusargs("run_clocks=%d", run_clocks)) run_clocks = 600;
     // comparator 0 on SRE of subchannel 0; state 0 fires and records on it and stays
     apb_write(TrigBase + 16'(Comparator0), 32'h1F);
@@ -339,6 +341,12 @@
       waited++;
     end
     check(!dut.capturing, "the first capture did not end in stop mode");
+    // +restart_quiet=N, a control: the traffic pauses for N clocks before the restart and goes on from the
+    // clock after the start, so that no command is stamped in the clocks before it
+    if (restart_quiet > 0) begin
+      edge_feeding = 1'b0;
+      repeat (restart_quiet) @(posedge clk);
+    end
     // the first clock in which capture is off
     #1;
     freeze_clock = cycle;
@@ -363,6 +371,12 @@
         stray_lines = 0;
         monitor_on = 1'b1;
         log_on = 1'b1;
+        if (restart_quiet > 0) begin
+          edge_feeding = 1'b1;
+          fork
+            edge_feed();
+          join_none
+        end
       end
       apb_placed(1'b1, RegCtrl, ctrl_value, start_clock, value);
     join
@@ -462,6 +476,17 @@
     int waited;
     int load_clocks;
     int full_fifos;
+    longint unsigned clear_ts;
+    longint unsigned late;
+    longint unsigned in_clear_clock;
+    int kind;
+    int subch;
+    longint unsigned index;
+    longint unsigned line;
+    longint unsigned ts;
+    longint unsigned field_a;
+    longint unsigned field_b;
+    longint unsigned field_c;
     if (!$value$plusargs("load_clocks=%d", load_clocks)) load_clocks = 150;
     traffic = TrafficIdle;
     skid_limit = 0;
@@ -478,6 +503,7 @@
     repeat (load_clocks) @(posedge clk);
     #1;
     clear_clock = cycle + 2;
+    clear_ts = (8 * clear_clock + offset) & TsMask;
     ctrl_value &= ~32'h1;
     fork
       begin
@@ -507,8 +533,23 @@
     monitor_on = 1'b0;
     apb_read(RegStatus, value);
     check(!value[StatusCapturing] && value[StatusDone], $sformatf("STATUS 0x%08h after the stop", value));
+    pd_dpi_dec_keep(buf_dec, 1);
     read_buffer(1'b0, 1'b0, 1'b1, lines, first_seq, first_count);
     expect_reg(RegRecords, 32'(pd_dpi_dec_count(buf_dec, CountRecords)), '1, "RECORDS against the buffer's records");
+    // commands stamped in the clock of the clear or later, which the scoreboard does not expect
+    late = 0;
+    in_clear_clock = 0;
+    while (pd_dpi_dec_pop(buf_dec, kind, subch, index, line, ts, field_a, field_b, field_c) != 0) begin
+      if (kind == KindCommand && ((ts - clear_ts) & TsMask) < (TsMask >> 1)) begin
+        late++;
+        if (((ts - clear_ts) & TsMask) < 8) in_clear_clock++;
+      end
+    end
+    pd_dpi_dec_keep(buf_dec, 0);
+    $display("stop drain under overload: %0d commands in the buffer are stamped in the clock of the clear or later, %0d of them in that clock",
+             late, in_clear_clock);
+    check(late == 0, $sformatf("%0d commands stamped in the clock of the clear (%0d) or later are in the trace", late,
+                               in_clear_clock));
     full_fifos = 0;
     for (int s = 0; s < NumSubch; s++) begin
       if (pd_dpi_dec_count(buf_dec, CountTraceLost0 + s) > 0) full_fifos++;
