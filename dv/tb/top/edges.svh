@@ -572,12 +572,13 @@
   // clock. Every command must decode at its timestamp or lie in a gap, the first command record of the
   // subchannel after each of its gap records must carry an absolute time (the decoder checks that), and a
   // run whose first member lies before a gap's first lost command must be written before that gap record.
+  typedef struct {
+    longint unsigned index;
+    longint unsigned first_ts;
+    int source;
+  } gap_seen_t;
+
   task automatic run_codec_gap_run();
-    typedef struct {
-      longint unsigned index;
-      longint unsigned first_ts;
-      int source;
-    } gap_seen_t;
     gap_seen_t gaps [$];
     longint unsigned member_index [$];
     longint unsigned member_ts [$];
