@@ -85,9 +85,19 @@ against the registered bounds, so a command of the other subchannel in the
 same tap clock still holds the record back a clock
 (``top_codec_viol_latency_other``).
 
+A refresh that joins or opens a held run is not written with its bundle.
+The held run takes the member at edge 9, and in the clock after that the
+codec's bound is capped by the CK after the new last member rather than by
+the member itself (pd_codec and pd_codec_format), so the bound register
+passes the member at edge 10, as it passes a command that is written. With
+the member as the cap it passed at edge 11, and ``top_codec_run_viol``
+measured 17 clocks. These edges were worked out from the RTL and not read
+from a trace.
+
 ``make latency`` measures 15 clocks in the simulator in the default build
-with the codec off and 16 with it on, and 16 in the maximum build with the
-codec on and off. The packer's steps were read from a trace of the
+with the codec off and 16 with it on, also for the members of a refresh run
+(``top_codec_run_viol``), and 16 in the maximum build with the codec on and
+off. The packer's steps were read from a trace of the
 two-stage packer and were not traced on this revision.
 
 The sequencer publishes its trigger-record bound from its loop at clock 9
@@ -653,9 +663,13 @@ pd_codec and pd_codec_format
   placement are compared against that register and against the watermark of
   the clock before, so neither the add nor the trace FIFO's bound reaches the
   head register or the codec's watermark output in one clock. In the clock
-  after the held run changes, its last member stands in for the due time, and
-  the other sources are held back for that clock. A time load brings the due
-  time forward to one CK before the load. The load's record passes the codec
+  after the held run changes, the CK after its last member stands in for the
+  due time, because the spacing is at least one CK, so the bound passes the
+  new member in the same clock as a command that is written at once, and the
+  violation record of a run member is not held back. Where a load falls on
+  that CK the last member itself stands in, because the run's record may then
+  take the last member's time. A time load brings the due time forward to one
+  CK before the load. The load's record passes the codec
   before the commands stamped ahead of it, so its internal time is kept, and
   ``ap_load_ahead`` checks that no command stamped after a load reaches the
   codec within the three clocks that it takes the load to reach the due time.

@@ -178,7 +178,8 @@ $(foreach key,$(BUILD_KEYS),$(if $(build.$(key).after),$(eval \
   $(VERILATOR_DIR)/$(key)/build.result: | $(VERILATOR_DIR)/$(build.$(key).after)/build.result)))
 
 # Violation-record latency at the top level, raw and coded, in the default
-# and maximum builds (LATENCY_TESTS in dv/tests/top.list), and trigger-out
+# and maximum builds (LATENCY_TESTS in dv/tests/top.list, the largest over a
+# refresh run's members in top_codec_run_viol), and trigger-out
 # latency of the tests that arm the sequencer on the violation
 # (LATENCY_TRIG_TESTS). Each figure is printed even when its test fails, and
 # a log without it fails the target. The target fails when a test fails or a
@@ -189,7 +190,7 @@ LATENCY_LIMIT      := 16
 LATENCY_TRIG_LIMIT := 10
 LATENCY_TRIG_TESTS := top_viol_latency_armed top_codec_viol_latency_armed
 LATENCY_TESTS      := top_viol_latency top_codec_viol_latency top_max_viol_latency top_max_codec_viol_latency \
-  $(LATENCY_TRIG_TESTS) top_viol_latency_other top_codec_viol_latency_other
+  $(LATENCY_TRIG_TESTS) top_viol_latency_other top_codec_viol_latency_other top_codec_run_viol
 
 latency:
 	@mkdir -p $(BUILD)
@@ -199,7 +200,7 @@ latency:
 	status=0; \
 	for test in $(LATENCY_TESTS); do \
 	  log=$(TEST_DIR)/$$test/$(LATENCY_TOOL).log; \
-	  figure=$$(sed -n 's/^violation latency: \([0-9][0-9]*\) clocks.*$$/\1/p' $$log 2> /dev/null | head -n 1); \
+	  figure=$$(sed -n 's/^\(run member \)\{0,1\}violation latency: \([0-9][0-9]*\) clocks.*$$/\2/p' $$log 2> /dev/null | head -n 1); \
 	  result=$$(grep -E "^(PASS|FAIL) $$test( |$$)" $(BUILD)/latency.out | cut -d' ' -f1); \
 	  known=$$(awk -v name=$$test '$$1 == name { print "yes"; exit }' $(KNOWN_ISSUES)); \
 	  echo "violation-record latency, $$test: $${figure:-no figure} clocks (target $(LATENCY_LIMIT)), test $${result:-not run}, $(LATENCY_TOOL)$${known:+, a listed known issue}"; \

@@ -371,8 +371,9 @@ module pd_codec #(
   // before, and the watermark it bounds is compared with the register of
   // the clock before too, so that neither the held run's add nor the trace
   // FIFO's bound reaches the head register. For the clock after the held run
-  // changes the due time is not yet known, and the run's last member stands
-  // in for it, which holds the other sources back for that clock.
+  // changes the due time is not yet known, and the CK after the run's last
+  // member stands in for it. The due time lies at least that far out unless
+  // a load falls on that CK, and then the last member itself stands in.
   logic        load_q;
   pd_itime_t   load_itime_q;
   logic        load_seen_q;
@@ -384,6 +385,8 @@ module pd_codec #(
   logic        due_valid_q;
   pd_itime_t   behind;
   pd_itime_t   behind_q;
+  logic        load_after_last;
+  pd_itime_t   after_last;
   pd_itime_t   cap;
   logic        due_passed;
   logic        close;
@@ -439,7 +442,10 @@ module pd_codec #(
     end
   end
 
-  assign cap        = due_valid_q ? due_q : held_q.last_itime;
+  assign load_after_last = load_seen_q && before_load_q == held_q.last_itime;
+  assign after_last      = held_q.last_itime + ITimeWidth'(!load_after_last);
+  assign cap             = due_valid_q ? due_q : after_last;
+
   assign due_passed = due_valid_q && behind_q > due_q;
   // The watermark of the clock before can still lie below the last member
   // when the run closes in the clock after it was formed, so the record never
@@ -608,8 +614,8 @@ module pd_codec #(
   end
 
   assign behind_head    = (held_q.valid && cap_below) ? cap : behind;
-  assign held_under_cap = !due_passed && due_valid_q &&
-      (held_late ? behind_q < due_q : held_q.last_itime < due_q);
+  assign held_under_cap = !due_passed && (due_valid_q ?
+      (held_late ? behind_q < due_q : held_q.last_itime < due_q) : !load_after_last);
 
   // The bound is registered and covers what is sent in the next clock or
   // later: a head that stays, else the new head and all behind it. A held
