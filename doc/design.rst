@@ -673,6 +673,10 @@ pd_codec and pd_codec_format
   before the commands stamped ahead of it, so its internal time is kept, and
   ``ap_load_ahead`` checks that no command stamped after a load reaches the
   codec within the three clocks that it takes the load to reach the due time.
+  A held run keeps the time form of its first member when the first command
+  after a skid gap (a marked one) closes it, even where its record follows
+  the gap record in the trace (interface specification, Choice of forms), so
+  the codec needs no knowledge of skid gaps beyond the marks.
   Apart from those single clocks, the watermark is at most the held run's due
   time, and the run is written within three clocks of the trace FIFO's bound
   passing that time, so an open run does not hold back the records of other

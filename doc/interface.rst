@@ -393,7 +393,9 @@ open run when the rules above allow it; otherwise the open run is closed and
 the refresh opens a new one. A run is closed by the first of these events:
 
 * a command of its subchannel that does not join it, or a trace FIFO gap
-  record of its subchannel
+  record of its subchannel (a skid-buffer gap closes no run by itself, but the
+  first command after its first lost command has an absolute time and never
+  joins)
 * its seventeenth member
 * its due time, which is the internal time of its last member plus its
   spacing (plus 65,535 CK while it has one member), once no record of the
@@ -410,7 +412,9 @@ is coded against the codec state at that point, which its members have not
 changed. In the order of records (section Order) it takes an internal time
 between its last member's and the earlier of its due time and the internal
 time of the next coded record or trace FIFO gap record of its subchannel. An
-open run therefore holds back no record of another source. A run can span
+open run therefore holds back no record of another source, and its record can
+follow a skid-buffer gap record of its subchannel whose lost commands come
+after its members. A run can span
 any number of clocks and a block boundary. No run is closed at a block start,
 because the RUN record is coded against the state that the sync record's
 context gives, so a decoder that starts at the block decodes every member.
@@ -507,11 +511,13 @@ Choice of forms
 A decoder accepts every form wherever it is valid. The codec writes the
 shortest valid form, with these rules.
 
-* The first command of a subchannel after capture starts, the first after a
-  gap record of the subchannel from the skid buffer or the trace FIFO
-  (source 0 or 1), and the first after a time load, have an absolute time.
-  The deltas are between the records of the trace, so filtered and lost
-  commands never enter them.
+* The first command of a subchannel after capture starts and the first after
+  a time load have an absolute time. So has the first command of a subchannel
+  written after the first lost command of a gap record of the subchannel from
+  the skid buffer or the trace FIFO (source 0 or 1), that is the first one
+  stamped after the gap's ``first`` field that is not filtered or lost. The
+  deltas are between the records of the trace, so filtered and lost commands
+  never enter them.
 * A delta form is used only for a delta below 65,536 that no time load lies
   inside. Repeat is used when the delta equals ``D``.
 * NEXT is used for a RD or WR with the command, ap and bank of ``P``, the
@@ -519,7 +525,21 @@ shortest valid form, with these rules.
 * ACTN is used when the row delta lies in -32 to 31.
 * Refreshes are written as runs as section Refresh runs describes. A RUN
   record, or the CMDS record of a run of one member, takes its time form
-  from its first member.
+  from its first member, wherever the record is placed: the absolute form if
+  the first member is one of the commands of the first rule or its delta is
+  65,536 or more, and otherwise the delta form that the first member's
+  timestamp takes against the subchannel's state when the record is written.
+
+A run whose members all precede a skid-buffer gap's first lost command keeps
+the time form of its first member also when its record follows that gap
+record in the trace, and the absolute time goes to the first command after
+the lost one. For example, if REFab commands at 1,000, 1,064 and 1,128 CK
+form a run after a RD at 990 CK, and the skid buffer then drops the command
+at 1,130 CK and takes the one at 1,136 CK, the RUN record carries its first
+member's delta of 10 CK (short, or repeat if ``D`` is 10) whether it is
+written before or after the gap record, and the record of the command at
+1,136 CK carries an absolute time. If that command is a refresh, it opens a
+run whose record carries the absolute time.
 
 Full timestamps
 ^^^^^^^^^^^^^^^
@@ -546,7 +566,8 @@ that agree in all three (for example gaps of the trace FIFO and of the
 violation queue for the same lost command) is free. Sync and padding records
 are placed by the packer and carry no internal time. A coded refresh run has
 the internal time of its close (section Refresh runs), so its members can
-follow records of other sources whose internal time is later than theirs.
+follow records of other sources whose internal time is later than theirs,
+skid-buffer gap records of their own subchannel included.
 
 A software trigger written in the APB access phase of clock ``c`` has internal
 time ``8c``, so it follows every command of clock ``c`` phase 0 and precedes

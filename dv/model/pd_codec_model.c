@@ -519,11 +519,14 @@ size_t pd_codec_enc_close(pd_codec_enc_t *enc, int subch, uint8_t *out, int *com
   pd_codec_run_t *run = &enc->run[subch];
   size_t length = 0;
   if (run->open) {
+    int after = enc->absolute[subch];
+    enc->absolute[subch] = run->first_absolute;
     if (run->count == 1) {
       length = pd_codec_enc_command(enc, &run->first, run->first_ts, 0, 0, out);
     } else {
       length = pd_codec_enc_run(enc, &run->first, run->step, run->count, (int)run->spacing, run->first_ts, out);
     }
+    enc->absolute[subch] = after && run->forced;
     *commands += run->count;
   }
   memset(run, 0, sizeof(*run));
@@ -550,6 +553,7 @@ size_t pd_codec_enc_offer(pd_codec_enc_t *enc, const pd_tap_cmd_t *tap, uint64_t
   size_t length = pd_codec_enc_close(enc, subch, out, commands);
   if (pd_codec_is_refresh(tap)) {
     run->open = 1;
+    run->first_absolute = enc->absolute[subch];
     run->count = 1;
     run->first = *tap;
     run->last = *tap;

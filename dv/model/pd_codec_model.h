@@ -98,6 +98,7 @@ typedef struct pd_codec_run {
   int step;
   uint32_t spacing;
   int forced;
+  int first_absolute;
   pd_tap_cmd_t first;
   pd_tap_cmd_t last;
   uint64_t first_ts;
@@ -125,7 +126,10 @@ size_t pd_codec_enc_run(pd_codec_enc_t *enc, const pd_tap_cmd_t *first, int step
 /* Run forming. offer takes the next command of a subchannel: a refresh that
    joins or opens the open run writes nothing, and any other command first
    writes the run it closes. out must hold two records. close writes the open
-   run, for its due time, a time load, a flush or a gap. */
+   run, for its due time, a time load, a flush or a gap. The run's record takes
+   the time form of its first member, also when a gap or load was reported
+   after that member, and the absolute time that the gap or load calls for
+   goes to the next command. */
 int pd_codec_is_refresh(const pd_tap_cmd_t *tap);
 size_t pd_codec_enc_offer(pd_codec_enc_t *enc, const pd_tap_cmd_t *tap, uint64_t ts, uint32_t row, int rowvalid,
                           uint8_t *out, int *commands);

@@ -12,6 +12,7 @@
 #define PD_PRINT_LIMIT 40
 #define PD_GIVE_UP    2000
 #define PD_RECENT     64
+#define PD_CODEC_GAPS 16
 
 /* growable arrays */
 
@@ -304,6 +305,9 @@ struct pd_dec {
   pd_codec_rows_t codec_rows[PD_MAX_SUBCH];
   int codec_known[PD_MAX_SUBCH];
   int codec_absolute[PD_MAX_SUBCH];
+  /* first lost commands of the gaps (source 0 or 1) whose next command is not yet read, in time order */
+  int codec_gaps[PD_MAX_SUBCH];
+  uint64_t codec_gap_itime[PD_MAX_SUBCH][PD_CODEC_GAPS];
 
   pd_recent_t recent[PD_MAX_SUBCH][PD_RECENT];
   unsigned recent_head[PD_MAX_SUBCH];
@@ -872,8 +876,20 @@ static void handle_gap(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *rec)
     printf("[%s] gap s%d src%d count %u first 0x%llx last 0x%llx\n", dec->name, rec->subch, rec->source,
            rec->count, (unsigned long long)rec->first_ts, (unsigned long long)rec->last_ts);
   }
+  /* The first command stamped after the gap's first lost command has an absolute time. A run whose members
+     precede the gap can still be written after the gap record, in the time form of its first member. */
   if (rec->source <= 1 && rec->subch < dec->num_subch) {
-    dec->codec_absolute[rec->subch] = 1;
+    int s = rec->subch;
+    int n = dec->codec_gaps[s];
+    if (n > 0 && !time_before(dec, dec->codec_gap_itime[s][n - 1], rec->itime)) {
+      /* the same first lost command, as in the records of a split loss run */
+    } else if (n == PD_CODEC_GAPS) {
+      /* a command past the last start needs an absolute time for the earlier ones already */
+      dec->codec_gap_itime[s][n - 1] = rec->itime;
+    } else {
+      dec->codec_gap_itime[s][n] = rec->itime;
+      dec->codec_gaps[s] = n + 1;
+    }
   }
   if (rec->source == 3) {
     for (int s = 0; s < PD_MAX_SUBCH; s++) {
@@ -1130,10 +1146,10 @@ static void handle_topk(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *rec)
 
 /* coded command records */
 
-static void check_forms(pd_dec_t *dec, const pd_coded_t *coded, const pd_codec_ctx_t *before)
+static void check_forms(pd_dec_t *dec, const pd_coded_t *coded, const pd_codec_ctx_t *before, int after_gap)
 {
   int subch = coded->subch;
-  int absolute = dec->codec_absolute[subch];
+  int absolute = after_gap ? 1 : dec->codec_absolute[subch];
   uint64_t delta = coded->delta;
   if (absolute == 1 && coded->time_form != PD_TIME_ABSOLUTE) {
     dec_error(dec, "subch %d: delta time form %d where an absolute time is required", subch, coded->time_form);
@@ -1186,8 +1202,16 @@ static void handle_coded(pd_dec_t *dec, const uint8_t *bytes, size_t length, pd_
     dec_error(dec, "coded record 0x%02x of subch %d: %s", bytes[0], subch, message);
     return;
   }
-  check_forms(dec, &coded, &before);
+  uint64_t first_itime = to_itime(dec, coded.cmd[0].ts);
+  int after_gap = 0;
+  while (after_gap < dec->codec_gaps[subch] && time_before(dec, dec->codec_gap_itime[subch][after_gap], first_itime)) {
+    after_gap++;
+  }
+  check_forms(dec, &coded, &before, after_gap > 0);
   dec->codec_absolute[subch] = 0;
+  dec->codec_gaps[subch] -= after_gap;
+  memmove(dec->codec_gap_itime[subch], dec->codec_gap_itime[subch] + after_gap,
+          (size_t)dec->codec_gaps[subch] * sizeof(uint64_t));
   dec->counts[PD_COUNT_CODED_BYTES0 + subch] += length;
   dec->counts[PD_COUNT_CODED_CMDS0 + subch] += (uint64_t)coded.count;
   dec->counts[PD_COUNT_CODED_RECORDS]++;

@@ -153,6 +153,7 @@ typedef struct {
   uint64_t offset;
   size_t record_bytes;
   size_t runs;
+  size_t runs_after_gap;
 } packer_t;
 
 static void pack_block_start(packer_t *pk)
@@ -389,6 +390,8 @@ static void advance(gen_t *gen, int ts_width)
   }
 }
 
+static size_t runs_after_gap;
+
 static int round_trip(int num_subch, int ts_width, int ranks, int steps, int seed)
 {
   packer_t *pk = calloc(1, sizeof(packer_t));
@@ -525,7 +528,13 @@ static int round_trip(int num_subch, int ts_width, int ranks, int steps, int see
       pd_sb_add_command(sb, &tap, gen->itime, ts, 0);
       pd_enc_gap(record, subch, 0, 1, ts, ts);
       pack_due(pk, gen->itime);
-      pack_close(pk, subch);
+      /* an open run may be written before the gap record or after it, and
+         then still in the time form of its first member */
+      if (rnd(2) == 0) {
+        pack_close(pk, subch);
+      } else if (pk->enc.run[subch].open) {
+        pk->runs_after_gap++;
+      }
       pack_other(pk, record, sizeof(record), ts);
       pd_codec_enc_force_absolute(&pk->enc, subch);
       lost++;
@@ -594,8 +603,10 @@ static int round_trip(int num_subch, int ts_width, int ranks, int steps, int see
   CHECK(row_mismatches == 0 && matched_rows == gen->nrows, "%d row mismatches, %zu of %zu rows", row_mismatches,
         matched_rows, gen->nrows);
   double ratio = (double)(12 * expected_commands) / (double)total_bytes;
-  printf("round trip: %d subch TsWidth %d: %zu commands, %zu runs, %zu lost, %u blocks, %zu bytes, %.2f:1\n",
-         num_subch, ts_width, expected_commands, runs, lost, pk->seq, total_bytes, ratio);
+  printf("round trip: %d subch TsWidth %d: %zu commands, %zu runs, %zu runs written after a skid gap, %zu lost, "
+         "%u blocks, %zu bytes, %.2f:1\n",
+         num_subch, ts_width, expected_commands, runs, pk->runs_after_gap, lost, pk->seq, total_bytes, ratio);
+  runs_after_gap += pk->runs_after_gap;
   pd_dec_destroy(dec);
 
   /* from every later block */
@@ -638,7 +649,7 @@ static void test_detects_faults(void)
 {
   const int num_subch = 2;
   const int ts_width = 48;
-  for (int fault = 0; fault < 4; fault++) {
+  for (int fault = 0; fault < 6; fault++) {
     packer_t *pk = calloc(1, sizeof(packer_t));
     gen_t *gen = calloc(1, sizeof(gen_t));
     pd_sb_t *sb = pd_sb_create(num_subch, ts_width);
@@ -653,6 +664,32 @@ static void test_detects_faults(void)
         if (fault == 3) {
           /* an absolute time where a delta was due */
           pd_codec_enc_force_absolute(&pk->enc, tap.subch);
+        }
+        if (fault == 5) {
+          /* a refresh whose run is left open by the skid loss below */
+          pd_tap_cmd_t refresh;
+          memset(&refresh, 0, sizeof(refresh));
+          refresh.subch = tap.subch;
+          refresh.cmd = PD_CMD_REFAB;
+          emit_command(pk, gen, sb, &refresh);
+          gen->itime += 3;
+        }
+        if (fault >= 4) {
+          uint64_t lost_ts = (gen->itime + pk->offset) & pk->mask;
+          uint8_t record[PD_GAP_BYTES];
+          pd_sb_add_command(sb, &tap, gen->itime, lost_ts, 0);
+          pd_enc_gap(record, tap.subch, 0, 1, lost_ts, lost_ts);
+          pack_other(pk, record, sizeof(record), lost_ts);
+          gen->itime += 3;
+          random_tap(gen, tap.subch, 2, &tap);
+        }
+        if (fault == 4) {
+          /* a delta after a skid gap, which calls for an absolute time */
+          pk->enc.absolute[tap.subch] = 0;
+        } else if (fault == 5) {
+          /* the open run written after the gap with an absolute time, which its first member does not have */
+          pd_codec_enc_force_absolute(&pk->enc, tap.subch);
+          pk->enc.run[tap.subch].first_absolute = 1;
         }
       }
       emit_command(pk, gen, sb, &tap);
@@ -698,6 +735,7 @@ int main(void)
   round_trip(2, 64, 4, 60000, 3);
   round_trip(8, 48, 16, 60000, 4);
   round_trip(8, 64, 16, 40000, 5);
+  CHECK(runs_after_gap > 0, "no run was written after a skid gap");
   test_detects_faults();
   printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
