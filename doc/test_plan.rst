@@ -198,11 +198,11 @@ The test names are those of the list files.
      - top_viol_latency_other, top_codec_viol_latency_other, make latency
      - CI. make latency, in the simulator, measures 16 clocks with the codec off and 18 with it on. top_codec_viol_latency_other is a known issue
    * - Refresh-run members as the later commands of tRFC violations with the codec on: a run of four REFab 2,400 CK apart held open while another subchannel's ACTs flow, and a run of five 64 CK apart closed at its due time. Each violation record is found with its fields and its latency, every record but the last member's comes ahead of its run's record, and every member decodes from the run's record at its timestamp
-     - top_codec_run_viol
-     - CI. make test gives 19 clocks for every member, a known issue (top_codec_run_viol)
+     - top_codec_run_viol, make latency
+     - CI. make latency, in the simulator, measures 16 clocks, the largest over the seven members
    * - Every source of the trace in the same clocks, codec off and on, on the 64 KiB build: random traffic with overload phases that drop at the skid buffers, violations on both subchannels, sequencer records on ACTs, violation events and timeouts, statistics window dumps, and time loads in the clock of a window close with commands in their slots. In AXI mode the bus is held until DRAIN_STATUS shows the packer held and the trace FIFOs drop, three times, and the memory ring is decoded. In on-chip mode the stop mode fills the ring, with only the ACT rules checked, and the buffer is read back. The decoder checks every command once or in a gap and the order of internal time over all records, and each source must appear in the trace
      - top_boundary_axi, top_boundary_axi_codec, top_boundary_stop, top_boundary_stop_codec
-     - CI, in the simulator. top_boundary_axi_codec is a known issue (time form of a run's record after a skid gap)
+     - CI, in the simulator. A run's record that follows a skid gap record of its subchannel keeps its first member's time form, which make cmodel-test also exercises
    * - 1,000,000 commands at minimum spacing, no loss
      - top_stress_legal, top_stress_peak; top_stress_legal_short, top_stress_peak_short
      - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI
@@ -356,13 +356,13 @@ The test names are those of the list files.
    * - Every coded record form decoded by a decoder written from the specification, with the context that rides with each record (refresh runs held across bundles and closed by another command, a gap, the member limit, the due time and a flush, time loads, long deltas, gaps, block starts, partial takes), each record's internal time not below its last command's, and an absolute time on every command marked as following a skid gap
      - codec_random_1 to 3
      - CI
-   * - The first command after every skid-buffer gap record with an absolute time, under overload with the codec on
+   * - The first command stamped after the first lost command of every skid-buffer gap record with an absolute time, under overload with the codec on
      - top_codec_overload
      - CI
    * - Store-qualify filters of every kind against the include and exclude rule, the FILTERED counter
      - qualifier_random_1, qualifier_random_2
      - CI
-   * - Coded records and their encoder against the decoder, random streams with refresh runs, gaps, time loads and 48-bit wraps, decoded from the first and from later blocks
+   * - Coded records and their encoder against the decoder, random streams with refresh runs, gaps, time loads and 48-bit wraps, decoded from the first and from later blocks. Half of the runs open at a skid loss are written after its gap record, and the decoder must flag a delta on the first command after a gap and an absolute time on such a run whose first member has a delta
      - test_codec_model (make cmodel-test)
      - CI
    * - Every top-level case above with the codec on, the sync record's codec context against the decoded state, CODEC_CMDS and CODEC_BYTES against the decoded records
