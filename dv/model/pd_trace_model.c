@@ -881,12 +881,12 @@ static void handle_gap(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *rec)
   if (rec->source <= 1 && rec->subch < dec->num_subch) {
     int s = rec->subch;
     int n = dec->codec_gaps[s];
-    if (n > 0 && !time_before(dec, dec->codec_gap_itime[s][n - 1], rec->itime)) {
-      /* the same first lost command, as in the records of a split loss run */
-    } else if (n == PD_CODEC_GAPS) {
+    /* the records of a split loss run share their first lost command */
+    int repeated = n > 0 && !time_before(dec, dec->codec_gap_itime[s][n - 1], rec->itime);
+    if (!repeated && n == PD_CODEC_GAPS) {
       /* a command past the last start needs an absolute time for the earlier ones already */
       dec->codec_gap_itime[s][n - 1] = rec->itime;
-    } else {
+    } else if (!repeated) {
       dec->codec_gap_itime[s][n] = rec->itime;
       dec->codec_gaps[s] = n + 1;
     }
