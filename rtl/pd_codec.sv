@@ -443,8 +443,8 @@ module pd_codec #(
   end
 
   assign load_after_last = load_seen_q && before_load_q == held_q.last_itime;
-  assign after_last      = held_q.last_itime + ITimeWidth'(!load_after_last);
-  assign cap             = due_valid_q ? due_q : after_last;
+  assign after_last      = held_q.last_itime + ITimeWidth'(1);
+  assign cap             = due_valid_q ? due_q : (load_after_last ? held_q.last_itime : after_last);
 
   assign due_passed = due_valid_q && behind_q > due_q;
   // The watermark of the clock before can still lie below the last member
