@@ -190,8 +190,8 @@ in the same clock, so the wait states of the specification stay as they are.
 From                     To                     Signals                                        Kind             Clocks
 ======================== ====================== ============================================== ================ ======
 pd_timebase              ingress, trigger,      stamp time and timestamp, current time,        registered event 1
-                         stats, trace path,     load seen and its time, offset, time-load
-                         checker, regs          record
+                         stats, trace path,     load seen and its time, time-load record
+                         checker, regs
 pd_ingress               checker, trigger,      lanes, drops, ``released``                     registered event 1
                          stats, trace path
 pd_checker               trace path             delayed lanes, drops and ``released``          registered event 1
@@ -346,7 +346,7 @@ Units
 -----
 
 pd_timebase
-  Counts DFI clocks, holds the time offset and applies loads. It supplies the
+  Counts DFI clocks and applies loads. It supplies the
   ingress with the internal time and the trace timestamp of phase 0 of the
   clock it stamps, with any load already applied, so the ingress adds only the
   phase. It supplies the
@@ -355,24 +355,25 @@ pd_timebase
 
   A load writes ``systime_i`` into the stamp register through a multiplexer
   only, so the slots sampled in the load clock are stamped in the new base.
-  The time offset is a register of its own, written in the clock after the
-  load with the stamp register less the stamp's internal time, which is then
-  the internal time of the load clock. ``systime_i`` arrives late in the
-  clock, and this keeps the 64-bit subtraction between registers. The offset
-  register therefore holds the new offset from the second clock after the
-  load clock, one clock after the stamps use it. Every other output of the
-  unit, ``now_o`` and the time-load record included, comes from a register.
+  The time offset has no register. In every clock it equals the stamp
+  register less the stamp's internal time, and the units that need it form
+  it from the two: the side queue takes a software trigger's timestamp
+  straight from the stamp register (pd_side_queue), and ``pd_regs``
+  subtracts the two for a read of ``TIME_OFFSET_LO`` or ``TIME_OFFSET_HI``.
+  Both therefore see a load from the clock after the load clock, as the
+  stamps do. An offset register written from the stamp registers would hold
+  the new offset only from the second clock after the load clock, and one
+  written from ``systime_i`` in the load clock would put a 64-bit
+  subtraction behind a late input. Every output of the unit, ``now_o`` and
+  the time-load record included, comes from a register, and ``systime_i``
+  reaches only the stamp register's multiplexer.
 
-  ``make synth-unit UNIT_TOP=pd_timebase`` gives 1,682 cells and 375
-  flip-flops. Its worst path is the subtraction, from the stamp's internal
-  time into the offset register, at -21 ps by ideal clocks before repair,
-  and the synthesis estimate of the layout meets the clock with 3 ps to
-  spare. Synthesis reports the clock as loose and builds the subtraction as
-  a slow chain to save area, by its own guess a build for speed would have
-  about 768 ps to spare. Forms of the subtraction in two halves and in
-  16-bit sections, each section formed for both borrows, gave -15 ps and
-  -52 ps and met by the estimate with 4 ps, so the plain subtraction was
-  kept. ``systime_i`` reaches only the stamp register's multiplexer.
+  ``make synth-unit UNIT_TOP=pd_timebase`` gives 1,404 cells and 327
+  flip-flops. Its worst path runs through the clock counter's carry into its
+  high half, with 245.0 ps to spare by ideal clocks before repair and 291 ps
+  by the synthesis estimate of the layout. With the offset register (1,682
+  cells, 375 flip-flops) the worst path was the register's subtraction, at
+  -21 ps by ideal clocks and +3 ps by the estimate.
 
 pd_ingress
   One instance for all subchannels. Per subchannel it registers the slots,
@@ -720,6 +721,11 @@ pd_side_queue
   FIFO will have room for a record after the clock's own push and pop, or
   while capture is off. A record that moves is kept when capture was on in
   the clock that set the ready, as the other side records are.
+
+  A software trigger's record is formed two clocks after the pulse. Its
+  timestamp is the time base's stamp register in the clock after the pulse,
+  which then holds phase 0 of the pulse's clock with a load in that clock
+  already applied, so no sum is needed.
 
   Each subchannel's violation queue sends up to two records a clock to its
   merger leaf from an output register, against credits. The register takes
@@ -1089,18 +1095,27 @@ pd_regs
 
   Every output of the block toward another unit is a register. Its inputs
   from the units (status and pointers of the trace buffer, counter
-  increments, minimum margins, the time offset, the line copy acknowledge)
-  reach only the read-data register, the counters, the interrupt status and
-  the transfer state. The software trigger, which depends on the capturing
+  increments, minimum margins, the time base's stamp registers, the line
+  copy acknowledge) reach only the read-data register, the counters, the
+  interrupt status and the transfer state. The software trigger, which depends on the capturing
   flag, and the line copy request, which depends on the acknowledge, are
   registers formed from those inputs.
 
+  The time offset is read as the stamp register less the stamp's internal
+  time, subtracted in the first access clock, so a read sees a load from the
+  clock after the load clock (pd_timebase).
+
   Synthesized alone (``make synth-unit UNIT_TOP=pd_regs_default``, whose
-  wrapper registers the unit requests once more) the block has 16,708 cells,
-  3,200 of them registers, and a worst slack of 172.7 ps with ideal clocks
-  before repair, in the skipped-checks counter. By the layout estimate the
-  worst path has 142.5 ps and a unit response through the AND-OR to the APB
-  port 391.8 ps, under the port delays of ``syn/pd_top.sdc``.
+  wrapper registers the unit requests once more) the block has 16,732 cells,
+  3,200 of them registers, and a worst slack of 111.4 ps with ideal clocks
+  before repair, from the stamp's internal time through the offset
+  subtraction into the read-data register. By the layout estimate the worst
+  path has 43.8 ps, from the registered word index through the read
+  multiplexer into the read-data register, the subtraction 146.2 ps and a
+  unit response through the AND-OR to the APB port 393.1 ps, under the port
+  delays of ``syn/pd_top.sdc``. With the offset taken from a register of
+  ``pd_timebase`` the same run gave 16,708 cells, 172.7 ps in the
+  skipped-checks counter with ideal clocks and 143 ps by the estimate.
 
   Earlier figures, for the revision in which the read data of a unit was
   multiplexed in the unit and registered here: in the reduced build
@@ -1116,7 +1131,9 @@ pd_regs
   between ``systime_i`` and that register, where it missed by 1,173 ps in the
   reduced build, built as a ripple chain, and met with 213 ps to spare when
   the unit was synthesized alone (``make synth-unit UNIT_TOP=pd_timebase``).
-  It now lies between registers of ``pd_timebase``.
+  The subtraction is now in the read clock again, from the stamp registers
+  instead of the offset register's inputs, and the reduced build has not
+  been run on it.
   The reduced run misses the clock by 1,240 ps in the codec, so synthesis
   does not hold such paths to the period.
 

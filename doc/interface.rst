@@ -113,6 +113,11 @@ A load (``systime_load_i`` high in clock ``c``) sets the offset so that phase
 stamped in the new base, so phase ``p`` of clock ``c`` reads ``systime_i +
 p``. A load never moves internal time. Each load writes a time-load record.
 
+A software trigger written in the APB access phase of clock ``c`` has the
+internal time ``8c`` (section Order) and the trace timestamp ``8c`` plus the
+offset that stamps clock ``c``. A trigger written in the load clock or any later clock is therefore in the new base,
+and one written in the clock before the load clock in the old base.
+
 Ingress
 -------
 
@@ -653,7 +658,11 @@ is a whole word, and an address that is not a multiple of four holds no
 register. A write completes in its first access clock and takes effect at the
 end of it. A read holds PREADY low for one clock and returns the value the
 register held in its first access clock. A read of ``LINE_DATA0`` waits further
-until the line has been copied, at least two clocks in all. A setup phase
+until the line has been copied, at least two clocks in all.
+``TIME_OFFSET_LO`` and ``TIME_OFFSET_HI`` take a loaded offset at the end of
+the load clock. A read whose first access clock is the load clock or earlier
+therefore returns the old offset, and a read whose first access clock is the
+clock after the load clock or later returns the new one. A setup phase
 driven while ``rst_ni`` is low is taken in the first clock after reset, with
 one more wait state. Registers of subchannels above NumSubch read zero without
 an error.
@@ -776,6 +785,9 @@ stops                                                before capture ends, otherw
                                                      and ``TRIG_*`` do not change
 Software trigger while capture is off                ignored, no record
 System-time load in the clock a command is stamped   the command is stamped in the new base
+Software trigger in the load clock                   the trigger's timestamp is in the new base
+Read of ``TIME_OFFSET_LO`` or ``TIME_OFFSET_HI``     the old offset, and the new one from a first
+whose first access clock is the load clock           access clock one clock later
 Two loads in consecutive clocks                      two time-load records, each in its own clock
 Writing ``CTRL.capture`` 1 while capture is on       no effect
 Writing ``CTRL.capture`` 1 after a clear, before     no effect, software writes 0 and then 1 once

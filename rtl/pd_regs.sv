@@ -36,7 +36,8 @@ module pd_regs #(
   input  logic               [                31:0]      block_seq_i,
   input  logic                                           trigger_event_i,
   input  logic                                           done_event_i,
-  input  pd_pkg::pd_ts_t                                 offset_i,
+  input  pd_pkg::pd_itime_t                              stamp_itime_i,
+  input  pd_pkg::pd_ts_t                                 stamp_ts_i,
   input  logic               [    Cfg.NumSubch-1:0][3:0] skid_drop_inc_i,
   input  logic               [    Cfg.NumSubch-1:0][7:0] trace_drop_inc_i,
   input  logic               [                 7:0]      side_drop_inc_i,
@@ -66,6 +67,8 @@ module pd_regs #(
   localparam int unsigned DepthWidth = 24;
   localparam int unsigned MaxSubch = pd_pkg::MaxSubch;
   localparam int unsigned MarginWidth = pd_pkg::SpacingWidth + 1;
+  localparam pd_pkg::pd_ts_t TsMask = (Cfg.TsWidth >= pd_pkg::TsMaxWidth) ? '1
+      : ((pd_pkg::pd_ts_t'(1) << Cfg.TsWidth) - 1);
 
   // register map
   localparam logic [AddrWidth-1:0] LineBase = 16'h0080;
@@ -586,14 +589,21 @@ module pd_regs #(
     endcase
   end
 
-  // time offset, decoded at setup and joined after the mux
+  // Time offset, decoded at setup and joined after the mux. It is taken from
+  // the stamp registers rather than from a register of the offset, which
+  // would change a clock later, so a read in the clock after a load returns
+  // the new offset.
+  pd_pkg::pd_ts_t offset;
+
+  assign offset = (stamp_ts_i - pd_pkg::pd_ts_t'(stamp_itime_i)) & TsMask;
+
   always_comb begin
     offset_word = '0;
     if (offset_low_read_q) begin
-      offset_word = offset_i[31:0];
+      offset_word = offset[31:0];
     end
     if (offset_high_read_q) begin
-      offset_word = offset_i[63:32];
+      offset_word = offset[63:32];
     end
   end
 

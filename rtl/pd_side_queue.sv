@@ -9,7 +9,7 @@ module pd_side_queue #(
   input  pd_pkg::pd_itime_t [Cfg.NumSubch-1:0]                        viol_wm_i,
   input  pd_pkg::pd_rec_t                                             tl_rec_i,
   input  pd_pkg::pd_itime_t                                           now_i,
-  input  pd_pkg::pd_ts_t                                              offset_i,
+  input  pd_pkg::pd_ts_t                                              stamp_ts_i,
   input  logic                                                        sw_trigger_i,
   input  pd_pkg::pd_rec_t                                             seq_trig_rec_i,
   input  pd_pkg::pd_itime_t                                           seq_trig_bound_i,
@@ -40,10 +40,6 @@ module pd_side_queue #(
   localparam int unsigned EventCountWidth = $clog2(Events + 1);
   localparam int unsigned ViolBytes = 32;
   localparam int unsigned TrigBytes = 16;
-  localparam int unsigned HalfWidth = ITimeWidth / 2;
-  localparam pd_ts_t TsMask = (Cfg.TsWidth >= TsMaxWidth) ? '1 : ((pd_ts_t'(1) << Cfg.TsWidth) - 1);
-
-  typedef logic [HalfWidth-1:0] half_t;
 
   // The event carries the earlier command's internal time and its own valid
   // and subchannel fields, which the record does not hold.
@@ -80,7 +76,6 @@ module pd_side_queue #(
   pd_rec_t   load_q;
   pd_itime_t now_q;
   logic      trig_a_q;
-  pd_ts_t    offset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,8 +92,7 @@ module pd_side_queue #(
   end
 
   always_ff @(posedge clk_i) begin
-    load_q   <= tl_rec_i;
-    offset_q <= offset_i;
+    load_q <= tl_rec_i;
   end
 
   // violation records, compacted in index order
@@ -142,15 +136,15 @@ module pd_side_queue #(
     );
   end
 
-  // software trigger, its timestamp summed over two clocks
-  logic                    trig_b_q;
-  pd_itime_t               trig_b_itime_q;
-  logic      [HalfWidth:0] trig_b_low_q;
-  half_t                   trig_b_now_high_q;
-  half_t                   trig_b_offset_high_q;
-  logic                    trig_c_q;
-  pd_itime_t               trig_c_itime_q;
-  pd_ts_t                  trig_c_ts_q;
+  // Software trigger. In the clock after the pulse the time base's stamp
+  // register holds phase 0 of the pulse's clock, with a load in that clock
+  // already applied, so the timestamp needs no sum.
+  logic      trig_b_q;
+  pd_itime_t trig_b_itime_q;
+  pd_ts_t    trig_b_ts_q;
+  logic      trig_c_q;
+  pd_itime_t trig_c_itime_q;
+  pd_ts_t    trig_c_ts_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,14 +158,9 @@ module pd_side_queue #(
 
   always_ff @(posedge clk_i) begin
     trig_b_itime_q <= now_q;
-    trig_b_low_q <= {1'b0, now_q[HalfWidth-1:0]} + {1'b0, offset_q[HalfWidth-1:0]};
-    trig_b_now_high_q <= now_q[ITimeWidth-1:HalfWidth];
-    trig_b_offset_high_q <= offset_q[ITimeWidth-1:HalfWidth];
+    trig_b_ts_q    <= stamp_ts_i;
     trig_c_itime_q <= trig_b_itime_q;
-    trig_c_ts_q          <= {
-      trig_b_now_high_q + trig_b_offset_high_q + half_t'(trig_b_low_q[HalfWidth]),
-      trig_b_low_q[HalfWidth-1:0]
-    } & TsMask;
+    trig_c_ts_q    <= trig_b_ts_q;
   end
 
   pd_rec_t trig_in;

@@ -10,7 +10,6 @@ module pd_timebase #(
   output pd_pkg::pd_itime_t        now_o,
   output logic                     load_seen_o,
   output pd_pkg::pd_itime_t        load_itime_o,
-  output pd_pkg::pd_ts_t           offset_o,
   output pd_pkg::pd_rec_t          tl_rec_o
 );
 
@@ -46,7 +45,8 @@ module pd_timebase #(
 
   // systime_i loads the timestamp of the stamped clock with no arithmetic. The
   // timestamp steps only from the second clock after reset, because the first
-  // two both stamp clock 0.
+  // two both stamp clock 0. The offset has no register of its own: it is the
+  // stamp less the stamp's internal time, and its readers form it from both.
   pd_itime_t stamp_itime_q;
   pd_ts_t    stamp_ts_q;
   logic      stepping_q;
@@ -100,20 +100,6 @@ module pd_timebase #(
     end
   end
 
-  // The offset is formed in the clock after a load, from the stamp registers
-  // that the load wrote, so systime_i reaches only a multiplexer before its
-  // first flop. stamp_itime_q then holds the internal time of the load clock,
-  // which is the one the offset is taken against.
-  pd_ts_t offset_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offset_q <= '0;
-    end else if (tl_valid_q) begin
-      offset_q <= (stamp_ts_q - pd_ts_t'(stamp_itime_q)) & TsMask;
-    end
-  end
-
   // time-load record
   always_comb begin
     tl_rec_o                       = '0;
@@ -132,7 +118,6 @@ module pd_timebase #(
   assign now_o         = now;
   assign load_seen_o   = load_seen_q;
   assign load_itime_o  = load_itime_q;
-  assign offset_o      = offset_q;
 
 `ifndef SYNTHESIS
   initial begin
@@ -148,7 +133,8 @@ module pd_timebase #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> stamp_itime_q == $past(now));
 
   ap_offset_zero_before_load :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !load_seen_q |-> offset_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !load_seen_q |-> stamp_ts_q == (pd_ts_t'(stamp_itime_q) & TsMask));
 
   ap_load_applied :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -159,18 +145,6 @@ module pd_timebase #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     stepping_q |-> next_ts == ((stamp_ts_q + ClockStep) & TsMask));
 
-  ap_offset_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !tl_valid_q |=> $stable(offset_q));
-
-  // the offset follows the stamp registers by one clock
-  pd_ts_t stamp_offset_q;
-
-  always_ff @(posedge clk_i) begin
-    stamp_offset_q <= (stamp_ts_q - pd_ts_t'(stamp_itime_q)) & TsMask;
-  end
-
-  ap_offset_of_stamp :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni |=> offset_q == stamp_offset_q);
 `endif
 
 endmodule

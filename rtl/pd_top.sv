@@ -38,7 +38,6 @@ module pd_top #(
   pd_itime_t now;
   logic      load_seen;
   pd_itime_t load_itime;
-  pd_ts_t    offset;
   pd_rec_t   tl_rec;
 
   // ingress
@@ -144,7 +143,6 @@ module pd_top #(
     .now_o         (now),
     .load_seen_o   (load_seen),
     .load_itime_o  (load_itime),
-    .offset_o      (offset),
     .tl_rec_o      (tl_rec)
   );
 
@@ -251,7 +249,7 @@ module pd_top #(
     .viol_wm_i       (viol_wm),
     .tl_rec_i        (tl_rec),
     .now_i           (now),
-    .offset_i        (offset),
+    .stamp_ts_i      (stamp_ts),
     .sw_trigger_i    (sw_trigger),
     .seq_trig_rec_i  (seq_trig_rec),
     .seq_trig_bound_i(seq_trig_bound),
@@ -466,7 +464,8 @@ module pd_top #(
     .block_seq_i     (block_seq),
     .trigger_event_i (trigger_event),
     .done_event_i    (done_event),
-    .offset_i        (offset),
+    .stamp_itime_i   (stamp_itime),
+    .stamp_ts_i      (stamp_ts),
     .skid_drop_inc_i (skid_drop_inc),
     .trace_drop_inc_i(trace_drop_inc),
     .side_drop_inc_i (side_drop_inc),

@@ -25,7 +25,7 @@ module tb_merger #(
   pd_itime_t [   NumSubch-1:0]             viol_wm;
   pd_rec_t                                 tl_rec;
   pd_itime_t                               now;
-  pd_ts_t                                  offset;
+  pd_ts_t                                  stamp_ts;
   logic                                    sw_trigger;
   pd_rec_t                                 seq_rec;
   pd_itime_t                               seq_bound;
@@ -59,7 +59,7 @@ module tb_merger #(
     .viol_wm_i       (viol_wm),
     .tl_rec_i        (tl_rec),
     .now_i           (now),
-    .offset_i        (offset),
+    .stamp_ts_i      (stamp_ts),
     .sw_trigger_i    (sw_trigger),
     .seq_trig_rec_i  (seq_rec),
     .seq_trig_bound_i(seq_bound),
@@ -464,6 +464,7 @@ module tb_merger #(
   longint unsigned viol_due_clock     [NumSubch] [$];
   pd_itime_t       released_history   [NumSubch] [$];
   pd_ts_t          offset_now;
+  pd_ts_t          stamp_next;
   logic            load_pending;
   pd_rec_t         load_next;
   longint unsigned offered_total;
@@ -545,7 +546,7 @@ module tb_merger #(
       if (capture) offer(load_next);
       load_pending = 1'b0;
     end
-    offset = offset_now;
+    stamp_ts = stamp_next;
     if (active && chance(load_pct)) begin
       pd_ts_t new_ts;
       pd_ts_t old_ts;
@@ -556,10 +557,13 @@ module tb_merger #(
       offset_now   = (new_ts - clock_time) & TsMask;
     end
 
-    // software trigger, stamped with the offset register as it stands
+    // the stamp of this clock shows in the next, with this clock's load applied
+    stamp_next = (clock_time + offset_now) & TsMask;
+
+    // software trigger, stamped in the base of its own clock
     sw_trigger = active && chance(trig_pct);
     if (sw_trigger && capture) begin
-      offer(trigger_record(clock_time, (clock_time + offset) & TsMask));
+      offer(trigger_record(clock_time, stamp_next));
     end
 
     // Sequencer records trail the clock by seq_lag clocks and fall on phases
@@ -730,7 +734,7 @@ module tb_merger #(
     viol_wm    = '0;
     tl_rec     = '0;
     now        = '0;
-    offset     = '0;
+    stamp_ts   = '0;
     sw_trigger  = 1'b0;
     seq_rec     = '0;
     seq_bound   = '0;
@@ -820,16 +824,37 @@ module tb_merger #(
         else if (side_lost[index].data[15:8] == 8'd1) seq_triggers.push_back(side_lost[index]);
         else triggers.push_back(side_lost[index]);
       end
+      // A software trigger and a load of the same clock have the same time and
+      // timestamp, so such a gap is taken as the trigger queue's if its last
+      // record is a lost trigger and that queue has no gap from there yet.
       foreach (side_gaps[index]) begin
         logic is_trigger;
+        logic is_load;
+        logic ends_trigger;
+        logic trigger_taken;
         logic is_seq;
-        is_trigger = 1'b0;
-        is_seq     = 1'b0;
+        is_trigger    = 1'b0;
+        is_load       = 1'b0;
+        ends_trigger  = 1'b0;
+        trigger_taken = 1'b0;
+        is_seq        = 1'b0;
         foreach (triggers[other]) begin
           if (triggers[other].itime == side_gaps[index].itime
               && triggers[other].ts[47:0] == side_gaps[index].data[79:32])
             is_trigger = 1'b1;
+          if (triggers[other].itime >= side_gaps[index].itime
+              && triggers[other].ts[47:0] == side_gaps[index].data[127:80])
+            ends_trigger = 1'b1;
         end
+        foreach (loads[other]) begin
+          if (loads[other].itime == side_gaps[index].itime
+              && loads[other].ts[47:0] == side_gaps[index].data[79:32])
+            is_load = 1'b1;
+        end
+        foreach (trigger_gaps[other]) begin
+          if (trigger_gaps[other].itime == side_gaps[index].itime) trigger_taken = 1'b1;
+        end
+        if (is_trigger && is_load) is_trigger = ends_trigger && !trigger_taken;
         foreach (seq_triggers[other]) begin
           if (seq_triggers[other].itime == side_gaps[index].itime
               && seq_triggers[other].ts[47:0] == side_gaps[index].data[79:32])
@@ -912,6 +937,7 @@ module tb_merger #(
     measuring          = 1'b0;
     stall_left         = 0;
     offset_now         = '0;
+    stamp_next         = '0;
     foreach (out_class[index]) out_class[index] = 0;
     clear_reference();
 
@@ -929,6 +955,7 @@ module tb_merger #(
       quiet_inputs();
       clear_reference();
       offset_now = '0;
+      stamp_next = '0;
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
       run(run_clocks - reset_at, 1'b1);

@@ -13,6 +13,7 @@ module tb_regs;
 `endif
 
   localparam int unsigned NumLines = Cfg.BufferKiB * 16;
+  localparam pd_ts_t TsMask = (Cfg.TsWidth >= TsMaxWidth) ? '1 : ((pd_ts_t'(1) << Cfg.TsWidth) - 1);
   localparam int unsigned NumIrqs = 7;
   localparam int unsigned MaxAckDelay = 24;
   localparam longint unsigned CounterMax = 64'hffff_ffff;
@@ -99,6 +100,8 @@ module tb_regs;
   logic                                trigger_event;
   logic                                done_event;
   pd_ts_t                              offset;
+  pd_itime_t                           stamp_itime;
+  pd_ts_t                              stamp_ts;
   logic        [Cfg.NumSubch-1:0][3:0] skid_drop_inc;
   logic        [Cfg.NumSubch-1:0][7:0] trace_drop_inc;
   logic        [             7:0]      side_drop_inc;
@@ -149,7 +152,8 @@ module tb_regs;
     .block_seq_i     (block_seq),
     .trigger_event_i (trigger_event),
     .done_event_i    (done_event),
-    .offset_i        (offset),
+    .stamp_itime_i   (stamp_itime),
+    .stamp_ts_i      (stamp_ts),
     .skid_drop_inc_i (skid_drop_inc),
     .trace_drop_inc_i(trace_drop_inc),
     .side_drop_inc_i (side_drop_inc),
@@ -866,7 +870,9 @@ module tb_regs;
         trig_count                                    = $urandom;
         records                                       = $urandom;
         block_seq                                     = $urandom;
-        offset                                        = {$urandom, $urandom};
+        offset                                        = {$urandom, $urandom} & TsMask;
+        stamp_itime                                   = {$urandom, $urandom};
+        stamp_ts                                      = (stamp_itime + offset) & TsMask;
       end
       if ($urandom_range(0, 9) == 0) begin
         int rule;
@@ -1288,6 +1294,8 @@ module tb_regs;
     records                                                                          = '0;
     block_seq                                                                        = '0;
     offset                                                                           = '0;
+    stamp_itime                                                                      = '0;
+    stamp_ts                                                                         = '0;
     min_margin                                                                       = '0;
     bus                                                                              = BusIdle;
     exp_pready                                                                       = 1'b0;
