@@ -203,6 +203,8 @@ pd_stats                 side queue             statistics record and bound, ``r
 pd_qualifier, trace FIFO codec                  command bundle, marks and bound                registered ready 1
 trace FIFO               merger (codec off)     command records and bound, credits back        credit push      0
 trace FIFO               side queue             skid-gap records and bound, credits back       credit push      1
+trace FIFO               regs                   drop count, gap event                          registered event 1
+side queue               regs                   drop count, gap event                          registered event 1
 pd_codec                 merger                 coded records and bound, credits back          credit push      0
 side queue, late pairs   merger                 violation and side records, credits back       credit push      0
 pd_merger                pd_packer              merged bundle, ``ready`` back                  registered ready 1
@@ -576,7 +578,9 @@ pd_trace_fifo
   records are sent to the side queue one a clock from a register of their
   own, with their bound registered in the same way. The credits returned in
   a clock count only from the next, which keeps the gap tracker's count off
-  the side queue's register, so three credits keep one record a clock.
+  the side queue's register, so three credits keep one record a clock. The
+  clock's drop count and gap event are registered before they leave for the
+  register block.
 
 pd_raw_format
   Turns a bundle of lanes into raw command records. The qualifier uses it to
@@ -725,7 +729,9 @@ pd_side_queue
   A software trigger's record is formed two clocks after the pulse. Its
   timestamp is the time base's stamp register in the clock after the pulse,
   which then holds phase 0 of the pulse's clock with a load in that clock
-  already applied, so no sum is needed.
+  already applied, so no sum is needed. The losses of all queues in a clock
+  are summed and registered together with their gap events before they
+  leave for the register block.
 
   Each subchannel's violation queue sends up to two records a clock to its
   merger leaf from an output register, against credits. The register takes

@@ -672,8 +672,9 @@ Register map
 
 The counters are 32 bits, saturate at their maximum and are cleared by writing
 any value to them, except where noted. A counter adds an event one clock after
-the event. A clearing write in the clock an increment is added leaves the
-counter at that increment.
+the event, except ``TRACE_DROPS`` and ``SIDE_DROPS``, which add a lost record
+two clocks after the clock in which it is lost. A clearing write in the clock
+an increment is added leaves the counter at that increment.
 
 ======== ================ ==== ==============================================================
 Address  Name             Acc  Fields
@@ -768,9 +769,10 @@ Interrupts
 ``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. A status
 bit is set by its event and cleared by writing one to it. When an event and a
 clearing write meet in one clock, the event wins and the bit stays set. The
-gap bit is set when any gap record is queued, the violation bit when any
-violation is counted, and the capture-done bit when capture ends for any reason
-other than software clearing ``CTRL.capture``.
+gap bit is set at the end of the clock after the one in which any gap record
+is queued, the violation bit when any violation is counted, and the
+capture-done bit when capture ends for any reason other than software clearing
+``CTRL.capture``.
 
 Meeting requests
 ^^^^^^^^^^^^^^^^

@@ -714,15 +714,25 @@ module pd_side_queue #(
 
   assign side_bound_o = side_bound_q;
 
-  // losses of the clock
+  // losses of the clock, registered for the register block
+  logic [7:0] drop_count;
+
   always_comb begin
-    drop_inc_o = trig_drops + load_drops + seq_drops;
+    drop_count = trig_drops + load_drops + seq_drops;
     for (int subch = 0; subch < NumSubch; subch++) begin
-      drop_inc_o = drop_inc_o + viol_queue_drops[subch];
+      drop_count = drop_count + viol_queue_drops[subch];
     end
   end
 
-  assign gap_event_o = |viol_queue_gap || trig_gap || load_gap || seq_gap;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_inc_o  <= '0;
+      gap_event_o <= 1'b0;
+    end else begin
+      drop_inc_o  <= drop_count;
+      gap_event_o <= |viol_queue_gap || trig_gap || load_gap || seq_gap;
+    end
+  end
 
 `ifndef SYNTHESIS
   initial begin

@@ -627,8 +627,20 @@ module pd_trace_fifo #(
 
   assign skid_bound_o = skid_bound_q;
 
-  assign drop_inc_o  = trace_lost ? 8'(lane_count) : '0;
-  assign gap_event_o = trace_gap_take || skid_take;
+  // losses and gap events, registered for the register block
+  logic [7:0] drop_count;
+
+  assign drop_count = trace_lost ? 8'(lane_count) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_inc_o  <= '0;
+      gap_event_o <= 1'b0;
+    end else begin
+      drop_inc_o  <= drop_count;
+      gap_event_o <= trace_gap_take || skid_take;
+    end
+  end
 
   // fields that the skid reports for the tracker, and the gap's fixed fields
   logic unused;
@@ -744,7 +756,7 @@ module pd_trace_fifo #(
     end else begin
       arrived_total <= arrived_total + longint'(lane_count);
       pushed_total  <= pushed_total + (lanes_go ? longint'(lane_count) : 0);
-      lost_total    <= lost_total + longint'(drop_inc_o);
+      lost_total    <= lost_total + longint'(drop_count);
     end
   end
 
