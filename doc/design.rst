@@ -781,6 +781,15 @@ pd_side_queue
   back to the record's time. The side leaf keeps its own bound from falling
   (Violation-record latency).
 
+  ``make synth-unit UNIT_TOP=pd_side_queue_default`` (the default build,
+  ports unregistered under the port delays of ``syn/pd_top.sdc``) gives
+  184,462 cells and 39,708 flip-flops. The synthesis estimate of the layout
+  meets the clock with 32.9 ps, from the time-load queue's count into the
+  FIFO of the pair that joins time loads and statistics. With ideal clocks
+  before repair the worst slack is -321.1 ps, from ``capture_i`` through a
+  violation queue's gap take and loss count into its gap counter. The
+  maximum build's side queue has no run of its own.
+
 pd_merger
   Merge nodes over three kinds of leaf: the commands of each subchannel, the
   violations of each subchannel, and one side leaf. The trace path merges the
