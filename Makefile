@@ -172,13 +172,14 @@ synth-unit: check-rtl-list check-flow-home
 	$(synth_command) 2>&1 | tee $(BUILD)/synth-$(UNIT_TOP)/synth.log
 
 # Paths that cross from one unit into another in one clock, with every unit
-# kept in place. The reduced build is taken unless SYNTH_BUILD is given. The
-# merge pairs of the trace path and their registered bounds count as part of
-# the merger.
+# kept in place. The reduced build is taken unless SYNTH_BUILD is given.
+# BOUNDARY_BESIDE gives glue outside the units that counts as one of them, as
+# pairs of module and pattern. It is empty: the late merge pairs and their
+# registered bounds lie inside pd_side_queue, and a cell inside a kept unit
+# counts as that unit's whatever the patterns say.
 BOUNDARY_UNITS  := pd_timebase pd_ingress pd_checker pd_trigger pd_stats pd_qualifier pd_trace_fifo \
   pd_codec pd_side_queue pd_merger pd_packer pd_trace_buffer pd_axi_drain pd_regs
-BOUNDARY_BESIDE := pd_merger *u_trace_path.g_late* pd_merger *u_trace_path.u_side_pair* \
-  pd_merger *u_trace_path.late_bound_q*
+BOUNDARY_BESIDE :=
 boundary_build   = $(if $(filter file,$(origin SYNTH_BUILD)),reduced,$(SYNTH_BUILD))
 BOUNDARY_DIR     = $(BUILD)/synth-boundaries-$(boundary_build)
 
