@@ -348,12 +348,12 @@ Units
 -----
 
 pd_timebase
-  Counts DFI clocks and applies loads. It supplies the
-  ingress with the internal time and the trace timestamp of phase 0 of the
-  clock it stamps, with any load already applied, so the ingress adds only the
-  phase. It supplies the
-  tracker with the internal time of the most recent load (for the straddle
-  flag). It emits a time-load record per load to its side queue.
+  Counts DFI clocks and applies loads. It supplies the ingress with the
+  internal time and the trace timestamp of phase 0 of the clock it stamps,
+  with any load already applied, so the ingress adds only the phase. It
+  supplies the tracker with the internal time of the most recent load (for
+  the straddle flag). It emits a time-load record per load to its side
+  queue.
 
   A load writes ``systime_i`` into the stamp register through a multiplexer
   only, so the slots sampled in the load clock are stamped in the new base.
@@ -726,12 +726,11 @@ pd_side_queue
   while capture is off. A record that moves is kept when capture was on in
   the clock that set the ready, as the other side records are.
 
-  A software trigger's record is formed two clocks after the pulse. Its
-  timestamp is the time base's stamp register in the clock after the pulse,
-  which then holds phase 0 of the pulse's clock with a load in that clock
-  already applied, so no sum is needed. The losses of all queues in a clock
-  are summed and registered together with their gap events before they
-  leave for the register block.
+  A software trigger's timestamp is the time base's stamp register in the
+  clock after the pulse, which then holds phase 0 of the pulse's clock with
+  a load in that clock already applied, so no sum is needed. The losses of
+  all queues in a clock are summed and registered together with their gap
+  events before they leave for the register block.
 
   Each subchannel's violation queue sends up to two records a clock to its
   merger leaf from an output register, against credits. The register takes
@@ -1112,9 +1111,9 @@ pd_regs
   from the units (status and pointers of the trace buffer, counter
   increments, minimum margins, the time base's stamp registers, the line
   copy acknowledge) reach only the read-data register, the counters, the
-  interrupt status and the transfer state. The software trigger, which depends on the capturing
-  flag, and the line copy request, which depends on the acknowledge, are
-  registers formed from those inputs.
+  interrupt status and the transfer state. The software trigger, which
+  depends on the capturing flag, and the line copy request, which depends on
+  the acknowledge, are registers formed from those inputs.
 
   The time offset is read as the stamp register less the stamp's internal
   time, subtracted in the first access clock, so a read sees a load from the
