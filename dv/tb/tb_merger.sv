@@ -825,44 +825,50 @@ module tb_merger #(
         else triggers.push_back(side_lost[index]);
       end
       // A software trigger and a load of the same clock have the same time and
-      // timestamp, so such a gap is taken as the trigger queue's if its last
-      // record is a lost trigger and that queue has no gap from there yet.
-      foreach (side_gaps[index]) begin
-        logic is_trigger;
-        logic is_load;
-        logic ends_trigger;
-        logic trigger_taken;
-        logic is_seq;
-        is_trigger    = 1'b0;
-        is_load       = 1'b0;
-        ends_trigger  = 1'b0;
-        trigger_taken = 1'b0;
-        is_seq        = 1'b0;
-        foreach (triggers[other]) begin
-          if (triggers[other].itime == side_gaps[index].itime
-              && triggers[other].ts[47:0] == side_gaps[index].data[79:32])
-            is_trigger = 1'b1;
-          if (triggers[other].itime >= side_gaps[index].itime
-              && triggers[other].ts[47:0] == side_gaps[index].data[127:80])
-            ends_trigger = 1'b1;
+      // timestamp, so their gaps are told apart by the run that each would
+      // cover next in its own queue. Two gaps that fit both are alike.
+      begin
+        int unsigned next_trigger;
+        int unsigned next_load;
+        next_trigger = 0;
+        next_load    = 0;
+        foreach (side_gaps[index]) begin
+          logic        is_seq;
+          logic        fits_trigger;
+          logic        fits_load;
+          logic        starts_trigger;
+          int unsigned count;
+          is_seq         = 1'b0;
+          starts_trigger = 1'b0;
+          count          = side_gaps[index].data[31:16];
+          foreach (seq_triggers[other]) begin
+            if (seq_triggers[other].itime == side_gaps[index].itime
+                && seq_triggers[other].ts[47:0] == side_gaps[index].data[79:32])
+              is_seq = 1'b1;
+          end
+          foreach (triggers[other]) begin
+            if (triggers[other].itime == side_gaps[index].itime
+                && triggers[other].ts[47:0] == side_gaps[index].data[79:32])
+              starts_trigger = 1'b1;
+          end
+          fits_trigger = count != 0 && next_trigger + count <= triggers.size()
+              && triggers[next_trigger].itime == side_gaps[index].itime
+              && triggers[next_trigger].ts[47:0] == side_gaps[index].data[79:32]
+              && triggers[next_trigger+count-1].ts[47:0] == side_gaps[index].data[127:80];
+          fits_load = count != 0 && next_load + count <= loads.size()
+              && loads[next_load].itime == side_gaps[index].itime
+              && loads[next_load].ts[47:0] == side_gaps[index].data[79:32]
+              && loads[next_load+count-1].ts[47:0] == side_gaps[index].data[127:80];
+          if (is_seq) begin
+            seq_gaps.push_back(side_gaps[index]);
+          end else if (fits_trigger || (!fits_load && starts_trigger)) begin
+            trigger_gaps.push_back(side_gaps[index]);
+            next_trigger += count;
+          end else begin
+            load_gaps.push_back(side_gaps[index]);
+            next_load += count;
+          end
         end
-        foreach (loads[other]) begin
-          if (loads[other].itime == side_gaps[index].itime
-              && loads[other].ts[47:0] == side_gaps[index].data[79:32])
-            is_load = 1'b1;
-        end
-        foreach (trigger_gaps[other]) begin
-          if (trigger_gaps[other].itime == side_gaps[index].itime) trigger_taken = 1'b1;
-        end
-        if (is_trigger && is_load) is_trigger = ends_trigger && !trigger_taken;
-        foreach (seq_triggers[other]) begin
-          if (seq_triggers[other].itime == side_gaps[index].itime
-              && seq_triggers[other].ts[47:0] == side_gaps[index].data[79:32])
-            is_seq = 1'b1;
-        end
-        if (is_trigger) trigger_gaps.push_back(side_gaps[index]);
-        else if (is_seq) seq_gaps.push_back(side_gaps[index]);
-        else load_gaps.push_back(side_gaps[index]);
       end
       check_cover("trigger queue", triggers, trigger_gaps);
       check_cover("sequencer queue", seq_triggers, seq_gaps);
