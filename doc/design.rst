@@ -786,8 +786,16 @@ pd_side_queue
   meets the clock with 32.9 ps, from the time-load queue's count into the
   FIFO of the pair that joins time loads and statistics. With ideal clocks
   before repair the worst slack is -321.1 ps, from ``capture_i`` through a
-  violation queue's gap take and loss count into its gap counter. The
-  maximum build's side queue has no run of its own.
+  violation queue's gap take and loss count into its gap counter.
+
+  The maximum build's side queue (``make synth-unit
+  UNIT_TOP=pd_side_queue_max``) gives 532,031 cells and 95,959 flip-flops.
+  The estimate meets the clock with 35.6 ps, from the sequencer queue's read
+  bank into the FIFO of the pair that joins the late stream to the triggers,
+  and by ideal clocks the worst slack is -509.5 ps, from a violation event at
+  the input port into a violation queue's bank FIFO. Its late tree has nine
+  streams over sixteen leaves, and the pairs with no stream below them are
+  left out, because synthesis stops on their FIFOs, which are never written.
 
 pd_merger
   Merge nodes over three kinds of leaf: the commands of each subchannel, the

@@ -481,27 +481,49 @@ module pd_side_queue #(
     return stream > 1 && !(stream >= LateLeaves && stream - LateLeaves < NumSubch);
   endfunction
 
+  // A pair with no source below it is left out, because its FIFO would never
+  // be written and synthesis refuses registers that hold only their power-up
+  // value.
+  function automatic bit late_used(int unsigned node);
+    int unsigned leaf;
+    leaf = node;
+    for (int level = 0; level < 32; level++) begin
+      if (leaf < LateLeaves) leaf = 2 * leaf;
+    end
+    return leaf < LateLeaves + NumLate;
+  endfunction
+
   for (genvar stream = 1; stream < LateLeaves; stream++) begin : g_late
-    pd_rec_t   out_rec;
-    pd_itime_t out_bound;
+    if (late_used(stream)) begin : g_pair
+      pd_rec_t   out_rec;
+      pd_itime_t out_bound;
 
-    pd_merge_pair u_pair (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .a_rec_i    (late_rec[2*stream]),
-      .a_bound_i  (bound_registered(2 * stream) ? late_bound_q[2*stream] : late_bound[2*stream]),
-      .a_take_o   (late_take[2*stream]),
-      .b_rec_i    (late_rec[2*stream+1]),
-      .b_bound_i  (bound_registered(2 * stream + 1) ? late_bound_q[2*stream+1]
-                                                     : late_bound[2*stream+1]),
-      .b_take_o   (late_take[2*stream+1]),
-      .out_rec_o  (out_rec),
-      .out_bound_o(out_bound),
-      .out_take_i (late_take[stream])
-    );
+      pd_merge_pair u_pair (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .a_rec_i    (late_rec[2*stream]),
+        .a_bound_i  (bound_registered(2 * stream) ? late_bound_q[2*stream] : late_bound[2*stream]),
+        .a_take_o   (late_take[2*stream]),
+        .b_rec_i    (late_rec[2*stream+1]),
+        .b_bound_i  (bound_registered(2 * stream + 1) ? late_bound_q[2*stream+1]
+                                                       : late_bound[2*stream+1]),
+        .b_take_o   (late_take[2*stream+1]),
+        .out_rec_o  (out_rec),
+        .out_bound_o(out_bound),
+        .out_take_i (late_take[stream])
+      );
 
-    assign late_rec[stream]   = out_rec;
-    assign late_bound[stream] = out_bound;
+      assign late_rec[stream]   = out_rec;
+      assign late_bound[stream] = out_bound;
+    end else begin : g_none
+      assign late_rec[stream]      = '0;
+      assign late_bound[stream]    = '1;
+      assign late_take[2*stream]   = 1'b0;
+      assign late_take[2*stream+1] = 1'b0;
+
+      logic unused_take;
+      assign unused_take = late_take[stream];
+    end
   end
 
   // A registered bound is a clock old, so it is lower than the live one and
