@@ -200,8 +200,8 @@ in the same clock, so the wait states of the specification stay as they are.
 From                     To                     Signals                                        Kind             Clocks
 ======================== ====================== ============================================== ================ ======
 pd_timebase              ingress, trigger,      stamp time and timestamp, current time,        registered event 1
-                         stats, trace path,     load seen and its time, offset, time-load
-                         checker, regs          record
+                         stats, trace path,     load seen and its time, time-load record
+                         checker, regs
 pd_ingress               checker, trigger,      lanes, drops, ``released``                     registered event 1
                          stats, trace path
 pd_checker               trace path             delayed lanes, drops and ``released``          registered event 1
@@ -213,6 +213,8 @@ pd_stats                 side queue             statistics record and bound, ``r
 pd_qualifier, trace FIFO codec                  command bundle, marks and bound                registered ready 1
 trace FIFO               merger (codec off)     command records and bound, credits back        credit push      0
 trace FIFO               side queue             skid-gap records and bound, credits back       credit push      1
+trace FIFO               regs                   drop count, gap event                          registered event 1
+side queue               regs                   drop count, gap event                          registered event 1
 pd_codec                 merger                 coded records and bound, credits back          credit push      0
 side queue, late pairs   merger                 violation and side records, credits back       credit push      0
 pd_merger                pd_packer              merged bundle, ``ready`` back                  registered ready 1
@@ -356,33 +358,34 @@ Units
 -----
 
 pd_timebase
-  Counts DFI clocks, holds the time offset and applies loads. It supplies the
-  ingress with the internal time and the trace timestamp of phase 0 of the
-  clock it stamps, with any load already applied, so the ingress adds only the
-  phase. It supplies the
-  tracker with the internal time of the most recent load (for the straddle
-  flag). It emits a time-load record per load to its side queue.
+  Counts DFI clocks and applies loads. It supplies the ingress with the
+  internal time and the trace timestamp of phase 0 of the clock it stamps,
+  with any load already applied, so the ingress adds only the phase. It
+  supplies the tracker with the internal time of the most recent load (for
+  the straddle flag). It emits a time-load record per load to its side
+  queue.
 
   A load writes ``systime_i`` into the stamp register through a multiplexer
   only, so the slots sampled in the load clock are stamped in the new base.
-  The time offset is a register of its own, written in the clock after the
-  load with the stamp register less the stamp's internal time, which is then
-  the internal time of the load clock. ``systime_i`` arrives late in the
-  clock, and this keeps the 64-bit subtraction between registers. The offset
-  register therefore holds the new offset from the second clock after the
-  load clock, one clock after the stamps use it. Every other output of the
-  unit, ``now_o`` and the time-load record included, comes from a register.
+  The time offset has no register. In every clock it equals the stamp
+  register less the stamp's internal time, and the units that need it form
+  it from the two: the side queue takes a software trigger's timestamp
+  straight from the stamp register (pd_side_queue), and ``pd_regs``
+  subtracts the two for a read of ``TIME_OFFSET_LO`` or ``TIME_OFFSET_HI``.
+  Both therefore see a load from the clock after the load clock, as the
+  stamps do. An offset register written from the stamp registers would hold
+  the new offset only from the second clock after the load clock, and one
+  written from ``systime_i`` in the load clock would put a 64-bit
+  subtraction behind a late input. Every output of the unit, ``now_o`` and
+  the time-load record included, comes from a register, and ``systime_i``
+  reaches only the stamp register's multiplexer.
 
-  ``make synth-unit UNIT_TOP=pd_timebase`` gives 1,682 cells and 375
-  flip-flops. Its worst path is the subtraction, from the stamp's internal
-  time into the offset register, at -21 ps by ideal clocks before repair,
-  and the synthesis estimate of the layout meets the clock with 3 ps to
-  spare. Synthesis reports the clock as loose and builds the subtraction as
-  a slow chain to save area, by its own guess a build for speed would have
-  about 768 ps to spare. Forms of the subtraction in two halves and in
-  16-bit sections, each section formed for both borrows, gave -15 ps and
-  -52 ps and met by the estimate with 4 ps, so the plain subtraction was
-  kept. ``systime_i`` reaches only the stamp register's multiplexer.
+  ``make synth-unit UNIT_TOP=pd_timebase`` gives 1,404 cells and 327
+  flip-flops. Its worst path runs through the clock counter's carry into its
+  high half, with 245.0 ps to spare by ideal clocks before repair and 291 ps
+  by the synthesis estimate of the layout. With the offset register (1,682
+  cells, 375 flip-flops) the worst path was the register's subtraction, at
+  -21 ps by ideal clocks and +3 ps by the estimate.
 
 pd_ingress
   One instance for all subchannels. Per subchannel it registers the slots,
@@ -585,7 +588,9 @@ pd_trace_fifo
   records are sent to the side queue one a clock from a register of their
   own, with their bound registered in the same way. The credits returned in
   a clock count only from the next, which keeps the gap tracker's count off
-  the side queue's register, so three credits keep one record a clock.
+  the side queue's register, so three credits keep one record a clock. The
+  clock's drop count and gap event are registered before they leave for the
+  register block.
 
 pd_raw_format
   Turns a bundle of lanes into raw command records. The qualifier uses it to
@@ -739,6 +744,12 @@ pd_side_queue
   while capture is off. A record that moves is kept when capture was on in
   the clock that set the ready, as the other side records are.
 
+  A software trigger's timestamp is the time base's stamp register in the
+  clock after the pulse, which then holds phase 0 of the pulse's clock with
+  a load in that clock already applied, so no sum is needed. The losses of
+  all queues in a clock are summed and registered together with their gap
+  events before they leave for the register block.
+
   Each subchannel's violation queue sends up to two records a clock to its
   merger leaf from an output register, against credits. The register takes
   the queued records first and then those arriving in the clock, so a
@@ -786,6 +797,23 @@ pd_side_queue
   sequencer record that arrives below it pulls the side stream's bound
   back to the record's time. The side leaf keeps its own bound from falling
   (Violation-record latency).
+
+  ``make synth-unit UNIT_TOP=pd_side_queue_default`` (the default build,
+  ports unregistered under the port delays of ``syn/pd_top.sdc``) gives
+  184,462 cells and 39,708 flip-flops. The synthesis estimate of the layout
+  meets the clock with 32.9 ps, from the time-load queue's count into the
+  FIFO of the pair that joins time loads and statistics. With ideal clocks
+  before repair the worst slack is -321.1 ps, from ``capture_i`` through a
+  violation queue's gap take and loss count into its gap counter.
+
+  The maximum build's side queue (``make synth-unit
+  UNIT_TOP=pd_side_queue_max``) gives 532,031 cells and 95,959 flip-flops.
+  The estimate meets the clock with 35.6 ps, from the sequencer queue's read
+  bank into the FIFO of the pair that joins the late stream to the triggers,
+  and by ideal clocks the worst slack is -509.5 ps, from a violation event at
+  the input port into a violation queue's bank FIFO. Its late tree has nine
+  streams over sixteen leaves, and the pairs with no stream below them are
+  left out, because synthesis stops on their FIFOs, which are never written.
 
 pd_merger
   Merge nodes over three kinds of leaf: the commands of each subchannel, the
@@ -1107,18 +1135,27 @@ pd_regs
 
   Every output of the block toward another unit is a register. Its inputs
   from the units (status and pointers of the trace buffer, counter
-  increments, minimum margins, the time offset, the line copy acknowledge)
-  reach only the read-data register, the counters, the interrupt status and
-  the transfer state. The software trigger, which depends on the capturing
-  flag, and the line copy request, which depends on the acknowledge, are
-  registers formed from those inputs.
+  increments, minimum margins, the time base's stamp registers, the line
+  copy acknowledge) reach only the read-data register, the counters, the
+  interrupt status and the transfer state. The software trigger, which
+  depends on the capturing flag, and the line copy request, which depends on
+  the acknowledge, are registers formed from those inputs.
+
+  The time offset is read as the stamp register less the stamp's internal
+  time, subtracted in the first access clock, so a read sees a load from the
+  clock after the load clock (pd_timebase).
 
   Synthesized alone (``make synth-unit UNIT_TOP=pd_regs_default``, whose
-  wrapper registers the unit requests once more) the block has 16,708 cells,
-  3,200 of them registers, and a worst slack of 172.7 ps with ideal clocks
-  before repair, in the skipped-checks counter. By the layout estimate the
-  worst path has 142.5 ps and a unit response through the AND-OR to the APB
-  port 391.8 ps, under the port delays of ``syn/pd_top.sdc``.
+  wrapper registers the unit requests once more) the block has 16,732 cells,
+  3,200 of them registers, and a worst slack of 111.4 ps with ideal clocks
+  before repair, from the stamp's internal time through the offset
+  subtraction into the read-data register. By the layout estimate the worst
+  path has 43.8 ps, from the registered word index through the read
+  multiplexer into the read-data register, the subtraction 146.2 ps and a
+  unit response through the AND-OR to the APB port 393.1 ps, under the port
+  delays of ``syn/pd_top.sdc``. With the offset taken from a register of
+  ``pd_timebase`` the same run gave 16,708 cells, 172.7 ps in the
+  skipped-checks counter with ideal clocks and 143 ps by the estimate.
 
   Earlier figures, for the revision in which the read data of a unit was
   multiplexed in the unit and registered here: in the reduced build
@@ -1134,7 +1171,9 @@ pd_regs
   between ``systime_i`` and that register, where it missed by 1,173 ps in the
   reduced build, built as a ripple chain, and met with 213 ps to spare when
   the unit was synthesized alone (``make synth-unit UNIT_TOP=pd_timebase``).
-  It now lies between registers of ``pd_timebase``.
+  The subtraction is now in the read clock again, from the stamp registers
+  instead of the offset register's inputs, and the reduced build has not
+  been run on it.
   The reduced run misses the clock by 1,240 ps in the codec, so synthesis
   does not hold such paths to the period.
 
