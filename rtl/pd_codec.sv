@@ -157,6 +157,9 @@ module pd_codec #(
   // first stage
   pd_codec_in_t [Records-1:0] a_recs_q;
   logic         [Records-1:0] a_marks_q;
+  logic         [Records-1:0] a_live_q;
+  logic         [Records-1:0] a_cmds_q;
+  logic         [Records-1:0] a_refs_q;
   pd_rec_t                    a_gap_q;
   in_bundle_t                 source;
 
@@ -175,7 +178,7 @@ module pd_codec #(
     before_itime = last_itime_q;
     before_ts    = last_ts_q;
     for (int index = 0; index < Records; index++) begin
-      if (a_valid_q && a_recs_q[index].valid && !a_recs_q[index].gap) begin
+      if (a_cmds_q[index]) begin
         before_itime = a_recs_q[index].itime;
         before_ts    = a_recs_q[index].ts;
       end
@@ -200,12 +203,15 @@ module pd_codec #(
   entry_t       [Records-1:0] entry;
   logic         [Records-1:0] entry_ok;
   logic         [Records-1:0] row_write;
+  logic         [Records-1:0] arriving_cmd;
+  logic         [Records-1:0] arriving_ref;
 
   always_comb begin
     for (int index = 0; index < Records; index++) begin
       pd_codec_in_t parsed;
       pd_itime_t    prev_itime;
       pd_ts_t       prev_ts;
+      logic [16:0]  behind_gap;
       parsed           = '0;
       parsed.valid     = source.recs[index].valid;
       parsed.gap       = source.recs[index].gap;
@@ -219,7 +225,7 @@ module pd_codec #(
       parsed.field     = source.recs[index].data[RowLsb+:RowWidth];
       parsed.col       = source.recs[index].data[ColLsb+:ColWidth];
       parsed.row_valid = source.recs[index].data[RowValidBit];
-      if (index == 0 || (index == 1 && source.recs[0].gap)) begin
+      if (index == 0) begin
         prev_itime = before_itime;
         prev_ts    = before_ts;
       end else begin
@@ -233,7 +239,27 @@ module pd_codec #(
         prev_ts,
         Cfg.TsWidth
       );
+
+      // Behind a gap in the first slot the second record pairs with the
+      // command before the bundle. Both deltas are formed and the gap bit
+      // picks one, so the class decode stays off the subtract's inputs.
+      if (index == 1) begin
+        behind_gap = codec_delta(
+          source.recs[index].itime,
+          before_itime,
+          source.recs[index].ts,
+          before_ts,
+          Cfg.TsWidth
+        );
+        if (source.recs[0].gap) begin
+          {parsed.pair_near, parsed.pair_delta} = behind_gap;
+        end
+      end
       arriving[index] = parsed;
+
+      arriving_cmd[index] = source.recs[index].valid && !source.recs[index].gap;
+      arriving_ref[index] = arriving_cmd[index] && parsed.field == '0 &&
+          parsed.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB};
 
       entry_ok[index] = 32'(parsed.rank) < Cfg.NumRanks &&
           32'(parsed.bg) < Cfg.NumBankGroups && 32'(parsed.bank) < Cfg.NumBanksPerGroup;
@@ -306,6 +332,31 @@ module pd_codec #(
     end
   end
 
+  // Each record's valid, command and refresh bits of the first stage, kept
+  // clear while the stage is empty. The coding stage's join chain starts
+  // from these rather than from the stage's valid bit and the record fields.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_live_q <= '0;
+      a_cmds_q <= '0;
+      a_refs_q <= '0;
+    end else if (!enable_i) begin
+      a_live_q <= '0;
+      a_cmds_q <= '0;
+      a_refs_q <= '0;
+    end else if (accept) begin
+      for (int index = 0; index < Records; index++) begin
+        a_live_q[index] <= source.recs[index].valid;
+      end
+      a_cmds_q <= arriving_cmd;
+      a_refs_q <= arriving_ref;
+    end else if (a_move) begin
+      a_live_q <= '0;
+      a_cmds_q <= '0;
+      a_refs_q <= '0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (accept) begin
       a_recs_q            <= looked_up;
@@ -337,10 +388,14 @@ module pd_codec #(
   // The held run comes first, as the first member it would be written with.
   pd_codec_in_t  [  Coded-1:0] format_recs;
   logic          [  Coded-1:0] format_marks;
+  logic          [  Coded-1:0] format_cmds;
+  logic          [  Coded-1:0] format_refs;
 
   always_comb begin
     format_recs             = '0;
     format_marks            = '0;
+    format_cmds             = '0;
+    format_refs             = '0;
     format_recs[0].valid    = held_q.valid;
     format_recs[0].itime    = held_q.last_itime;
     format_recs[0].ts       = TsMaxWidth'(held_q.first_ts);
@@ -354,8 +409,10 @@ module pd_codec #(
     format_marks[0]         = held_q.first_forced;
     for (int index = 0; index < Records; index++) begin
       format_recs[index+1]       = a_recs_q[index];
-      format_recs[index+1].valid = a_valid_q && a_recs_q[index].valid;
+      format_recs[index+1].valid = a_live_q[index];
       format_marks[index+1]      = a_marks_q[index];
+      format_cmds[index+1]       = a_cmds_q[index];
+      format_refs[index+1]       = a_refs_q[index];
     end
   end
 
@@ -390,13 +447,15 @@ module pd_codec #(
   logic        held_late;
   pd_itime_t   held_itime;
 
-  // one less than the load's time, each bit flipped where every lower bit is zero
+  // One less than the load's time, each bit flipped where every lower bit is
+  // zero. The ORs of the lower bits are formed as a prefix tree.
   function automatic pd_itime_t one_less(pd_itime_t value);
-    pd_itime_t result;
-    for (int bit_index = 0; bit_index < ITimeWidth; bit_index++) begin
-      result[bit_index] = value[bit_index] ^ (bit_index == 0 ? 1'b1 : ~|(value & ((pd_itime_t'(1) << bit_index) - 1)));
+    pd_itime_t any_below;
+    any_below = value << 1;
+    for (int span = 1; span < ITimeWidth; span *= 2) begin
+      any_below = any_below | (any_below << span);
     end
-    return result;
+    return value ^ ~any_below;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -457,6 +516,8 @@ module pd_codec #(
   ) u_format (
       .recs_i      (format_recs),
       .marks_i     (format_marks),
+      .cmds_i      (format_cmds),
+      .refs_i      (format_refs),
       .gap_i       (a_gap_q),
       .held_i      (held_q),
       .close_i     (close),
@@ -591,14 +652,30 @@ module pd_codec #(
     a_valid_q
   };
 
+  // Whether one time lies below another, combined in a tree of halves so
+  // that a time from the input port passes few gates.
+  function automatic logic itime_below(pd_itime_t lower, pd_itime_t upper);
+    pd_itime_t less;
+    pd_itime_t same;
+    less = ~lower & upper;
+    same = ~(lower ^ upper);
+    for (int span = 1; span < ITimeWidth; span *= 2) begin
+      for (int bit_index = 0; bit_index + span < ITimeWidth; bit_index += 2 * span) begin
+        less[bit_index] = less[bit_index+span] | (same[bit_index+span] & less[bit_index]);
+        same[bit_index] = same[bit_index+span] & same[bit_index];
+      end
+    end
+    return less[0];
+  endfunction
+
   always_comb begin
     behind     = '0;
     cap_below  = 1'b0;
     held_below = 1'b0;
     for (int place = 0; place < Places; place++) begin
-      due_below[place]  = due_q < place_itime[place];
-      last_below[place] = held_q.last_itime < place_itime[place];
-      late_below[place] = behind_q < place_itime[place];
+      due_below[place]  = itime_below(due_q, place_itime[place]);
+      last_below[place] = itime_below(held_q.last_itime, place_itime[place]);
+      late_below[place] = itime_below(behind_q, place_itime[place]);
       behind            = behind | (place_sel[place] ? place_itime[place] : '0);
       cap_below         = cap_below | (place_sel[place] &&
           (due_valid_q ? due_below[place] : last_below[place]));
@@ -731,6 +808,26 @@ module pd_codec #(
   ap_sent_above_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     head_sent_q |-> head_recs_q[0].itime >= out_bound_o);
+
+  // the bundle comes packed, with a gap in its first slot only
+  for (genvar index = 1; index < Records; index++) begin : g_input_checks
+    ap_in_packed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_recs_i[index].valid |-> in_recs_i[index-1].valid && in_recs_i[index].cls != CLS_GAP);
+  end
+
+  ap_first_stage_bits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_valid_q || (a_live_q == '0 && a_cmds_q == '0 && a_refs_q == '0));
+
+  for (genvar index = 0; index < Records; index++) begin : g_first_stage_checks
+    ap_first_stage_record :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      a_valid_q |-> a_live_q[index] == a_recs_q[index].valid &&
+        a_cmds_q[index] == (a_recs_q[index].valid && !a_recs_q[index].gap) &&
+        a_refs_q[index] == (a_cmds_q[index] && a_recs_q[index].field == '0 &&
+          a_recs_q[index].cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB}));
+  end
 
   ap_spare_behind_front :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spare_valid_q |-> front_valid_q);

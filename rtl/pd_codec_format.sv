@@ -4,6 +4,8 @@ module pd_codec_format #(
 ) (
     input  pd_pkg::pd_codec_in_t  [pd_pkg::NumLanes+1:0] recs_i,
     input  logic                  [pd_pkg::NumLanes+1:0] marks_i,
+    input  logic                  [pd_pkg::NumLanes+1:0] cmds_i,
+    input  logic                  [pd_pkg::NumLanes+1:0] refs_i,
     input  pd_pkg::pd_rec_t                              gap_i,
     input  pd_pkg::pd_codec_run_t                        held_i,
     input  logic                                         close_i,
@@ -60,8 +62,17 @@ module pd_codec_format #(
     return cmd == CMD_RD || cmd == CMD_WR;
   endfunction
 
-  function automatic logic is_refresh(logic [4:0] cmd, pd_row_t field);
-    return cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB} && field == '0;
+  // {ok, step} of a location against the one before it
+  function automatic logic [2:0] step_from(pd_rank_t rank, pd_bank_t bank, pd_rank_t prev_rank,
+                                           pd_bank_t prev_bank);
+    if (rank == prev_rank && bank == prev_bank) begin
+      return {1'b1, StepNone};
+    end else if (rank == prev_rank + 1'b1 && prev_rank != '1 && bank == prev_bank) begin
+      return {1'b1, StepRank};
+    end else if (bank == prev_bank + 1'b1 && prev_bank != '1 && rank == prev_rank) begin
+      return {1'b1, StepBank};
+    end
+    return {1'b0, 2'd0};
   endfunction
 
   // commands of the bundle; a gap only ever sits in its first slot
@@ -77,8 +88,8 @@ module pd_codec_format #(
     is_ref    = '0;
     first_cmd = '0;
     for (int index = 1; index < Records; index++) begin
-      is_cmd[index]    = recs_i[index].valid && !recs_i[index].gap;
-      is_ref[index]    = is_cmd[index] && is_refresh(recs_i[index].cmd, recs_i[index].field);
+      is_cmd[index]    = cmds_i[index];
+      is_ref[index]    = refs_i[index];
       first_cmd[index] = is_cmd[index] && !(index > 1 && is_cmd[index-1]);
     end
   end
@@ -104,47 +115,39 @@ module pd_codec_format #(
     end
   end
 
-  // how each refresh steps from the command before it
+  // How each refresh steps from the command before it. Both the held run and
+  // the record before are compared, and the first-command bit chooses after.
   logic [Records-1:0]      same_kind;
   logic [Records-1:0]      step_ok;
   logic [Records-1:0][1:0] step;
+  logic [Records-1:0]      held_kind;
+  logic [Records-1:0]      prev_kind;
+  logic [Records-1:0][2:0] held_step;
+  logic [Records-1:0][2:0] prev_step;
 
   always_comb begin
     same_kind = '0;
     step_ok   = '0;
     step      = '0;
+    held_kind = '0;
+    prev_kind = '0;
+    held_step = '0;
+    prev_step = '0;
     for (int index = 1; index < Records; index++) begin
-      logic [4:0] prev_cmd;
-      logic       prev_ap;
-      pd_bg_t     prev_bg;
-      pd_rank_t   prev_rank;
-      pd_bank_t   prev_bank;
+      held_kind[index] = recs_i[index].cmd == held_i.cmd && recs_i[index].ap == held_i.ap &&
+          recs_i[index].bg == held_i.bg;
+      prev_kind[index] = recs_i[index].cmd == recs_i[index-1].cmd &&
+          recs_i[index].ap == recs_i[index-1].ap && recs_i[index].bg == recs_i[index-1].bg;
+      held_step[index] = step_from(recs_i[index].rank, recs_i[index].bank, held_i.last_rank,
+                                   held_i.last_bank);
+      prev_step[index] = step_from(recs_i[index].rank, recs_i[index].bank, recs_i[index-1].rank,
+                                   recs_i[index-1].bank);
       if (first_cmd[index]) begin
-        prev_cmd  = held_i.cmd;
-        prev_ap   = held_i.ap;
-        prev_bg   = held_i.bg;
-        prev_rank = held_i.last_rank;
-        prev_bank = held_i.last_bank;
+        same_kind[index]              = held_kind[index];
+        {step_ok[index], step[index]} = held_step[index];
       end else begin
-        prev_cmd  = recs_i[index-1].cmd;
-        prev_ap   = recs_i[index-1].ap;
-        prev_bg   = recs_i[index-1].bg;
-        prev_rank = recs_i[index-1].rank;
-        prev_bank = recs_i[index-1].bank;
-      end
-      same_kind[index] = recs_i[index].cmd == prev_cmd && recs_i[index].ap == prev_ap &&
-          recs_i[index].bg == prev_bg;
-      if (recs_i[index].rank == prev_rank && recs_i[index].bank == prev_bank) begin
-        step_ok[index] = 1'b1;
-        step[index]    = StepNone;
-      end else if (recs_i[index].rank == prev_rank + 1'b1 && prev_rank != '1 &&
-                   recs_i[index].bank == prev_bank) begin
-        step_ok[index] = 1'b1;
-        step[index]    = StepRank;
-      end else if (recs_i[index].bank == prev_bank + 1'b1 && prev_bank != '1 &&
-                   recs_i[index].rank == prev_rank) begin
-        step_ok[index] = 1'b1;
-        step[index]    = StepBank;
+        same_kind[index]              = prev_kind[index];
+        {step_ok[index], step[index]} = prev_step[index];
       end
     end
   end
@@ -168,12 +171,12 @@ module pd_codec_format #(
     room    = '0;
     for (int index = 1; index < Records; index++) begin
       logic pattern;
-      if (first_cmd[index]) begin
-        pattern = held_i.count == 5'd1 ||
-            (delta[index] == held_i.spacing && step[index] == held_i.step);
-      end else begin
-        pattern = delta[index] == delta[index-1] && step[index] == step[index-1];
-      end
+      logic held_pattern;
+      logic prev_pattern;
+      held_pattern = held_i.count == 5'd1 ||
+          (delta[index] == held_i.spacing && held_step[index][1:0] == held_i.step);
+      prev_pattern = delta[index] == delta[index-1] && prev_step[index][1:0] == step[index-1];
+      pattern      = first_cmd[index] ? held_pattern : prev_pattern;
       fits[index] = is_ref[index] && !forced[index] && near[index] && delta[index] != '0 &&
           same_kind[index] && step_ok[index];
       repeats[index] = fits[index] && pattern;
@@ -260,22 +263,41 @@ module pd_codec_format #(
     end
   end
 
-  // the final members, spacing, step and close of the run that starts at each position
-  logic      [Records-1:0][ 4:0] members;
-  logic      [Records-1:0][15:0] run_spacing;
-  logic      [Records-1:0][ 1:0] run_step;
-  logic      [Records-1:0]       run_start;
-  pd_itime_t [Records-1:0]       close_itime;
+  // The final members, spacing, step and close of the run that starts at
+  // each position. The run's last member is picked by a one-hot select
+  // formed from the joins at once, not by a chain along the bundle.
+  logic      [Records-1:0][Records-1:0] run_end;
+  logic      [Records-1:0][        4:0] members;
+  logic      [Records-1:0]              multi;
+  logic      [Records-1:0][       15:0] run_spacing;
+  logic      [Records-1:0][        1:0] run_step;
+  logic      [Records-1:0]              run_start;
+  pd_itime_t [Records-1:0]              close_itime;
+
+  always_comb begin
+    run_end = '0;
+    for (int index = 0; index < Records; index++) begin
+      logic joined;
+      joined = 1'b1;
+      for (int member = index; member < Records; member++) begin
+        run_end[index][member] = joined && (member == Records - 1 || !joined_next[member]);
+        joined = joined && joined_next[member];
+      end
+    end
+  end
 
   always_comb begin
     for (int index = Records - 1; index >= 0; index--) begin
-      if (index == Records - 1 || !joined_next[index]) begin
-        members[index]     = count[index];
-        close_itime[index] = index == 0 ? held_itime_i : recs_i[index].itime;
-      end else begin
-        members[index]     = members[index+1];
-        close_itime[index] = close_itime[index+1];
+      members[index]     = '0;
+      close_itime[index] = '0;
+      for (int member = index; member < Records; member++) begin
+        if (run_end[index][member]) begin
+          members[index]     = members[index] | count[member];
+          close_itime[index] = close_itime[index] |
+              (member == 0 ? held_itime_i : recs_i[member].itime);
+        end
       end
+      multi[index] = joined_next[index] || (index == 0 ? held_i.count > 5'd1 : join_run[index]);
       if (index == 0) begin
         run_start[index] = held_i.valid;
       end else begin
@@ -304,7 +326,64 @@ module pd_codec_format #(
     end
   end
 
-  // coding, in command order, with the state each command sees
+  // Whether each command repeats the delta register, which holds the delta
+  // of the last earlier command that set it. Every pair of deltas is compared
+  // off the chain of joins, and only the choice of the setter follows it.
+  logic [Records-1:0] present;
+  logic [Records-1:0] sets_delta;
+  logic [Records-1:0] repeats_delta;
+
+  always_comb begin
+    present[0] = held_i.valid;
+    for (int index = 1; index < Records; index++) begin
+      present[index] = is_cmd[index];
+    end
+    for (int index = 0; index < Records; index++) begin
+      sets_delta[index] = present[index] && !join_run[index] && !forced[index] && near[index] &&
+          delta[index] < 16'd256;
+      repeats_delta[index] = delta[index] == 16'(state_i.delta);
+      for (int earlier = 0; earlier < index; earlier++) begin
+        if (sets_delta[earlier]) begin
+          repeats_delta[index] = delta[index] == delta[earlier];
+        end
+      end
+    end
+  end
+
+  // Whether each column command steps on by the column spacing. The last
+  // column command ahead of it and the one ahead of that are picked from
+  // the command bits, and every difference of columns is formed apart from
+  // that choice, so no add follows the subtract that sets the spacing.
+  logic [Records-1:0] is_col;
+  logic [Records-1:0] col_next;
+
+  always_comb begin
+    is_col   = '0;
+    col_next = '0;
+    for (int index = 1; index < Records; index++) begin
+      is_col[index] = present[index] && is_column(recs_i[index].cmd);
+    end
+    for (int index = 1; index < Records; index++) begin
+      col_next[index] = recs_i[index].col == state_i.col + state_i.spacing;
+      for (int last = 1; last < index; last++) begin
+        pd_col_t spacing;
+        spacing = recs_i[last].col - state_i.col;
+        for (int prior = 1; prior < last; prior++) begin
+          if (is_col[prior]) begin
+            spacing = recs_i[last].col - recs_i[prior].col;
+          end
+        end
+        if (is_col[last]) begin
+          col_next[index] = pd_col_t'(recs_i[index].col - recs_i[last].col) == spacing;
+        end
+      end
+    end
+  end
+
+  // Coding, in command order, with the state each command sees. Every
+  // command of the bundle steps the state here, because a command kept in
+  // the held run is followed only by others kept with it, so no record that
+  // is written sees it. The state that is kept is chosen after.
   pd_codec_ctx_t [Records-1:0]              after;
   logic          [Records-1:0][RecBits-1:0] coded;
   logic          [Records-1:0][        4:0] coded_len;
@@ -336,13 +415,13 @@ module pd_codec_format #(
       omit      = recs_i[index].row_valid && recs_i[index].held_valid && recs_i[index].held_row == recs_i[index].field;
       row_form = omit ? RowOmitted : (recs_i[index].row_valid ? RowPresent : RowUnknown);
       next      = column && omit && state.col_loc == loc && state.col_write == write &&
-          state.col_ap == recs_i[index].ap && recs_i[index].col == state.col + state.spacing;
+          state.col_ap == recs_i[index].ap && col_next[index];
       row_delta = recs_i[index].field - state.act_row;
       row_near = row_delta[RowWidth-1:5] == '0 || row_delta[RowWidth-1:5] == '1;
 
       if (forced[index] || !near[index]) begin
         time_form = TimeAbs;
-      end else if (delta[index] == 16'(state.delta)) begin
+      end else if (repeats_delta[index]) begin
         time_form = TimeRepeat;
       end else if (delta[index] < 16'd256) begin
         time_form = TimeShort;
@@ -359,7 +438,7 @@ module pd_codec_format #(
         kind = row_near ? KindActN : KindActF;
         body     = row_near ? 40'({row_delta[5:0], recs_i[index].ap, loc}) : 40'({row_delta, recs_i[index].ap, loc});
         body_len = row_near ? 3'd2 : 3'd4;
-      end else if (members[index] > 5'd1) begin
+      end else if (multi[index]) begin
         kind = KindRun;
         body = 40'({
           run_spacing[index],
@@ -422,8 +501,8 @@ module pd_codec_format #(
       coded[index]     = data;
       coded_len[index] = 5'(time_pos) + 5'(time_len);
 
-      // state after the command; members of a held run change nothing yet
-      if (written[index]) begin
+      // state after the command
+      if (present[index]) begin
         state.ts = (index == 0 ? held_i.last_ts : recs_i[index].ts) & TsMask;
         if (!join_run[index] && !forced[index] && near[index] && delta[index] < 16'd256) begin
           state.delta = delta[index][7:0];
@@ -441,16 +520,32 @@ module pd_codec_format #(
       end
       after[index] = state;
     end
-    state_o = state;
+  end
+
+  // the state after the last command written; members of a held run change nothing yet
+  logic [Records-1:0] last_written;
+
+  always_comb begin
+    state_o = (written == '0) ? state_i : '0;
+    for (int index = 0; index < Records; index++) begin
+      last_written[index] = written[index] && (written >> (index + 1)) == '0;
+      if (last_written[index]) begin
+        state_o = state_o | after[index];
+      end
+    end
   end
 
   // a run record carries the state after its last member
   pd_codec_ctx_t [Records-1:0] run_after;
 
   always_comb begin
-    run_after[Records-1] = after[Records-1];
-    for (int index = Records - 2; index >= 0; index--) begin
-      run_after[index] = joined_next[index] ? run_after[index+1] : after[index];
+    for (int index = 0; index < Records; index++) begin
+      run_after[index] = '0;
+      for (int member = index; member < Records; member++) begin
+        if (run_end[index][member]) begin
+          run_after[index] = run_after[index] | after[member];
+        end
+      end
     end
   end
 
