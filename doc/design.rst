@@ -603,6 +603,12 @@ pd_codec and pd_codec_format
   delta to the command before it. For the bundle's first command that is the
   last command of the bundle in the first stage, which is coded in the same
   clock, or else the last command coded, which is kept in a register. The
+  second record's delta is formed against both the first record and that
+  last command, and the first record's gap bit chooses after the subtract.
+  Beside the records, the first stage registers each record's valid,
+  command and refresh bits, which are cleared while the stage is empty, so
+  the second stage starts from these bits rather than from the stage's
+  valid bit and the record fields. The
   second stage (pd_codec_format) codes the bundle into the head register, so
   on an idle path the codec adds two clocks after the trace FIFO's output
   register, and it does not stall at five records per clock.
@@ -613,7 +619,17 @@ pd_codec and pd_codec_format
   or from the state registers, so the loop from one bundle to the next is
   only the state registers. Only the held run can reach its limit of members
   within a bundle, so the chain of joins carries one bit per position, and
-  the held run's room is compared against its count before the chain. A
+  the held run's room is compared against its count before the chain. Each
+  refresh is compared with the held run and with the record before it in
+  parallel, and the first-command bit picks the result. The coding state is
+  stepped by every command of the bundle, because a command that stays in
+  the held run is followed only by others that stay with it, and the state
+  that is kept is chosen after the chain from the last command written.
+  Whether a command repeats the delta register, and whether a column
+  command steps on by the column spacing, is decided from compares of every
+  pair of deltas and columns that do not wait for the chain. The last member
+  of each run, whose time, count and state the run record takes, is picked
+  by a one-hot select. A
   record's slot in the head is the number of records emitted ahead of it,
   counted for every position at once. The coded bundle sits in a head register of up
   to seven records, which is sent whole to the command leaf for one clock
@@ -630,7 +646,9 @@ pd_codec and pd_codec_format
   the input port and the trace FIFO's bound) is compared with each time that
   the held run's cap and record time are chosen from, and the results are
   chosen after, so that no compare follows another on the way to the bound
-  register.
+  register. These compares, and the decrement of a time load's internal
+  time, are written as trees over halves of the word rather than as carry
+  chains.
 
   Refresh runs span clocks. A refresh that may still be joined by the next
   one is not written but held, together with the run that it extends, in a
@@ -695,22 +713,30 @@ pd_codec and pd_codec_format
   has the same bytes and the same latency as without the codec.
 
   Synthesized alone in the default build at 1818 ps (the ASAP7 slow corner,
-  ``make synth-unit UNIT_TOP=pd_codec``), the codec has 8,311 flip-flops and
-  60,452 cells and infers no memory. By the synthesis estimate of the layout
-  it meets the clock, with a worst slack of +32.5 ps between registers (the
-  first stage into the head register) and +55.0 ps from the input ports (the
-  trace FIFO's bundle into the first stage's register). By ideal clocks
-  before repair it misses by 219.7 ps, from the first stage's valid bit
-  through the chain of joins, the slot count and the slot select, whose
-  drivers each load a whole record, into the head register. A run of the
-  same target a revision earlier, before the bound's compares were moved
-  ahead of the choice, gave -130.3 ps by ideal clocks on the first stage's
-  delta from the input port and -25.1 ps by the estimate on the bound, so the
-  figure by ideal clocks moves by about 90 ps between runs. Before the input
-  buffer could be skipped and the joins became single bits, the codec missed
-  by 477.4 ps by ideal clocks on the path from the held run's register
-  through the chain of joins into the head register, and by 185.6 ps by the
-  estimate from the input port into the bound register.
+  ``make synth-unit UNIT_TOP=pd_codec``), the codec has 8,348 flip-flops and
+  60,680 cells and infers no memory. By the synthesis estimate of the layout
+  it meets the clock with a worst slack of +53.4 ps, from the input buffer's
+  valid bit into the first stage's register. By ideal clocks before repair
+  it misses by 83.8 ps, from the input port (the second record's time)
+  through the first stage's delta into its register. In the top that input
+  comes from the trace FIFO's output register rather than 30 percent of the
+  clock after the edge. Between registers, a timing report of the same run
+  by path class (not a make target) gave -26.2 ps by ideal clocks, from a
+  first-stage column through the column subtract and the coding into the
+  head register, where the revision before gave -132.8 ps and -219.7 ps in
+  two runs from the first stage's valid bit through the chain of joins.
+
+  Inside the reduced top (``make synth SYNTH_BUILD=reduced``) the codec is
+  no longer the worst unit, and the 20 worst endpoints lie in the merger's
+  leaf of subchannel 0 and the hot-row table. A timing report of that
+  netlist as written (not a make target) gives -250.0 ps by ideal clocks
+  into the codec's head register of subchannel 0, from a first-stage
+  command field through the choice of the last column command and the
+  column subtract. The same report gives -505.3 ps for the top's worst path,
+  which the synthesis run itself puts at -384.8 ps, so the two figures are
+  not directly comparable. Alone, the worst such path starts at a column
+  itself, which suggests that the top's synthesis shares one subtract
+  behind the choice.
 
 pd_side_queue
   Formats violation, trigger and time-load records and queues them. Losses are
