@@ -1199,6 +1199,18 @@ counter is added to the step, applies the result and compares it with
 ``RAAMMT``, so the RAA result meets the rule evaluation of the same lanes and
 the violation event still leaves five clocks after the sampling edge.
 
+Every floor candidate is the sum of the steps from one lane position to the
+end, so a sum is formed for each position and the last barrier only selects
+one of them. The drop queue's compares therefore reach no add. A step is read
+from a table that ``pd_checker`` registers from the settings, which holds the
+negated decrement of every count of refreshes and RFMs (0 to 5 each times
+``RAA_REF_DEC`` and ``RAAIMT``), and only the count of ACTs is added to it. A
+bank that no ACT lane names sees decrements alone. Its counts of refreshes and
+RFMs are registered, and in the next clock its decrement is read from a copy
+of the table one clock older, which is the table of the lanes' clock. Each
+lane's bank is registered one-hot, and that select reads the counter for the
+``RAAMMT`` compare and picks the counter that the lane's sums update.
+
 Statistics
 ----------
 

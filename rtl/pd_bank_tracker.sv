@@ -10,8 +10,8 @@ module pd_bank_tracker #(
   input  pd_pkg::pd_treg_t                                        pullin_i,
   input  pd_pkg::pd_treg_t                                        postpone_next_i,
   input  pd_pkg::pd_treg_t                                        pullin_next_i,
-  input  logic [pd_pkg::NumLanes:0][pd_chk_pkg::CountWidth+2:0]   dec_step_i,
-  input  logic [pd_pkg::NumLanes:0][pd_chk_pkg::CountWidth+2:0]   imt_step_i,
+  input  pd_chk_pkg::pd_raa_steps_t                               raa_steps_i,
+  input  pd_chk_pkg::pd_raa_steps_t                               raa_steps_late_i,
   input  pd_pkg::pd_treg_t                                        mmt_i,
   input  pd_pkg::pd_lanes_t                                       lanes_i,
   input  pd_pkg::pd_drop_t                                        drop_i,
@@ -195,16 +195,16 @@ module pd_bank_tracker #(
     .Cfg       (Cfg),
     .InputStage(InputStage)
   ) u_raa_track (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .lanes_i   (lanes_i),
-    .dec_i     (dec_now),
-    .barrier_i (barrier_now),
-    .dec_step_i(dec_step_i),
-    .imt_step_i(imt_step_i),
-    .mmt_i     (mmt_i),
-    .over_o    (raa_over_o),
-    .count_o   (raa_count_o)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .lanes_i     (lanes_i),
+    .dec_i       (dec_now),
+    .barrier_i   (barrier_now),
+    .steps_i     (raa_steps_i),
+    .steps_late_i(raa_steps_late_i),
+    .mmt_i       (mmt_i),
+    .over_o      (raa_over_o),
+    .count_o     (raa_count_o)
   );
 
   // lanes with their references

@@ -42,17 +42,21 @@ module pd_checker #(
   pd_pkg::pd_timing_t timing_q;
   logic [63:0]        rule_enable_q;
   logic [63:0]        margin_mask_q;
-  logic [Lanes:0][CountWidth+2:0] dec_step_q;
-  logic [Lanes:0][CountWidth+2:0] imt_step_q;
+  pd_raa_steps_t      raa_steps_q;
+  pd_raa_steps_t      raa_steps_late_q;
 
   always_ff @(posedge clk_i) begin
     timing_q      <= timing_i;
     rule_enable_q <= rule_enable_i;
     margin_mask_q <= margin_mask_i;
-    for (int unsigned n = 0; n <= Lanes; n++) begin
-      dec_step_q[n] <= (CountWidth+3)'(timing_i[pd_pkg::T_RAA_REF_DEC]) * (CountWidth+3)'(n);
-      imt_step_q[n] <= (CountWidth+3)'(timing_i[pd_pkg::T_RAAIMT]) * (CountWidth+3)'(n);
+    // RAA decrement of every count of refreshes and RFMs
+    for (int unsigned r = 0; r <= Lanes; r++) begin
+      for (int unsigned f = 0; f <= Lanes; f++) begin
+        raa_steps_q[r][f] <= -((CountWidth+3)'(timing_i[pd_pkg::T_RAA_REF_DEC]) * (CountWidth+3)'(r) +
+                               (CountWidth+3)'(timing_i[pd_pkg::T_RAAIMT]) * (CountWidth+3)'(f));
+      end
     end
+    raa_steps_late_q <= raa_steps_q;
   end
 
   // recent time loads
@@ -123,8 +127,8 @@ module pd_checker #(
       .pullin_i       (timing_q[pd_pkg::T_REF_PULLIN]),
       .postpone_next_i(timing_i[pd_pkg::T_REF_POSTPONE]),
       .pullin_next_i  (timing_i[pd_pkg::T_REF_PULLIN]),
-      .dec_step_i     (dec_step_q),
-      .imt_step_i     (imt_step_q),
+      .raa_steps_i    (raa_steps_q),
+      .raa_steps_late_i(raa_steps_late_q),
       .mmt_i          (eval_timing_q[pd_pkg::T_RAAMMT]),
       .lanes_i        (lanes_i[s]),
       .drop_i         (drop_i[s]),

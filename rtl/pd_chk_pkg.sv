@@ -7,6 +7,9 @@ package pd_chk_pkg;
   localparam int unsigned CountWidth   = 18;
   localparam int unsigned LoadDepth    = 4;
 
+  // negated RAA decrement of n_ref refreshes and n_rfm RFMs, as [n_ref][n_rfm]
+  typedef logic [NumLanes:0][NumLanes:0][CountWidth+2:0] pd_raa_steps_t;
+
   // status of one rule check; for a legality rule CHECK means the condition holds
   typedef enum logic [1:0] {
     CHK_NONE  = 2'd0,

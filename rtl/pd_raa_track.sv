@@ -7,8 +7,8 @@ module pd_raa_track #(
   input  pd_pkg::pd_lanes_t                                       lanes_i,
   input  pd_chk_pkg::pd_cmd_dec_t [pd_pkg::NumLanes-1:0]          dec_i,
   input  pd_chk_pkg::pd_barrier_t                                 barrier_i,
-  input  logic [pd_pkg::NumLanes:0][pd_chk_pkg::CountWidth+2:0]   dec_step_i,
-  input  logic [pd_pkg::NumLanes:0][pd_chk_pkg::CountWidth+2:0]   imt_step_i,
+  input  pd_chk_pkg::pd_raa_steps_t                               steps_i,
+  input  pd_chk_pkg::pd_raa_steps_t                               steps_late_i,
   input  pd_pkg::pd_treg_t                                        mmt_i,
   output logic [pd_pkg::NumLanes-1:0]                             over_o,
   output logic [pd_pkg::NumLanes-1:0][pd_chk_pkg::CountWidth-1:0] count_o
@@ -26,7 +26,7 @@ module pd_raa_track #(
   localparam int unsigned RaaWidth     = pd_pkg::TimingRegWidth;
 
   typedef logic signed [SumWidth-1:0] sum_t;
-  typedef logic [SumWidth-1:0]        step_t;
+  typedef logic [LaneSrcWidth-1:0]    count_t;
 
   // What part of a clock does to one counter: x becomes max(floor, x + step),
   // or floor alone once a barrier has cleared it. Each clamp (a decrement or a
@@ -58,43 +58,62 @@ module pd_raa_track #(
              int'(lanes_i[j].bg) * Cfg.NumBanksPerGroup + int'(lanes_i[j].bank) == int'(bank)));
   endfunction
 
+  // The decrements of a range are read from the table, so only the count of
+  // ACTs is added.
   function automatic sum_t steps(logic [Lanes-1:0] inc, logic [Lanes-1:0] ref_dec,
                                  logic [Lanes-1:0] rfm_dec, int unsigned from, int unsigned to);
     logic [Lanes-1:0] range;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       range[lane] = lane >= from && lane < to;
     end
-    return sum_t'(count_ones(inc & range)) - sum_t'(dec_step_i[count_ones(ref_dec & range)]) -
-           sum_t'(imt_step_i[count_ones(rfm_dec & range)]);
+    return sum_t'(steps_i[count_ones(ref_dec & range)][count_ones(rfm_dec & range)]) +
+           sum_t'(count_ones(inc & range));
   endfunction
 
-  // floor candidate 0 is the last barrier, candidate j + 1 the decrement of lane j
+  // Floor candidate 0 is the last barrier, candidate j + 1 the decrement of
+  // lane j. Every candidate is a sum from some position to the end, so the
+  // barrier only selects one of these sums and its position never reaches an
+  // add.
   function automatic sums_t sums(int unsigned rank, int unsigned bank, int unsigned to);
     sums_t result;
     logic [Lanes-1:0] inc;
     logic [Lanes-1:0] ref_dec;
     logic [Lanes-1:0] rfm_dec;
-    int unsigned last_zero;
+    sum_t [Lanes:0]   suffix;
+    logic [Lanes:0]   zero_at;
+    logic [Lanes:0]   last_zero;
     for (int unsigned j = 0; j < Lanes; j++) begin
       inc[j]     = covers(j, rank, bank) && dec_i[j].act;
       ref_dec[j] = covers(j, rank, bank) && (dec_i[j].refab || dec_i[j].refsb);
       rfm_dec[j] = covers(j, rank, bank) && (dec_i[j].rfmab || dec_i[j].rfmsb);
     end
-    result      = '0;
-    result.step = steps(inc, ref_dec, rfm_dec, 0, to);
-    last_zero   = 0;
     for (int unsigned p = 0; p <= Lanes; p++) begin
-      if (p <= to && ((p == 0 && barrier_i.clear) || drop_at(barrier_i, rank, p))) begin
-        result.forget = 1'b1;
-        last_zero     = p;
+      suffix[p]  = steps(inc, ref_dec, rfm_dec, p, to);
+      zero_at[p] = p <= to && ((p == 0 && barrier_i.clear) || drop_at(barrier_i, rank, p));
+    end
+    for (int unsigned p = 0; p <= Lanes; p++) begin
+      last_zero[p] = zero_at[p];
+      for (int unsigned q = p + 1; q <= Lanes; q++) begin
+        last_zero[p] = last_zero[p] && !zero_at[q];
       end
     end
+    result                = '0;
+    result.step           = suffix[0];
+    result.forget         = |zero_at;
     result.floor_valid[0] = result.forget;
-    result.floor[0]       = steps(inc, ref_dec, rfm_dec, last_zero, to);
+    for (int unsigned p = 0; p <= Lanes; p++) begin
+      if (last_zero[p]) begin
+        result.floor[0] = result.floor[0] | suffix[p];
+      end
+    end
     for (int unsigned j = 0; j < Lanes; j++) begin
-      result.floor_valid[j+1] = (ref_dec[j] || rfm_dec[j]) && j < to &&
-                                !(result.forget && j < last_zero);
-      result.floor[j+1]       = steps(inc, ref_dec, rfm_dec, j + 1, to);
+      logic cleared;
+      cleared = 1'b0;
+      for (int unsigned q = j + 1; q <= Lanes; q++) begin
+        cleared = cleared || zero_at[q];
+      end
+      result.floor_valid[j+1] = (ref_dec[j] || rfm_dec[j]) && j < to && !cleared;
+      result.floor[j+1]       = suffix[j+1];
     end
     return result;
   endfunction
@@ -123,34 +142,43 @@ module pd_raa_track #(
   endfunction
 
   // Only the banks of ACT lanes need the clamp candidates. Every other bank
-  // sees decrements alone, which add up to one saturating subtract.
-  sums_t [Lanes-1:0]                   before_d;
-  sums_t [Lanes-1:0]                   whole_d;
-  logic [Lanes-1:0]                    act_d;
-  logic [Lanes-1:0]                    last_act_d;
-  logic [Lanes-1:0][IndexWidth-1:0]    lane_bank_d;
-  logic [Ranks-1:0]                    forget_d;
-  logic [Ranks-1:0][Indexes-1:0]       clamp_d;
-  step_t [Ranks-1:0][Indexes-1:0]      drop_d;
+  // sees decrements alone, which add up to one saturating subtract. Those
+  // banks keep their counts of decrements, and the amount is read from the
+  // table of the lanes' clock beside the counter in the next clock.
+  sums_t [Lanes-1:0]                     before_d;
+  sums_t [Lanes-1:0]                     whole_d;
+  logic [Lanes-1:0]                      act_d;
+  logic [Lanes-1:0][Banks-1:0]           lane_at_d;
+  logic [Lanes-1:0][Banks-1:0]           lane_last_d;
+  logic [Ranks-1:0]                      forget_d;
+  logic [Ranks-1:0][Indexes-1:0]         clamp_d;
+  count_t [Ranks-1:0][Indexes-1:0]       ref_count_d;
+  count_t [Ranks-1:0][Indexes-1:0]       rfm_count_d;
 
   always_comb begin
+    logic [Lanes-1:0][IndexWidth-1:0] lane_bank;
     for (int unsigned k = 0; k < Lanes; k++) begin
       int unsigned rank;
       int unsigned bank;
       rank = int'(lanes_i[k].rank) < Ranks ? int'(lanes_i[k].rank) : 0;
       bank = int'(lanes_i[k].bg) * Cfg.NumBanksPerGroup + int'(lanes_i[k].bank);
       bank = bank < BanksPerRank ? bank : 0;
-      lane_bank_d[k] = IndexWidth'(rank * BanksPerRank + bank);
+      lane_bank[k]   = IndexWidth'(rank * BanksPerRank + bank);
       act_d[k]       = dec_i[k].act;
       before_d[k]    = sums(rank, bank, k);
       whole_d[k]     = sums(rank, bank, Lanes);
     end
     for (int unsigned k = 0; k < Lanes; k++) begin
-      last_act_d[k] = act_d[k];
+      logic last;
+      last = act_d[k];
       for (int unsigned j = k + 1; j < Lanes; j++) begin
-        if (act_d[j] && lane_bank_d[j] == lane_bank_d[k]) begin
-          last_act_d[k] = 1'b0;
+        if (act_d[j] && lane_bank[j] == lane_bank[k]) begin
+          last = 1'b0;
         end
+      end
+      for (int unsigned i = 0; i < Banks; i++) begin
+        lane_at_d[k][i]   = int'(lane_bank[k]) == int'(i);
+        lane_last_d[k][i] = last && lane_at_d[k][i];
       end
     end
     for (int unsigned r = 0; r < Ranks; r++) begin
@@ -164,9 +192,9 @@ module pd_raa_track #(
           rfm_dec[j] = covers(j, r, b) && (dec_i[j].rfmab || dec_i[j].rfmsb) &&
                        (dec_i[j].all_banks || dec_i[j].index_banks);
         end
-        clamp_d[r][b] = |(ref_dec | rfm_dec);
-        drop_d[r][b]  = step_t'(dec_step_i[count_ones(ref_dec)]) +
-                        step_t'(imt_step_i[count_ones(rfm_dec)]);
+        clamp_d[r][b]     = |(ref_dec | rfm_dec);
+        ref_count_d[r][b] = count_ones(ref_dec);
+        rfm_count_d[r][b] = count_ones(rfm_dec);
       end
     end
   end
@@ -176,30 +204,39 @@ module pd_raa_track #(
   // InputStage, where the lanes come a clock early, adds one more register.
   localparam int unsigned Delay = InputStage ? 2 : 1;
 
-  sums_t [Lanes-1:0]                before_s;
-  sums_t [Lanes-1:0]                whole_s;
-  sums_t [Lanes-1:0]                before_q;
-  sums_t [Lanes-1:0]                whole_q;
-  logic [Delay-1:0][Lanes-1:0]      act_q;
-  logic [Delay-1:0][Lanes-1:0]      last_act_q;
-  logic [Delay-1:0][Lanes-1:0][IndexWidth-1:0] lane_bank_q;
-  logic [Delay-1:0][Ranks-1:0]      forget_q;
-  logic [Delay-1:0][Ranks-1:0][Indexes-1:0] clamp_q;
-  step_t [Delay-1:0][Ranks-1:0][Indexes-1:0] drop_q;
+  sums_t [Lanes-1:0]                             before_s;
+  sums_t [Lanes-1:0]                             whole_s;
+  sums_t [Lanes-1:0]                             before_q;
+  sums_t [Lanes-1:0]                             whole_q;
+  logic [Delay-1:0][Lanes-1:0]                   act_q;
+  logic [Delay-1:0][Lanes-1:0][Banks-1:0]        lane_at_q;
+  logic [Delay-1:0][Lanes-1:0][Banks-1:0]        lane_last_q;
+  logic [Delay-1:0][Ranks-1:0]                   forget_q;
+  logic [Delay-1:0][Ranks-1:0][Indexes-1:0]      clamp_q;
+  count_t [Delay-1:0][Ranks-1:0][Indexes-1:0]    ref_count_q;
+  count_t [Delay-1:0][Ranks-1:0][Indexes-1:0]    rfm_count_q;
+  pd_raa_steps_t                                 steps_late;
 
   if (InputStage) begin : g_stage
+    pd_raa_steps_t steps_late_q;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        before_s <= '0;
-        whole_s  <= '0;
+        before_s     <= '0;
+        whole_s      <= '0;
+        steps_late_q <= '0;
       end else begin
-        before_s <= before_d;
-        whole_s  <= whole_d;
+        before_s     <= before_d;
+        whole_s      <= whole_d;
+        steps_late_q <= steps_late_i;
       end
     end
+
+    assign steps_late = steps_late_q;
   end else begin : g_through
-    assign before_s = before_d;
-    assign whole_s  = whole_d;
+    assign before_s   = before_d;
+    assign whole_s    = whole_d;
+    assign steps_late = steps_late_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -207,27 +244,30 @@ module pd_raa_track #(
       before_q    <= '0;
       whole_q     <= '0;
       act_q       <= '0;
-      last_act_q  <= '0;
-      lane_bank_q <= '0;
+      lane_at_q   <= '0;
+      lane_last_q <= '0;
       forget_q    <= '0;
       clamp_q     <= '0;
-      drop_q      <= '0;
+      ref_count_q <= '0;
+      rfm_count_q <= '0;
     end else begin
       before_q       <= before_s;
       whole_q        <= whole_s;
       act_q[0]       <= act_d;
-      last_act_q[0]  <= last_act_d;
-      lane_bank_q[0] <= lane_bank_d;
+      lane_at_q[0]   <= lane_at_d;
+      lane_last_q[0] <= lane_last_d;
       forget_q[0]    <= forget_d;
       clamp_q[0]     <= clamp_d;
-      drop_q[0]      <= drop_d;
+      ref_count_q[0] <= ref_count_d;
+      rfm_count_q[0] <= rfm_count_d;
       for (int unsigned d = 1; d < Delay; d++) begin
         act_q[d]       <= act_q[d-1];
-        last_act_q[d]  <= last_act_q[d-1];
-        lane_bank_q[d] <= lane_bank_q[d-1];
+        lane_at_q[d]   <= lane_at_q[d-1];
+        lane_last_q[d] <= lane_last_q[d-1];
         forget_q[d]    <= forget_q[d-1];
         clamp_q[d]     <= clamp_q[d-1];
-        drop_q[d]      <= drop_q[d-1];
+        ref_count_q[d] <= ref_count_q[d-1];
+        rfm_count_q[d] <= rfm_count_q[d-1];
       end
     end
   end
@@ -256,6 +296,20 @@ module pd_raa_track #(
     end
   end
 
+  // decrement of a bank without an ACT, as an AND-OR select of the table
+  function automatic sum_t late_step(count_t ref_count, count_t rfm_count);
+    sum_t result;
+    result = '0;
+    for (int unsigned r = 0; r <= Lanes; r++) begin
+      for (int unsigned f = 0; f <= Lanes; f++) begin
+        if (int'(ref_count) == int'(r) && int'(rfm_count) == int'(f)) begin
+          result = result | sum_t'(steps_late[r][f]);
+        end
+      end
+    end
+    return result;
+  endfunction
+
   // counters
   logic [Banks-1:0][RaaWidth-1:0] raa_q;
   logic [Banks-1:0][RaaWidth-1:0] raa_d;
@@ -264,20 +318,35 @@ module pd_raa_track #(
     for (int unsigned i = 0; i < Banks; i++) begin
       int unsigned rank;
       int unsigned index;
-      logic [SumWidth:0] left;
+      sum_t        left;
       rank  = i / BanksPerRank;
       index = (i % BanksPerRank) % Indexes;
-      left  = {1'b0, SumWidth'(raa_q[i])} - {1'b0, drop_q[Delay-1][rank][index]};
+      left  = sum_t'({1'b0, raa_q[i]}) +
+              late_step(ref_count_q[Delay-1][rank][index], rfm_count_q[Delay-1][rank][index]);
       if (forget_q[Delay-1][rank]) begin
         raa_d[i] = '0;
       end else if (clamp_q[Delay-1][rank][index]) begin
-        raa_d[i] = left[SumWidth] ? '0 : RaaWidth'(left);
+        raa_d[i] = left < 0 ? '0 : RaaWidth'(left);
       end else begin
         raa_d[i] = raa_q[i];
       end
       for (int unsigned k = 0; k < Lanes; k++) begin
-        if (last_act_q[Delay-1][k] && int'(lane_bank_q[Delay-1][k]) == int'(i)) begin
+        if (lane_last_q[Delay-1][k][i]) begin
           raa_d[i] = apply(whole_effect[k], raa_q[i]);
+        end
+      end
+    end
+  end
+
+  // counter of each lane's bank, from its one-hot select
+  logic [Lanes-1:0][RaaWidth-1:0] lane_raa;
+
+  always_comb begin
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      lane_raa[k] = '0;
+      for (int unsigned i = 0; i < Banks; i++) begin
+        if (lane_at_q[Delay-1][k][i]) begin
+          lane_raa[k] = lane_raa[k] | raa_q[i];
         end
       end
     end
@@ -292,11 +361,19 @@ module pd_raa_track #(
       raa_q <= raa_d;
       for (int unsigned k = 0; k < Lanes; k++) begin
         logic [RaaWidth:0] after;
-        after      = {1'b0, apply(before_effect[k], raa_q[lane_bank_q[Delay-1][k]])} + 1'b1;
+        after      = {1'b0, apply(before_effect[k], lane_raa[k])} + 1'b1;
         over_o[k]  <= act_q[Delay-1][k] && after > {1'b0, mmt_i};
         count_o[k] <= CountWidth'(after);
       end
     end
   end
+
+`ifndef SYNTHESIS
+  // an ACT lane names exactly one bank
+  for (genvar k = 0; k < Lanes; k++) begin : g_assert
+    ap_lane_at_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      act_q[Delay-1][k] |-> $onehot(lane_at_q[Delay-1][k]));
+  end
+`endif
 
 endmodule
