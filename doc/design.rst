@@ -535,14 +535,31 @@ pd_bank_tracker and pd_timing_checker
 
   The whole checker of the default build (``make synth-unit
   UNIT_TOP=pd_checker``, two subchannels, ports under the 30 percent delays)
-  has 921,605 cells, 103,903 of them registers. It misses by 856.9 ps with
-  ideal clocks, from the lanes at the input port into the RAA tracker's
-  decrement sums, and by 69.9 ps by the layout estimate, from the lanes at
-  the input port into the high debt bound of the refresh tracker. The run
-  before the REF_PULLIN sum was split, which does not touch these paths,
-  gave -706.4 ps and -91.0 ps, so the port paths move by about 150 ps from
-  run to run. Both start at a port, whose delay of 30 percent of the period
-  the reduced run does not have, because its wrapper registers the inputs.
+  has 926,218 cells, 105,905 of them registers, with the RAA steps read from
+  the decrement table (RAA counters). It misses by 762.1 ps with ideal
+  clocks, from a lane's time at the input port through the drop queue's
+  place compare and the barrier into the bank reference that a precharge
+  or all-bank lane takes from the newest open bank, and by 463 ps by the layout
+  estimate, on a path from ``released_i`` to the same register. The
+  estimate's report of the module's own latest path gives -57.6 ps, from the
+  lanes at the input port into a lane's REF_PULLIN count. None of the 20
+  worst endpoints lies in the RAA tracker, whose stage from the registered
+  sums into the ``RAAMMT`` compare has +19.1 ps by the estimate. That run
+  read the decrement of a bank without an ACT lane by index, before the read
+  became a select of the table's entries.
+
+  The run before the table gave 921,605 cells and 103,903 registers, -856.9
+  ps with ideal clocks into the RAA tracker's decrement sums and -69.9 ps by
+  the estimate into the refresh tracker's high debt bound, and the run
+  before that -706.4 ps and -91.0 ps, so the port paths move by more than
+  100 ps from run to run. A run that also applied the drops last to the
+  lanes' view of the bank state and chose each lane's REF_PULLIN count among
+  sums of the stored depth gave -866.5 ps with ideal clocks (a lane's time
+  through the barrier into a closer register of the bank table) and -527 ps
+  by the estimate (``released_i`` into a lane's REF_PULLIN count), so those
+  two changes were left out. Every one of these paths starts at a port,
+  whose delay of 30 percent of the period the reduced run does not have,
+  because its wrapper registers the inputs.
 
 pd_trace_fifo
   One per subchannel. Queues bundles of up to five lanes and accounts for
