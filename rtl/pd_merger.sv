@@ -15,7 +15,8 @@ module pd_merger #(
   output logic              [          NumLeaves-1:0][        2:0] src_credit_o,
   output pd_pkg::pd_rec_t   [           MergeOut-1:0]              out_recs_o,
   output logic                                                     out_valid_o,
-  input  logic                                                     out_ready_i
+  input  logic                                                     out_ready_i,
+  output pd_pkg::pd_itime_t                                        out_bound_o
 );
 
   import pd_pkg::*;
@@ -443,9 +444,6 @@ module pd_merger #(
     .out_ready_i  (out_load)
   );
 
-  logic unused_root_bound;
-  assign unused_root_bound = ^root_bound;
-
   // output register, loaded from the root's selection while it is empty or
   // the packer takes its bundle
   pd_rec_t [Width-1:0] out_recs_q;
@@ -471,6 +469,41 @@ module pd_merger #(
 
   assign out_recs_o  = out_recs_q;
   assign out_valid_o = out_valid_q;
+
+  // Bound behind the output register: the root's first selected key while
+  // it holds a selection, else the root's bound. Both keys are registers
+  // relative to the base of their clock, and a key past the second window
+  // reads as the end of it. A step of the base clamps the keys of the block
+  // it leaves to zero, so a zero key keeps the bound of the clock before,
+  // which no record still to come is below.
+  logic [RelWidth-1:0] behind_rel;
+  pd_itime_t           behind_itime;
+  pd_itime_t           out_bound_q;
+
+  assign behind_rel = (root_count != '0) ? root_out[0].key[KeyWidth-1-:RelWidth] :
+      root_bound[KeyWidth-1-:RelWidth];
+
+  always_comb begin
+    case (behind_rel[RelWidth-1-:2])
+      2'b00:   behind_itime = {base_hi_q, behind_rel[RelBits-1:0]};
+      2'b01:   behind_itime = {base_next_hi_q, behind_rel[RelBits-1:0]};
+      default: behind_itime = {base_next_hi_q, {RelBits{1'b1}}};
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_bound_q <= '0;
+    end else if (behind_rel != '0) begin
+      out_bound_q <= behind_itime;
+    end
+  end
+
+  assign out_bound_o = out_bound_q;
+
+  // the class and subchannel of the root's bound are not needed
+  logic unused_root_tag;
+  assign unused_root_tag = ^root_bound[KeyWidth-RelWidth-1:0];
 
   // Records in the nodes, counted a clock after their take so that the
   // takes stay off this path, until they leave the root's selection for the
@@ -597,6 +630,13 @@ module pd_merger #(
     out_valid_o && !out_ready_i |=> out_valid_o && $stable(
       out_recs_o
   ));
+
+  // a bundle that enters the output register is never below the bound
+  ap_out_bound_below :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(out_load) && out_valid_o |-> out_recs_o[0].itime >= out_bound_o)
+  else $error("pd_merger: record at %0d entered the output below the bound %0d",
+              out_recs_o[0].itime, out_bound_o);
 
   // the root's selection in the clock it is made, before a step it causes
   logic root_loaded_q;

@@ -14,7 +14,8 @@ module pd_merger_default #(
   output logic              [          NumLeaves-1:0][        2:0] src_credit_o,
   output pd_pkg::pd_rec_t   [           MergeOut-1:0]              out_recs_o,
   output logic                                                     out_valid_o,
-  input  logic                                                     out_ready_i
+  input  logic                                                     out_ready_i,
+  output pd_pkg::pd_itime_t                                        out_bound_o
 );
 
   pd_pkg::pd_rec_t   [NumLeaves-1:0][SendMax-1:0] src_recs_q;
@@ -48,7 +49,8 @@ module pd_merger_default #(
     .src_credit_o(src_credit_o),
     .out_recs_o  (out_recs_o),
     .out_valid_o (out_valid_o),
-    .out_ready_i (out_ready_q)
+    .out_ready_i (out_ready_q),
+    .out_bound_o (out_bound_o)
   );
 
 endmodule
