@@ -119,7 +119,8 @@ module pd_codec #(
     if (!rst_ni) begin
       front_valid_q <= 1'b0;
       spare_valid_q <= 1'b0;
-    end else if (!enable_i) begin
+    end else if (!enable_i || !capture_i) begin
+      // nothing waits across a restart of the context
       front_valid_q <= 1'b0;
       spare_valid_q <= 1'b0;
     end else if (!front_valid_q) begin
@@ -297,7 +298,7 @@ module pd_codec #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q <= 1'b0;
-    end else if (!enable_i) begin
+    end else if (!enable_i || !capture_i) begin
       a_valid_q <= 1'b0;
     end else if (accept) begin
       a_valid_q <= 1'b1;

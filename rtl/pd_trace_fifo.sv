@@ -5,6 +5,7 @@ module pd_trace_fifo #(
   input  logic                                   clk_i,
   input  logic                                   rst_ni,
   input  logic                                   capture_i,
+  input  pd_pkg::pd_itime_t                      start_i,
   input  logic                                   codec_i,
   input  pd_pkg::pd_lanes_t                      lanes_i,
   input  pd_pkg::pd_drop_t                       drop_i,
@@ -377,6 +378,9 @@ module pd_trace_fifo #(
     if (!rst_ni) begin
       tail_gap_valid_q <= 1'b0;
       tail_count_q     <= '0;
+    end else if (!capture_q) begin
+      tail_gap_valid_q <= 1'b0;
+      tail_count_q     <= '0;
     end else begin
       tail_gap_valid_q <= next_gap_valid;
       tail_count_q     <= next_count;
@@ -502,13 +506,24 @@ module pd_trace_fifo #(
     end
   end
 
+  // A bundle queued before the capture start holds only records stamped
+  // before it, because the tail is cleared while capture is off, and it is
+  // dropped here so that no codec sees it after its context restarts.
+  logic      head_keep;
+  logic      head_drop;
+  pd_itime_t loading_itime;
+
+  assign loading_itime = loading.gap.valid ? loading.gap.itime : loading.lanes[0].itime;
+  assign head_keep     = head_load && capture_q && loading_itime >= start_i;
+  assign head_drop     = head_load && !head_keep;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_valid_q <= 1'b0;
       head_count_q <= '0;
     end else if (head_free) begin
-      head_valid_q <= head_load;
-      head_count_q <= head_load ? loading_count : '0;
+      head_valid_q <= head_keep;
+      head_count_q <= head_keep ? loading_count : '0;
     end
   end
 
@@ -639,7 +654,7 @@ module pd_trace_fifo #(
   // without the codec the head waits empty only for credits
   ap_fifo_behind_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fifo_valid && !head_valid_q |-> !codec_q);
+    fifo_valid && !head_valid_q |-> !codec_q || $past(head_drop));
 
   ap_push_accepted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid |-> push_ready);

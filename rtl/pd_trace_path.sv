@@ -34,6 +34,7 @@ module pd_trace_path #(
   output pd_pkg::pd_rec_t   [           MergeOut-1:0]                     out_recs_o,
   output logic                                                            out_valid_o,
   input  logic                                                            out_ready_i,
+  output pd_pkg::pd_itime_t                                               out_bound_o,
   output logic              [       Cfg.NumSubch-1:0][               7:0] trace_drop_inc_o,
   output logic              [                    7:0]                     side_drop_inc_o,
   output logic                                                            gap_event_o
@@ -76,23 +77,55 @@ module pd_trace_path #(
   // within the drain, so 16 bits of the clock number tell before from after.
   // The ring registers intake, so it falls a clock after the stop, and the
   // last clock taken is the one before.
+  //
+  // At a capture start the commands and skid losses stamped before it are
+  // dropped in the same way. Capture rises two clocks after the access clock
+  // of the write, and the start clock is the clock number registered twice
+  // while capture was off. The 16-bit compare holds only while the start is
+  // near, so it applies in the first 4,096 clocks of a capture, long after
+  // the event path has passed on the last command stamped before the start.
+  localparam int unsigned StartWidth = 12;
+
   logic [15:0] now_clock_q;
   logic [15:0] stop_clock_q;
+  logic [15:0] start_clock_q;
+  logic [StartWidth:0] since_start_q;
+  logic fresh;
+  pd_itime_t now_q;
+  pd_itime_t start_itime_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_clock_q  <= '0;
-      stop_clock_q <= '0;
+      now_clock_q   <= '0;
+      stop_clock_q  <= '0;
+      start_clock_q <= '0;
+      since_start_q <= '0;
+      now_q         <= '0;
+      start_itime_q <= '0;
     end else begin
       now_clock_q <= now_i[18:3];
+      now_q       <= now_i;
       if (intake_i) begin
         stop_clock_q <= now_clock_q;
+      end
+      if (!capture_i) begin
+        start_clock_q <= now_clock_q;
+        start_itime_q <= now_q;
+        since_start_q <= '0;
+      end else if (!since_start_q[StartWidth]) begin
+        since_start_q <= since_start_q + 1'b1;
       end
     end
   end
 
+  assign fresh = !since_start_q[StartWidth];
+
   function automatic logic before_stop(logic [15:0] clock);
     return $signed(stop_clock_q - clock) >= 0;
+  endfunction
+
+  function automatic logic after_start(logic [15:0] clock);
+    return !fresh || $signed(clock - start_clock_q) >= 0;
   endfunction
 
   pd_lanes_t [NumSubch-1:0] intake_lanes;
@@ -104,9 +137,11 @@ module pd_trace_path #(
     for (int subch = 0; subch < NumSubch; subch++) begin
       for (int lane = 0; lane < NumLanes; lane++) begin
         intake_lanes[subch][lane].valid = lanes_i[subch][lane].valid &&
+            after_start(lanes_i[subch][lane].itime[18:3]) &&
             (intake_i || before_stop(lanes_i[subch][lane].itime[18:3]));
       end
       intake_drop[subch].valid = drop_i[subch].valid &&
+          after_start(drop_i[subch].first_itime[18:3]) &&
           (intake_i || before_stop(drop_i[subch].first_itime[18:3]));
     end
   end
@@ -135,6 +170,7 @@ module pd_trace_path #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .capture_i    (capture_i),
+      .start_i      (start_itime_q),
       .codec_i      (Cfg.HasCodec && codec_i),
       .lanes_i      (qualified),
       .drop_i       (intake_drop[subch]),
@@ -296,7 +332,8 @@ module pd_trace_path #(
     .src_credit_o(src_credit),
     .out_recs_o  (out_recs_o),
     .out_valid_o (out_valid_o),
-    .out_ready_i (out_ready_i)
+    .out_ready_i (out_ready_i),
+    .out_bound_o (out_bound_o)
   );
 
   assign gap_event_o = |trace_gap_event || side_gap_event;
@@ -310,6 +347,31 @@ module pd_trace_path #(
 
   ap_out_packed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> out_recs_o[0].valid);
+
+  // nothing stamped before the start enters the trace FIFOs or the codecs
+  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_start_checks
+    for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+      ap_lane_after_start :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        capture_i && intake_lanes[subch][lane].valid |->
+          intake_lanes[subch][lane].itime >= start_itime_q)
+      else $error("pd_trace_path: lane at %0d taken before the start at %0d",
+                  intake_lanes[subch][lane].itime, start_itime_q);
+    end
+
+    ap_drop_after_start :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      capture_i && intake_drop[subch].valid |-> intake_drop[subch].first_itime >= start_itime_q)
+    else $error("pd_trace_path: skid loss at %0d taken before the start at %0d",
+                intake_drop[subch].first_itime, start_itime_q);
+
+    ap_codec_after_start :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      capture_i && codec_i && fifo_ready[subch] && fifo_recs[subch][0].valid |->
+        fifo_recs[subch][0].itime >= start_itime_q)
+    else $error("pd_trace_path: bundle at %0d offered to the codec before the start at %0d",
+                fifo_recs[subch][0].itime, start_itime_q);
+  end
 
   ap_out_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -69,6 +69,7 @@ module tb_merger #(
     .out_recs_o      (out_recs),
     .out_valid_o     (out_valid),
     .out_ready_i     (out_ready),
+    .out_bound_o     (),
     .trace_drop_inc_o(trace_drop_inc),
     .side_drop_inc_o (side_drop_inc),
     .gap_event_o     (gap_event)
