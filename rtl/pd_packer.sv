@@ -16,6 +16,9 @@ module pd_packer #(
   input  logic                                         in_valid_i,
   output logic                                         in_ready_o,
   input  logic                                         capturing_i,
+  input  logic                                         intake_i,
+  input  pd_pkg::pd_itime_t                            now_i,
+  input  pd_pkg::pd_itime_t                            in_bound_i,
   input  logic                                         codec_i,
   input  logic                                         trigger_settled_i,
   input  logic                                         hold_i,
@@ -34,7 +37,8 @@ module pd_packer #(
   output logic                                         block_end_o,
   output logic                                         trigger_o,
   output logic             [                     31:0] trigger_count_o,
-  output logic             [                      5:0] trigger_pos_o
+  output logic             [                      5:0] trigger_pos_o,
+  output logic                                         stop_passed_o
 );
 
   import pd_pkg::*;
@@ -164,6 +168,60 @@ module pd_packer #(
     end
   end
 
+  // Capture start and stop by internal time. The start is the time of the
+  // clock before the last one with capture off, which is the access clock
+  // of the write that set CTRL.capture. The stop is the time of the last
+  // clock of intake, the first clock not taken after a software stop.
+  pd_itime_t now_q;
+  pd_itime_t start_itime_q;
+  pd_itime_t stop_itime_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q         <= '0;
+      start_itime_q <= '0;
+      stop_itime_q  <= '0;
+    end else begin
+      now_q <= now_i;
+      if (!capturing_i) begin
+        start_itime_q <= now_q;
+      end
+      if (intake_i) begin
+        stop_itime_q <= now_i;
+      end
+    end
+  end
+
+  // Records stamped before the start can still leave the merger after it.
+  // They lead their bundle, because the merger writes in time order. A
+  // bundle that holds any is not packed in its arrival clock. The loop keeps
+  // its other records as if the old ones had been taken, so that they start
+  // from the old ones' end, and a bundle of old records only is dropped.
+  mask_t in_old;
+  mask_t in_old_last;
+  mask_t in_new_trigger;
+  logic skip;
+  logic skip_all;
+  offset_t old_end;
+  logic [IndexWidth-1:0] old_count;
+
+  always_comb begin
+    old_end   = '0;
+    old_count = '0;
+    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+      in_old[rec] = in_mask[rec] && in_recs_i[rec].itime < start_itime_q;
+    end
+    in_old_last = in_old & ~(in_old >> 1);
+    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+      old_end |= in_old_last[rec] ? in_end[rec] : '0;
+      old_count += IndexWidth'(in_old[rec]);
+    end
+  end
+
+  assign in_new_trigger = in_trigger & ~in_old;
+  assign skip           = ready_q && |in_old;
+  assign skip_all       = skip && (in_mask & ~in_old) == '0;
+
   // records left over from a bundle, and the packing loop
 
   mask_t pending_q;
@@ -274,15 +332,15 @@ module pd_packer #(
   assign ends_block = ready_q ? in_ends_block : held_ends_block;
 
   assign block_within_chunk = block_limit_q <= limit_t'(chunk_limit_q);
-  assign take = cur_pending & fits & {NumRecs{!hold}};
+  assign take = cur_pending & fits & {NumRecs{!hold && !skip}};
   assign left = cur_pending & ~take;
   assign last = take & ~(take >> 1);
   assign any_take = |take;
   assign finish = left == '0;
-  assign pad = |left && !hold && block_within_chunk;
+  assign pad = |left && !hold && !skip && block_within_chunk;
   assign fill = |(last & ends_block);
   assign block_end = pad || fill || line_pad_end;
-  assign sync_now = sync_due_q && !hold && |cur_pending;
+  assign sync_now = sync_due_q && !hold && !skip && |cur_pending;
   assign sync_due_next = block_end || (sync_due_q && !sync_now);
   assign room_next = sync_due_next ? sync_chunk_room : ChunkRoom;
 
@@ -370,6 +428,19 @@ module pd_packer #(
           block_limit_q <= limit_t'(base_after) + block_room;
         end
       end
+
+      // a bundle with old records, taken up from their end, or dropped whole
+      if (skip_all) begin
+        ready_q   <= 1'b1;
+        pending_q <= '0;
+      end else if (skip) begin
+        pending_q        <= in_mask & ~in_old;
+        first_trigger_q  <= in_new_trigger & ~(in_new_trigger - 1'b1);
+        base_q           <= old_end;
+        chunk_limit_q    <= old_end + room_next;
+        block_limit_q    <= block_limit_q + limit_t'(old_end);
+        bundle_records_q <= bundle_records_q - 64'(old_count);
+      end
     end
   end
 
@@ -380,10 +451,29 @@ module pd_packer #(
     if (ready_q) begin
       data_q <= in_data;
       for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-        ts_q[rec] <= in_slots[rec].ts;
+        ts_q[rec] <= in_old[rec] ? last_ts_q : in_slots[rec].ts;
       end
     end
   end
+
+  // The records stamped before the stop have all been packed once the loop
+  // is empty and the lowest record still to come has passed the stop. The
+  // flag is a clock late, so the lines of the last records taken are out
+  // by the time the ring sees it.
+  pd_itime_t lowest_next;
+  logic stop_passed_q;
+
+  assign lowest_next = in_valid_i ? in_recs_i[0].itime : in_bound_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_passed_q <= 1'b0;
+    end else begin
+      stop_passed_q <= ready_q && lowest_next >= stop_itime_q;
+    end
+  end
+
+  assign stop_passed_o = stop_passed_q;
 
   // sync record and per-record offsets in the chunk
 
@@ -468,7 +558,7 @@ module pd_packer #(
           end
         end
         if (ready_q) begin
-          rec_coded_q <= in_mask & in_coded;
+          rec_coded_q <= in_mask & in_coded & ~in_old;
         end
       end
     end
@@ -833,6 +923,53 @@ module pd_packer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     place_valid_q |-> place_bytes <= BytesWidth'(ChunkBytes) && place_bytes != '0)
   else $error("pd_packer: chunk of %0d bytes", place_bytes);
+
+  // no record stamped before the start is taken, and no old trigger counts
+  pd_itime_t [NumRecs-1:0] itime_q;
+
+  always_ff @(posedge clk_i) begin
+    if (ready_q) begin
+      for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+        itime_q[rec] <= in_recs_i[rec].itime;
+      end
+    end
+  end
+
+  for (genvar rec = 0; rec < NumRecs; rec++) begin : g_start_checks
+    ap_taken_after_start :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      capturing_i && take[rec] |-> (ready_q ? in_recs_i[rec].itime : itime_q[rec]) >= start_itime_q)
+    else $error("pd_packer: record %0d taken from before the start at %0d", rec, start_itime_q);
+  end
+
+  ap_old_records_lead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (in_old & (in_old + 1'b1)) == '0)
+  else $error("pd_packer: records from before the start do not lead their bundle");
+
+  // once capture has ended after a software stop, nothing stamped before
+  // the stop is still on its way to the packer, unless a stopped drain
+  // ended it
+  logic stop_drain_q;
+  logic stop_ended_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_drain_q <= 1'b0;
+      stop_ended_q <= 1'b0;
+    end else if (capturing_i) begin
+      stop_drain_q <= !intake_i && capturing_q;
+      stop_ended_q <= 1'b0;
+    end else if (capturing_q) begin
+      stop_ended_q <= stop_drain_q && !hold_i;
+    end
+  end
+
+  ap_stop_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stop_ended_q && in_valid_i |-> in_recs_i[0].itime >= stop_itime_q)
+  else $error("pd_packer: record at %0d from before the stop at %0d left after the end of capture",
+              in_recs_i[0].itime, stop_itime_q);
 
   ap_sync_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sync_now |-> any_take && !block_end)

@@ -8,6 +8,9 @@ module pd_packer_default (
   input  logic                                                   in_valid_i,
   output logic                                                   in_ready_o,
   input  logic                                                   capturing_i,
+  input  logic                                                   intake_i,
+  input  pd_pkg::pd_itime_t                                      now_i,
+  input  pd_pkg::pd_itime_t                                      in_bound_i,
   input  logic                                                   codec_i,
   input  logic                                                   trigger_settled_i,
   input  logic                                                   hold_i,
@@ -26,7 +29,8 @@ module pd_packer_default (
   output logic                                                   block_end_o,
   output logic                                                   trigger_o,
   output logic             [                               31:0] trigger_count_o,
-  output logic             [                                5:0] trigger_pos_o
+  output logic             [                                5:0] trigger_pos_o,
+  output logic                                                   stop_passed_o
 );
 
   pd_packer #(
@@ -38,6 +42,9 @@ module pd_packer_default (
     .in_valid_i       (in_valid_i),
     .in_ready_o       (in_ready_o),
     .capturing_i      (capturing_i),
+    .intake_i         (intake_i),
+    .now_i            (now_i),
+    .in_bound_i       (in_bound_i),
     .codec_i          (codec_i),
     .trigger_settled_i(trigger_settled_i),
     .hold_i           (hold_i),
@@ -56,7 +63,8 @@ module pd_packer_default (
     .block_end_o      (block_end_o),
     .trigger_o        (trigger_o),
     .trigger_count_o  (trigger_count_o),
-    .trigger_pos_o    (trigger_pos_o)
+    .trigger_pos_o    (trigger_pos_o),
+    .stop_passed_o    (stop_passed_o)
   );
 
 endmodule
