@@ -91,6 +91,8 @@ module pd_top #(
   logic                         trigger_settled;
   logic                         capturing;
   logic                         intake;
+  pd_itime_t                    merged_bound;
+  logic                         stop_passed;
   logic                         ending;
   logic                         rd_req;
   logic [19:0]                  rd_line;
@@ -261,6 +263,7 @@ module pd_top #(
     .out_recs_o      (merged_recs),
     .out_valid_o     (merged_valid),
     .out_ready_i     (merged_ready),
+    .out_bound_o     (merged_bound),
     .trace_drop_inc_o(trace_drop_inc),
     .side_drop_inc_o (side_drop_inc),
     .gap_event_o     (gap_event)
@@ -305,6 +308,9 @@ module pd_top #(
     .in_valid_i (merged_valid),
     .in_ready_o (merged_ready),
     .capturing_i      (capturing),
+    .intake_i         (intake),
+    .now_i            (now),
+    .in_bound_i       (merged_bound),
     .codec_i          (ctrl.codec),
     .trigger_settled_i(trigger_settled),
     .hold_i           (packer_hold),
@@ -325,7 +331,8 @@ module pd_top #(
     .block_end_o      (packer_block_end),
     .trigger_o        (packer_trigger),
     .trigger_count_o  (packer_trigger_count),
-    .trigger_pos_o    (packer_trigger_pos)
+    .trigger_pos_o    (packer_trigger_pos),
+    .stop_passed_o    (stop_passed)
   );
 
   // trace buffer
@@ -353,6 +360,8 @@ module pd_top #(
     .trigger_pos_i  (packer_trigger_pos),
     .records_i      (packer_records),
     .drain_hold_i   (drain_hold),
+    .hold_i         (packer_hold),
+    .stop_passed_i  (stop_passed),
     .start_o        (capture_start),
     .capturing_o    (capturing),
     .intake_o       (intake),

@@ -24,6 +24,8 @@ module pd_trace_ring #(
   input  logic [ 5:0] trigger_pos_i,
   input  logic [31:0] records_i,
   input  logic        drain_hold_i,
+  input  logic        hold_i,
+  input  logic        stop_passed_i,
   output logic        start_o,
   output logic        capturing_o,
   output logic        intake_o,
@@ -97,7 +99,8 @@ module pd_trace_ring #(
   // capture are compared a clock ahead and the write enable stays shallow.
   assign start          = capture_i && !capture_q && !capturing_q;
   assign software_stop  = capturing_q && !capture_i && !draining_q;
-  assign drain_end      = draining_q && drain_left_q == '0 && !drain_hold_i;
+  assign drain_end      = draining_q && drain_left_q == '0 && !drain_hold_i &&
+      (stop_passed_i || hold_i);
   assign full_stop      = capturing_q && !trigger_mode_q && !fifo_q && block_end_i && last_block_q;
   assign freeze         = capturing_q && armed_q && block_start_i && next_is_stop_q;
   assign write_enable   = capturing_q && !freeze;
@@ -140,11 +143,13 @@ module pd_trace_ring #(
     end
   end
 
-  // A software stop lets the trace path drain for a fixed time before capture
-  // ends. The time restarts in every clock in which the AXI drain holds the
-  // packer, because records stuck behind the hold would otherwise be dropped.
-  // The drain's hold input stays low once the drain has stopped on an error,
-  // since that hold never ends.
+  // A software stop lets the trace path drain for at least a fixed time, and
+  // capture ends once the packer reports every record stamped before the
+  // stop packed. The time restarts in every clock in which the AXI drain
+  // holds the packer, because records stuck behind the hold would otherwise
+  // be dropped. The drain's hold input stays low once the drain has stopped
+  // on an error, since that hold never ends, and the packer's hold then
+  // ends capture without the packer's report.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       draining_q   <= 1'b0;

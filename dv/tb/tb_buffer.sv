@@ -78,6 +78,8 @@ module tb_buffer #(
   logic     [             31:0] trig_count;
   logic                         trigger_event;
   logic                         done_event;
+  logic                         intake;
+  logic                         stop_passed;
 
   pd_packer #(
     .Cfg(Cfg)
@@ -88,6 +90,9 @@ module tb_buffer #(
     .in_valid_i       (in_valid),
     .in_ready_o       (in_ready),
     .capturing_i      (capturing),
+    .intake_i         (intake),
+    .now_i            ('0),
+    .in_bound_i       ('0),
     .codec_i          (ctrl.codec),
     .trigger_settled_i(trigger_settled),
     .hold_i           (1'b0),
@@ -106,7 +111,8 @@ module tb_buffer #(
     .block_end_o      (block_end),
     .trigger_o        (trigger),
     .trigger_count_o  (trigger_count),
-    .trigger_pos_o    (trigger_pos)
+    .trigger_pos_o    (trigger_pos),
+    .stop_passed_o    (stop_passed)
   );
 
   pd_trace_buffer #(
@@ -133,9 +139,11 @@ module tb_buffer #(
     .trigger_pos_i    (trigger_pos),
     .records_i        (records),
     .drain_hold_i     (1'b0),
+    .hold_i           (1'b0),
+    .stop_passed_i    (stop_passed),
     .start_o          (),
     .capturing_o      (capturing),
-    .intake_o         (),
+    .intake_o         (intake),
     .ending_o         (),
     .trigger_settled_o(trigger_settled),
     .rd_req_i         (rd_req),
