@@ -191,7 +191,7 @@ From                     To                     Signals                         
 ======================== ====================== ============================================== ================ ======
 pd_timebase              ingress, trigger,      stamp time and timestamp, current time,        registered event 1
                          stats, trace path,     load seen and its time, offset, time-load
-                         checker, regs          record
+                         checker, packer, regs  record
 pd_ingress               checker, trigger,      lanes, drops, ``released``                     registered event 1
                          stats, trace path
 pd_checker               trace path             delayed lanes, drops and ``released``          registered event 1
@@ -206,9 +206,10 @@ trace FIFO               side queue             skid-gap records and bound, cred
 pd_codec                 merger                 coded records and bound, credits back          credit push      0
 side queue, late pairs   merger                 violation and side records, credits back       credit push      0
 pd_merger                pd_packer              merged bundle, ``ready`` back                  registered ready 1
+pd_merger                pd_packer              bound behind the output register               registered event 1
 pd_packer                trace buffer           lines with bank, line address and write        registered event 1
                                                 enables, open line, counts, block and trigger
-                                                events
+                                                events, ``stop_passed``
 trace buffer             packer, trace path,    capturing, intake, ending, discard, trigger    registered event 1
                          drain, regs            settled, status and pointers
 pd_axi_drain             packer, trace buffer   hold, drain hold, flush                        registered event 1
@@ -577,6 +578,15 @@ pd_trace_fifo
   a clock count only from the next, which keeps the gap tracker's count off
   the side queue's register, so three credits keep one record a clock.
 
+  While capture is off the tail is cleared and the output register takes no
+  bundle. After a capture start the trace path passes on no lane or skid
+  loss stamped before it, so a bundle holds records of one capture only, and
+  a bundle whose first record lies before the start (the trace path's
+  registered start time, compared on all 64 bits) is dropped as it leaves
+  the FIFO. The FIFO itself is not cleared, because ``pd_fifo`` has no clear.
+  A codec therefore never receives a command of an earlier capture once its
+  context has restarted (``ap_codec_after_start`` in pd_trace_path).
+
 pd_raw_format
   Turns a bundle of lanes into raw command records. The qualifier uses it to
   see the record that each lane would become.
@@ -606,6 +616,10 @@ pd_codec and pd_codec_format
   second stage (pd_codec_format) codes the bundle into the head register, so
   on an idle path the codec adds two clocks after the trace FIFO's output
   register, and it does not stall at five records per clock.
+
+  The input buffer and the first stage are emptied while capture is off,
+  like the context, so a bundle that waited there across a capture start is
+  never coded against the new context.
 
   The second stage resolves the chain through the bundle: every
   command's previous timestamp, delta register, ACT row, column command and
@@ -847,6 +861,17 @@ pd_merger
   only when nothing was passed on in the clock before, whatever the leaves'
   queues hold, because a queued record's time is in its leaf's watermark.
 
+  ``out_bound_o`` is a register at or below every record behind the output
+  register, so the output register's first record, or the bound while the
+  register is empty, bounds everything that the packer has still to take,
+  sources included.
+  It is formed from registers only: the key of the root's first selected
+  record while the root holds a selection, and otherwise the root's bound,
+  turned into an internal time with the merge base. A step of the base
+  clamps the keys of the block that it leaves to zero, so a zero key keeps
+  the bound of the clock before. The packer uses the bound to end capture
+  after a software stop (pd_trace_buffer).
+
   Keys are 18 bits, 12 bits of time relative to a merge base counted in
   1024-CK blocks, then class and subchannel. A record enters the tree only
   when its time lies in the base block or the next, and the base moves only
@@ -903,15 +928,40 @@ pd_packer
   pointer.
 
   ``make synth-unit UNIT_TOP=pd_packer_default``, whose wrapper leaves the
-  ports under the port delays of ``syn/pd_top.sdc``, gives 107,845 cells and
-  11,982 registers, and misses 1,818 ps by 318.6 ps with ideal clocks before
-  repair, from a record length at the input port through the end-offset sums,
-  the fit and the chosen end into the chunk limit. The synthesis estimate of
-  the layout meets on the same path with 3.2 ps and on the window shift with
-  7.6 ps. The loop therefore does not fit the clock under the full port delay
-  by ideal clocks. The three-stage packer, whose bundle register took the
+  ports under the port delays of ``syn/pd_top.sdc``, gives 108,197 cells and
+  12,399 registers with the start and stop compares, and misses 1,818 ps by
+  292.2 ps with ideal clocks before repair, from a record length at the input
+  port through the end-offset sums, the fit and the finish into the enable of
+  the packed codec context. The synthesis estimate of the layout meets with
+  23 ps. The same run without the compares gave 107,845 cells and 11,982
+  registers and missed by 318.6 ps on the same sums into the chunk limit,
+  with 3 ps by the estimate of the layout. The loop therefore does not fit
+  the clock under the full port delay by ideal clocks. The three-stage packer, whose bundle register took the
   merger's output, met with 14.1 ps behind a wrapper that registered its
   inputs.
+
+  The packer registers the capture's start time (the current time while
+  capture is off, two clocks before it rises) and the stop time (the current
+  time in the last clock of ``intake``). Records stamped before the start can
+  still leave the merger after it, and because the merger writes in time
+  order they lead their bundle. A bundle that holds any is not packed in its
+  arrival clock: the loop takes nothing, no sync record is placed and no
+  pad is made, and the loop keeps the bundle's other records as if the old
+  ones had already been taken. Its base, chunk limit and block limit move to
+  the old records' end offset, their record count is taken off the running
+  count, their timestamps are replaced by the last one packed (for the sync
+  record), and they neither set the codec context nor mark a trigger. A
+  bundle of old records only is dropped and ``ready`` stays high. This costs
+  a clock per such bundle, which only follows a capture start. The 64-bit
+  compares with the start time run beside the end-offset sums and meet the
+  loop only at the take, the pad and the sync record's placement, so the
+  path from a record length into the chunk limit is not lengthened.
+
+  ``stop_passed_o`` is a register, high when in the clock before the loop was
+  empty and the lowest record still to come (the merger's output register's
+  first record, or else ``out_bound_o``) lay at or after the stop time. The
+  records taken up to then have left the line stage when the ring reads the
+  flag, so the ring can end capture in that clock.
 
   The count of records packed and the block sequence number leave the packer
   with every output. A freeze or the end of capture can drop an output that
@@ -981,29 +1031,47 @@ pd_trace_buffer
   queue depths and the measured latency rather than a proof, and a record
   stamped before the run that is still in a skid buffer is not counted.
 
-  A software stop starts a drain of ``StopDrainClocks`` (64) clocks. The
-  ring holds ``intake`` low from the clock of the clear and keeps ``ending``
-  high, so the codecs write their runs and the records inside the path reach
-  the buffer. While ``intake`` is low, the trace path's input takes only the
-  commands and skid losses stamped up to the last clock of ``intake``,
-  compared on 16 bits of the clock number, which is enough because they
-  leave the skid buffers and the checker within the drain. Gating by arrival
-  instead would drop a command held in one subchannel's skid buffer while a
-  later command of another subchannel was written. Capture then ends as before, and ``STATUS.done``
-  rises.
+  A software stop starts a drain of at least ``StopDrainClocks`` (64)
+  clocks. The ring holds ``intake`` low from the second clock after the
+  clear's access clock and keeps ``ending`` high, so the codecs write their
+  runs and the records inside the path reach the buffer. While ``intake`` is low, the trace
+  path's input takes only the commands and skid losses stamped up to the
+  access clock of the clear, compared on 16 bits of the clock number, which
+  is enough because they leave the skid buffers and the checker within the
+  drain. Gating by arrival instead would drop a command held in one
+  subchannel's skid buffer while a later command of another subchannel was
+  written. Capture ends once the count has run out and the packer's
+  ``stop_passed`` is high, that is, once every source's bound, the merger's
+  output and the packer's loop have passed the stop's time. The drain then
+  lasts as long as the backlog needs (about 640 commands stamped before the
+  stop can wait in the trace FIFOs of the maximum build under overload,
+  more than 64 clocks at twelve records a clock), and it has no upper limit,
+  so nothing stamped before the stop is dropped at its end.
+
+  The same input takes no command or skid loss stamped before the capture
+  start. The trace path keeps the clock number and internal time of the
+  clock before the last clock with capture off, which is the access clock
+  of the write that set ``CTRL.capture``, and compares the lanes on 16 bits
+  in the first 4,096 clocks of a capture, long after the last command
+  stamped before the start has left the event path. The trace FIFOs, the
+  codecs and the packer drop what is still in the path from before the
+  start (pd_trace_fifo, pd_codec and pd_codec_format, pd_packer).
 
   The count reloads in every clock in which ``pd_axi_drain`` reports a hold
   (``drain_hold``), and capture cannot end in such a clock, so the drain
-  ends ``StopDrainClocks`` clocks after the last held clock. The packer then
+  ends ``StopDrainClocks`` clocks after the last held clock at the
+  earliest. The packer then
   has as many free clocks as after a stop without a hold, and the records
   and gap records that waited behind the hold reach the buffer. The drain
   raises ``drain_hold`` only while it can still end the hold itself, which
   excludes the permanent hold of a drain stopped on an error. In the fifo
   mode the hold ends only when software frees room in the memory ring, so the
   specification requires software to keep reading until ``STATUS.done``.
-  ``drain_hold`` is the AND of two registers of the drain and reaches only
-  the drain counter and the end-of-capture term of the ring control, not the
-  codecs, whose ``ending`` input stays as it was.
+  ``drain_hold`` is a register of the drain and reaches only the drain
+  counter and the end-of-capture term of the ring control, not the codecs,
+  whose ``ending`` input stays as it was. A drain stopped on an error holds
+  the packer for good, so the ring ends capture without ``stop_passed`` when
+  the packer's hold (``hold``) is high and ``drain_hold`` is low.
 
 pd_axi_drain
   Writes the staged lines to the memory ring. Every clock the issue stage

@@ -586,18 +586,33 @@ FIFOs and reported by gap records, as under AXI backpressure.
 
 Capture starts when ``CTRL.capture`` goes from 0 to 1. The write pointer, the
 block sequence number and the record count restart at zero and the first block
-is written at line 0. Capture ends when the buffer stops or freezes, or 64
-clocks after software clears ``CTRL.capture``. In AXI mode these 64 clocks
-start again after every clock in which the AXI drain holds the packer
-(section AXI drain, Flushing and the end of capture). During this drain the
-trace path takes the commands and skid losses stamped before the clock of the
-clear, including those still in a skid buffer, and none stamped later, and
-its records drain to the buffer. Violation, trigger, time-load and
-statistics records that reach the buffer before capture ends are written
-too. ``STATUS.capturing`` stays set until capture ends. At the end of capture
-the partly filled line is padded and written. Records that reach the buffer
-after the end of capture are discarded without a gap, and ``STATUS.done`` is
-set.
+is written at line 0. The start is defined by stamp: the trace of a capture
+holds the commands stamped from the access clock of the write that sets
+``CTRL.capture`` (internal time ``8c`` for access clock ``c``), and every
+record with an earlier internal time is kept out of it. Records of an earlier
+capture that are still in the trace path when a new one starts (commands,
+their violation records, gap records, time loads, trigger and statistics
+records) are therefore dropped without a gap and are not counted. They never
+change the codec context of the new capture, whose first sync record starts
+from an empty context, and an earlier trigger record does not count as the
+new capture's trigger. Capture can thus be started again at once after a
+freeze, with the trace path still backed up.
+
+Capture ends when the buffer stops or freezes, or after software clears
+``CTRL.capture``. After the clear the trace path takes the commands and skid
+losses stamped up to the access clock of the clearing write, including those
+still in a skid buffer, and none stamped later. Capture then ends once every
+record with an internal time before the end of that clock has been packed, and
+no earlier than 64 clocks after the clear. In AXI mode these 64 clocks start
+again after every clock in which the AXI drain holds the packer (section AXI
+drain, Flushing and the end of capture). The drain after a clear has no upper
+limit, so a backlog of any size reaches the buffer, and a trace path that
+cannot move keeps capture on. Violation, trigger, time-load and statistics
+records stamped after the clear that reach the buffer before capture ends
+are written too. ``STATUS.capturing`` stays set until capture ends. At the
+end of capture the partly filled line is padded and written. Records that
+reach the buffer after the end of capture are discarded without a gap, and
+``STATUS.done`` is set.
 
 ========= =====================================================================
 Mode      Behaviour
@@ -780,6 +795,11 @@ Two loads in consecutive clocks                      two time-load records, each
 Writing ``CTRL.capture`` 1 while capture is on       no effect
 Writing ``CTRL.capture`` 1 after a clear, before     no effect, software writes 0 and then 1 once
 ``STATUS.done`` is set                               ``STATUS.done`` is set
+Capture start with records of the last capture in    they are dropped without a gap and not counted,
+the trace path                                       and a trigger record among them does not count
+Clear of ``CTRL.capture`` with the trace FIFOs       capture ends once every record stamped up to
+backed up                                            the clearing write's access clock is packed,
+                                                     later than 64 clocks after the clear if needed
 Write to ``CTRL`` bit 1 (codec) while capturing      ignored, the codec mode changes only while
                                                      capture is off
 Clearing write of a counter in the clock it counts   the counter keeps that clock's increment
@@ -1621,6 +1641,8 @@ Programming while armed                                     the write is ignored
 Fire while the ring is frozen, stopped or capture is off    ``trig_o`` is high and ``SEQ_FIRES`` counts, and the
                                                             record is discarded by the trace path like any
                                                             record after the end of capture
+Record of a step before a capture start that reaches the    the record is dropped and does not count, because
+trace path after the start                                  its internal time lies before the start
 Several record-writing branches in one step                 one record (the first firing branch, or else the
                                                             first recording one) and ``SEQ_RECORDS_LOST`` counts
                                                             the rest
@@ -1757,9 +1779,11 @@ that the packer is between bundles and no burst limit or hold intervenes.
 
 A software stop in AXI mode ends capture only once the packer has taken every
 record stamped before the stop. The packer takes nothing while the drain holds
-it (section Backpressure), so the 64-clock drain after the clear of
-``CTRL.capture`` (section Trace buffer) starts again in every clock in which
-the packer is held, and capture ends 64 clocks after the last such clock.
+it (section Backpressure), so the 64 clocks that capture lasts at least
+after the clear of ``CTRL.capture`` (section Trace buffer) start again in
+every clock in which the packer is held. Capture ends 64 clocks after the
+last such clock at the earliest, and not before the records stamped before
+the stop are packed.
 Gap records of losses during the hold are written after it, like the records
 that waited behind it. ``STATUS.capturing`` stays set meanwhile, and
 ``DRAIN_STATUS`` bit 8 (packer held) shows the hold.
@@ -1772,7 +1796,8 @@ advancing ``READ_PTR`` until ``STATUS.done`` is set. Software that waits for
 ``STATUS.done`` before reading a full ring waits forever. A drain stopped by
 an error response or a size error (section Errors and restart) holds the
 packer until the next capture start, and this hold does not extend the drain,
-so capture ends 64 clocks after the later of the stop and the error. Nothing
+so capture ends 64 clocks after the later of the stop and the error, without
+waiting for the records behind the hold. Nothing
 beyond ``ERROR_PTR`` reaches the memory ring in that case. A bus that never
 accepts a burst or never returns a response keeps capture on until a reset.
 
@@ -1901,8 +1926,10 @@ Timeout and end of capture in one clock          one flush, to the end of captur
 End of capture with bursts outstanding           the tail is sent, ``busy`` stays 1 until every
                                                  response is in
 Software stop while the packer is held           capture ends 64 clocks after the last clock of
-                                                 the hold, and a drain stopped on an error
-                                                 counts as not holding
+                                                 the hold at the earliest, once the records
+                                                 stamped before the stop are packed. A drain
+                                                 stopped on an error counts as not holding and
+                                                 ends capture without them
 ``READ_PTR`` written during capture              the fifo mode sees the new value from the second
                                                  clock after the write
 ``TIMEOUT`` or ``THRESHOLD`` written during      the new value applies from the next clock
