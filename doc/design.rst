@@ -85,9 +85,19 @@ against the registered bounds, so a command of the other subchannel in the
 same tap clock still holds the record back a clock
 (``top_codec_viol_latency_other``).
 
+A refresh that joins or opens a held run is not written with its bundle.
+The held run takes the member at edge 9, and in the clock after that the
+codec's bound is capped by the CK after the new last member rather than by
+the member itself (pd_codec and pd_codec_format), so the bound register
+passes the member at edge 10, as it passes a command that is written. With
+the member as the cap it passed at edge 11, and ``top_codec_run_viol``
+measured 17 clocks. These edges were worked out from the RTL and not read
+from a trace.
+
 ``make latency`` measures 15 clocks in the simulator in the default build
-with the codec off and 16 with it on, and 16 in the maximum build with the
-codec on and off. The packer's steps were read from a trace of the
+with the codec off and 16 with it on, also for the members of a refresh run
+(``top_codec_run_viol``), and 16 in the maximum build with the codec on and
+off. The packer's steps were read from a trace of the
 two-stage packer and were not traced on this revision.
 
 The sequencer publishes its trigger-record bound from its loop at clock 9
@@ -190,8 +200,8 @@ in the same clock, so the wait states of the specification stay as they are.
 From                     To                     Signals                                        Kind             Clocks
 ======================== ====================== ============================================== ================ ======
 pd_timebase              ingress, trigger,      stamp time and timestamp, current time,        registered event 1
-                         stats, trace path,     load seen and its time, offset, time-load
-                         checker, regs          record
+                         stats, trace path,     load seen and its time, time-load record
+                         checker, packer, regs
 pd_ingress               checker, trigger,      lanes, drops, ``released``                     registered event 1
                          stats, trace path
 pd_checker               trace path             delayed lanes, drops and ``released``          registered event 1
@@ -203,12 +213,15 @@ pd_stats                 side queue             statistics record and bound, ``r
 pd_qualifier, trace FIFO codec                  command bundle, marks and bound                registered ready 1
 trace FIFO               merger (codec off)     command records and bound, credits back        credit push      0
 trace FIFO               side queue             skid-gap records and bound, credits back       credit push      1
+trace FIFO               regs                   drop count, gap event                          registered event 1
+side queue               regs                   drop count, gap event                          registered event 1
 pd_codec                 merger                 coded records and bound, credits back          credit push      0
 side queue, late pairs   merger                 violation and side records, credits back       credit push      0
 pd_merger                pd_packer              merged bundle, ``ready`` back                  registered ready 1
+pd_merger                pd_packer              bound behind the output register               registered event 1
 pd_packer                trace buffer           lines with bank, line address and write        registered event 1
                                                 enables, open line, counts, block and trigger
-                                                events
+                                                events, ``stop_passed``
 trace buffer             packer, trace path,    capturing, intake, ending, discard, trigger    registered event 1
                          drain, regs            settled, status and pointers
 pd_axi_drain             packer, trace buffer   hold, drain hold, flush                        registered event 1
@@ -346,33 +359,34 @@ Units
 -----
 
 pd_timebase
-  Counts DFI clocks, holds the time offset and applies loads. It supplies the
-  ingress with the internal time and the trace timestamp of phase 0 of the
-  clock it stamps, with any load already applied, so the ingress adds only the
-  phase. It supplies the
-  tracker with the internal time of the most recent load (for the straddle
-  flag). It emits a time-load record per load to its side queue.
+  Counts DFI clocks and applies loads. It supplies the ingress with the
+  internal time and the trace timestamp of phase 0 of the clock it stamps,
+  with any load already applied, so the ingress adds only the phase. It
+  supplies the tracker with the internal time of the most recent load (for
+  the straddle flag). It emits a time-load record per load to its side
+  queue.
 
   A load writes ``systime_i`` into the stamp register through a multiplexer
   only, so the slots sampled in the load clock are stamped in the new base.
-  The time offset is a register of its own, written in the clock after the
-  load with the stamp register less the stamp's internal time, which is then
-  the internal time of the load clock. ``systime_i`` arrives late in the
-  clock, and this keeps the 64-bit subtraction between registers. The offset
-  register therefore holds the new offset from the second clock after the
-  load clock, one clock after the stamps use it. Every other output of the
-  unit, ``now_o`` and the time-load record included, comes from a register.
+  The time offset has no register. In every clock it equals the stamp
+  register less the stamp's internal time, and the units that need it form
+  it from the two: the side queue takes a software trigger's timestamp
+  straight from the stamp register (pd_side_queue), and ``pd_regs``
+  subtracts the two for a read of ``TIME_OFFSET_LO`` or ``TIME_OFFSET_HI``.
+  Both therefore see a load from the clock after the load clock, as the
+  stamps do. An offset register written from the stamp registers would hold
+  the new offset only from the second clock after the load clock, and one
+  written from ``systime_i`` in the load clock would put a 64-bit
+  subtraction behind a late input. Every output of the unit, ``now_o`` and
+  the time-load record included, comes from a register, and ``systime_i``
+  reaches only the stamp register's multiplexer.
 
-  ``make synth-unit UNIT_TOP=pd_timebase`` gives 1,682 cells and 375
-  flip-flops. Its worst path is the subtraction, from the stamp's internal
-  time into the offset register, at -21 ps by ideal clocks before repair,
-  and the synthesis estimate of the layout meets the clock with 3 ps to
-  spare. Synthesis reports the clock as loose and builds the subtraction as
-  a slow chain to save area, by its own guess a build for speed would have
-  about 768 ps to spare. Forms of the subtraction in two halves and in
-  16-bit sections, each section formed for both borrows, gave -15 ps and
-  -52 ps and met by the estimate with 4 ps, so the plain subtraction was
-  kept. ``systime_i`` reaches only the stamp register's multiplexer.
+  ``make synth-unit UNIT_TOP=pd_timebase`` gives 1,404 cells and 327
+  flip-flops. Its worst path runs through the clock counter's carry into its
+  high half, with 245.0 ps to spare by ideal clocks before repair and 291 ps
+  by the synthesis estimate of the layout. With the offset register (1,682
+  cells, 375 flip-flops) the worst path was the register's subtraction, at
+  -21 ps by ideal clocks and +3 ps by the estimate.
 
 pd_ingress
   One instance for all subchannels. Per subchannel it registers the slots,
@@ -535,14 +549,31 @@ pd_bank_tracker and pd_timing_checker
 
   The whole checker of the default build (``make synth-unit
   UNIT_TOP=pd_checker``, two subchannels, ports under the 30 percent delays)
-  has 921,605 cells, 103,903 of them registers. It misses by 856.9 ps with
-  ideal clocks, from the lanes at the input port into the RAA tracker's
-  decrement sums, and by 69.9 ps by the layout estimate, from the lanes at
-  the input port into the high debt bound of the refresh tracker. The run
-  before the REF_PULLIN sum was split, which does not touch these paths,
-  gave -706.4 ps and -91.0 ps, so the port paths move by about 150 ps from
-  run to run. Both start at a port, whose delay of 30 percent of the period
-  the reduced run does not have, because its wrapper registers the inputs.
+  has 926,218 cells, 105,905 of them registers, with the RAA steps read from
+  the decrement table (RAA counters). It misses by 762.1 ps with ideal
+  clocks, from a lane's time at the input port through the drop queue's
+  place compare and the barrier into the bank reference that a precharge
+  or all-bank lane takes from the newest open bank, and by 463 ps by the layout
+  estimate, on a path from ``released_i`` to the same register. The
+  estimate's report of the module's own latest path gives -57.6 ps, from the
+  lanes at the input port into a lane's REF_PULLIN count. None of the 20
+  worst endpoints lies in the RAA tracker, whose stage from the registered
+  sums into the ``RAAMMT`` compare has +19.1 ps by the estimate. That run
+  read the decrement of a bank without an ACT lane by index, before the read
+  became a select of the table's entries.
+
+  The run before the table gave 921,605 cells and 103,903 registers, -856.9
+  ps with ideal clocks into the RAA tracker's decrement sums and -69.9 ps by
+  the estimate into the refresh tracker's high debt bound, and the run
+  before that -706.4 ps and -91.0 ps, so the port paths move by more than
+  100 ps from run to run. A run that also applied the drops last to the
+  lanes' view of the bank state and chose each lane's REF_PULLIN count among
+  sums of the stored depth gave -866.5 ps with ideal clocks (a lane's time
+  through the barrier into a closer register of the bank table) and -527 ps
+  by the estimate (``released_i`` into a lane's REF_PULLIN count), so those
+  two changes were left out. Every one of these paths starts at a port,
+  whose delay of 30 percent of the period the reduced run does not have,
+  because its wrapper registers the inputs.
 
 pd_trace_fifo
   One per subchannel. Queues bundles of up to five lanes and accounts for
@@ -575,7 +606,18 @@ pd_trace_fifo
   records are sent to the side queue one a clock from a register of their
   own, with their bound registered in the same way. The credits returned in
   a clock count only from the next, which keeps the gap tracker's count off
-  the side queue's register, so three credits keep one record a clock.
+  the side queue's register, so three credits keep one record a clock. The
+  clock's drop count and gap event are registered before they leave for the
+  register block.
+
+  While capture is off the tail is cleared and the output register takes no
+  bundle. After a capture start the trace path passes on no lane or skid
+  loss stamped before it, so a bundle holds records of one capture only, and
+  a bundle whose first record lies before the start (the trace path's
+  registered start time, compared on all 64 bits) is dropped as it leaves
+  the FIFO. The FIFO itself is not cleared, because ``pd_fifo`` has no clear.
+  A codec therefore never receives a command of an earlier capture once its
+  context has restarted (``ap_codec_after_start`` in pd_trace_path).
 
 pd_raw_format
   Turns a bundle of lanes into raw command records. The qualifier uses it to
@@ -603,9 +645,19 @@ pd_codec and pd_codec_format
   delta to the command before it. For the bundle's first command that is the
   last command of the bundle in the first stage, which is coded in the same
   clock, or else the last command coded, which is kept in a register. The
+  second record's delta is formed against both the first record and that
+  last command, and the first record's gap bit chooses after the subtract.
+  Beside the records, the first stage registers each record's valid,
+  command and refresh bits, which are cleared while the stage is empty, so
+  the second stage starts from these bits rather than from the stage's
+  valid bit and the record fields. The
   second stage (pd_codec_format) codes the bundle into the head register, so
   on an idle path the codec adds two clocks after the trace FIFO's output
   register, and it does not stall at five records per clock.
+
+  The input buffer and the first stage are emptied while capture is off,
+  like the context, so a bundle that waited there across a capture start is
+  never coded against the new context.
 
   The second stage resolves the chain through the bundle: every
   command's previous timestamp, delta register, ACT row, column command and
@@ -613,7 +665,17 @@ pd_codec and pd_codec_format
   or from the state registers, so the loop from one bundle to the next is
   only the state registers. Only the held run can reach its limit of members
   within a bundle, so the chain of joins carries one bit per position, and
-  the held run's room is compared against its count before the chain. A
+  the held run's room is compared against its count before the chain. Each
+  refresh is compared with the held run and with the record before it in
+  parallel, and the first-command bit picks the result. The coding state is
+  stepped by every command of the bundle, because a command that stays in
+  the held run is followed only by others that stay with it, and the state
+  that is kept is chosen after the chain from the last command written.
+  Whether a command repeats the delta register, and whether a column
+  command steps on by the column spacing, is decided from compares of every
+  pair of deltas and columns that do not wait for the chain. The last member
+  of each run, whose time, count and state the run record takes, is picked
+  by a one-hot select. A
   record's slot in the head is the number of records emitted ahead of it,
   counted for every position at once. The coded bundle sits in a head register of up
   to seven records, which is sent whole to the command leaf for one clock
@@ -630,7 +692,9 @@ pd_codec and pd_codec_format
   the input port and the trace FIFO's bound) is compared with each time that
   the held run's cap and record time are chosen from, and the results are
   chosen after, so that no compare follows another on the way to the bound
-  register.
+  register. These compares, and the decrement of a time load's internal
+  time, are written as trees over halves of the word rather than as carry
+  chains.
 
   Refresh runs span clocks. A refresh that may still be joined by the next
   one is not written but held, together with the run that it extends, in a
@@ -653,12 +717,20 @@ pd_codec and pd_codec_format
   placement are compared against that register and against the watermark of
   the clock before, so neither the add nor the trace FIFO's bound reaches the
   head register or the codec's watermark output in one clock. In the clock
-  after the held run changes, its last member stands in for the due time, and
-  the other sources are held back for that clock. A time load brings the due
-  time forward to one CK before the load. The load's record passes the codec
+  after the held run changes, the CK after its last member stands in for the
+  due time, because the spacing is at least one CK, so the bound passes the
+  new member in the same clock as a command that is written at once, and the
+  violation record of a run member is not held back. Where a load falls on
+  that CK the last member itself stands in, because the run's record may then
+  take the last member's time. A time load brings the due time forward to one
+  CK before the load. The load's record passes the codec
   before the commands stamped ahead of it, so its internal time is kept, and
   ``ap_load_ahead`` checks that no command stamped after a load reaches the
   codec within the three clocks that it takes the load to reach the due time.
+  A held run keeps the time form of its first member when the first command
+  after a skid gap (a marked one) closes it, even where its record follows
+  the gap record in the trace (interface specification, Choice of forms), so
+  the codec needs no knowledge of skid gaps beyond the marks.
   Apart from those single clocks, the watermark is at most the held run's due
   time, and the run is written within three clocks of the trace FIFO's bound
   passing that time, so an open run does not hold back the records of other
@@ -695,22 +767,30 @@ pd_codec and pd_codec_format
   has the same bytes and the same latency as without the codec.
 
   Synthesized alone in the default build at 1818 ps (the ASAP7 slow corner,
-  ``make synth-unit UNIT_TOP=pd_codec``), the codec has 8,311 flip-flops and
-  60,452 cells and infers no memory. By the synthesis estimate of the layout
-  it meets the clock, with a worst slack of +32.5 ps between registers (the
-  first stage into the head register) and +55.0 ps from the input ports (the
-  trace FIFO's bundle into the first stage's register). By ideal clocks
-  before repair it misses by 219.7 ps, from the first stage's valid bit
-  through the chain of joins, the slot count and the slot select, whose
-  drivers each load a whole record, into the head register. A run of the
-  same target a revision earlier, before the bound's compares were moved
-  ahead of the choice, gave -130.3 ps by ideal clocks on the first stage's
-  delta from the input port and -25.1 ps by the estimate on the bound, so the
-  figure by ideal clocks moves by about 90 ps between runs. Before the input
-  buffer could be skipped and the joins became single bits, the codec missed
-  by 477.4 ps by ideal clocks on the path from the held run's register
-  through the chain of joins into the head register, and by 185.6 ps by the
-  estimate from the input port into the bound register.
+  ``make synth-unit UNIT_TOP=pd_codec``), the codec has 8,348 flip-flops and
+  60,680 cells and infers no memory. By the synthesis estimate of the layout
+  it meets the clock with a worst slack of +53.4 ps, from the input buffer's
+  valid bit into the first stage's register. By ideal clocks before repair
+  it misses by 83.8 ps, from the input port (the second record's time)
+  through the first stage's delta into its register. In the top that input
+  comes from the trace FIFO's output register rather than 30 percent of the
+  clock after the edge. Between registers, a timing report of the same run
+  by path class (not a make target) gave -26.2 ps by ideal clocks, from a
+  first-stage column through the column subtract and the coding into the
+  head register, where the revision before gave -132.8 ps and -219.7 ps in
+  two runs from the first stage's valid bit through the chain of joins.
+
+  Inside the reduced top (``make synth SYNTH_BUILD=reduced``) the codec is
+  no longer the worst unit, and the 20 worst endpoints lie in the merger's
+  leaf of subchannel 0 and the hot-row table. A timing report of that
+  netlist as written (not a make target) gives -250.0 ps by ideal clocks
+  into the codec's head register of subchannel 0, from a first-stage
+  command field through the choice of the last column command and the
+  column subtract. The same report gives -505.3 ps for the top's worst path,
+  which the synthesis run itself puts at -384.8 ps, so the two figures are
+  not directly comparable. Alone, the worst such path starts at a column
+  itself, which suggests that the top's synthesis shares one subtract
+  behind the choice.
 
 pd_side_queue
   Formats violation, trigger and time-load records and queues them. Losses are
@@ -720,6 +800,12 @@ pd_side_queue
   FIFO will have room for a record after the clock's own push and pop, or
   while capture is off. A record that moves is kept when capture was on in
   the clock that set the ready, as the other side records are.
+
+  A software trigger's timestamp is the time base's stamp register in the
+  clock after the pulse, which then holds phase 0 of the pulse's clock with
+  a load in that clock already applied, so no sum is needed. The losses of
+  all queues in a clock are summed and registered together with their gap
+  events before they leave for the register block.
 
   Each subchannel's violation queue sends up to two records a clock to its
   merger leaf from an output register, against credits. The register takes
@@ -768,6 +854,23 @@ pd_side_queue
   sequencer record that arrives below it pulls the side stream's bound
   back to the record's time. The side leaf keeps its own bound from falling
   (Violation-record latency).
+
+  ``make synth-unit UNIT_TOP=pd_side_queue_default`` (the default build,
+  ports unregistered under the port delays of ``syn/pd_top.sdc``) gives
+  184,462 cells and 39,708 flip-flops. The synthesis estimate of the layout
+  meets the clock with 32.9 ps, from the time-load queue's count into the
+  FIFO of the pair that joins time loads and statistics. With ideal clocks
+  before repair the worst slack is -321.1 ps, from ``capture_i`` through a
+  violation queue's gap take and loss count into its gap counter.
+
+  The maximum build's side queue (``make synth-unit
+  UNIT_TOP=pd_side_queue_max``) gives 532,031 cells and 95,959 flip-flops.
+  The estimate meets the clock with 35.6 ps, from the sequencer queue's read
+  bank into the FIFO of the pair that joins the late stream to the triggers,
+  and by ideal clocks the worst slack is -509.5 ps, from a violation event at
+  the input port into a violation queue's bank FIFO. Its late tree has nine
+  streams over sixteen leaves, and the pairs with no stream below them are
+  left out, because synthesis stops on their FIFOs, which are never written.
 
 pd_merger
   Merge nodes over three kinds of leaf: the commands of each subchannel, the
@@ -847,6 +950,17 @@ pd_merger
   only when nothing was passed on in the clock before, whatever the leaves'
   queues hold, because a queued record's time is in its leaf's watermark.
 
+  ``out_bound_o`` is a register at or below every record behind the output
+  register, so the output register's first record, or the bound while the
+  register is empty, bounds everything that the packer has still to take,
+  sources included.
+  It is formed from registers only: the key of the root's first selected
+  record while the root holds a selection, and otherwise the root's bound,
+  turned into an internal time with the merge base. A step of the base
+  clamps the keys of the block that it leaves to zero, so a zero key keeps
+  the bound of the clock before. The packer uses the bound to end capture
+  after a software stop (pd_trace_buffer).
+
   Keys are 18 bits, 12 bits of time relative to a merge base counted in
   1024-CK blocks, then class and subchannel. A record enters the tree only
   when its time lies in the base block or the next, and the base moves only
@@ -903,15 +1017,40 @@ pd_packer
   pointer.
 
   ``make synth-unit UNIT_TOP=pd_packer_default``, whose wrapper leaves the
-  ports under the port delays of ``syn/pd_top.sdc``, gives 107,845 cells and
-  11,982 registers, and misses 1,818 ps by 318.6 ps with ideal clocks before
-  repair, from a record length at the input port through the end-offset sums,
-  the fit and the chosen end into the chunk limit. The synthesis estimate of
-  the layout meets on the same path with 3.2 ps and on the window shift with
-  7.6 ps. The loop therefore does not fit the clock under the full port delay
-  by ideal clocks. The three-stage packer, whose bundle register took the
+  ports under the port delays of ``syn/pd_top.sdc``, gives 108,197 cells and
+  12,399 registers with the start and stop compares, and misses 1,818 ps by
+  292.2 ps with ideal clocks before repair, from a record length at the input
+  port through the end-offset sums, the fit and the finish into the enable of
+  the packed codec context. The synthesis estimate of the layout meets with
+  23 ps. The same run without the compares gave 107,845 cells and 11,982
+  registers and missed by 318.6 ps on the same sums into the chunk limit,
+  with 3 ps by the estimate of the layout. The loop therefore does not fit
+  the clock under the full port delay by ideal clocks. The three-stage packer, whose bundle register took the
   merger's output, met with 14.1 ps behind a wrapper that registered its
   inputs.
+
+  The packer registers the capture's start time (the current time while
+  capture is off, two clocks before it rises) and the stop time (the current
+  time in the last clock of ``intake``). Records stamped before the start can
+  still leave the merger after it, and because the merger writes in time
+  order they lead their bundle. A bundle that holds any is not packed in its
+  arrival clock: the loop takes nothing, no sync record is placed and no
+  pad is made, and the loop keeps the bundle's other records as if the old
+  ones had already been taken. Its base, chunk limit and block limit move to
+  the old records' end offset, their record count is taken off the running
+  count, their timestamps are replaced by the last one packed (for the sync
+  record), and they neither set the codec context nor mark a trigger. A
+  bundle of old records only is dropped and ``ready`` stays high. This costs
+  a clock per such bundle, which only follows a capture start. The 64-bit
+  compares with the start time run beside the end-offset sums and meet the
+  loop only at the take, the pad and the sync record's placement, so the
+  path from a record length into the chunk limit is not lengthened.
+
+  ``stop_passed_o`` is a register, high when in the clock before the loop was
+  empty and the lowest record still to come (the merger's output register's
+  first record, or else ``out_bound_o``) lay at or after the stop time. The
+  records taken up to then have left the line stage when the ring reads the
+  flag, so the ring can end capture in that clock.
 
   The count of records packed and the block sequence number leave the packer
   with every output. A freeze or the end of capture can drop an output that
@@ -981,29 +1120,47 @@ pd_trace_buffer
   queue depths and the measured latency rather than a proof, and a record
   stamped before the run that is still in a skid buffer is not counted.
 
-  A software stop starts a drain of ``StopDrainClocks`` (64) clocks. The
-  ring holds ``intake`` low from the clock of the clear and keeps ``ending``
-  high, so the codecs write their runs and the records inside the path reach
-  the buffer. While ``intake`` is low, the trace path's input takes only the
-  commands and skid losses stamped up to the last clock of ``intake``,
-  compared on 16 bits of the clock number, which is enough because they
-  leave the skid buffers and the checker within the drain. Gating by arrival
-  instead would drop a command held in one subchannel's skid buffer while a
-  later command of another subchannel was written. Capture then ends as before, and ``STATUS.done``
-  rises.
+  A software stop starts a drain of at least ``StopDrainClocks`` (64)
+  clocks. The ring holds ``intake`` low from the second clock after the
+  clear's access clock and keeps ``ending`` high, so the codecs write their
+  runs and the records inside the path reach the buffer. While ``intake`` is low, the trace
+  path's input takes only the commands and skid losses stamped up to the
+  access clock of the clear, compared on 16 bits of the clock number, which
+  is enough because they leave the skid buffers and the checker within the
+  drain. Gating by arrival instead would drop a command held in one
+  subchannel's skid buffer while a later command of another subchannel was
+  written. Capture ends once the count has run out and the packer's
+  ``stop_passed`` is high, that is, once every source's bound, the merger's
+  output and the packer's loop have passed the stop's time. The drain then
+  lasts as long as the backlog needs (about 640 commands stamped before the
+  stop can wait in the trace FIFOs of the maximum build under overload,
+  more than 64 clocks at twelve records a clock), and it has no upper limit,
+  so nothing stamped before the stop is dropped at its end.
+
+  The same input takes no command or skid loss stamped before the capture
+  start. The trace path keeps the clock number and internal time of the
+  clock before the last clock with capture off, which is the access clock
+  of the write that set ``CTRL.capture``, and compares the lanes on 16 bits
+  in the first 4,096 clocks of a capture, long after the last command
+  stamped before the start has left the event path. The trace FIFOs, the
+  codecs and the packer drop what is still in the path from before the
+  start (pd_trace_fifo, pd_codec and pd_codec_format, pd_packer).
 
   The count reloads in every clock in which ``pd_axi_drain`` reports a hold
   (``drain_hold``), and capture cannot end in such a clock, so the drain
-  ends ``StopDrainClocks`` clocks after the last held clock. The packer then
+  ends ``StopDrainClocks`` clocks after the last held clock at the
+  earliest. The packer then
   has as many free clocks as after a stop without a hold, and the records
   and gap records that waited behind the hold reach the buffer. The drain
   raises ``drain_hold`` only while it can still end the hold itself, which
   excludes the permanent hold of a drain stopped on an error. In the fifo
   mode the hold ends only when software frees room in the memory ring, so the
   specification requires software to keep reading until ``STATUS.done``.
-  ``drain_hold`` is the AND of two registers of the drain and reaches only
-  the drain counter and the end-of-capture term of the ring control, not the
-  codecs, whose ``ending`` input stays as it was.
+  ``drain_hold`` is a register of the drain and reaches only the drain
+  counter and the end-of-capture term of the ring control, not the codecs,
+  whose ``ending`` input stays as it was. A drain stopped on an error holds
+  the packer for good, so the ring ends capture without ``stop_passed`` when
+  the packer's hold (``hold``) is high and ``drain_hold`` is low.
 
 pd_axi_drain
   Writes the staged lines to the memory ring. Every clock the issue stage
@@ -1089,18 +1246,27 @@ pd_regs
 
   Every output of the block toward another unit is a register. Its inputs
   from the units (status and pointers of the trace buffer, counter
-  increments, minimum margins, the time offset, the line copy acknowledge)
-  reach only the read-data register, the counters, the interrupt status and
-  the transfer state. The software trigger, which depends on the capturing
-  flag, and the line copy request, which depends on the acknowledge, are
-  registers formed from those inputs.
+  increments, minimum margins, the time base's stamp registers, the line
+  copy acknowledge) reach only the read-data register, the counters, the
+  interrupt status and the transfer state. The software trigger, which
+  depends on the capturing flag, and the line copy request, which depends on
+  the acknowledge, are registers formed from those inputs.
+
+  The time offset is read as the stamp register less the stamp's internal
+  time, subtracted in the first access clock, so a read sees a load from the
+  clock after the load clock (pd_timebase).
 
   Synthesized alone (``make synth-unit UNIT_TOP=pd_regs_default``, whose
-  wrapper registers the unit requests once more) the block has 16,708 cells,
-  3,200 of them registers, and a worst slack of 172.7 ps with ideal clocks
-  before repair, in the skipped-checks counter. By the layout estimate the
-  worst path has 142.5 ps and a unit response through the AND-OR to the APB
-  port 391.8 ps, under the port delays of ``syn/pd_top.sdc``.
+  wrapper registers the unit requests once more) the block has 16,732 cells,
+  3,200 of them registers, and a worst slack of 111.4 ps with ideal clocks
+  before repair, from the stamp's internal time through the offset
+  subtraction into the read-data register. By the layout estimate the worst
+  path has 43.8 ps, from the registered word index through the read
+  multiplexer into the read-data register, the subtraction 146.2 ps and a
+  unit response through the AND-OR to the APB port 393.1 ps, under the port
+  delays of ``syn/pd_top.sdc``. With the offset taken from a register of
+  ``pd_timebase`` the same run gave 16,708 cells, 172.7 ps in the
+  skipped-checks counter with ideal clocks and 143 ps by the estimate.
 
   Earlier figures, for the revision in which the read data of a unit was
   multiplexed in the unit and registered here: in the reduced build
@@ -1116,7 +1282,9 @@ pd_regs
   between ``systime_i`` and that register, where it missed by 1,173 ps in the
   reduced build, built as a ripple chain, and met with 213 ps to spare when
   the unit was synthesized alone (``make synth-unit UNIT_TOP=pd_timebase``).
-  It now lies between registers of ``pd_timebase``.
+  The subtraction is now in the read clock again, from the stamp registers
+  instead of the offset register's inputs, and the reduced build has not
+  been run on it.
   The reduced run misses the clock by 1,240 ps in the codec, so synthesis
   does not hold such paths to the period.
 
@@ -1198,6 +1366,18 @@ and registers the sums. In the next clock it picks the largest floor while the
 counter is added to the step, applies the result and compares it with
 ``RAAMMT``, so the RAA result meets the rule evaluation of the same lanes and
 the violation event still leaves five clocks after the sampling edge.
+
+Every floor candidate is the sum of the steps from one lane position to the
+end, so a sum is formed for each position and the last barrier only selects
+one of them. The drop queue's compares therefore reach no add. A step is read
+from a table that ``pd_checker`` registers from the settings, which holds the
+negated decrement of every count of refreshes and RFMs (0 to 5 each times
+``RAA_REF_DEC`` and ``RAAIMT``), and only the count of ACTs is added to it. A
+bank that no ACT lane names sees decrements alone. Its counts of refreshes and
+RFMs are registered, and in the next clock its decrement is read from a copy
+of the table one clock older, which is the table of the lanes' clock. Each
+lane's bank is registered one-hot, and that select reads the counter for the
+``RAAMMT`` compare and picks the counter that the lane's sums update.
 
 Statistics
 ----------

@@ -113,6 +113,11 @@ A load (``systime_load_i`` high in clock ``c``) sets the offset so that phase
 stamped in the new base, so phase ``p`` of clock ``c`` reads ``systime_i +
 p``. A load never moves internal time. Each load writes a time-load record.
 
+A software trigger written in the APB access phase of clock ``c`` has the
+internal time ``8c`` (section Order) and the trace timestamp ``8c`` plus the
+offset that stamps clock ``c``. A trigger written in the load clock or any later clock is therefore in the new base,
+and one written in the clock before the load clock in the old base.
+
 Ingress
 -------
 
@@ -393,7 +398,9 @@ open run when the rules above allow it; otherwise the open run is closed and
 the refresh opens a new one. A run is closed by the first of these events:
 
 * a command of its subchannel that does not join it, or a trace FIFO gap
-  record of its subchannel
+  record of its subchannel (a skid-buffer gap closes no run by itself, but the
+  first command after its first lost command has an absolute time and never
+  joins)
 * its seventeenth member
 * its due time, which is the internal time of its last member plus its
   spacing (plus 65,535 CK while it has one member), once no record of the
@@ -410,7 +417,9 @@ is coded against the codec state at that point, which its members have not
 changed. In the order of records (section Order) it takes an internal time
 between its last member's and the earlier of its due time and the internal
 time of the next coded record or trace FIFO gap record of its subchannel. An
-open run therefore holds back no record of another source. A run can span
+open run therefore holds back no record of another source, and its record can
+follow a skid-buffer gap record of its subchannel whose lost commands come
+after its members. A run can span
 any number of clocks and a block boundary. No run is closed at a block start,
 because the RUN record is coded against the state that the sync record's
 context gives, so a decoder that starts at the block decodes every member.
@@ -507,11 +516,13 @@ Choice of forms
 A decoder accepts every form wherever it is valid. The codec writes the
 shortest valid form, with these rules.
 
-* The first command of a subchannel after capture starts, the first after a
-  gap record of the subchannel from the skid buffer or the trace FIFO
-  (source 0 or 1), and the first after a time load, have an absolute time.
-  The deltas are between the records of the trace, so filtered and lost
-  commands never enter them.
+* The first command of a subchannel after capture starts and the first after
+  a time load have an absolute time. So has the first command of a subchannel
+  written after the first lost command of a gap record of the subchannel from
+  the skid buffer or the trace FIFO (source 0 or 1), that is the first one
+  stamped after the gap's ``first`` field that is not filtered or lost. The
+  deltas are between the records of the trace, so filtered and lost commands
+  never enter them.
 * A delta form is used only for a delta below 65,536 that no time load lies
   inside. Repeat is used when the delta equals ``D``.
 * NEXT is used for a RD or WR with the command, ap and bank of ``P``, the
@@ -519,7 +530,21 @@ shortest valid form, with these rules.
 * ACTN is used when the row delta lies in -32 to 31.
 * Refreshes are written as runs as section Refresh runs describes. A RUN
   record, or the CMDS record of a run of one member, takes its time form
-  from its first member.
+  from its first member, wherever the record is placed: the absolute form if
+  the first member is one of the commands of the first rule or its delta is
+  65,536 or more, and otherwise the delta form that the first member's
+  timestamp takes against the subchannel's state when the record is written.
+
+A run whose members all precede a skid-buffer gap's first lost command keeps
+the time form of its first member also when its record follows that gap
+record in the trace, and the absolute time goes to the first command after
+the lost one. For example, if REFab commands at 1,000, 1,064 and 1,128 CK
+form a run after a RD at 990 CK, and the skid buffer then drops the command
+at 1,130 CK and takes the one at 1,136 CK, the RUN record carries its first
+member's delta of 10 CK (short, or repeat if ``D`` is 10) whether it is
+written before or after the gap record, and the record of the command at
+1,136 CK carries an absolute time. If that command is a refresh, it opens a
+run whose record carries the absolute time.
 
 Full timestamps
 ^^^^^^^^^^^^^^^
@@ -546,7 +571,8 @@ that agree in all three (for example gaps of the trace FIFO and of the
 violation queue for the same lost command) is free. Sync and padding records
 are placed by the packer and carry no internal time. A coded refresh run has
 the internal time of its close (section Refresh runs), so its members can
-follow records of other sources whose internal time is later than theirs.
+follow records of other sources whose internal time is later than theirs,
+skid-buffer gap records of their own subchannel included.
 
 A software trigger written in the APB access phase of clock ``c`` has internal
 time ``8c``, so it follows every command of clock ``c`` phase 0 and precedes
@@ -586,18 +612,33 @@ FIFOs and reported by gap records, as under AXI backpressure.
 
 Capture starts when ``CTRL.capture`` goes from 0 to 1. The write pointer, the
 block sequence number and the record count restart at zero and the first block
-is written at line 0. Capture ends when the buffer stops or freezes, or 64
-clocks after software clears ``CTRL.capture``. In AXI mode these 64 clocks
-start again after every clock in which the AXI drain holds the packer
-(section AXI drain, Flushing and the end of capture). During this drain the
-trace path takes the commands and skid losses stamped before the clock of the
-clear, including those still in a skid buffer, and none stamped later, and
-its records drain to the buffer. Violation, trigger, time-load and
-statistics records that reach the buffer before capture ends are written
-too. ``STATUS.capturing`` stays set until capture ends. At the end of capture
-the partly filled line is padded and written. Records that reach the buffer
-after the end of capture are discarded without a gap, and ``STATUS.done`` is
-set.
+is written at line 0. The start is defined by stamp: the trace of a capture
+holds the commands stamped from the access clock of the write that sets
+``CTRL.capture`` (internal time ``8c`` for access clock ``c``), and every
+record with an earlier internal time is kept out of it. Records of an earlier
+capture that are still in the trace path when a new one starts (commands,
+their violation records, gap records, time loads, trigger and statistics
+records) are therefore dropped without a gap and are not counted. They never
+change the codec context of the new capture, whose first sync record starts
+from an empty context, and an earlier trigger record does not count as the
+new capture's trigger. Capture can thus be started again at once after a
+freeze, with the trace path still backed up.
+
+Capture ends when the buffer stops or freezes, or after software clears
+``CTRL.capture``. After the clear the trace path takes the commands and skid
+losses stamped up to the access clock of the clearing write, including those
+still in a skid buffer, and none stamped later. Capture then ends once every
+record with an internal time before the end of that clock has been packed, and
+no earlier than 64 clocks after the clear. In AXI mode these 64 clocks start
+again after every clock in which the AXI drain holds the packer (section AXI
+drain, Flushing and the end of capture). The drain after a clear has no upper
+limit, so a backlog of any size reaches the buffer, and a trace path that
+cannot move keeps capture on. Violation, trigger, time-load and statistics
+records stamped after the clear that reach the buffer before capture ends
+are written too. ``STATUS.capturing`` stays set until capture ends. At the
+end of capture the partly filled line is padded and written. Records that
+reach the buffer after the end of capture are discarded without a gap, and
+``STATUS.done`` is set.
 
 ========= =====================================================================
 Mode      Behaviour
@@ -653,7 +694,11 @@ is a whole word, and an address that is not a multiple of four holds no
 register. A write completes in its first access clock and takes effect at the
 end of it. A read holds PREADY low for one clock and returns the value the
 register held in its first access clock. A read of ``LINE_DATA0`` waits further
-until the line has been copied, at least two clocks in all. A setup phase
+until the line has been copied, at least two clocks in all.
+``TIME_OFFSET_LO`` and ``TIME_OFFSET_HI`` take a loaded offset at the end of
+the load clock. A read whose first access clock is the load clock or earlier
+therefore returns the old offset, and a read whose first access clock is the
+clock after the load clock or later returns the new one. A setup phase
 driven while ``rst_ni`` is low is taken in the first clock after reset, with
 one more wait state. Registers of subchannels above NumSubch read zero without
 an error.
@@ -663,8 +708,9 @@ Register map
 
 The counters are 32 bits, saturate at their maximum and are cleared by writing
 any value to them, except where noted. A counter adds an event one clock after
-the event. A clearing write in the clock an increment is added leaves the
-counter at that increment.
+the event, except ``TRACE_DROPS`` and ``SIDE_DROPS``, which add a lost record
+two clocks after the clock in which it is lost. A clearing write in the clock
+an increment is added leaves the counter at that increment.
 
 ======== ================ ==== ==============================================================
 Address  Name             Acc  Fields
@@ -759,9 +805,10 @@ Interrupts
 ``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. A status
 bit is set by its event and cleared by writing one to it. When an event and a
 clearing write meet in one clock, the event wins and the bit stays set. The
-gap bit is set when any gap record is queued, the violation bit when any
-violation is counted, and the capture-done bit when capture ends for any reason
-other than software clearing ``CTRL.capture``.
+gap bit is set at the end of the clock after the one in which any gap record
+is queued, the violation bit when any violation is counted, and the
+capture-done bit when capture ends for any reason other than software clearing
+``CTRL.capture``.
 
 Meeting requests
 ^^^^^^^^^^^^^^^^
@@ -776,10 +823,18 @@ stops                                                before capture ends, otherw
                                                      and ``TRIG_*`` do not change
 Software trigger while capture is off                ignored, no record
 System-time load in the clock a command is stamped   the command is stamped in the new base
+Software trigger in the load clock                   the trigger's timestamp is in the new base
+Read of ``TIME_OFFSET_LO`` or ``TIME_OFFSET_HI``     the old offset, and the new one from a first
+whose first access clock is the load clock           access clock one clock later
 Two loads in consecutive clocks                      two time-load records, each in its own clock
 Writing ``CTRL.capture`` 1 while capture is on       no effect
 Writing ``CTRL.capture`` 1 after a clear, before     no effect, software writes 0 and then 1 once
 ``STATUS.done`` is set                               ``STATUS.done`` is set
+Capture start with records of the last capture in    they are dropped without a gap and not counted,
+the trace path                                       and a trigger record among them does not count
+Clear of ``CTRL.capture`` with the trace FIFOs       capture ends once every record stamped up to
+backed up                                            the clearing write's access clock is packed,
+                                                     later than 64 clocks after the clear if needed
 Write to ``CTRL`` bit 1 (codec) while capturing      ignored, the codec mode changes only while
                                                      capture is off
 Clearing write of a counter in the clock it counts   the counter keeps that clock's increment
@@ -1621,6 +1676,8 @@ Programming while armed                                     the write is ignored
 Fire while the ring is frozen, stopped or capture is off    ``trig_o`` is high and ``SEQ_FIRES`` counts, and the
                                                             record is discarded by the trace path like any
                                                             record after the end of capture
+Record of a step before a capture start that reaches the    the record is dropped and does not count, because
+trace path after the start                                  its internal time lies before the start
 Several record-writing branches in one step                 one record (the first firing branch, or else the
                                                             first recording one) and ``SEQ_RECORDS_LOST`` counts
                                                             the rest
@@ -1757,9 +1814,11 @@ that the packer is between bundles and no burst limit or hold intervenes.
 
 A software stop in AXI mode ends capture only once the packer has taken every
 record stamped before the stop. The packer takes nothing while the drain holds
-it (section Backpressure), so the 64-clock drain after the clear of
-``CTRL.capture`` (section Trace buffer) starts again in every clock in which
-the packer is held, and capture ends 64 clocks after the last such clock.
+it (section Backpressure), so the 64 clocks that capture lasts at least
+after the clear of ``CTRL.capture`` (section Trace buffer) start again in
+every clock in which the packer is held. Capture ends 64 clocks after the
+last such clock at the earliest, and not before the records stamped before
+the stop are packed.
 Gap records of losses during the hold are written after it, like the records
 that waited behind it. ``STATUS.capturing`` stays set meanwhile, and
 ``DRAIN_STATUS`` bit 8 (packer held) shows the hold.
@@ -1772,7 +1831,8 @@ advancing ``READ_PTR`` until ``STATUS.done`` is set. Software that waits for
 ``STATUS.done`` before reading a full ring waits forever. A drain stopped by
 an error response or a size error (section Errors and restart) holds the
 packer until the next capture start, and this hold does not extend the drain,
-so capture ends 64 clocks after the later of the stop and the error. Nothing
+so capture ends 64 clocks after the later of the stop and the error, without
+waiting for the records behind the hold. Nothing
 beyond ``ERROR_PTR`` reaches the memory ring in that case. A bus that never
 accepts a burst or never returns a response keeps capture on until a reset.
 
@@ -1901,8 +1961,10 @@ Timeout and end of capture in one clock          one flush, to the end of captur
 End of capture with bursts outstanding           the tail is sent, ``busy`` stays 1 until every
                                                  response is in
 Software stop while the packer is held           capture ends 64 clocks after the last clock of
-                                                 the hold, and a drain stopped on an error
-                                                 counts as not holding
+                                                 the hold at the earliest, once the records
+                                                 stamped before the stop are packed. A drain
+                                                 stopped on an error counts as not holding and
+                                                 ends capture without them
 ``READ_PTR`` written during capture              the fifo mode sees the new value from the second
                                                  clock after the write
 ``TIMEOUT`` or ``THRESHOLD`` written during      the new value applies from the next clock

@@ -178,11 +178,12 @@ $(foreach key,$(BUILD_KEYS),$(if $(build.$(key).after),$(eval \
   $(VERILATOR_DIR)/$(key)/build.result: | $(VERILATOR_DIR)/$(build.$(key).after)/build.result)))
 
 # Violation-record latency at the top level, raw and coded, in the default
-# and maximum builds (LATENCY_TESTS in dv/tests/top.list), and trigger-out
+# and maximum builds (LATENCY_TESTS in dv/tests/top.list, the largest over a
+# refresh run's members in top_codec_run_viol), and trigger-out
 # latency of the tests that arm the sequencer on the violation
 # (LATENCY_TRIG_TESTS). The tests armed on a branch that does not fire have
-# no trigger-out figure and are in LATENCY_TESTS only. Each figure is printed even when its test fails, and
-# a log without it fails the target. The target fails when a test fails or a
+# no trigger-out figure and are in LATENCY_TESTS only. Each figure is printed
+# even when its test fails, and a log without it fails the target. The target fails when a test fails or a
 # figure is above its limit, unless the test is listed in KNOWN_ISSUES, which
 # the line then says.
 LATENCY_TOOL       ?= sim
@@ -190,7 +191,7 @@ LATENCY_LIMIT      := 16
 LATENCY_TRIG_LIMIT := 10
 LATENCY_TRIG_TESTS := top_viol_latency_armed top_codec_viol_latency_armed
 LATENCY_TESTS      := top_viol_latency top_codec_viol_latency top_max_viol_latency top_max_codec_viol_latency \
-  $(LATENCY_TRIG_TESTS) top_viol_latency_other top_codec_viol_latency_other \
+  $(LATENCY_TRIG_TESTS) top_viol_latency_other top_codec_viol_latency_other top_codec_run_viol \
   top_viol_latency_armed_zero top_codec_viol_latency_armed_zero \
   top_viol_latency_armed_record top_codec_viol_latency_armed_record
 
@@ -202,7 +203,7 @@ latency:
 	status=0; \
 	for test in $(LATENCY_TESTS); do \
 	  log=$(TEST_DIR)/$$test/$(LATENCY_TOOL).log; \
-	  figure=$$(sed -n 's/^violation latency: \([0-9][0-9]*\) clocks.*$$/\1/p' $$log 2> /dev/null | head -n 1); \
+	  figure=$$(sed -n 's/^\(run member \)\{0,1\}violation latency: \([0-9][0-9]*\) clocks.*$$/\2/p' $$log 2> /dev/null | head -n 1); \
 	  result=$$(grep -E "^(PASS|FAIL) $$test( |$$)" $(BUILD)/latency.out | cut -d' ' -f1); \
 	  known=$$(awk -v name=$$test '$$1 == name { print "yes"; exit }' $(KNOWN_ISSUES)); \
 	  echo "violation-record latency, $$test: $${figure:-no figure} clocks (target $(LATENCY_LIMIT)), test $${result:-not run}, $(LATENCY_TOOL)$${known:+, a listed known issue}"; \

@@ -9,7 +9,7 @@ module pd_side_queue #(
   input  pd_pkg::pd_itime_t [Cfg.NumSubch-1:0]                        viol_wm_i,
   input  pd_pkg::pd_rec_t                                             tl_rec_i,
   input  pd_pkg::pd_itime_t                                           now_i,
-  input  pd_pkg::pd_ts_t                                              offset_i,
+  input  pd_pkg::pd_ts_t                                              stamp_ts_i,
   input  logic                                                        sw_trigger_i,
   input  pd_pkg::pd_rec_t                                             seq_trig_rec_i,
   input  pd_pkg::pd_itime_t                                           seq_trig_bound_i,
@@ -40,10 +40,6 @@ module pd_side_queue #(
   localparam int unsigned EventCountWidth = $clog2(Events + 1);
   localparam int unsigned ViolBytes = 32;
   localparam int unsigned TrigBytes = 16;
-  localparam int unsigned HalfWidth = ITimeWidth / 2;
-  localparam pd_ts_t TsMask = (Cfg.TsWidth >= TsMaxWidth) ? '1 : ((pd_ts_t'(1) << Cfg.TsWidth) - 1);
-
-  typedef logic [HalfWidth-1:0] half_t;
 
   // The event carries the earlier command's internal time and its own valid
   // and subchannel fields, which the record does not hold.
@@ -80,7 +76,6 @@ module pd_side_queue #(
   pd_rec_t   load_q;
   pd_itime_t now_q;
   logic      trig_a_q;
-  pd_ts_t    offset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,8 +92,7 @@ module pd_side_queue #(
   end
 
   always_ff @(posedge clk_i) begin
-    load_q   <= tl_rec_i;
-    offset_q <= offset_i;
+    load_q <= tl_rec_i;
   end
 
   // violation records, compacted in index order
@@ -142,15 +136,15 @@ module pd_side_queue #(
     );
   end
 
-  // software trigger, its timestamp summed over two clocks
-  logic                    trig_b_q;
-  pd_itime_t               trig_b_itime_q;
-  logic      [HalfWidth:0] trig_b_low_q;
-  half_t                   trig_b_now_high_q;
-  half_t                   trig_b_offset_high_q;
-  logic                    trig_c_q;
-  pd_itime_t               trig_c_itime_q;
-  pd_ts_t                  trig_c_ts_q;
+  // Software trigger. In the clock after the pulse the time base's stamp
+  // register holds phase 0 of the pulse's clock, with a load in that clock
+  // already applied, so the timestamp needs no sum.
+  logic      trig_b_q;
+  pd_itime_t trig_b_itime_q;
+  pd_ts_t    trig_b_ts_q;
+  logic      trig_c_q;
+  pd_itime_t trig_c_itime_q;
+  pd_ts_t    trig_c_ts_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,14 +158,9 @@ module pd_side_queue #(
 
   always_ff @(posedge clk_i) begin
     trig_b_itime_q <= now_q;
-    trig_b_low_q <= {1'b0, now_q[HalfWidth-1:0]} + {1'b0, offset_q[HalfWidth-1:0]};
-    trig_b_now_high_q <= now_q[ITimeWidth-1:HalfWidth];
-    trig_b_offset_high_q <= offset_q[ITimeWidth-1:HalfWidth];
+    trig_b_ts_q    <= stamp_ts_i;
     trig_c_itime_q <= trig_b_itime_q;
-    trig_c_ts_q          <= {
-      trig_b_now_high_q + trig_b_offset_high_q + half_t'(trig_b_low_q[HalfWidth]),
-      trig_b_low_q[HalfWidth-1:0]
-    } & TsMask;
+    trig_c_ts_q    <= trig_b_ts_q;
   end
 
   pd_rec_t trig_in;
@@ -492,27 +481,49 @@ module pd_side_queue #(
     return stream > 1 && !(stream >= LateLeaves && stream - LateLeaves < NumSubch);
   endfunction
 
+  // A pair with no source below it is left out, because its FIFO would never
+  // be written and synthesis refuses registers that hold only their power-up
+  // value.
+  function automatic bit late_used(int unsigned node);
+    int unsigned leaf;
+    leaf = node;
+    for (int level = 0; level < 32; level++) begin
+      if (leaf < LateLeaves) leaf = 2 * leaf;
+    end
+    return leaf < LateLeaves + NumLate;
+  endfunction
+
   for (genvar stream = 1; stream < LateLeaves; stream++) begin : g_late
-    pd_rec_t   out_rec;
-    pd_itime_t out_bound;
+    if (late_used(stream)) begin : g_pair
+      pd_rec_t   out_rec;
+      pd_itime_t out_bound;
 
-    pd_merge_pair u_pair (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .a_rec_i    (late_rec[2*stream]),
-      .a_bound_i  (bound_registered(2 * stream) ? late_bound_q[2*stream] : late_bound[2*stream]),
-      .a_take_o   (late_take[2*stream]),
-      .b_rec_i    (late_rec[2*stream+1]),
-      .b_bound_i  (bound_registered(2 * stream + 1) ? late_bound_q[2*stream+1]
-                                                     : late_bound[2*stream+1]),
-      .b_take_o   (late_take[2*stream+1]),
-      .out_rec_o  (out_rec),
-      .out_bound_o(out_bound),
-      .out_take_i (late_take[stream])
-    );
+      pd_merge_pair u_pair (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .a_rec_i    (late_rec[2*stream]),
+        .a_bound_i  (bound_registered(2 * stream) ? late_bound_q[2*stream] : late_bound[2*stream]),
+        .a_take_o   (late_take[2*stream]),
+        .b_rec_i    (late_rec[2*stream+1]),
+        .b_bound_i  (bound_registered(2 * stream + 1) ? late_bound_q[2*stream+1]
+                                                       : late_bound[2*stream+1]),
+        .b_take_o   (late_take[2*stream+1]),
+        .out_rec_o  (out_rec),
+        .out_bound_o(out_bound),
+        .out_take_i (late_take[stream])
+      );
 
-    assign late_rec[stream]   = out_rec;
-    assign late_bound[stream] = out_bound;
+      assign late_rec[stream]   = out_rec;
+      assign late_bound[stream] = out_bound;
+    end else begin : g_none
+      assign late_rec[stream]      = '0;
+      assign late_bound[stream]    = '1;
+      assign late_take[2*stream]   = 1'b0;
+      assign late_take[2*stream+1] = 1'b0;
+
+      logic unused_take;
+      assign unused_take = late_take[stream];
+    end
   end
 
   // A registered bound is a clock old, so it is lower than the live one and
@@ -725,15 +736,25 @@ module pd_side_queue #(
 
   assign side_bound_o = side_bound_q;
 
-  // losses of the clock
+  // losses of the clock, registered for the register block
+  logic [7:0] drop_count;
+
   always_comb begin
-    drop_inc_o = trig_drops + load_drops + seq_drops;
+    drop_count = trig_drops + load_drops + seq_drops;
     for (int subch = 0; subch < NumSubch; subch++) begin
-      drop_inc_o = drop_inc_o + viol_queue_drops[subch];
+      drop_count = drop_count + viol_queue_drops[subch];
     end
   end
 
-  assign gap_event_o = |viol_queue_gap || trig_gap || load_gap || seq_gap;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_inc_o  <= '0;
+      gap_event_o <= 1'b0;
+    end else begin
+      drop_inc_o  <= drop_count;
+      gap_event_o <= |viol_queue_gap || trig_gap || load_gap || seq_gap;
+    end
+  end
 
 `ifndef SYNTHESIS
   initial begin
