@@ -462,10 +462,11 @@
   // ---------------------------------------------------------------------------------------------------------
   // Software stop with every subchannel overloaded (Trace buffer). Every subchannel issues seven or eight
   // commands a clock, far above the twelve records a clock that the packer takes, so the skid buffers drop
-  // and the trace FIFOs fill and drop, and the traffic goes on through the stop. During the stop drain the
-  // trace path must take every command and skid loss stamped before the clock of the clear and capture
-  // ends only once they have all reached the buffer, at least 64 clocks after the clear: every command
-  // stamped before that clock is in the trace once or counted by a gap, and none stamped from it on.
+  // and the trace FIFOs fill and drop, and the traffic goes on through the stop. After the clear the trace
+  // path must take every command and skid loss stamped up to the access clock of the clearing write and
+  // none stamped later, and capture ends only once every record with an earlier internal time has been
+  // packed, no earlier than 64 clocks after the clear: every command stamped up to that clock is in the
+  // trace once or counted by a gap, and none stamped after it.
   task automatic run_stop_drain_overload();
     longint unsigned clear_clock;
     longint unsigned end_clock;
@@ -503,12 +504,13 @@
     repeat (load_clocks) @(posedge clk);
     #1;
     clear_clock = cycle + 2;
-    clear_ts = (8 * clear_clock + offset) & TsMask;
+    // the first timestamp after the clock of the clear
+    clear_ts = (8 * (clear_clock + 1) + offset) & TsMask;
     ctrl_value &= ~32'h1;
     fork
       begin
-        // commands sampled from the end of the clear's clock on are stamped after the stop
-        wait_clock(clear_clock);
+        // commands of the clear's clock belong to the trace, those sampled at the edge after it do not
+        wait_clock(clear_clock + 1);
         log_on = 1'b0;
       end
       apb_placed(1'b1, RegCtrl, ctrl_value, clear_clock, value);
@@ -536,25 +538,22 @@
     pd_dpi_dec_keep(buf_dec, 1);
     read_buffer(1'b0, 1'b0, 1'b1, lines, first_seq, first_count);
     expect_reg(RegRecords, 32'(pd_dpi_dec_count(buf_dec, CountRecords)), '1, "RECORDS against the buffer's records");
-    // commands stamped in the clock of the clear or later, which the scoreboard does not expect
+    // commands stamped after the clock of the clear, which the scoreboard does not expect
     late = 0;
     in_clear_clock = 0;
     while (pd_dpi_dec_pop(buf_dec, kind, subch, index, line, ts, field_a, field_b, field_c) != 0) begin
-      if (kind == KindCommand && ((ts - clear_ts) & TsMask) < (TsMask >> 1)) begin
-        late++;
-        if (((ts - clear_ts) & TsMask) < 8) in_clear_clock++;
-      end
+      if (kind == KindCommand && ((ts - clear_ts) & TsMask) < (TsMask >> 1)) late++;
+      if (kind == KindCommand && ((clear_ts - ts) & TsMask) <= 8 && ts != clear_ts) in_clear_clock++;
     end
     pd_dpi_dec_keep(buf_dec, 0);
-    $display("stop drain under overload: %0d commands in the buffer are stamped in the clock of the clear or later, %0d of them in that clock",
-             late, in_clear_clock);
-    check(late == 0, $sformatf("%0d commands stamped in the clock of the clear (%0d) or later are in the trace", late,
-                               in_clear_clock));
+    $display("stop drain under overload: %0d commands of the clear's clock and %0d stamped after it in the buffer",
+             in_clear_clock, late);
+    check(late == 0, $sformatf("%0d commands stamped after the clock of the clear are in the trace", late));
     full_fifos = 0;
     for (int s = 0; s < NumSubch; s++) begin
       if (pd_dpi_dec_count(buf_dec, CountTraceLost0 + s) > 0) full_fifos++;
     end
-    $display("stop drain under overload: %0d commands in the buffer, %0d counted by gap records, %0d stamped before the clear neither, trace FIFO gaps on %0d of %0d subchannels",
+    $display("stop drain under overload: %0d commands in the buffer, %0d counted by gap records, %0d stamped up to the clear's clock neither, trace FIFO gaps on %0d of %0d subchannels",
              pd_dpi_dec_count(buf_dec, CountCommands), pd_dpi_dec_count(buf_dec, CountGapLost),
              pd_dpi_dec_count(buf_dec, CountMissing), full_fifos, NumSubch);
     check(full_fifos == NumSubch, $sformatf("the trace FIFOs of only %0d of %0d subchannels dropped records",
@@ -569,9 +568,12 @@
   // rank, bank group and bank, so the commands join runs at a spacing of 1 CK with no step (17 members a
   // run) and the skid buffer overflows in the middle of a run. The bursts start at each phase in turn, so
   // the first lost command falls at different places of its run, and subchannel 1 issues a PREpb every
-  // clock. Every command must decode at its timestamp or lie in a gap, the first command record of the
-  // subchannel after each of its gap records must carry an absolute time (the decoder checks that), and a
-  // run whose first member lies before a gap's first lost command must be written before that gap record.
+  // clock. Every command must decode at its timestamp or lie in a gap (Choice of forms, as settled): the
+  // first command stamped after a gap's first lost command carries an absolute time and joins no run, and a
+  // run whose members all precede the gap's first lost command keeps the time form of its first member,
+  // written before the gap record or after it. The decoder checks the time forms; the test checks that no
+  // run has members on both sides of a gap's first lost command, and reports how many runs were written
+  // after the gap record that follows their members.
   typedef struct {
     longint unsigned index;
     longint unsigned first_ts;
@@ -593,6 +595,7 @@
     longint unsigned field_b;
     longint unsigned field_c;
     int late_runs;
+    int across;
     int bursts;
     int edge_run_clocks;
     check(codec_on, "the gap-run test needs +codec and a build with the codec");
@@ -707,23 +710,38 @@
       if (at >= 0 && member_refresh[at]) open_at_loss++;
     end
     check(open_at_loss > 0, "no gap of subchannel 0 follows a refresh directly: the case was not built");
-    // every command stamped before a gap's first lost command is written before the gap record
+    // runs written after a gap record that follows their members (allowed, in their first member's form),
+    // and runs whose members lie on both sides of a gap's first lost command (not allowed)
     late_runs = 0;
+    across = 0;
     foreach (gaps[g]) begin
+      bit late_seen;
+      late_seen = 1'b0;
       foreach (member_ts[m]) begin
-        if (((gaps[g].first_ts - member_ts[m]) & TsMask) != 0 &&
-            ((gaps[g].first_ts - member_ts[m]) & TsMask) < (TsMask >> 1) && member_index[m] > gaps[g].index) begin
-          late_runs++;
-          if (late_runs <= 8) begin
-            check(1'b0, $sformatf("the command of subchannel 0 at 0x%0h (record %0d) is written after the gap record %0d whose first lost command is at 0x%0h",
-                                  member_ts[m], member_index[m], gaps[g].index, gaps[g].first_ts));
+        longint unsigned before_gap;
+        before_gap = (gaps[g].first_ts - member_ts[m]) & TsMask;
+        if (before_gap != 0 && before_gap < (TsMask >> 1)) begin
+          if (member_index[m] > gaps[g].index && !late_seen) begin
+            late_seen = 1'b1;
+            late_runs++;
           end
-          break;
+          // a later member of the same record stamped after the first lost command
+          for (int n = m + 1; n < member_ts.size() && member_index[n] == member_index[m]; n++) begin
+            longint unsigned after_gap;
+            after_gap = (member_ts[n] - gaps[g].first_ts) & TsMask;
+            if (after_gap < (TsMask >> 1)) begin
+              across++;
+              if (across <= 8) begin
+                check(1'b0, $sformatf("the run of record %0d has members at 0x%0h and 0x%0h, on both sides of the first lost command 0x%0h of gap record %0d",
+                                      member_index[m], member_ts[m], member_ts[n], gaps[g].first_ts, gaps[g].index));
+              end
+              break;
+            end
+          end
         end
       end
     end
-    $display("gap-run: %0d gap records of subchannel 0, %0d of them with a refresh run open at the first lost command, %0d commands of it decoded, %0d gaps with an earlier command written after them, %0d runs",
-             gaps.size(), open_at_loss, member_ts.size(), late_runs, pd_dpi_dec_count(mon_dec, CountRuns));
-    check(late_runs == 0, $sformatf("%0d gap records are followed by a command stamped before their first lost command",
-                                    late_runs));
+    $display("gap-run: %0d gap records of subchannel 0, %0d of them with a refresh run open at the first lost command, %0d commands of it decoded, %0d gaps with a run of earlier members written after them, %0d runs across a gap, %0d runs",
+             gaps.size(), open_at_loss, member_ts.size(), late_runs, across, pd_dpi_dec_count(mon_dec, CountRuns));
+    check(across == 0, $sformatf("%0d runs have members on both sides of a gap's first lost command", across));
   endtask
