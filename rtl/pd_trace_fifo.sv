@@ -528,13 +528,14 @@ module pd_trace_fifo #(
 
   assign cmd_marks_o = head_marks_q;
 
-  // Bound on what is sent in this clock or later, registered, so it lags a
-  // clock. Records behind the head are later than its first one.
+  // Bound on what is sent in the next clock or later, registered. A head
+  // that moves in this clock has reached its receiver by then, so it is left
+  // out. Records behind the head are later than its first one.
   pd_itime_t cmd_bound;
   pd_itime_t cmd_bound_q;
 
   always_comb begin
-    if (head_valid_q) begin
+    if (head_valid_q && !head_move) begin
       cmd_bound = head_recs_q[0].itime;
     end else if (fifo_valid) begin
       cmd_bound = popped.bundle.gap.valid ? popped.bundle.gap.itime
