@@ -615,14 +615,36 @@ module pd_codec #(
   // later: a head that stays, else the new head and all behind it. A held
   // run written into the new head may take the watermark of the clock
   // before, below the one of this clock, so its time is counted as well.
+  //
+  // A new head that the credits already cover is on the wire to the merger
+  // in the next clock, where the merger's leaf sees it, so the bound then
+  // covers only what follows the first stage. This holds only while no run
+  // is held and the first stage has no refresh, which could start one.
   pd_itime_t bound_next;
+  pd_itime_t behind_stage;
   logic      held_first;
+  logic      head_covered;
 
   assign held_first = held_q.valid && (cap_below ? held_under_cap : held_below);
 
   always_comb begin
+    head_covered = enable_i && credits_enough && a_valid_q && !held_q.valid;
+    for (int index = 0; index < Records; index++) begin
+      if (a_recs_q[index].valid && !a_recs_q[index].gap &&
+          a_recs_q[index].cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB}) begin
+        head_covered = 1'b0;
+      end
+    end
+  end
+
+  assign behind_stage = front_valid_q ? front_q.recs[0].itime
+                      : (in_recs_i[0].valid ? in_recs_i[0].itime : in_bound_i);
+
+  always_comb begin
     if (!head_free) begin
       bound_next = head_recs_q[0].itime;
+    end else if (format_move && head_covered) begin
+      bound_next = behind_stage;
     end else if (format_move && held_first) begin
       bound_next = held_itime;
     end else begin
@@ -730,7 +752,11 @@ module pd_codec #(
 
   ap_sent_above_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    head_sent_q |-> head_recs_q[0].itime >= out_bound_o);
+    head_sent_q |-> head_recs_q[0].itime >= $past(out_bound_o));
+
+  ap_waiting_above_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid_q && !head_sent_q |-> head_recs_q[0].itime >= out_bound_o);
 
   ap_spare_behind_front :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spare_valid_q |-> front_valid_q);

@@ -21,6 +21,7 @@ module tb_codec;
   logic                       in_ready;
   pd_rec_t      [  Coded-1:0] out_recs;
   pd_itime_t                  out_bound;
+  pd_itime_t                  bound_before;
   logic         [        2:0] out_credit;
   pd_ureg_req_t               ureg_req;
   logic         [       31:0] rdata;
@@ -545,6 +546,7 @@ module tb_codec;
     idle_left     = 0;
     drained       = 0;
     last_itime    = '0;
+    bound_before  = '0;
     out_credit    = '0;
     ureg_req      = '0;
     show_bundle();
@@ -579,11 +581,13 @@ module tb_codec;
       for (int index = 0; index < Coded; index++) begin
         if (out_recs[index].valid) begin
           if (index > 0 && !out_recs[index-1].valid) fail("sent records not packed");
-          if (out_recs[index].itime < out_bound) fail("record sent below the bound");
+          // a head on the wire may lie below the bound of its own clock
+          if (out_recs[index].itime < bound_before) fail("record sent below the bound of the clock before");
           sent.push_back(out_recs[index]);
         end
       end
 
+      bound_before = out_bound;
       @(posedge clk);
       // a merger leaf's queue: the sent records arrive, the oldest leave
       for (int index = 0; index < int'(drained); index++) decode(received.pop_front());
