@@ -225,14 +225,39 @@ module pd_merge_leaf #(
 
   assign bound_key = candidate[0].valid ? rec_key[0] : low_key;
 
+  // The bound after the edge is formed for every take beside the take, which
+  // then only picks one. It is the first record left behind, or the sender's
+  // bound of this clock once every record is taken. A sender's bound may
+  // leave out the records on the wire, so a leaf that passes on its last
+  // record can pass its bound beyond it at the same edge.
+  key_t [Width:0] bound_after;
+
+  always_comb begin
+    bound_after[0] = (bound_key > last_taken_q) ? bound_key : last_taken_q;
+    for (int index = 1; index <= Width; index++) begin
+      if (index < Width && candidate[index].valid) begin
+        bound_after[index] = (rec_key[index] > rec_key[index-1]) ? rec_key[index] : rec_key[index-1];
+      end else if (index < Candidates && candidate[index].valid) begin
+        bound_after[index] = rec_key[index-1];
+      end else begin
+        bound_after[index] = (low_key > rec_key[index-1]) ? low_key : rec_key[index-1];
+      end
+    end
+  end
+
   always_comb begin
     last_taken = last_taken_q;
+    bound_next = bound_after[0];
     for (int index = 0; index < Width; index++) begin
       if (CountWidth'(index) < take) begin
         last_taken = rec_key[index];
       end
     end
-    bound_next = (bound_key > last_taken) ? bound_key : last_taken;
+    for (int index = 1; index <= Width; index++) begin
+      if (CountWidth'(index) == take) begin
+        bound_next = bound_after[index];
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -301,6 +326,14 @@ module pd_merge_leaf #(
   ap_ahead_below_arrivals :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !step_i && !jump_i |=> !candidate[0].valid || rec_key[0] >= $past(ahead_bound_o));
+
+  // A gap and a command of one time may leave their keys out of order, and
+  // the bound then holds at the last record passed on. Its time never passes
+  // a record still in the leaf.
+  ap_bound_below_records :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    candidate[0].valid
+    |-> rec_key[0][KeyWidth-1-:RelWidth] >= out_bound_o[KeyWidth-1-:RelWidth]);
 
   ap_queue_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
