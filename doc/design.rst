@@ -55,39 +55,54 @@ Edge Step
 
 With the codec on, the command record takes two more clocks through the
 codec, and the root still selects it with its violation record at edge 12.
-The edges below were read from a trace of ``top_codec_viol_latency`` in the
-simulator, with the raw test traced beside it on the same revision:
+The edges below were read from a trace of ``top_codec_viol_latency_other``
+in the simulator, in which a PREpb of subchannel 1 shares the RD's tap
+clock:
 
 ==== ==================================================================
 Edge Step, codec on
 ==== ==================================================================
 7    command bundle in the trace FIFO's output register
-8    bundle in the codec's first stage
-9    coded record in the codec's head register, sent to the command leaf
-10   command record in the buffer of the commands' node, the codec's
-     bound past it
-11   the commands' node's selection, with its bound past the violation
-     record, the join node's selection of the violation record
+8    bundle in the codec's first stage, the trace FIFO's bound past it
+9    coded record in the codec's head register, sent to the command
+     leaf, the codec's bound past it
+10   command record in the buffer of the commands' node, the leaf's
+     registered bound past it
+11   the commands' node's selection of both subchannels' commands, with
+     its bound past the violation record, the join node's selection of
+     the violation record
 12   root selection of both records
 13   the merger's output register
 ==== ==================================================================
 
-The violation's steps and the side leaf's bound fall on the raw edges. The
-codec's bound can pass the command only at edge 10, because the command is
-on the wire to the leaf at edge 9. The commands' node therefore forms its
+The violation's steps and the side leaf's bound fall on the raw edges. A
+sender's bound leaves out the records that it sends in the clock in which
+that bound is shown, because the leaf sees those records on its input port
+in the same clock. The trace FIFO's bound therefore passes a bundle at the
+edge at which the bundle moves on, and the codec's bound passes a new head
+at the edge at which it loads it, when its credits already cover that head
+and neither a held run nor a refresh in its first stage could write a
+record below the next bundle. The leaf's registered bound is the first
+record it keeps after the clock's take, or the sender's bound once every
+record is passed on, so it passes the command at edge 10, and the
+commands' node selects a command of the other subchannel of the same tap
+clock together with it at edge 11. Before this, each bound passed the
+command a clock later, and the commands' node took the RD only at edge 12
+whenever the other subchannel's leaf had passed on a record of the same
+tap clock, which cost a clock (17 clocks in
+``top_codec_viol_latency_other``). The commands' node also forms its own
 bound from each command leaf's bound of the clock (the lower of the leaf's
-first queued or arriving record and the sender's bound of that clock),
-and not from the leaf's registered bound, which passes the command at edge
-11. With the registered bound the commands' node passed the violation record
-at edge 12, and the root selected the command at edge 12 and its violation
-record at edge 13, one clock late. The node's selection still compares
-against the registered bounds, so a command of the other subchannel in the
-same tap clock still holds the record back a clock
-(``top_codec_viol_latency_other``).
+first queued or arriving record and the sender's bound of that clock), and
+not from the leaf's registered bound. Its selection compares against the
+registered bounds, so that no input port reaches the selection. A refresh
+in the first stage keeps the codec's bound at the new head, and the
+violation records of refresh-run members still take 17 clocks
+(``top_codec_run_viol``).
 
 ``make latency`` measures 15 clocks in the simulator in the default build
-with the codec off and 16 with it on, and 16 in the maximum build with the
-codec on and off. The packer's steps were read from a trace of the
+with the codec off and 16 with it on, also with a command of the other
+subchannel in the tap clock, and 16 in the maximum build with the codec on
+and off. The packer's steps were read from a trace of the
 two-stage packer and were not traced on this revision.
 
 The sequencer publishes its trigger-record bound from its loop at clock 9
@@ -152,7 +167,9 @@ Credit push
   after its record is sent, so ``D`` is at least ``2W`` for a sender that
   sends ``W`` records in every clock. The sender's bound is at or below the
   internal time of every record it has not yet sent, including those that
-  wait in its output register for credits. The receiver uses that bound in
+  wait in its output register for credits. It may leave out the records
+  that it sends in the clock in which the bound is shown, because the
+  receiver sees them on its input port. The receiver uses that bound in
   the clock it arrives, and its own bound is the lower of its first queued
   record and the sender's bound.
 
@@ -284,7 +301,10 @@ counts from clock 7 at the first position where a record-writing branch
 holds. A trigger record written at the later command therefore holds its
 violation record back by no clock. ``make latency`` measures 15 clocks for
 ``top_viol_latency_armed`` and 16 for ``top_codec_viol_latency_armed``, as
-without the sequencer, with ``trig_o`` at 10 clocks in both.
+without the sequencer, with ``trig_o`` at 10 clocks in both. A step whose
+violation branch writes no record (action word zero) or only writes one
+gives the same figures (``top_viol_latency_armed_zero``,
+``top_viol_latency_armed_record`` and their codec forms).
 
 The maximum build's eight command leaves spend three levels of two clocks
 below the root in the release (19 clocks raw), so its commands' side must
@@ -791,9 +811,11 @@ pd_merger
   clock it is sent. What the buffer does not take waits in the queue. The
   credit return is the count that the leaf passed on in the clock before,
   which also counts the records entering the tree. Every source registers
-  its bound, so each leaf takes the bound as it arrives. The leaf's bound is
-  its first queued or arriving record, else the source's bound, and never
-  below the last record passed on. The side leaf takes the lower of the side
+  its bound, so each leaf takes the bound as it arrives. The leaf's
+  registered bound is the first record that it keeps after the clock's take,
+  else the source's bound of the clock, and never below the last record
+  passed on. The bound for each possible take is formed beside the take,
+  which only picks one. The side leaf takes the lower of the side
   stream's bound and the sequencer's, as keys (pd_trigger), and never lets
   its bound fall, because the side stream's bound has no class and would
   otherwise drop below a trigger key that the join node has already passed
