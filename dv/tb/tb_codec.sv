@@ -582,7 +582,9 @@ module tb_codec;
         if (out_recs[index].valid) begin
           if (index > 0 && !out_recs[index-1].valid) fail("sent records not packed");
           // a head on the wire may lie below the bound of its own clock
-          if (out_recs[index].itime < bound_before) fail("record sent below the bound of the clock before");
+          if (out_recs[index].itime < bound_before) begin
+            fail("record sent below the bound of the clock before");
+          end
           sent.push_back(out_recs[index]);
         end
       end
