@@ -225,15 +225,18 @@ module pd_merge_leaf #(
 
   assign bound_key = candidate[0].valid ? rec_key[0] : low_key;
 
-  // The bound after the edge is formed for every take beside the take, which
-  // then only picks one. It is the first record left behind, or the sender's
-  // bound of this clock once every record is taken. A sender's bound may
-  // leave out the records on the wire, so a leaf that passes on its last
-  // record can pass its bound beyond it at the same edge.
+  // The bound after the edge is formed for every take beside the take, and
+  // rebased there on a step, so that the take only picks one. It is the
+  // first record left behind, or the sender's bound of this clock once every
+  // record is taken. A sender's bound may leave out the records on the wire,
+  // so a leaf that passes on its last record can pass its bound beyond it at
+  // the same edge.
   key_t [Width:0] bound_after;
+  key_t [Width:0] last_after;
 
   always_comb begin
     bound_after[0] = (bound_key > last_taken_q) ? bound_key : last_taken_q;
+    last_after[0]  = last_taken_q;
     for (int index = 1; index <= Width; index++) begin
       if (index < Width && candidate[index].valid) begin
         bound_after[index] = (rec_key[index] > rec_key[index-1]) ? rec_key[index] : rec_key[index-1];
@@ -242,23 +245,18 @@ module pd_merge_leaf #(
       end else begin
         bound_after[index] = (low_key > rec_key[index-1]) ? low_key : rec_key[index-1];
       end
+      last_after[index] = rec_key[index-1];
+    end
+    if (step_i) begin
+      for (int index = 0; index <= Width; index++) begin
+        bound_after[index] = rebase(bound_after[index]);
+        last_after[index]  = rebase(last_after[index]);
+      end
     end
   end
 
-  always_comb begin
-    last_taken = last_taken_q;
-    bound_next = bound_after[0];
-    for (int index = 0; index < Width; index++) begin
-      if (CountWidth'(index) < take) begin
-        last_taken = rec_key[index];
-      end
-    end
-    for (int index = 1; index <= Width; index++) begin
-      if (CountWidth'(index) == take) begin
-        bound_next = bound_after[index];
-      end
-    end
-  end
+  assign bound_next = bound_after[take];
+  assign last_taken = last_after[take];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,8 +266,8 @@ module pd_merge_leaf #(
       out_bound_o  <= '0;
       last_taken_q <= '0;
     end else begin
-      out_bound_o  <= step_i ? rebase(bound_next) : bound_next;
-      last_taken_q <= step_i ? rebase(last_taken) : last_taken;
+      out_bound_o  <= bound_next;
+      last_taken_q <= last_taken;
     end
   end
 
