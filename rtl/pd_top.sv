@@ -38,7 +38,6 @@ module pd_top #(
   pd_itime_t now;
   logic      load_seen;
   pd_itime_t load_itime;
-  pd_ts_t    offset;
   pd_rec_t   tl_rec;
 
   // ingress
@@ -91,6 +90,8 @@ module pd_top #(
   logic                         trigger_settled;
   logic                         capturing;
   logic                         intake;
+  pd_itime_t                    merged_bound;
+  logic                         stop_passed;
   logic                         ending;
   logic                         rd_req;
   logic [19:0]                  rd_line;
@@ -144,7 +145,6 @@ module pd_top #(
     .now_o         (now),
     .load_seen_o   (load_seen),
     .load_itime_o  (load_itime),
-    .offset_o      (offset),
     .tl_rec_o      (tl_rec)
   );
 
@@ -251,7 +251,7 @@ module pd_top #(
     .viol_wm_i       (viol_wm),
     .tl_rec_i        (tl_rec),
     .now_i           (now),
-    .offset_i        (offset),
+    .stamp_ts_i      (stamp_ts),
     .sw_trigger_i    (sw_trigger),
     .seq_trig_rec_i  (seq_trig_rec),
     .seq_trig_bound_i(seq_trig_bound),
@@ -261,6 +261,7 @@ module pd_top #(
     .out_recs_o      (merged_recs),
     .out_valid_o     (merged_valid),
     .out_ready_i     (merged_ready),
+    .out_bound_o     (merged_bound),
     .trace_drop_inc_o(trace_drop_inc),
     .side_drop_inc_o (side_drop_inc),
     .gap_event_o     (gap_event)
@@ -305,6 +306,9 @@ module pd_top #(
     .in_valid_i (merged_valid),
     .in_ready_o (merged_ready),
     .capturing_i      (capturing),
+    .intake_i         (intake),
+    .now_i            (now),
+    .in_bound_i       (merged_bound),
     .codec_i          (ctrl.codec),
     .trigger_settled_i(trigger_settled),
     .hold_i           (packer_hold),
@@ -325,7 +329,8 @@ module pd_top #(
     .block_end_o      (packer_block_end),
     .trigger_o        (packer_trigger),
     .trigger_count_o  (packer_trigger_count),
-    .trigger_pos_o    (packer_trigger_pos)
+    .trigger_pos_o    (packer_trigger_pos),
+    .stop_passed_o    (stop_passed)
   );
 
   // trace buffer
@@ -353,6 +358,8 @@ module pd_top #(
     .trigger_pos_i  (packer_trigger_pos),
     .records_i      (packer_records),
     .drain_hold_i   (drain_hold),
+    .hold_i         (packer_hold),
+    .stop_passed_i  (stop_passed),
     .start_o        (capture_start),
     .capturing_o    (capturing),
     .intake_o       (intake),
@@ -466,7 +473,8 @@ module pd_top #(
     .block_seq_i     (block_seq),
     .trigger_event_i (trigger_event),
     .done_event_i    (done_event),
-    .offset_i        (offset),
+    .stamp_itime_i   (stamp_itime),
+    .stamp_ts_i      (stamp_ts),
     .skid_drop_inc_i (skid_drop_inc),
     .trace_drop_inc_i(trace_drop_inc),
     .side_drop_inc_i (side_drop_inc),

@@ -25,7 +25,7 @@ module tb_merger #(
   pd_itime_t [   NumSubch-1:0]             viol_wm;
   pd_rec_t                                 tl_rec;
   pd_itime_t                               now;
-  pd_ts_t                                  offset;
+  pd_ts_t                                  stamp_ts;
   logic                                    sw_trigger;
   pd_rec_t                                 seq_rec;
   pd_itime_t                               seq_bound;
@@ -59,7 +59,7 @@ module tb_merger #(
     .viol_wm_i       (viol_wm),
     .tl_rec_i        (tl_rec),
     .now_i           (now),
-    .offset_i        (offset),
+    .stamp_ts_i      (stamp_ts),
     .sw_trigger_i    (sw_trigger),
     .seq_trig_rec_i  (seq_rec),
     .seq_trig_bound_i(seq_bound),
@@ -69,6 +69,7 @@ module tb_merger #(
     .out_recs_o      (out_recs),
     .out_valid_o     (out_valid),
     .out_ready_i     (out_ready),
+    .out_bound_o     (),
     .trace_drop_inc_o(trace_drop_inc),
     .side_drop_inc_o (side_drop_inc),
     .gap_event_o     (gap_event)
@@ -464,6 +465,7 @@ module tb_merger #(
   longint unsigned viol_due_clock     [NumSubch] [$];
   pd_itime_t       released_history   [NumSubch] [$];
   pd_ts_t          offset_now;
+  pd_ts_t          stamp_next;
   logic            load_pending;
   pd_rec_t         load_next;
   longint unsigned offered_total;
@@ -545,7 +547,7 @@ module tb_merger #(
       if (capture) offer(load_next);
       load_pending = 1'b0;
     end
-    offset = offset_now;
+    stamp_ts = stamp_next;
     if (active && chance(load_pct)) begin
       pd_ts_t new_ts;
       pd_ts_t old_ts;
@@ -556,10 +558,13 @@ module tb_merger #(
       offset_now   = (new_ts - clock_time) & TsMask;
     end
 
-    // software trigger, stamped with the offset register as it stands
+    // the stamp of this clock shows in the next, with this clock's load applied
+    stamp_next = (clock_time + offset_now) & TsMask;
+
+    // software trigger, stamped in the base of its own clock
     sw_trigger = active && chance(trig_pct);
     if (sw_trigger && capture) begin
-      offer(trigger_record(clock_time, (clock_time + offset) & TsMask));
+      offer(trigger_record(clock_time, stamp_next));
     end
 
     // Sequencer records trail the clock by seq_lag clocks and fall on phases
@@ -730,7 +735,7 @@ module tb_merger #(
     viol_wm    = '0;
     tl_rec     = '0;
     now        = '0;
-    offset     = '0;
+    stamp_ts   = '0;
     sw_trigger  = 1'b0;
     seq_rec     = '0;
     seq_bound   = '0;
@@ -820,24 +825,51 @@ module tb_merger #(
         else if (side_lost[index].data[15:8] == 8'd1) seq_triggers.push_back(side_lost[index]);
         else triggers.push_back(side_lost[index]);
       end
-      foreach (side_gaps[index]) begin
-        logic is_trigger;
-        logic is_seq;
-        is_trigger = 1'b0;
-        is_seq     = 1'b0;
-        foreach (triggers[other]) begin
-          if (triggers[other].itime == side_gaps[index].itime
-              && triggers[other].ts[47:0] == side_gaps[index].data[79:32])
-            is_trigger = 1'b1;
+      // A software trigger and a load of the same clock have the same time and
+      // timestamp, so their gaps are told apart by the run that each would
+      // cover next in its own queue. Two gaps that fit both are alike.
+      begin
+        int unsigned next_trigger;
+        int unsigned next_load;
+        next_trigger = 0;
+        next_load    = 0;
+        foreach (side_gaps[index]) begin
+          logic        is_seq;
+          logic        fits_trigger;
+          logic        fits_load;
+          logic        starts_trigger;
+          int unsigned count;
+          is_seq         = 1'b0;
+          starts_trigger = 1'b0;
+          count          = side_gaps[index].data[31:16];
+          foreach (seq_triggers[other]) begin
+            if (seq_triggers[other].itime == side_gaps[index].itime
+                && seq_triggers[other].ts[47:0] == side_gaps[index].data[79:32])
+              is_seq = 1'b1;
+          end
+          foreach (triggers[other]) begin
+            if (triggers[other].itime == side_gaps[index].itime
+                && triggers[other].ts[47:0] == side_gaps[index].data[79:32])
+              starts_trigger = 1'b1;
+          end
+          fits_trigger = count != 0 && next_trigger + count <= triggers.size()
+              && triggers[next_trigger].itime == side_gaps[index].itime
+              && triggers[next_trigger].ts[47:0] == side_gaps[index].data[79:32]
+              && triggers[next_trigger+count-1].ts[47:0] == side_gaps[index].data[127:80];
+          fits_load = count != 0 && next_load + count <= loads.size()
+              && loads[next_load].itime == side_gaps[index].itime
+              && loads[next_load].ts[47:0] == side_gaps[index].data[79:32]
+              && loads[next_load+count-1].ts[47:0] == side_gaps[index].data[127:80];
+          if (is_seq) begin
+            seq_gaps.push_back(side_gaps[index]);
+          end else if (fits_trigger || (!fits_load && starts_trigger)) begin
+            trigger_gaps.push_back(side_gaps[index]);
+            next_trigger += count;
+          end else begin
+            load_gaps.push_back(side_gaps[index]);
+            next_load += count;
+          end
         end
-        foreach (seq_triggers[other]) begin
-          if (seq_triggers[other].itime == side_gaps[index].itime
-              && seq_triggers[other].ts[47:0] == side_gaps[index].data[79:32])
-            is_seq = 1'b1;
-        end
-        if (is_trigger) trigger_gaps.push_back(side_gaps[index]);
-        else if (is_seq) seq_gaps.push_back(side_gaps[index]);
-        else load_gaps.push_back(side_gaps[index]);
       end
       check_cover("trigger queue", triggers, trigger_gaps);
       check_cover("sequencer queue", seq_triggers, seq_gaps);
@@ -912,6 +944,7 @@ module tb_merger #(
     measuring          = 1'b0;
     stall_left         = 0;
     offset_now         = '0;
+    stamp_next         = '0;
     foreach (out_class[index]) out_class[index] = 0;
     clear_reference();
 
@@ -929,6 +962,7 @@ module tb_merger #(
       quiet_inputs();
       clear_reference();
       offset_now = '0;
+      stamp_next = '0;
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
       run(run_clocks - reset_at, 1'b1);
