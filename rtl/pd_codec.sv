@@ -341,7 +341,7 @@ module pd_codec #(
       a_live_q <= '0;
       a_cmds_q <= '0;
       a_refs_q <= '0;
-    end else if (!enable_i) begin
+    end else if (!enable_i || !capture_i) begin
       a_live_q <= '0;
       a_cmds_q <= '0;
       a_refs_q <= '0;
