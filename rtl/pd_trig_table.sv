@@ -2,7 +2,11 @@ module pd_trig_table #(
     parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg,
     localparam int unsigned NumPos = Cfg.NumSubch * pd_pkg::NumLanes + 1,
     localparam int unsigned PosWidth = $clog2(NumPos + 1),
-    localparam int unsigned ResultWidth = 5 * PosWidth + pd_trig_pkg::StateWidth + 2
+    localparam int unsigned ResultWidth = 5 * PosWidth + pd_trig_pkg::StateWidth + 2,
+    // A serial chain of compositions closes in two clocks for about a dozen
+    // positions. Longer steps compose blocks of positions apart and chain the
+    // blocks.
+    parameter bit Blocked = NumPos > 12
 ) (
     input logic clk_i,
     // conditions of the step, and the counter factor of each branch
@@ -25,8 +29,6 @@ module pd_trig_table #(
 
   localparam int unsigned Last = NumPos - 1;
   localparam int unsigned NumStates = Cfg.TrigStates;
-  // The composition is split over two clocks, the later positions first.
-  localparam int unsigned Split = NumPos / 2;
 
   typedef logic [PosWidth-1:0] pos_t;
   typedef logic [PosWidth+1:0] wide_t;
@@ -140,82 +142,339 @@ module pd_trig_table #(
     return result;
   endfunction
 
-  result_t [NumPos-1:0][MaxStates-1:0]                  late;
-  result_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] late_landing;
+  if (!Blocked) begin : g_serial
+    // The composition is split over two clocks, the later positions first.
+    localparam int unsigned Split = NumPos / 2;
 
-  always_comb begin
-    result_t [NumPos-1:0][NumBranches-1:0] landing;
-    late         = '0;
-    late_landing = '0;
-    landing      = '0;
-    for (int after = Last; after >= Split; after--) begin
-      for (int state = 0; state < NumStates; state++) begin
-        for (int pos = 0; pos < NumPos; pos++) begin
-          landing[pos] = late_landing[pos][state];
-        end
-        late[after][state] = compose(stay_q[after][state], exit_q[after][state], landing);
-      end
-      for (int state = 0; state < NumStates; state++) begin
-        for (int branch = 0; branch < NumBranches; branch++) begin
-          late_landing[after][state][branch] = follow(
-              late[after],
-              next_i[state][branch],
-              fire_i[state][branch],
-              write_i[state][branch],
-              pos_t'(after)
-          );
-        end
-      end
-    end
-  end
+    result_t [NumPos-1:0][MaxStates-1:0]                  late;
+    result_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] late_landing;
 
-  exit_t   [ Split-1:0][MaxStates-1:0] exit_late_q;
-  result_t [ Split-1:0][MaxStates-1:0] stay_late_q;
-  result_t [NumPos-1:0][MaxStates-1:0] late_q;
-  exit_t   [NumPos-1:0][MaxStates-1:0] exit_out_q;
-
-  always_ff @(posedge clk_i) begin
-    exit_late_q <= exit_q[Split-1:0];
-    stay_late_q <= stay_q[Split-1:0];
-    late_q      <= late;
-    exit_out_q  <= exit_q;
-  end
-
-  result_t [NumPos-1:0][MaxStates-1:0]                  early;
-  result_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] early_landing;
-
-  always_comb begin
-    result_t [NumPos-1:0][NumBranches-1:0] landing;
-    early         = late_q;
-    early_landing = '0;
-    landing       = '0;
-    for (int after = Last; after >= 0; after--) begin
-      if (after < Split) begin
+    always_comb begin
+      result_t [NumPos-1:0][NumBranches-1:0] landing;
+      late         = '0;
+      late_landing = '0;
+      landing      = '0;
+      for (int after = Last; after >= Split; after--) begin
         for (int state = 0; state < NumStates; state++) begin
           for (int pos = 0; pos < NumPos; pos++) begin
-            landing[pos] = early_landing[pos][state];
+            landing[pos] = late_landing[pos][state];
           end
-          early[after][state] =
-              compose(stay_late_q[after][state], exit_late_q[after][state], landing);
+          late[after][state] = compose(stay_q[after][state], exit_q[after][state], landing);
         end
-      end
-      for (int state = 0; state < NumStates; state++) begin
-        for (int branch = 0; branch < NumBranches; branch++) begin
-          early_landing[after][state][branch] = follow(
-              early[after],
-              next_i[state][branch],
-              fire_i[state][branch],
-              write_i[state][branch],
-              pos_t'(after)
-          );
+        for (int state = 0; state < NumStates; state++) begin
+          for (int branch = 0; branch < NumBranches; branch++) begin
+            late_landing[after][state][branch] = follow(
+                late[after],
+                next_i[state][branch],
+                fire_i[state][branch],
+                write_i[state][branch],
+                pos_t'(after)
+            );
+          end
         end
       end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    result_o <= early;
-    exit_o   <= exit_out_q;
+    exit_t   [ Split-1:0][MaxStates-1:0] exit_late_q;
+    result_t [ Split-1:0][MaxStates-1:0] stay_late_q;
+    result_t [NumPos-1:0][MaxStates-1:0] late_q;
+    exit_t   [NumPos-1:0][MaxStates-1:0] exit_out_q;
+
+    always_ff @(posedge clk_i) begin
+      exit_late_q <= exit_q[Split-1:0];
+      stay_late_q <= stay_q[Split-1:0];
+      late_q      <= late;
+      exit_out_q  <= exit_q;
+    end
+
+    result_t [NumPos-1:0][MaxStates-1:0]                  early;
+    result_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] early_landing;
+
+    always_comb begin
+      result_t [NumPos-1:0][NumBranches-1:0] landing;
+      early         = late_q;
+      early_landing = '0;
+      landing       = '0;
+      for (int after = Last; after >= 0; after--) begin
+        if (after < Split) begin
+          for (int state = 0; state < NumStates; state++) begin
+            for (int pos = 0; pos < NumPos; pos++) begin
+              landing[pos] = early_landing[pos][state];
+            end
+            early[after][state] =
+                compose(stay_late_q[after][state], exit_late_q[after][state], landing);
+          end
+        end
+        for (int state = 0; state < NumStates; state++) begin
+          for (int branch = 0; branch < NumBranches; branch++) begin
+            early_landing[after][state][branch] = follow(
+                early[after],
+                next_i[state][branch],
+                fire_i[state][branch],
+                write_i[state][branch],
+                pos_t'(after)
+            );
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      result_o <= early;
+      exit_o   <= exit_out_q;
+    end
+
+  end else begin : g_blocked
+    // Each block of positions is composed on its own at clock 6, beside the
+    // first exits, up to the entry on each path whose exit leaves the block.
+    // Clocks 7 and 8 then chain the blocks, a composition and a selection
+    // among the block's entries for each block.
+    localparam int unsigned BlockSize = 6;
+    localparam int unsigned NumBlocks = (NumPos + BlockSize - 1) / BlockSize;
+    localparam int unsigned LateBlocks = (NumBlocks + 1) / 2;
+    localparam int unsigned Split = (NumBlocks - LateBlocks) * BlockSize;
+    localparam int unsigned NumSlots = BlockSize * MaxStates;
+    localparam int unsigned SlotWidth = $clog2(NumSlots);
+    localparam int unsigned CountWidth = $clog2(BlockSize + 1);
+
+    // the path of an entry found its block, and the entry that leaves it
+    typedef struct packed {
+      pos_t                 first_write;
+      logic                 fire;
+      logic                 write;
+      logic [SlotWidth-1:0] slot;
+    } local_t;
+
+    function automatic int unsigned block_last(int unsigned block);
+      return ((block + 1) * BlockSize < NumPos) ? (block + 1) * BlockSize - 1 : Last;
+    endfunction
+
+    function automatic local_t follow_local(local_t [MaxStates-1:0] entered,
+                                            logic [MaxStates-1:0] target, logic fire,
+                                            logic write, pos_t at);
+      local_t result;
+      result = '0;
+      for (int state = 0; state < MaxStates; state++) begin
+        if (target[state]) begin
+          result |= entered[state];
+        end
+      end
+      if (write) begin
+        result.first_write = at;
+      end
+      result.fire  = result.fire || fire;
+      result.write = result.write || write;
+      return result;
+    endfunction
+
+    // the result of the block's last entry on the path, after the path's
+    // own actions found the block
+    function automatic result_t pick(local_t head, result_t [NumSlots-1:0] slots);
+      result_t result;
+      result = '0;
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (int'(head.slot) == slot) begin
+          result |= slots[slot];
+        end
+      end
+      if (head.write) begin
+        result.first_write = head.first_write;
+      end
+      result.fire  = result.fire || head.fire;
+      result.write = result.write || head.write;
+      return result;
+    endfunction
+
+    // clock 6: first exits found each block, from the block's own counts
+    local_t [NumPos-1:0][MaxStates-1:0] local_value;
+
+    always_comb begin
+      logic   [NumPos-1:0][MaxStates-1:0][NumBranches-1:0][CountWidth-1:0] count;
+      local_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0]                 local_landing;
+      count         = '0;
+      local_value   = '0;
+      local_landing = '0;
+      for (int block = 0; block < NumBlocks; block++) begin
+        for (int state = 0; state < NumStates; state++) begin
+          for (int branch = 0; branch < NumBranches; branch++) begin
+            logic [CountWidth-1:0] running;
+            running = '0;
+            for (int pos = block * BlockSize; pos <= block_last(block); pos++) begin
+              running = running + CountWidth'(cond_i[pos][state][branch]);
+              count[pos][state][branch] = running;
+            end
+          end
+        end
+
+        for (int after = block_last(block); after >= int'(block * BlockSize); after--) begin
+          for (int state = 0; state < NumStates; state++) begin
+            pd_trig_pos_mask_t [NumBranches-1:0] hit;
+            pd_trig_pos_mask_t [NumBranches-1:0] take;
+            logic                                found;
+            hit = '0;
+            for (int branch = 0; branch < NumBranches; branch++) begin
+              wide_t need;
+              need = wide_t'(occ_i[state][branch]) + wide_t'(count[after][state][branch]);
+              for (int pos = after + 1; pos <= block_last(block); pos++) begin
+                hit[branch][pos] = cond_i[pos][state][branch] && counter_ok_i[state][branch] &&
+                    wide_t'(count[pos][state][branch]) == need;
+              end
+            end
+            take   = exit_scan(hit);
+            found = 1'b0;
+            for (int pos = after + 1; pos <= block_last(block); pos++) begin
+              for (int branch = 0; branch < NumBranches; branch++) begin
+                if (take[branch][pos]) begin
+                  local_value[after][state] |= local_landing[pos][state][branch];
+                  found = 1'b1;
+                end
+              end
+            end
+            if (!found) begin
+              local_value[after][state].slot =
+                  SlotWidth'((after - block * BlockSize) * MaxStates + state);
+            end
+          end
+          for (int state = 0; state < NumStates; state++) begin
+            for (int branch = 0; branch < NumBranches; branch++) begin
+              local_landing[after][state][branch] = follow_local(
+                  local_value[after],
+                  next_i[state][branch],
+                  fire_i[state][branch],
+                  write_i[state][branch],
+                  pos_t'(after)
+              );
+            end
+          end
+        end
+      end
+    end
+
+    local_t [NumPos-1:0][MaxStates-1:0] local_q;
+
+    always_ff @(posedge clk_i) begin
+      local_q <= local_value;
+    end
+
+    // clock 7: the later blocks, from the last. An entry whose exit leaves
+    // its block composes from the results after the block, and every entry
+    // then takes the result of the last entry of its path in the block.
+    result_t [NumPos-1:0][MaxStates-1:0] late;
+
+    always_comb begin
+      result_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] landing;
+      result_t [      NumSlots-1:0]                         slots;
+      result_t                                              value;
+      exit_t                                                first;
+      late    = '0;
+      landing = '0;
+      slots   = '0;
+      value   = '0;
+      first   = '0;
+      for (int block = NumBlocks - 1; block >= int'(NumBlocks - LateBlocks); block--) begin
+        slots = '0;
+        for (int after = block * BlockSize; after <= block_last(block); after++) begin
+          for (int state = 0; state < NumStates; state++) begin
+            first = exit_q[after][state];
+            value = first.stays ? stay_q[after][state] : '0;
+            for (int pos = block_last(block) + 1; pos < NumPos; pos++) begin
+              if (!first.stays && int'(first.at) == pos) begin
+                value |= landing[pos][state][first.branch];
+              end
+            end
+            slots[(after-block*BlockSize)*MaxStates+state] = value;
+          end
+        end
+        for (int after = block * BlockSize; after <= block_last(block); after++) begin
+          for (int state = 0; state < NumStates; state++) begin
+            late[after][state] = pick(local_q[after][state], slots);
+          end
+          for (int state = 0; state < NumStates; state++) begin
+            for (int branch = 0; branch < NumBranches; branch++) begin
+              landing[after][state][branch] = follow(
+                  late[after],
+                  next_i[state][branch],
+                  fire_i[state][branch],
+                  write_i[state][branch],
+                  pos_t'(after)
+              );
+            end
+          end
+        end
+      end
+    end
+
+    local_t  [ Split-1:0][MaxStates-1:0] local_early_q;
+    exit_t   [ Split-1:0][MaxStates-1:0] exit_early_q;
+    result_t [ Split-1:0][MaxStates-1:0] stay_early_q;
+    result_t [NumPos-1:0][MaxStates-1:0] late_q;
+    exit_t   [NumPos-1:0][MaxStates-1:0] exit_out_q;
+
+    always_ff @(posedge clk_i) begin
+      local_early_q <= local_q[Split-1:0];
+      exit_early_q  <= exit_q[Split-1:0];
+      stay_early_q  <= stay_q[Split-1:0];
+      late_q        <= late;
+      exit_out_q    <= exit_q;
+    end
+
+    // clock 8: the earlier blocks
+    result_t [NumPos-1:0][MaxStates-1:0] early;
+
+    always_comb begin
+      result_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] landing;
+      result_t [      NumSlots-1:0]                         slots;
+      result_t                                              value;
+      exit_t                                                first;
+      early   = late_q;
+      landing = '0;
+      slots   = '0;
+      value   = '0;
+      first   = '0;
+      for (int block = NumBlocks - 1; block >= 0; block--) begin
+        if (block < int'(NumBlocks - LateBlocks)) begin
+          slots = '0;
+          for (int after = block * BlockSize; after <= block_last(block); after++) begin
+            for (int state = 0; state < NumStates; state++) begin
+              first = exit_early_q[after][state];
+              value = first.stays ? stay_early_q[after][state] : '0;
+              for (int pos = block_last(block) + 1; pos < NumPos; pos++) begin
+                if (!first.stays && int'(first.at) == pos) begin
+                  value |= landing[pos][state][first.branch];
+                end
+              end
+              slots[(after-block*BlockSize)*MaxStates+state] = value;
+            end
+          end
+          for (int after = block * BlockSize; after <= block_last(block); after++) begin
+            for (int state = 0; state < NumStates; state++) begin
+              early[after][state] = pick(local_early_q[after][state], slots);
+            end
+          end
+        end
+        if (block > 0) begin
+          for (int after = block * BlockSize; after <= block_last(block); after++) begin
+            for (int state = 0; state < NumStates; state++) begin
+              for (int branch = 0; branch < NumBranches; branch++) begin
+                landing[after][state][branch] = follow(
+                    early[after],
+                    next_i[state][branch],
+                    fire_i[state][branch],
+                    write_i[state][branch],
+                    pos_t'(after)
+                );
+              end
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      result_o <= early;
+      exit_o   <= exit_out_q;
+    end
+
   end
 
 endmodule
