@@ -309,9 +309,9 @@ the loop, fire registered                 9       9
 The maximum build's step holds 41 positions against 11. A serial
 composition would put about 20 compositions in each of clocks 7 and 8,
 where the default build's six already take the whole period, so the
-maximum build composes the results within blocks of a few positions in
-parallel and then chains the blocks, without adding a clock before
-``trig_o``.
+maximum build composes blocks of six positions apart at clock 6 and chains
+the seven blocks over clocks 7 and 8, without adding a clock before
+``trig_o`` (pd_trigger).
 
 Shared types
 ------------
@@ -1379,10 +1379,12 @@ pd_trigger
   5         violation events met with the records, condition of every state
             and branch on every position
   6         running counts of those conditions, counter factor, first exit
-            of every entry (``pd_trig_table``)
+            of every entry (``pd_trig_table``), and in the maximum build
+            the composition inside each block of positions
   7         end-of-step results of the entries after the later half of the
-            positions
+            positions (the later four blocks in the maximum build)
   8         end-of-step results of the entries after the earlier half
+            (the earlier three blocks)
   9         the loop (``pd_trig_loop``), fire actions registered into
             ``trig_o``
   10, 11    the branches taken at every position (``pd_trig_path``), the
@@ -1440,6 +1442,27 @@ pd_trigger
   every entry, which is ``(NumPos * TrigStates)^2`` selections a round
   against ``2 * NumPos`` candidates an entry here.
 
+  Half of the maximum build's 41 positions is too long a chain for a clock,
+  so ``pd_trig_table`` composes its steps in blocks of six positions there
+  (parameter ``Blocked``, set for steps of more than 12 positions). At
+  clock 6, beside the first exits, each block finds the first exit of
+  every entry inside the block from counts of the block's own conditions,
+  and composes its entries from the block's last position back. An entry
+  thereby reaches the last entry on its path whose first exit leaves the
+  block or never comes, and keeps that entry's place in the block with the
+  fire, write and first writing position of the path up to it. Clocks 7
+  and 8 then chain the blocks from the last. An entry whose first exit
+  leaves its block composes from the results after the block as in the
+  serial form, and every entry of the block then selects the result of the
+  entry that its path leaves from (one of 96) and puts its own actions in
+  front. A block thus costs one composition and one selection, clock 7
+  takes the later four blocks and clock 8 the earlier three. The default
+  build keeps the serial chain, which takes no selection. ``tb_trig_table``
+  compares the two forms on random steps of both builds, with paths of up
+  to 40 exits in the maximum build. A composition of logarithmic depth over
+  the blocks would select, at each level, among every entry of the merged
+  blocks, several times the gates of this form, and was not built.
+
   The loop at clock 9 carries the state, each branch's remaining count in
   full and saturated, and the timer. It compares the saturated counts with
   the carried state's running counts to find its first exit, and reads the
@@ -1492,15 +1515,28 @@ pd_trigger
   is unchanged, because the time only rises. An assertion in
   ``pd_side_queue`` checks that the queue's input is sorted.
 
-  ``make synth-unit UNIT_TOP=pd_trigger`` gives 366,583 cells and 51,310
-  flip-flops (77 CPU seconds and 1.3 GB at the peak with three threads). By
-  ideal clocks before repair the worst path is still the chain of
-  compositions at clock 8, from the one-hot targets into the results, which
-  misses the period by 206 ps, and the path walk of clock 11 misses by up to
-  179 ps. The register block's write path into the comparator settings
-  misses by 99 ps, and the comparators by 37 ps on the hit path from the
-  lanes' ports. The synthesis estimate of the layout misses the clock by
-  2 ps. Two runs on earlier forms of this revision gave 367,490 and 369,835
+  ``make synth-unit UNIT_TOP=pd_trigger`` gives 392,219 cells and 51,779
+  flip-flops (85 CPU seconds and 1.3 GB at the peak with two threads). By
+  ideal clocks before repair the worst path runs from the loop's state
+  register through its exit search and landing into the trigger record's
+  bound (``bound_q``) and misses the period by 237.2 ps. The comparators'
+  hit path from the ports misses by 90.7 ps and the register block by
+  68.2 ps. The synthesis estimate of the layout meets the clock with 6.6 ps
+  to spare, on the composition into the results. Selecting the time and
+  the compare of the first writing position for each exit beside the loop's
+  exit search was synthesized and dropped. It gave +19.4 ps by the estimate
+  but -295.5 ps by ideal clocks, on a path from the arming flags through
+  the lowest of the younger bounds.
+
+  Before the trigger-record bound was published from the loop, the same
+  run gave 366,583 cells and 51,310 flip-flops (77 CPU seconds and 1.3 GB
+  at the peak with three threads). By ideal clocks before repair the worst
+  path was the chain of compositions at clock 8, from the one-hot targets
+  into the results, which missed the period by 206 ps, and the path walk of
+  clock 11 missed by up to 179 ps. The register block's write path into the
+  comparator settings missed by 99 ps, and the comparators by 37 ps on the
+  hit path from the lanes' ports. The synthesis estimate of the layout
+  missed the clock by 2 ps. Two runs on earlier forms of this revision gave 367,490 and 369,835
   cells, -208 and -194 ps in the composition, +16 and -10 ps in the
   comparators, and 15 and 17 ps to spare by the estimate. The run of
   367,490 cells also showed the first exits of clock 6 at up to -205 ps,
@@ -1542,27 +1578,36 @@ pd_trigger
   walked the positions in its own clock, gave -1091 ps.
 
   The maximum build (``make synth-unit UNIT_TOP=pd_trigger_max``) gives
-  2,802,691 cells and 181,428 flip-flops, 808 CPU seconds and 7.7 GB at the
-  peak with three threads. It misses the period by 5,618 ps by ideal clocks
-  before repair and by 5,106 ps by the synthesis estimate of the layout, in
-  the composition of clock 8 from the exits of the earlier half
-  (``exit_late_q``) into the results, and the twenty worst paths all run
-  there. The run before the low-bit order and the registered bound gave
-  2,921,567 cells, -5,558 ps and -5,135 ps on the same path. About 69
-  percent of the gates of that run were in ``pd_trig_table``. Each composition costs about 320 ps at the slow corner,
-  and a clock holds about five, so a chain of half the 41 positions cannot
-  close in two clocks, and neither can any split of the present chain over
-  clocks 6 to 8. The maximum build needs a composition whose depth grows
-  with the logarithm of the positions rather than with the positions. One
-  such form merges groups of positions in a tree, six merges for 41
-  positions, where each entry keeps the first entry past its group on its
-  way and a merge replaces it with the first entry past the merged group.
-  That entry may be in any state, so an entry selects among every state at
-  each later position of the other group, where the present chain selects
-  only the targets of its own two branches. Over all pairs of positions this
-  is about eight times the selections of the present table. Spending clocks
-  instead would need about eight clocks of five compositions each, far past
-  the 10-clock target. Neither form has been built.
+  3,916,519 cells and 195,179 flip-flops, 1,208 CPU seconds and 11.4 GB at
+  the peak with two threads. It misses the period by 4,181 ps by ideal
+  clocks before repair and by 3,565 ps by the synthesis estimate of the
+  layout. The worst path and the twenty worst by ideal clocks now lie in
+  the path walk of clock 11 (``pd_trig_path``), from the walk's registered
+  marks of clock 10 (``on_late_q``) or the loop's start state into the
+  taken branches (``take_code_o``, ``take_from_o``). The walk passes the
+  positions one after another, half of them in each clock, like the serial
+  table before it. A second run of the same target, with the report
+  extended to the table's registers (a copy of the synthesis script, not a
+  make target),
+  gave 3,800,695 cells, -4,324 ps by ideal clocks and -3,671 ps by the
+  estimate on the same walk. In that run the table missed by 3,337 ps into
+  the results of clock 7, whose four blocks take about 1.2 ns each, by
+  2,933 ps into the results of clock 8, by 2,771 ps into the blocks' own
+  compositions of clock 6 (from the arming flags through the counter
+  factor) and by 1,678 ps into the first exits. The loop missed by
+  1,000 ps. The blocked table shortens the chain but does not close, and
+  neither the walk nor the first exits have a form for 41 positions yet.
+
+  Before the blocked form, the same run gave 2,802,691 cells and 181,428
+  flip-flops, 808 CPU seconds and 7.7 GB at the peak with three threads,
+  and missed the period by 5,618 ps by ideal clocks and by 5,106 ps by the
+  estimate, in the composition of clock 8 from the exits of the earlier half
+  (``exit_late_q``) into the results, where all twenty worst paths ran. The
+  run before the low-bit order and the registered bound gave 2,921,567
+  cells, -5,558 ps and -5,135 ps on the same path. About 69 percent of the
+  gates of that run were in ``pd_trig_table``. Each composition costs about
+  320 ps at the slow corner and a clock holds about five, so no split of
+  the serial chain over clocks 6 to 8 can close.
 
 Compression budget
 ------------------
