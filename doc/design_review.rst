@@ -189,13 +189,13 @@ to 73 the findings of the design review. Nothing in this review was run.
    * - 70
      - A software stop in the maximum build with all eight subchannels overloaded. The trace FIFOs alone hold about 640 commands stamped before the stop, which need more than 54 clocks at twelve records a clock, so some are still in the path when the 64-clock stop drain ends.
      - Medium
-     - Not changed by the boundary work. Listed as a known issue (capture:stop-drain-max).
-     - None yet. A maximum-build stop under overload, decoded by the trace model
+     - Fixed after the boundary work. The merger sends a registered bound from behind its output register, and the packer reports the stop passed once its loop is empty and that bound has passed the end of the clearing write's access clock. Capture ends on that report, 64 clocks after the clear at the least, with no upper limit (listed, capture:stop-drain-unbounded).
+     - top_max_stop_drain_overload: eight subchannels at seven or eight commands a clock, capture ends 122 clocks after the clear, and every command stamped up to the clear's clock is in the trace or in a gap. On the revision before, capture ended 67 clocks after the clear and 3,071 of 9,120 such commands were in neither
    * - 71
      - A freeze under backlog followed at once by a new capture. Records of the old capture still in the path are packed into the new block 0 after a sync record with an empty context, so their coded deltas have no base.
      - High
-     - Not changed by the boundary work. Listed as a known issue (capture:restart-backlog) until the capture start is defined by stamp like the stop.
-     - None yet
+     - Fixed after the boundary work. The start is defined by stamp (interface specification, Trace buffer). Records stamped before the access clock of the starting write are dropped at the trace path's input, at the trace FIFO's output register, in the codec's input stages while capture is off and at the packer's input, so none of them changes a codec context or counts as a trigger.
+     - top_restart_backlog and top_codec_restart_backlog, with top_codec_restart_quiet as a control. On the revision before, the new capture held 225 (raw) and 227 (coded) records stamped before its start, the coded ones did not decode, and TRIG_COUNT gave an old trigger record
    * - 72
      - The drain's hold of the trace buffer was the AND of two drain registers, so it crossed into the trace buffer through a gate.
      - Low
@@ -206,6 +206,60 @@ to 73 the findings of the design review. Nothing in this review was run.
      - Low
      - ``D`` is at least twice the sender's width, and the queues are counted in the capture-ending reserve.
      - merger_sustain, top_stress_peak_short
+
+Faults of the boundary revision
+-------------------------------
+
+The registered-boundary revision was read unit by unit after it landed, and
+each fault found there, or by the tests written for it from the
+specification, is listed here with its covering test. Rows 70 and 71 above
+are fixed by the same work. The tests were run with ``make test
+TEST_TOOLS=sim`` and ``make latency``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 36 16
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 74
+     - A system-time load in clock ``c``. The stamps take the new offset from clock ``c``, but the offset register was written a clock later, so a software trigger written in clock ``c`` or ``c + 1`` carried a timestamp in the old base and a TIME_OFFSET read in clock ``c + 1`` returned the old offset.
+     - High
+     - The time base keeps no offset register. A software trigger takes the trace timestamp of its own clock from the stamp registers, and a TIME_OFFSET read subtracts the stamp's internal time from the stamp in its first access clock. The specification (Time, Registers) names the clock from which the read returns the new offset.
+     - top_time_offset_load and top_codec_time_offset_load, which failed on the revision before on the triggers of clocks ``c`` and ``c + 1`` and the reads of clock ``c + 1``
+   * - 75
+     - A refresh run whose first member lies just before a skid gap's first lost command. The specification said both that the run's record takes its first member's time form and that the first command record after a gap carries an absolute time.
+     - Medium
+     - The specification (Trace format, Choice of forms) gives the absolute time to the first command stamped after the gap's first lost command, and a run whose members precede it keeps its first member's form wherever its record lies. The codec cannot know, when it writes a held run at its due time, whether a skid gap record has gone ahead of it, so the rule by record order could not be met. The C encoder and decoder follow the rule.
+     - top_codec_gap_run (126 of 233 gaps with a run open at the first lost command), make cmodel-test (121 runs written after a skid gap record, and two fault cases of the decoder)
+   * - 76
+     - With the codec on, a PREpb of the other subchannel in the tap clock of the violation's later command held the violation record to 17 clocks, because the commands' node selected against a leaf bound that still covered the records being sent in that clock.
+     - High
+     - A sender's bound leaves out what it sends in the clock the bound is shown (the trace FIFO's moving head, the codec's head that its credits cover), and a merger leaf forms its registered bound after the clock's take. The node still selects against registered bounds.
+     - make latency: top_codec_viol_latency_other 16 clocks, top_viol_latency_other 15
+   * - 77
+     - A refresh-run member that is the later command of a tRFC violation. In the clock after the held run changes its due time is not yet registered, and the codec's bound was capped at the new member, which held the record a clock (17 clocks).
+     - Medium
+     - The CK after the last member stands in for the due time, or the member itself when a load falls on that CK.
+     - make latency: top_codec_run_viol 16 clocks
+   * - 78
+     - A probe armed the sequencer on the violation with a branch whose action word is zero and measured 18 clocks with the codec on.
+     - Medium
+     - None needed. The figure did not come back on the revision before or on this one. The case and a branch that only records are now listed tests.
+     - make latency: top_viol_latency_armed_zero and _record 15 clocks, top_codec_viol_latency_armed_zero and _record 16
+   * - 79
+     - The drop counts and gap events of the trace FIFO and of the side queue were formed by gates from the clock's drops, so they crossed into the register block through logic, and the side queue had no synthesis run of its own.
+     - Low
+     - Both are registers of their senders. TRACE_DROPS and SIDE_DROPS add a loss two clocks after it, and the specification says so. The side queue has wrappers for the default and maximum builds.
+     - regs.list, fifo.list, trace_path.list. make synth-unit UNIT_TOP=pd_side_queue_default: -321.1 ps by ideal clocks, +32.9 ps by the estimate
+   * - 80
+     - The codec's first stage now keeps registered valid, command and refresh bits beside its valid flag. With the capture start that empties the first stage while capture is off, those bits were cleared only when the codec was disabled, so an emptied stage kept stale bits.
+     - Medium
+     - The bits are cleared with the valid flag whenever capture is off.
+     - top_codec_runs_end_full, top_codec_runs_end_freeze, top_codec_runs_end_freeze_deep and top_boundary_stop_codec, which failed on ``ap_first_stage_bits`` before the fix
 
 Code review
 -----------
