@@ -1376,7 +1376,7 @@ set. The state grows with the bank count times the place width, where pairwise
 age bits grew with its square.
 
 RAA counters
-^^^^^^^^^^^^
+~~~~~~~~~~~~
 
 A clock's lanes change a bank's RAA counter to the larger of a floor and the
 counter plus a step, where each decrement or barrier offers a floor.
