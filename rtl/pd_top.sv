@@ -508,6 +508,39 @@ module pd_top #(
 
   ap_packer_lines_in_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
     packer_lines[1].valid |-> packer_lines[0].valid);
+
+  // The trace path takes every arrival while intake is high and registers
+  // the stop clock from the clock number a clock late. Intake can fall in the
+  // next clock, so the ingress and checker latency must keep every arrival at
+  // or before that clock, or a command or skid loss stamped after the clear
+  // would pass the stop gate.
+  logic [15:0] now_clock_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_clock_q <= '0;
+    end else begin
+      now_clock_q <= now[18:3];
+    end
+  end
+
+  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_stop_checks
+    for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+      ap_lane_before_open_stop :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        intake && trace_lanes[subch][lane].valid |->
+          $signed(now_clock_q - trace_lanes[subch][lane].itime[18:3]) >= 0)
+      else $error("pd_top: lane of clock %0d reaches the stop gate with intake in clock %0d",
+                  $sampled(trace_lanes[subch][lane].itime[18:3]), $sampled(now_clock_q));
+    end
+
+    ap_drop_before_open_stop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      intake && trace_drop[subch].valid |->
+        $signed(now_clock_q - trace_drop[subch].first_itime[18:3]) >= 0)
+    else $error("pd_top: skid loss of clock %0d reaches the stop gate with intake in clock %0d",
+                $sampled(trace_drop[subch].first_itime[18:3]), $sampled(now_clock_q));
+  end
 `endif
 
 endmodule
