@@ -75,8 +75,9 @@ module pd_trace_path #(
   // it are taken, so those still inside a skid buffer or the checker keep
   // their place ahead of later records of other subchannels. They arrive
   // within the drain, so 16 bits of the clock number tell before from after.
-  // The ring registers intake, so it falls a clock after the stop, and the
-  // last clock taken is the one before.
+  // The ring registers intake, so it falls two clocks after the access clock
+  // of the clear, and the stop clock registered from the clock number a clock
+  // late is that access clock. Its commands and skid losses are taken.
   //
   // At a capture start the commands and skid losses stamped before it are
   // dropped in the same way. Capture rises two clocks after the access clock
