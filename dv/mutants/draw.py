@@ -53,6 +53,7 @@ UNIT_TESTS = {
     "pd_record_queue.sv": "merger_random",
     "pd_side_queue.sv": "merger_random",
     "pd_merge_buffer.sv": "merger_random",
+    "pd_credit_count.sv": "merger_random",
     "pd_merge_leaf.sv": "merger_random",
     "pd_merge_node.sv": "merger_random",
     "pd_merger.sv": "merger_random",
