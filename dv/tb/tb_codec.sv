@@ -13,6 +13,8 @@ module tb_codec;
 
   logic                       clk;
   logic                       rst_n;
+  logic                       capture;
+  logic                       ending;
   logic                       block_start;
   logic                       flush;
   pd_rec_t      [Records-1:0] in_recs;
@@ -32,8 +34,8 @@ module tb_codec;
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .enable_i     (1'b1),
-      .capture_i    (rst_n),
-      .ending_i     (1'b0),
+      .capture_i    (capture),
+      .ending_i     (ending),
       .block_start_i(block_start),
       .flush_i      (flush),
       .load_i       (1'b0),
@@ -62,6 +64,11 @@ module tb_codec;
   int unsigned coded_bytes;
   int unsigned form_seen[8];
   int unsigned marks_checked;
+  int unsigned restart_every;
+  int unsigned restarts;
+  int unsigned drain_clocks;
+  bit          draining;
+  bit          want_absolute;
 
   function automatic void fail(string message);
     errors++;
@@ -289,6 +296,10 @@ module tb_codec;
     marked = expected_marks.pop_front();
     last_member_itime = want.itime;
     checked++;
+    if (want_absolute && !absolute_first)
+      fail($sformatf("command %0d is the first after capture start but has no absolute time",
+                     checked));
+    want_absolute = 1'b0;
     if (marked) begin
       marks_checked++;
       if (!absolute_first)
@@ -473,6 +484,20 @@ module tb_codec;
     end
   endtask
 
+  // At capture start every field of the state is zero and no row is held.
+  task automatic reset_decoder();
+    dec_t         = '0;
+    dec_d         = '0;
+    dec_r         = '0;
+    dec_col       = '0;
+    dec_loc       = '0;
+    dec_write     = 1'b0;
+    dec_ap        = 1'b0;
+    dec_s         = '0;
+    held.delete();
+    want_absolute = 1'b1;
+  endtask
+
   // how runs were held and closed, read from the codec
   int unsigned runs_held_on;
   int unsigned runs_due;
@@ -517,6 +542,7 @@ module tb_codec;
   initial begin
     if (!$value$plusargs("clocks=%d", clocks)) clocks = 20000;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("restart=%d", restart_every)) restart_every = 0;
     errors        = 0;
     runs_held_on  = 0;
     runs_due      = 0;
@@ -531,15 +557,13 @@ module tb_codec;
     stream_col    = 0;
     stream_row    = 5;
     refresh_left  = 0;
-    dec_t         = '0;
-    dec_d         = '0;
-    dec_r         = '0;
-    dec_col       = '0;
-    dec_loc       = '0;
-    dec_write     = 1'b0;
-    dec_ap        = 1'b0;
-    dec_s         = '0;
+    restarts      = 0;
+    drain_clocks  = 0;
+    draining      = 1'b0;
+    reset_decoder();
     rst_n         = 1'b0;
+    capture       = 1'b0;
+    ending        = 1'b0;
     block_start   = 1'b0;
     flush         = 1'b0;
     idle_left     = 0;
@@ -549,10 +573,44 @@ module tb_codec;
     ureg_req      = '0;
     show_bundle();
     repeat (3) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
+    capture = 1'b1;
     for (int clock = 0; clock < int'(clocks); clock++) begin
+      // Now and then capture ends and starts again. The end approaches with
+      // no new bundles until every command has been decoded, then capture
+      // stays off for a few clocks.
+      if (restart_every != 0 && !draining && $urandom % restart_every == 0) begin
+        draining     = 1'b1;
+        drain_clocks = 0;
+      end
+      if (draining) begin
+        drain_clocks++;
+        if (drain_clocks == 5000) fail("the codec did not drain before the end of capture");
+        itime_now += 1 + $urandom % 50;
+        if (bundles.size() == 0 && expected.size() == 0 && received.size() == 0) begin
+          @(negedge clk);
+          show_bundle();
+          block_start = 1'b0;
+          flush       = 1'b0;
+          out_credit  = 3'(drained);
+          drained     = 0;
+          capture     = 1'b0;
+          ending      = 1'b0;
+          repeat (1 + $urandom % 4) begin
+            @(negedge clk);
+            out_credit = '0;
+          end
+          reset_decoder();
+          capture  = 1'b1;
+          draining = 1'b0;
+          restarts++;
+        end
+      end
+
       // now and then a quiet tap, while time goes on
-      if (idle_left != 0) begin
+      if (draining) begin
+        ending = 1'b1;
+      end else if (idle_left != 0) begin
         idle_left--;
         itime_now += 1 + $urandom % 2000;
       end else if ($urandom % 100 == 0) begin
@@ -609,6 +667,10 @@ module tb_codec;
       fail("a way of holding or closing a run was never taken");
     $display("tb_codec: %0d commands after a skid gap checked", marks_checked);
     if (marks_checked == 0) fail("no command after a skid gap checked");
+    if (restart_every != 0) begin
+      $display("tb_codec: capture restarted %0d times", restarts);
+      if (restarts == 0) fail("capture was never restarted");
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
