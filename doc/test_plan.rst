@@ -356,6 +356,9 @@ The test names are those of the list files.
    * - Every coded record form decoded by a decoder written from the specification, with the context that rides with each record (refresh runs held across bundles and closed by another command, a gap, the member limit, the due time and a flush, time loads, long deltas, gaps, block starts, partial takes), each record's internal time not below its last command's, and an absolute time on every command marked as following a skid gap
      - codec_random_1 to 3
      - CI
+   * - Capture ending and starting again with the codec on, every 500 clocks or so once every command has been decoded: each capture decoded from a zero state with no row held, and the first command of every capture, the first after reset included, with an absolute time
+     - codec_restart
+     - CI
    * - The first command stamped after the first lost command of every skid-buffer gap record with an absolute time, under overload with the codec on
      - top_codec_overload
      - CI
