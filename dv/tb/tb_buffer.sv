@@ -80,6 +80,13 @@ module tb_buffer #(
   logic                         done_event;
   logic                         intake;
   logic                         stop_passed;
+  pd_itime_t                    now_itime;
+  pd_itime_t                    bound_itime;
+  logic                         stage_valid;
+  logic     [             19:0] stage_line;
+  logic                         stage_ready;
+  logic                         stage_data_valid;
+  logic     [            511:0] stage_data;
 
   pd_packer #(
     .Cfg(Cfg)
@@ -91,8 +98,8 @@ module tb_buffer #(
     .in_ready_o       (in_ready),
     .capturing_i      (capturing),
     .intake_i         (intake),
-    .now_i            ('0),
-    .in_bound_i       ('0),
+    .now_i            (now_itime),
+    .in_bound_i       (bound_itime),
     .codec_i          (ctrl.codec),
     .trigger_settled_i(trigger_settled),
     .hold_i           (1'b0),
@@ -164,11 +171,11 @@ module tb_buffer #(
     .block_seq_o      (kept_block_seq),
     .trigger_event_o  (trigger_event),
     .done_event_o     (done_event),
-    .stage_valid_i    (1'b0),
-    .stage_line_i     (20'd0),
-    .stage_ready_o    (),
-    .stage_data_valid_o(),
-    .stage_data_o     ()
+    .stage_valid_i    (stage_valid),
+    .stage_line_i     (stage_line),
+    .stage_ready_o    (stage_ready),
+    .stage_data_valid_o(stage_data_valid),
+    .stage_data_o     (stage_data)
   );
 
   // error count
@@ -400,6 +407,16 @@ module tb_buffer #(
   // which records of the bundle being made open a block
   bit bundle_opens[NumRecs];
 
+  // Records of an earlier capture, stamped before the start, lead the first
+  // bundles of a capture with +old_records. The time base stands at the
+  // start while capture is off and stays there.
+  bit old_mode = $test$plusargs("old_records");
+  longint unsigned start_mark;
+  longint unsigned old_ts;
+  int unsigned old_left;
+  int unsigned old_dropped;
+  int unsigned mixed_taken;
+
   function automatic bit trigger_here(longint unsigned index, int unsigned fill,
                                       bit last_in_bundle);
     if (model.trigger_index >= 0 || trigger_in_bundle || index < trigger_plan) begin
@@ -492,16 +509,48 @@ module tb_buffer #(
     return rec;
   endfunction
 
+  function automatic pd_rec_t make_old_record();
+    pd_rec_t rec;
+    rec = '0;
+    for (int unsigned word = 0; word < MaxRecBytes / 4; word++) begin
+      rec.data[32*word+:32] = $urandom();
+    end
+    rec.valid = 1'b1;
+    if ($urandom_range(0, 3) == 0) begin
+      // a trigger of the earlier capture must not trigger this one
+      rec.cls        = CLS_TRIGGER;
+      rec.len        = 6'd16;
+      rec.data[7:0]  = 8'h15;
+      rec.data[15:8] = 8'($urandom_range(0, 1));
+    end else begin
+      rec.cls       = CLS_COMMAND;
+      rec.len       = 6'($urandom_range(1, RawRecBytes));
+      rec.data[7:0] = 8'($urandom_range(1, 16));
+    end
+    old_ts += $urandom_range(0, 3);
+    rec.ts    = old_ts;
+    rec.itime = old_ts;
+    return rec;
+  endfunction
+
   function automatic void make_bundle();
     int unsigned count;
     int unsigned fill;
     int unsigned plan_fill;
+    int unsigned old_here;
     unique case (profile)
       ProfileFull: count = NumRecs;
       ProfileHeavy: count = $urandom_range(6, NumRecs);
       ProfileTrickle: count = $urandom_range(1, 2);
       default: count = $urandom_range(1, NumRecs);
     endcase
+    old_here = 0;
+    if (old_left != 0) begin
+      old_here = $urandom_range(1, NumRecs);
+      if (old_here > old_left) old_here = old_left;
+      old_left -= old_here;
+      if (count > NumRecs - old_here) count = NumRecs - old_here;
+    end
     bundle = '0;
     for (int unsigned rec = 0; rec < NumRecs; rec++) begin
       // stale contents behind the valid records must be ignored
@@ -511,17 +560,20 @@ module tb_buffer #(
     trigger_in_bundle = 1'b0;
     fill = model.fill;
     plan_fill = model.fill;
+    for (int unsigned rec = 0; rec < old_here; rec++) begin
+      bundle[rec] = make_old_record();
+    end
     for (int unsigned rec = 0; rec < count; rec++) begin
-      bundle[rec] = make_record(model.count + rec, fill, rec == count - 1);
-      fill += bundle[rec].len;
-      if (plan_fill != 0 && plan_fill + bundle[rec].len > BlockBytes) begin
+      bundle[old_here+rec] = make_record(model.count + rec, fill, rec == count - 1);
+      fill += bundle[old_here+rec].len;
+      if (plan_fill != 0 && plan_fill + bundle[old_here+rec].len > BlockBytes) begin
         plan_fill = 0;
       end
       bundle_opens[rec] = plan_fill == 0;
       if (plan_fill == 0) begin
         plan_fill = model.sync_length();
       end
-      plan_fill += bundle[rec].len;
+      plan_fill += bundle[old_here+rec].len;
       if (plan_fill == BlockBytes) begin
         plan_fill = 0;
       end
@@ -542,6 +594,11 @@ module tb_buffer #(
         bundle_valid <= 1'b0;
       end
     end
+  end
+
+  // no record still to be offered lies below the start once the old ones are out
+  always @(negedge clk) begin
+    bound_itime <= (old_mode && old_left == 0) ? pd_itime_t'(start_mark) : '0;
   end
 
   assign in_valid = bundle_valid;
@@ -630,9 +687,20 @@ module tb_buffer #(
       end
       bundle_taken = in_valid && in_ready;
       if (in_valid && in_ready && capturing) begin
+        bit has_old;
+        bit has_new;
+        has_old = 1'b0;
+        has_new = 1'b0;
         for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-          if (in_recs[rec].valid) model.add(in_recs[rec], cycle);
+          if (in_recs[rec].valid && old_mode && in_recs[rec].itime < start_mark) begin
+            old_dropped++;
+            has_old = 1'b1;
+          end else if (in_recs[rec].valid) begin
+            model.add(in_recs[rec], cycle);
+            has_new = 1'b1;
+          end
         end
+        mixed_taken += has_old && has_new;
       end
       if (watch_end && !capturing && model.running()) begin
         fail($sformatf("capture ended after %0d records, with room for more", model.count));
@@ -767,6 +835,76 @@ module tb_buffer #(
     end
   end
 
+  // Staged-line reads as the AXI drain makes them, with +stage_reads. Each
+  // request held until ready is taken returns its line once, in request
+  // order. Only lines that the packer will not write for a while are asked
+  // for, so the line must equal the one written.
+  int unsigned stage_percent;
+  int unsigned stage_requests;
+  int unsigned stage_answers;
+  int unsigned stage_compared;
+  longint unsigned stage_asked[$];
+  longint unsigned stage_cycle[$];
+
+  initial begin
+    if (!$value$plusargs("stage_reads=%d", stage_percent)) stage_percent = 0;
+    stage_valid    = 1'b0;
+    stage_line     = '0;
+    stage_requests = 0;
+    stage_answers  = 0;
+    stage_compared = 0;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+    end else if (stage_percent != 0 && !(stage_valid && !stage_ready)) begin
+      stage_valid <= 1'b0;
+      if (closed_lines >= 16 && $urandom_range(0, 99) < stage_percent) begin
+        longint unsigned back;
+        longint unsigned span;
+        span = closed_lines < NumLines ? closed_lines - 8 : NumLines - 16;
+        back = 8 + $urandom_range(0, 32'(span - 1));
+        stage_valid <= 1'b1;
+        stage_line  <= 20'((closed_lines - back) % NumLines);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_asked.delete();
+      stage_cycle.delete();
+    end else begin
+      if (stage_data_valid) begin
+        if (stage_asked.size() == 0) begin
+          fail("staged line returned with no request");
+        end else begin
+          longint unsigned line;
+          line = stage_asked.pop_front();
+          void'(stage_cycle.pop_front());
+          stage_answers++;
+          if (ring_image.exists(line)) stage_compared++;
+          if (ring_image.exists(line) && stage_data != ring_image[line]) begin
+            fail($sformatf("staged line %0d\n  got    %h\n  expect %h", line, stage_data,
+                           ring_image[line]));
+          end
+        end
+      end
+      if (stage_valid && stage_ready) begin
+        stage_asked.push_back(longint'(stage_line));
+        stage_cycle.push_back(cycle);
+        stage_requests++;
+      end
+      if (stage_cycle.size() != 0 && cycle - stage_cycle[0] > 64) begin
+        fail($sformatf("staged line %0d not returned 64 clocks after its request",
+                       stage_asked[0]));
+        void'(stage_asked.pop_front());
+        void'(stage_cycle.pop_front());
+      end
+    end
+  end
+
   // capture scenarios
 
   task automatic start_capture(bit mode, int unsigned pretrig, profile_e stimulus,
@@ -790,6 +928,16 @@ module tb_buffer #(
     done_events       = 0;
     block_starts_seen = 0;
     pretrig_depth     = 24'(pretrig);
+    if (old_mode) begin
+      while (capturing) @(negedge clk);
+      start_mark  = stimulus_ts + 1000;
+      old_ts      = stimulus_ts;
+      stimulus_ts = start_mark + 64;
+      old_left    = $urandom_range(1, 3 * NumRecs);
+      now_itime   = start_mark;
+      bound_itime = '0;
+      repeat (3) @(negedge clk);
+    end
     ctrl.mode         = mode;
     ctrl.codec        = codec_on;
     ctrl.capture      = 1'b1;
@@ -1012,6 +1160,12 @@ module tb_buffer #(
     profile             = ProfileMixed;
     valid_percent       = 80;
     stimulus_ts         = 64'hFFFF_FFF0_0000 + $urandom();
+    now_itime           = '0;
+    bound_itime         = '0;
+    start_mark          = 0;
+    old_left            = 0;
+    old_dropped         = 0;
+    mixed_taken         = 0;
     trigger_plan        = '1;
     second_trigger_plan = '1;
     trigger_aim         = AimIndex;
@@ -1090,6 +1244,20 @@ module tb_buffer #(
                ));
         end
       end
+      "old": begin
+        if (!old_mode) fail("scenario old needs +old_records");
+        valid_percent = 85;
+        run_trigger(0, $urandom_range(0, 2), ProfileMixed, 1'b0);
+        run_stop(ProfileMixed, 1'b1);
+        run_trigger($urandom_range(1, 30), $urandom_range(0, 2), ProfileHeavy, 1'b0);
+        run_soft_stop(ProfileMixed, $urandom_range(20, 300), 1'b1, 25);
+        run_trigger($urandom_range(1, 30), $urandom_range(10, 200), ProfileFull, 1'b0);
+        $display("old: %0d records of earlier captures dropped, %0d bundles of old and new records",
+                 old_dropped, mixed_taken);
+        if (old_dropped == 0 || mixed_taken == 0) begin
+          fail("old: no records of an earlier capture, or none beside new ones in a bundle");
+        end
+      end
       "reset": begin
         valid_percent = 90;
         run_reset(ProfileMixed);
@@ -1101,6 +1269,11 @@ module tb_buffer #(
       end
     endcase
 
+    if (stage_percent != 0) begin
+      $display("%0d staged lines requested, %0d returned, %0d compared", stage_requests,
+               stage_answers, stage_compared);
+      if (stage_compared == 0) fail("no staged line was compared");
+    end
     if (errors != 0) begin
       $fatal(1, "%s: %0d errors", scenario, errors);
     end
