@@ -426,15 +426,23 @@ values that the specification does not give at a unit's ports, and the
 questions it leaves open, are listed under ``check:model-independence`` in
 ``dv/tests/known_issues.list``. ``buffer_records_end_1`` also compares
 ``RECORDS`` with the records kept in the clocks between the end of capture
-and the fall of ``capturing``.
+and the fall of ``capturing``. In ``buffer_old_1`` the first bundles of every
+capture lead with records stamped before its start, trigger records among
+them, as the merger still holds them from an earlier capture, and the model
+drops them uncounted. In ``buffer_stage_1`` the testbench reads staged lines
+as the AXI drain does, beside the packer's writes and the line copies, and
+each request must return the line written, once and in request order. The
+other tests leave the staging port idle.
 
 Both testbenches stay, because each catches what no top-level test has been
 shown to catch. The buffer tests are the only runs with the SRAM macro models.
-``make mutants MUTANT_UNITS='buffer regs'`` kills all nine mutants that name
-these tests (m002, m003, m014 and m027 of the register block, m004, m010 and
-m015 of the trace ring, m007 and m016 of the packer). m010 is caught only by
-the trace ring's own assertions, and m007 and m016 by the testbench's cycle
-watchdog. The top-level tests reach the buffer's cover points too
+``make mutants MUTANT_UNITS='buffer regs'`` kills all sixteen mutants that
+name these tests (m002, m003, m014 and m027 of the register block, m004, m010
+and m015 of the trace ring, m016 and m075 to m080 of the packer, m081 and m082
+of the trace buffer's staging port). m010, m015, m078 and m079 are caught by
+the units' own assertions, and m016 by the testbench's cycle watchdog. m075
+to m077 pass every other buffer test and m081 and m082 every other test of
+``tb_buffer``. The top-level tests reach the buffer's cover points too
 (cp_freeze_clamped in top_axi_clamped, counted in the simulator), but those
 mutants have not been run against them. ``tb_regs`` alone kills mutant m027
 (the drop counters' word index), which top_overload and top_max_overload let
