@@ -193,16 +193,31 @@ The test names are those of the list files.
      - CI, in the simulator. make latency measures 15 clocks in the default build with the codec off, 16 with it on, and 16 in the maximum build with the codec off and on
    * - The same pairs with the sequencer armed on a program whose state 0 fires, writes a trigger record and stays in state 0 on every tRCD violation event (branch 0, violation condition), codec off and on. trig_o is compared in every clock with the sequencer's model, which takes its events from the timing model, and the rise after each later command is measured against 10 clocks. Each pair's trigger record of source 1 must reach the trace, and its write clock is printed
      - top_viol_latency_armed, top_codec_viol_latency_armed, make latency
-     - CI. make latency, in the simulator, measures 24 clocks for the violation record with the codec off and on, and 10 clocks for trig_o. Both tests are known issues
+     - CI. make latency, in the simulator, measures 15 clocks for the violation record with the codec off and 16 with it on, and 10 clocks for trig_o
+   * - The same pairs with the sequencer armed on every tRCD violation event by a branch whose action word is zero, and by a branch that only records (a trigger record of source 2), codec off and on. trig_o must stay low, no trigger record may be written for the action word of zero, and each pair's record of source 2 must reach the trace at the later command's timestamp
+     - top_viol_latency_armed_zero, top_codec_viol_latency_armed_zero, top_viol_latency_armed_record, top_codec_viol_latency_armed_record, make latency
+     - CI. make latency, in the simulator, measures 15 clocks with the codec off and 16 with it on for both branches
    * - The same pairs with every RD on subchannel 0 and a PREpb of subchannel 1 in its tap clock, 3 CK earlier in four pairs and at the same phase in four, codec off and on. The PREpb breaks no rule and must be sampled in the RD's tap clock at its spacing
      - top_viol_latency_other, top_codec_viol_latency_other, make latency
-     - CI. make latency, in the simulator, measures 16 clocks with the codec off and 18 with it on. top_codec_viol_latency_other is a known issue
+     - CI. make latency, in the simulator, measures 15 clocks with the codec off and 16 with it on
    * - Refresh-run members as the later commands of tRFC violations with the codec on: a run of four REFab 2,400 CK apart held open while another subchannel's ACTs flow, and a run of five 64 CK apart closed at its due time. Each violation record is found with its fields and its latency, every record but the last member's comes ahead of its run's record, and every member decodes from the run's record at its timestamp
      - top_codec_run_viol, make latency
      - CI. make latency, in the simulator, measures 16 clocks, the largest over the seven members
    * - Every source of the trace in the same clocks, codec off and on, on the 64 KiB build: random traffic with overload phases that drop at the skid buffers, violations on both subchannels, sequencer records on ACTs, violation events and timeouts, statistics window dumps, and time loads in the clock of a window close with commands in their slots. In AXI mode the bus is held until DRAIN_STATUS shows the packer held and the trace FIFOs drop, three times, and the memory ring is decoded. In on-chip mode the stop mode fills the ring, with only the ACT rules checked, and the buffer is read back. The decoder checks every command once or in a gap and the order of internal time over all records, and each source must appear in the trace
      - top_boundary_axi, top_boundary_axi_codec, top_boundary_stop, top_boundary_stop_codec
      - CI, in the simulator. A run's record that follows a skid gap record of its subchannel keeps its first member's time form, which make cmodel-test also exercises
+   * - A system-time load in clock L, with every phase of both subchannels busy from L - 3 to L + 4, and a software trigger or a read of TIME_OFFSET_LO and _HI placed with its access clock at L - 1, L, L + 1 and L + 2, codec off and on. Each trigger record's timestamp must be 8c plus the offset that stamps its clock c, checked against the commands of that clock, and each read must return the old offset up to L and the new one from L + 1
+     - top_time_offset_load, top_codec_time_offset_load
+     - CI
+   * - Capture started again in the first clock allowed after the stop mode fills the ring under backlog (eight and seven commands a clock, the sequencer recording on SREs), codec off and on. No record stamped before the start may reach the new capture, the coded trace must decode from the new block's empty context, every command stamped from the start on is in the trace once or in a gap, and TRIG_COUNT and TRIG_LINE name the new capture's first trigger. The control pauses the traffic 200 clocks before the start
+     - top_restart_backlog, top_codec_restart_backlog, top_codec_restart_quiet
+     - CI, in the simulator
+   * - Software stop in the maximum build with all eight subchannels at seven or eight commands a clock and every trace FIFO dropping. Capture must end no earlier than 64 clocks after the clear, and every command stamped up to the clear's access clock must be in the buffer or counted by a gap, none stamped later
+     - top_max_stop_drain_overload
+     - CI, in the simulator. Capture ends 122 clocks after the clear
+   * - Refresh runs of one to three members open on subchannel 0 when its skid buffer overflows, codec on. Every command decodes with its timestamp or in a gap, the first command stamped after a gap's first lost command has an absolute time, and no run has members on both sides of that command
+     - top_codec_gap_run
+     - CI. 126 of 233 gaps have a run open at their first lost command
    * - 1,000,000 commands at minimum spacing, no loss
      - top_stress_legal, top_stress_peak; top_stress_legal_short, top_stress_peak_short
      - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI
