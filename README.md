@@ -48,13 +48,17 @@ level, and the known-issues list holds no known data corruption or hang.
 This revision follows it with registered interfaces between the units: every
 output that another unit reads comes from a flip-flop of its sender, record
 streams into the merger move by credits, and the packer forms the SRAM
-banks and addresses (`doc/design.rst`, Interfaces between units). Several
-targets are still missed and stand in the known-issues list with their best
-figures: the whole top misses 550 MHz, several units alone miss it by ideal
-clocks, the violation record takes 17 clocks in two cases with the codec
-on, the maximum build's sequencer misses the clock by about
-5 ns, and the codec, the checker, the trigger unit, the merger and the
-trace buffer have no passing layout (Results and Known issues).
+banks and addresses (`doc/design.rst`, Interfaces between units). A capture
+now starts and ends by stamp, so a restart with the trace path backed up and
+a software stop with every trace FIFO full lose no record without a gap.
+Both latency targets are met in every case that `make latency` and `make
+trig-latency` measure, in the default and the maximum build, with the codec
+on and off. Several timing targets are still missed and stand in the
+known-issues list with their best figures: the whole top misses 550 MHz,
+several units alone miss it by ideal clocks and the checker also by the
+estimate, the maximum build's sequencer misses the clock by about 4.2 ns,
+and the layouts of the release describe earlier RTL (Results and Known
+issues).
 
 The specification is in `doc/interface.rst`, the microarchitecture in
 `doc/design.rst` and the review findings in `doc/design_review.rst`. Software
@@ -153,35 +157,37 @@ Each row is one run of `make synth-unit UNIT_TOP=<unit>` at 550 MHz (1818 ps)
 at the ASAP7 slow corner, the unit's ports under the 30 percent port delay of
 `syn/pd_top.sdc`. Slack is given by ideal clocks before repair and by the
 synthesis estimate of the layout. Units that were laid out are in the layout
-table below. Every row is of the RTL in which every output read by another
-unit comes from a flip-flop (`doc/design.rst`, Interfaces between units), and
-a row whose unit changed after its run says so. Every unit but the checker
-and the maximum build's trigger unit meets by the estimate, and most miss by
-ideal clocks (known issues, target:*-timing).
+table below. Every row is of this revision's RTL of its unit unless it says
+otherwise. The statistics unit, the ingress, the AXI drain and the top-k unit
+did not change in this revision, so their rows of the revision before stand.
+Every unit but the checker and the maximum build's trigger unit meets by the
+estimate, and most miss by ideal clocks (known issues, target:*-timing).
 
 | Unit | Flip-flops | Cells | Worst slack, ideal / estimate | Worst path |
 | --- | --- | --- | --- | --- |
-| pd_trigger | 51,779 | 392,219 | -237 ps / +7 ps | the sequencer's loop state (`u_seq.u_loop.state_q`) into its trigger bound (`u_seq.bound_q`) by ideal clocks, and the sequencer's next-state flags into its table's result register by the estimate. The comparators -91 ps from `lanes_i`, the register block -68 ps from `req_i` |
-| pd_trigger_max (41 positions a step) | not kept | 2,802,691 | -5,618 ps / -5,106 ps | the chain of compositions at clock 8. Run before the trigger bound was published from the loop |
-| pd_checker (both subchannels) | not kept | not kept | -856.9 ps / -69.9 ps | input ports into the RAA decrement sums by ideal clocks, into the refresh tracker's high bound by the estimate |
-| pd_checker_reduced (one subchannel, one rank) | not kept | not kept | -329.9 ps / +9.8 ps | the RAA tracker's counters by ideal clocks, the input lanes into the tracker's time-offset register by the estimate |
+| pd_trigger | 51,779 | 392,219 | -237.2 ps / +6.6 ps | the sequencer's loop state (`u_seq.u_loop.state_q`) into its trigger bound (`u_seq.bound_q`) by ideal clocks, and the sequencer's next-state flags into its table's result register by the estimate |
+| pd_trigger_max (41 positions a step, end-of-step table in blocks of six) | 195,179 | 3,916,519 | -4,181 ps / -3,565 ps | the path walk (`u_path.on_late_q` into `take_code_o`). The table itself is at -3,337 ps at clock 7 |
+| pd_checker (both subchannels) | 105,905 | 926,218 | -762.1 ps / -463 ps | a lane's time at the input port through the drop queue's place compare and the barrier into the bank reference of a precharge or all-bank lane by ideal clocks, `released_i` into the same register by the estimate. Run on a form of this revision's RAA tracker that read its decrement table by index, where the RTL selects the entry by an AND-OR |
+| pd_checker_reduced (one subchannel, one rank) | not kept | not kept | -329.9 ps / +9.8 ps | the RAA tracker's counters by ideal clocks. Revision before, not run on this one |
 | pd_stats | 20,102 | 124,859 | -82 ps / +1 ps | the margin top-k unit's draining flags into its store by ideal clocks, the hot-row table of subchannel 0 (its occupancy into the head-hit register) by the estimate |
-| pd_merger_default | not kept | 1,281,185 | -408.1 ps / +7.0 ps | a buffer's valid bit into the commands' node's bound by ideal clocks, a command leaf's bound path by the estimate. Run before the side leaf's bound was held from falling |
-| pd_codec | 8,311 | 60,452 | -219.7 ps / +32.5 ps | the first stage's valid flag through the join chain, the slot count and the slot select into the head register |
-| pd_trace_fifo_qual (qualifier and trace FIFO of one subchannel) | 23,664 | 96,411 | -231.5 ps / +2.3 ps | the mark queue |
-| pd_packer_default | 11,982 | 107,845 | -318.6 ps / +3.2 ps | a record length at the input port through the end-offset sums and the fit into the chunk limit |
-| pd_timebase | 375 | 1,682 | -21 ps / +3 ps | the registered internal time of a load (`stamp_itime_q`) through the offset subtraction into the offset register |
+| pd_merger_default | not kept | 1,272,709 | -388.7 ps / +16.6 ps | a buffer's valid bit in the commands' node into the node's bound by ideal clocks, the root's selection base into the output register by the estimate |
+| pd_codec | 8,361 | 61,101 | -25.6 ps / +35 ps | a record's time at the input port through the first stage's delta compare into the first stage's register |
+| pd_trace_fifo_qual (qualifier and trace FIFO of one subchannel) | 23,700 | 99,021 | -114.9 ps / +7 ps | the skid-gap tracker's valid flag into its count by ideal clocks, the lanes into the mark queue's times (`mark_itime_q`) by the estimate |
+| pd_side_queue_default | 39,708 | 184,462 | -321.1 ps / +32.9 ps | `capture_i` through a violation queue's gap take into its gap counter by ideal clocks, the time-load queue's count into its pair's FIFO by the estimate |
+| pd_side_queue_max | 95,959 | 532,031 | -509.5 ps / +35.6 ps | a violation event at the input port into a violation queue's bank FIFO by ideal clocks, the sequencer queue's read bank into the side pair's FIFO by the estimate |
+| pd_packer_default | 12,399 | 108,197 | -292.2 ps / +23 ps | the end-offset sums into the packed context register |
+| pd_timebase | 327 | 1,404 | +245.0 ps / +291 ps | the clock counter's carry into its high half |
 | pd_ingress | 13,075 | 64,435 | -149 ps / +11 ps | `stamp_ts_i`, under its port delay, into the phase timestamps (`phase_ts_q`) by ideal clocks, a skid buffer's write pointer into its ring by the estimate |
 | pd_axi_drain_default (inputs no longer registered by the wrapper) | 4,124 | 15,602 | -189.9 ps / +16.7 ps | the B response at the bus port through the burst record into the sent-line count |
 | pd_topk_k64 | 4,513 | 29,493 | +26 ps / +8 ps | the draining flags into the store |
-| pd_regs_default (the unit-window requests registered once more by the wrapper) | 3,200 | 16,708 | +173 ps / +143 ps | the carry of the skipped-checks counter |
+| pd_regs_default (the unit-window requests registered once more by the wrapper) | 3,200 | 16,732 | +111.4 ps / +43.8 ps | the stamp's internal time through the time-offset subtraction into the read data by ideal clocks, the word index through the read multiplexer by the estimate |
 
 ### Whole top
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,053,133 cells and 407,813 flip-flops, 2,684 CPU seconds and 10.5 GB at the peak with two threads, on the revision before the packer's separate RECORDS count (its RTL differs from the release only there). The clock is missed by 982 ps by the synthesis estimate of the layout, on the codec's held-run register into its head register, and by 1,464 ps by ideal clocks before repair. Worst path into each unit by ideal clocks: codec -1,464 ps (into the head register), checker -1,223 ps (the tracker's drop queue into its lanes), hot-row table -1,077 ps, trigger -971 ps (the sequencer's path stage into a counter), time base -882 ps (`systime_i` into the offset register), AXI drain -638 ps (the ring's capturing flag into the address FIFO), packer -572 ps (from a merge node's selection), trace buffer -419 ps (the ring's ending flag), ingress -364 ps, registers -286 ps (a unit-window address into the read data). The synthesis reported the clock out of reach, so it did not push other paths below the worst miss and these figures move between runs. The earlier runs missed by 386, 1,165 and 896 ps by the estimate | `make synth` |
-| Timing of the reduced build | no negative slack | 1,228,870 cells and 212,814 flip-flops, on the RTL in which every output read by another unit comes from a flip-flop. Worst slack -745 ps by ideal clocks before repair, in the codec of subchannel 0 from its first stage (`a_valid_q`) into its head records (`head_recs_q`), and the clock is missed by 355 ps by the synthesis estimate of the layout between the same two stages (from `a_recs_q`). 435 CPU seconds and 4.4 GB at the peak with three threads. The reports do not give the worst path into each unit. The per-unit report splits at the top's own instances, and the reduced top holds every unit inside its one instance of `pd_top`, while the 20 worst endpoints of the timing report all lie in that codec | `make synth SYNTH_BUILD=reduced` |
+| Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,360,174 cells and 435,913 flip-flops, 1,443 CPU seconds and 11.9 GB at the peak with two threads, on this revision's RTL but for an assertion and a comment. The clock is missed by 423 ps by the synthesis estimate of the layout, from the ingress's skid lanes into the checker's refresh tracker high bound, and by 748.3 ps by ideal clocks before repair, from the checker's drop queue into its lanes. Worst path into each unit by ideal clocks: checker -748.3 ps, trigger -645.9 ps (the path walk), merger -582.6 ps (the join node's bound), packer -439.8 ps (the chunk limit), statistics -420.4 ps (the hot-row top-k store), trace buffer -283.0 ps (the ring's ending flag), AXI drain -155.1 ps, ingress -141.3 ps, registers +147.8 ps, time base +153.6 ps, and no codec endpoint among them. The synthesis reported the clock out of reach, so other paths were not pushed below the worst. The release RTL missed by 982 ps by the estimate and 1,464 ps by ideal clocks, worst in the codec | `make synth` |
+| Timing of the reduced build | no negative slack | Not run on this revision. On a revision of this work before the capture start by stamp and the merger leaves' new bounds: 1,244,684 cells and 212,163 flip-flops, 431 CPU seconds and 3.8 GB at the peak with two threads, -384.8 ps by ideal clocks before repair (a merger leaf's queue count into its queue) and -233.0 ps by the estimate (the sequencer's arm flags into its bound), with no codec endpoint among the 20 worst. The revision before gave -745.1 and -355.3 ps, both in the codec | `make synth SYNTH_BUILD=reduced` |
 | Paths from one unit into another in one clock, reduced build with every unit kept in place | no path across units | On the release RTL, 74 pairs of driving unit and end unit carried such paths, 33 of them with failing endpoints (97,986, counted once per pair), the worst -1,134 ps from the side queue's trigger bound into a merger leaf's bound, and paths ran through a third unit in the merger's takes, the codec's bound and take, the qualifier's lanes, the trace buffer's flags and every unit window. On a revision with the credit push, the registered packer, trace buffer, drain, time base and trigger bound but before the registered window responses, the codec's skipped input buffer and the new merger tree (1,110,681 cells), 65 pairs remain, 19 with failing endpoints (45,550), the worst -787.9 ps from the checker's registered violation events into the side queue's logic, and 7 pairs still run through a third unit: the qualifier's lanes into the trace FIFO and the unit-window reads, which are registered since. The failing paths now start at a flip-flop of the driving unit and fail in the receiver's logic, under a clock that the run reports out of reach. Not run on the final revision | `make synth-boundaries` |
 | Synthesized netlist of the reduced build from unknown values | every control output known after reset, one test passing | top_random with the codec on passed in the simulator on the reduced build's netlist of an earlier revision (not run on this revision's netlist), every register starting unknown: 4,605 of 4,605 commands decoded from the monitor and from the buffer, and trig_o, irq_o, the APB response and the AXI valid and ready lines known at every clock edge from the first one in reset (4 clocks of reset) | `make pnr-xcheck` after `make synth SYNTH_BUILD=reduced` |
 
