@@ -775,7 +775,8 @@ pd_codec and pd_codec_format
   the codec's boundary.
 
   Each coded record carries its subchannel's codec state after it in bytes 16
-  to 31 of the merger's record, beyond its length. The packer keeps the last
+  to 31 of the merger's record, beyond its length, and its bytes from its
+  length up to byte 15 are zero. The packer keeps the last
   such context of each subchannel in packed order and writes the set into
   every sync record, so the context of a block is exact even for records
   coded before the block began.
