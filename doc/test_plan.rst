@@ -353,7 +353,7 @@ The test names are those of the list files.
    * - The sequencer's per-clock loop closing at 550 MHz in the default build
      - make synth-unit UNIT_TOP=pd_trigger
      - misses by 1653 ps (known issue target:trigger-timing)
-   * - Every coded record form decoded by a decoder written from the specification, with the context that rides with each record (refresh runs held across bundles and closed by another command, a gap, the member limit, the due time and a flush, time loads, long deltas, gaps, block starts, partial takes), each record's internal time not below its last command's, and an absolute time on every command marked as following a skid gap
+   * - Every coded record form decoded by a decoder written from the specification, with the context that rides with each record (refresh runs held across bundles and closed by another command, a gap, the member limit, the due time and a flush, time loads, long deltas, gaps, block starts, partial takes), each record's internal time not below its last command's, and an absolute time on every command marked as following a skid gap. Every byte of each coded record equals the C model's encoder for the same commands (the coded bytes, zeros from its length to byte 15 and the context), with the time form's absolute choice and the row form taken from the record, because the model is not told of the row table's clears
      - codec_random_1 to 3
      - CI
    * - Capture ending and starting again with the codec on, every 500 clocks or so once every command has been decoded: each capture decoded from a zero state with no row held, and the first command of every capture, the first after reset included, with an absolute time

@@ -576,3 +576,63 @@ int pd_codec_enc_due(const pd_codec_enc_t *enc, int subch, uint64_t *due_ts)
   *due_ts = (run->last_ts + span) & ts_mask_of(enc->ts_width);
   return 1;
 }
+
+/* testbench access over DPI: one encoder, one record at a time */
+
+#define DPI_RECORD_BYTES 16
+
+static pd_codec_enc_t dpi_enc;
+static uint8_t dpi_bytes[DPI_RECORD_BYTES];
+
+void pdcm_reset(int num_subch, int ts_width)
+{
+  pd_codec_enc_init(&dpi_enc, num_subch, ts_width);
+}
+
+int pdcm_command(int subch, int cmd, int ap, int rank, int bg, int bank, int addr, long long ts, int row,
+                 int rowvalid, int row_sent, int absolute)
+{
+  pd_tap_cmd_t tap;
+  memset(&tap, 0, sizeof(tap));
+  tap.subch = subch;
+  tap.cmd = cmd;
+  tap.ap = ap;
+  tap.rank = rank;
+  tap.bg = bg;
+  tap.bank = bank;
+  tap.addr = (uint32_t)addr;
+  int bank_index = pd_codec_bank_index(pd_codec_location(rank, bg, bank));
+  dpi_enc.sent[subch].known[bank_index] = (uint8_t)(row_sent != 0);
+  dpi_enc.sent[subch].row[bank_index] = (uint32_t)row & CODEC_ROW;
+  dpi_enc.absolute[subch] = absolute != 0;
+  memset(dpi_bytes, 0, sizeof(dpi_bytes));
+  return (int)pd_codec_enc_command(&dpi_enc, &tap, (uint64_t)ts, (uint32_t)row, rowvalid, dpi_bytes);
+}
+
+int pdcm_run(int subch, int cmd, int ap, int rank, int bg, int bank, int step, int count, int spacing, long long ts,
+             int absolute)
+{
+  pd_tap_cmd_t first;
+  memset(&first, 0, sizeof(first));
+  first.subch = subch;
+  first.cmd = cmd;
+  first.ap = ap;
+  first.rank = rank;
+  first.bg = bg;
+  first.bank = bank;
+  dpi_enc.absolute[subch] = absolute != 0;
+  memset(dpi_bytes, 0, sizeof(dpi_bytes));
+  return (int)pd_codec_enc_run(&dpi_enc, &first, step, count, spacing, (uint64_t)ts, dpi_bytes);
+}
+
+int pdcm_context_byte(int subch, int index)
+{
+  uint8_t packed[PD_CONTEXT_BYTES];
+  pd_codec_ctx_pack(packed, &dpi_enc.ctx[subch], dpi_enc.ts_width);
+  return index >= 0 && index < PD_CONTEXT_BYTES ? packed[index] : -1;
+}
+
+int pdcm_byte(int index)
+{
+  return index >= 0 && index < DPI_RECORD_BYTES ? dpi_bytes[index] : -1;
+}

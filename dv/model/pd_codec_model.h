@@ -137,6 +137,18 @@ size_t pd_codec_enc_close(pd_codec_enc_t *enc, int subch, uint8_t *out, int *com
 /* timestamp of the open run's due time, 0 with none open */
 int pd_codec_enc_due(const pd_codec_enc_t *enc, int subch, uint64_t *due_ts);
 
+/* Testbench access over DPI. command and run code one record with the given
+   absolute flag and, for command, whether the decoder already holds the row;
+   byte reads the last record's bytes, zero past its length, and context_byte
+   the packed state after it. */
+void pdcm_reset(int num_subch, int ts_width);
+int pdcm_command(int subch, int cmd, int ap, int rank, int bg, int bank, int addr, long long ts, int row,
+                 int rowvalid, int row_sent, int absolute);
+int pdcm_run(int subch, int cmd, int ap, int rank, int bg, int bank, int step, int count, int spacing, long long ts,
+             int absolute);
+int pdcm_byte(int index);
+int pdcm_context_byte(int subch, int index);
+
 #ifdef __cplusplus
 }
 #endif

@@ -5,3 +5,4 @@ rtl/pd_codec_format.sv
 rtl/pd_codec.sv
 dv/tb/tb_codec.sv
 dv/tb/pd_cover_codec.sv
+dv/model/pd_codec_model.c

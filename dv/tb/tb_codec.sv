@@ -71,6 +71,20 @@ module tb_codec;
   bit          draining;
   bit          want_absolute;
 
+  // the C model's encoder, one record at a time
+  import "DPI-C" function void pdcm_reset(input int num_subch, input int ts_width);
+  import "DPI-C" function int pdcm_command(input int subch, input int cmd, input int ap,
+                                           input int rank, input int bg, input int bank,
+                                           input int addr, input longint ts, input int row,
+                                           input int rowvalid, input int row_sent,
+                                           input int absolute);
+  import "DPI-C" function int pdcm_run(input int subch, input int cmd, input int ap, input int rank,
+                                       input int bg, input int bank, input int step,
+                                       input int count, input int spacing, input longint ts,
+                                       input int absolute);
+  import "DPI-C" function int pdcm_byte(input int index);
+  import "DPI-C" function int pdcm_context_byte(input int subch, input int index);
+
   function automatic void fail(string message);
     errors++;
     if (errors < 20) $error("%s", message);
@@ -318,6 +332,22 @@ module tb_codec;
     end
   endtask
 
+  // Every byte of the record must equal the model's for the same commands:
+  // the coded bytes, zeros from its length to byte 15 and the state after it
+  // in bytes 16 to 31. The absolute time and the row form are taken from the
+  // record, because they follow capture starts, marks, gaps and row-table
+  // clears that the model is not told of.
+  task automatic check_bytes(pd_rec_t rec, int model_len);
+    logic [255:0] model;
+    for (int index = 0; index < 16; index++) begin
+      model[8*index+:8]      = 8'(pdcm_byte(index));
+      model[8*(16+index)+:8] = 8'(pdcm_context_byte(Subch, index));
+    end
+    if (model_len != int'(rec.len) || model !== rec.data)
+      fail($sformatf("record %0d: bytes %h length %0d, model %h length %0d", checked + 1,
+                     rec.data, rec.len, model, model_len));
+  endtask
+
   task automatic decode(pd_rec_t rec);
     logic [7:0] prefix;
     logic [2:0] kind;
@@ -408,6 +438,9 @@ module tb_codec;
             row_valid = 1'b0;
           end
         endcase
+        check_bytes(rec, pdcm_command(Subch, write ? CMD_WR : CMD_RD, ap, loc[3:0], loc[6:4],
+                                      loc[8:7], col, ts, row, row_valid, row_form == 2'd0,
+                                      form == 2'd3));
         check_command(raw_fields(write ? CMD_WR : CMD_RD, ap, loc, row, col, ts, row_valid), ts,
                       form == 2'd3);
         dec_s     = col - dec_col;
@@ -423,11 +456,15 @@ module tb_codec;
         row = (kind == 3) ? dec_r + RowWidth'($signed(bytes[8+10+:6])) : dec_r + bytes[8+10+:18];
         held[int'(loc)] = row;
         dec_r = row;
+        check_bytes(rec, pdcm_command(Subch, CMD_ACT, bytes[8+9], loc[3:0], loc[6:4], loc[8:7], row,
+                                      ts, row, 1, 0, form == 2'd3));
         check_command(raw_fields(CMD_ACT, bytes[8+9], loc, row, '0, ts, 1'b0), ts, form == 2'd3);
       end
       5, 6: begin
         pd_row_t addr;
         addr = (kind == 6) ? bytes[8+15+:18] : '0;
+        check_bytes(rec, pdcm_command(Subch, bytes[8+:5], bytes[8+5], bytes[8+6+:4], bytes[8+10+:3],
+                                      bytes[8+13+:2], addr, ts, 0, 0, 0, form == 2'd3));
         check_command(raw_fields(
                       bytes[8+:5],
                       bytes[8+5],
@@ -450,6 +487,9 @@ module tb_codec;
         step        = bytes[8+2+:2];
         run_spacing = bytes[8+18+:16];
         if (bytes[8+34+:6] != 0 || run_spacing == 0 || step == 2'd3) fail("bad run record");
+        check_bytes(rec, pdcm_run(Subch, CMD_REFAB + bytes[8+:2], bytes[8+4], bytes[8+5+:4],
+                                  bytes[8+9+:3], bytes[8+12+:2], step, members, run_spacing, ts,
+                                  form == 2'd3));
         for (int member = 0; member < int'(members); member++) begin
           rank = bytes[8+5+:4] + (step == 2'd0 ? member : 0);
           bank = bytes[8+12+:2] + (step == 2'd1 ? member : 0);
@@ -487,6 +527,7 @@ module tb_codec;
 
   // At capture start every field of the state is zero and no row is held.
   task automatic reset_decoder();
+    pdcm_reset(Cfg.NumSubch, Cfg.TsWidth);
     dec_t         = '0;
     dec_d         = '0;
     dec_r         = '0;
