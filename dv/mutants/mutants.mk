@@ -4,9 +4,14 @@ MUTANT_UNITS   ?= regs buffer trace_path codec stats top checker
 MUTANT_DIR     ?= $(BUILD)/mutants
 MUTANT_JOBS    ?= $(JOBS)
 MUTANT_TIMEOUT ?= $(TEST_TIMEOUT)
+# rows to run within those units, all when empty
+MUTANT_IDS     ?=
+# seconds for each equivalence proof
+MUTANT_PROOF_TIMEOUT ?= 1800
 
 mutants:
 	@MUTANT_DIR='$(MUTANT_DIR)' MUTANT_JOBS='$(MUTANT_JOBS)' MUTANT_TIMEOUT='$(MUTANT_TIMEOUT)' \
+	MUTANT_PROOF_TIMEOUT='$(MUTANT_PROOF_TIMEOUT)' MUTANT_IDS='$(MUTANT_IDS)' \
 	SIM_ERROR_LINES='$(SIM_ERROR_LINES)' \
 	bash dv/mutants/run.sh $(MUTANT_UNITS)
 

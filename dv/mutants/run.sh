@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # usage: run.sh all | UNIT...
+# MUTANT_IDS, when set, narrows the rows of these units to the ids it names.
 # A unit is named by its test list in dv/tests. make mutants sets
 # SIM_ERROR_LINES from the simulator's make include.
 set -euo pipefail
@@ -7,8 +8,10 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
+equivalent=dv/mutants/equivalent.tsv
 work=${MUTANT_DIR:-build/mutants}
 jobs=${MUTANT_JOBS:-1}
+proof_timeout=${MUTANT_PROOF_TIMEOUT:-1800}
 make_command=${MAKE:-make}
 : "${SIM_ERROR_LINES:?SIM_ERROR_LINES is not set: run this through make mutants}"
 
@@ -19,6 +22,7 @@ fail() {
 
 [ -f "$table" ] || fail "$table: not found"
 [ -f "$waivers" ] || fail "$waivers: not found"
+[ -f "$equivalent" ] || fail "$equivalent: not found"
 [ $# -gt 0 ] || fail "no unit is enabled: name units of dv/tests or all"
 units=("$@")
 [ "$*" = all ] && units=()
@@ -57,7 +61,7 @@ while IFS=$'\t' read -r id file line class old new test extra; do
   [ -n "$test" ] && [ -z "${extra:-}" ] || fail "$table: row $id does not have exactly 7 fields"
   [ -z "${row_file[$id]:-}" ] || fail "$table: id $id appears twice"
   unit=$(unit_of "$test")
-  if ! enabled "$unit"; then
+  if ! enabled "$unit" || { [ -n "${MUTANT_IDS:-}" ] && [[ " $MUTANT_IDS " != *" $id "* ]]; }; then
     skipped=$((skipped + 1))
     continue
   fi
@@ -84,6 +88,18 @@ while IFS=$'\t' read -r id reason; do
   waived=$((waived + 1))
 done < "$waivers"
 [ "$waived" -le 2 ] || fail "$waivers: $waived waivers, at most 2 are allowed"
+
+# equivalence proofs, one line for each proof of a row
+declare -A proofs=()
+while IFS=$'\t' read -r id config extra; do
+  case "$id" in
+    '#'* | '' | id) continue ;;
+  esac
+  [ -n "${config:-}" ] && [ -z "${extra:-}" ] || fail "$equivalent: row $id does not have exactly 2 fields"
+  grep -q "^$id	" "$table" || fail "$equivalent: $id is not in $table"
+  [ -f "$config" ] || fail "$equivalent: $config of $id not found"
+  proofs[$id]="${proofs[$id]:+${proofs[$id]} }$config"
+done < "$equivalent"
 
 if [ ${#ids[@]} -eq 0 ]; then
   echo "no mutant of the table is enabled (units: ${units[*]:-all})"
@@ -159,6 +175,29 @@ trim_log() {
   mv "$log.head" "$log"
 }
 
+# Proves the row's copy equivalent to the plain tree with each of its eqy
+# configs, which read the plain tree through the link gold in the copy. Any
+# proof that errors, times out or finds a difference fails the row.
+run_proofs() {
+  local copy=$1 config name status
+  ln -sfn "$PWD" "$copy/gold"
+  for config in $2; do
+    name=$(basename "$config" .eqy)
+    status=0
+    (cd "$copy" && timeout "$proof_timeout" eqy -f -j 1 -d "proof-$name" "$config") \
+      > "$copy/proof-$name.log" 2>&1 || status=$?
+    if [ "$status" -eq 124 ]; then
+      echo "$name timed out after $proof_timeout s"
+      return 1
+    fi
+    if [ "$status" -ne 0 ] || [ ! -f "$copy/proof-$name/PASS" ]; then
+      echo "$name failed, eqy exit $status: $(grep -m 1 -E 'ERROR|FAIL|Could not' "$copy/proof-$name.log" | cut -c 1-120)"
+      return 1
+    fi
+  done
+  echo "$2"
+}
+
 # one mutant: outcome, seconds and detail into its folder
 run_mutant() {
   local id=$1 copy=$work/$1 start found count target result outcome detail=
@@ -184,7 +223,17 @@ run_mutant() {
     mv "$target.new" "$target"
     result=$(run_test "$copy" "${row_test[$id]}" "${row_unit[$id]}")
     case "$result" in
-      PASS) outcome=survived ;;
+      PASS)
+        outcome=survived
+        if [ -n "${proofs[$id]:-}" ]; then
+          if detail=$(run_proofs "$copy" "${proofs[$id]}"); then
+            outcome="proved"
+            detail="equivalent, proved by $detail"
+          else
+            outcome="proof failed"
+          fi
+        fi
+        ;;
       "FAIL time-out"*) outcome=time-out; detail=$result ;;
       "FAIL file list"* | "FAIL no result"*) outcome="build error"; detail=$result ;;
       FAIL*)
@@ -229,6 +278,7 @@ done
 
 # summary
 passed=0
+proved=0
 failed=0
 unwaived=0
 printf '%-6s %-14s %-8s %-32s %-20s %-16s %7s  %s\n' id unit class line test outcome seconds detail
@@ -246,9 +296,14 @@ for id in "${ids[@]}"; do
   if [ "$outcome" = killed ]; then
     passed=$((passed + 1))
     [ -n "${waiver[$id]:-}" ] && detail="${detail:+$detail, }waiver no longer needed"
+    [ -n "${proofs[$id]:-}" ] && detail="${detail:+$detail, }listed as equivalent but killed"
+  elif [ "$outcome" = proved ]; then
+    passed=$((passed + 1))
+    proved=$((proved + 1))
+    [ -n "${waiver[$id]:-}" ] && detail="${detail:+$detail, }waiver no longer needed"
   else
     failed=$((failed + 1))
-    if [ "$outcome" = survived ] && [ -n "${waiver[$id]:-}" ]; then
+    if { [ "$outcome" = survived ] || [ "$outcome" = "proof failed" ]; } && [ -n "${waiver[$id]:-}" ]; then
       detail="${detail:+$detail, }waived: ${waiver[$id]}"
     else
       unwaived=$((unwaived + 1))
@@ -258,7 +313,7 @@ for id in "${ids[@]}"; do
     "${row_file[$id]#rtl/}:${row_line[$id]}" "${row_test[$id]}" "$outcome" "$seconds" "$detail"
 done
 if [ "$skipped" -ne 0 ]; then
-  echo "$skipped rows of the table belong to units that are not enabled (enabled: ${units[*]})"
+  echo "$skipped rows of the table belong to units that are not enabled (enabled: ${units[*]:-all}${MUTANT_IDS:+, ids: $MUTANT_IDS})"
 fi
-echo "$passed passed, $failed failed"
+echo "$passed passed ($proved of them proved equivalent), $failed failed"
 [ "$unwaived" -eq 0 ]
