@@ -448,6 +448,20 @@ mutants have not been run against them. ``tb_regs`` alone kills mutant m027
 (the drop counters' word index), which top_overload and top_max_overload let
 pass, and it compares ``sw/pd_regs.h`` with the register map.
 
+A mutant that survives its test can instead be proved equivalent to the
+design. ``dv/mutants/equivalent.tsv`` names the eqy configurations of such a
+row, and ``make mutants`` runs them on the row's copy against the plain tree
+in the same run. The row passes only when every one of its proofs passes,
+and a proof that errors or runs past ``MUTANT_PROOF_TIMEOUT`` fails it as a
+survivor would. m065 has configurations for pd_trig_table at the default and
+the maximum build, which elaborate its serial and blocked forms, and m083 for
+pd_merge_leaf with the parameters of each of the three leaf kinds that
+pd_merger places in the default build. None of these proofs has passed yet.
+Each proof runs under ``MUTANT_PROOF_MEMORY`` (6 GB). The sat strategy over
+a whole unit passed 8 GB for pd_trig_table and 13 GB for the command leaf
+before it was stopped, so m065 keeps its waiver and m083 still counts as a
+survivor.
+
 Long runs
 ---------
 

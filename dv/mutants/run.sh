@@ -12,6 +12,7 @@ equivalent=dv/mutants/equivalent.tsv
 work=${MUTANT_DIR:-build/mutants}
 jobs=${MUTANT_JOBS:-1}
 proof_timeout=${MUTANT_PROOF_TIMEOUT:-1800}
+proof_memory=${MUTANT_PROOF_MEMORY:-6}
 make_command=${MAKE:-make}
 : "${SIM_ERROR_LINES:?SIM_ERROR_LINES is not set: run this through make mutants}"
 
@@ -184,7 +185,10 @@ run_proofs() {
   for config in $2; do
     name=$(basename "$config" .eqy)
     status=0
-    (cd "$copy" && timeout "$proof_timeout" eqy -f -j 1 -d "proof-$name" "$config") \
+    # A sat run over a whole unit can take tens of GB, so each proof gets a
+    # limit and running out of it fails the proof.
+    (cd "$copy" && ulimit -v $((proof_memory * 1024 * 1024)) &&
+      timeout "$proof_timeout" eqy -f -j 1 -d "proof-$name" "$config") \
       > "$copy/proof-$name.log" 2>&1 || status=$?
     if [ "$status" -eq 124 ]; then
       echo "$name timed out after $proof_timeout s"

@@ -13,6 +13,11 @@ prep -top pd_trig_table
 memory_map
 opt_clean
 
+# One partition for each module. The default split cuts at every matched
+# net and leaves tens of thousands of partitions.
+[collect *]
+group *
+
 [strategy sat]
 use sat
 depth 5
