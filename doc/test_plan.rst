@@ -456,11 +456,11 @@ and a proof that errors or runs past ``MUTANT_PROOF_TIMEOUT`` fails it as a
 survivor would. m065 has configurations for pd_trig_table at the default and
 the maximum build, which elaborate its serial and blocked forms, and m083 for
 pd_merge_leaf with the parameters of each of the three leaf kinds that
-pd_merger places in the default build. None of these proofs has passed yet.
-Each proof runs under ``MUTANT_PROOF_MEMORY`` (6 GB). The sat strategy over
-a whole unit passed 8 GB for pd_trig_table and 13 GB for the command leaf
-before it was stopped, so m065 keeps its waiver and m083 still counts as a
-survivor.
+pd_merger places in the default build. The proofs of the violation and side
+leaves pass within the limit of ``MUTANT_PROOF_MEMORY`` (6 GB). The sat
+strategy over the command leaf runs out of it, and over pd_trig_table it
+passed 8 GB before it was stopped, so m065 keeps its waiver and m083 still
+fails.
 
 Long runs
 ---------
