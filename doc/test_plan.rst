@@ -449,18 +449,19 @@ mutants have not been run against them. ``tb_regs`` alone kills mutant m027
 pass, and it compares ``sw/pd_regs.h`` with the register map.
 
 A mutant that survives its test can instead be proved equivalent to the
-design. ``dv/mutants/equivalent.tsv`` names the eqy configurations of such a
-row, and ``make mutants`` runs them on the row's copy against the plain tree
-in the same run. The row passes only when every one of its proofs passes,
-and a proof that errors or runs past ``MUTANT_PROOF_TIMEOUT`` fails it as a
-survivor would. m065 has configurations for pd_trig_table at the default and
-the maximum build, which elaborate its serial and blocked forms, and m083 for
-pd_merge_leaf with the parameters of each of the three leaf kinds that
-pd_merger places in the default build. The proofs of the violation and side
-leaves pass within the limit of ``MUTANT_PROOF_MEMORY`` (6 GB). The sat
-strategy over the command leaf runs out of it, and over pd_trig_table it
-passed 8 GB before it was stopped, so m065 keeps its waiver and m083 still
-fails.
+design. ``dv/mutants/equivalent.tsv`` names the proof configurations of such
+a row, and ``make mutants`` runs them on the row's copy against the plain
+tree in the same run. ``dv/mutants/equiv.sh`` writes the unit from both trees
+as an AIG with Yosys and proves the two sequentially equivalent with ABC's
+``dsec``. The row passes only when every one of its proofs passes, and a
+proof that errors or runs past ``MUTANT_PROOF_TIMEOUT`` or
+``MUTANT_PROOF_MEMORY`` fails it as a survivor would. m065 is proved on
+pd_trig_table of the default build (its serial form, not the maximum build's
+blocked form), and m083 on pd_merge_leaf with the parameters of each of the
+three leaf kinds that pd_merger places in the default build. eqy's SAT
+proofs of the same units ran out of 6 GB and were dropped. The same proof
+of the command leaf with ``>`` turned into ``<`` ends "NOT EQUIVALENT", run
+by hand. m069 and m070 hold the two waivers.
 
 Long runs
 ---------

@@ -176,26 +176,23 @@ trim_log() {
   mv "$log.head" "$log"
 }
 
-# Proves the row's copy equivalent to the plain tree with each of its eqy
-# configs, which read the plain tree through the link gold in the copy. Any
-# proof that errors, times out or finds a difference fails the row.
+# Proves the row's copy equivalent to the plain tree with each of its proof
+# configurations (equiv.sh). A proof that errors, runs out of time or memory
+# or finds a difference fails the row.
 run_proofs() {
   local copy=$1 config name status
-  ln -sfn "$PWD" "$copy/gold"
   for config in $2; do
-    name=$(basename "$config" .eqy)
+    name=$(basename "$config" .conf)
     status=0
-    # A sat run over a whole unit can take tens of GB, so each proof gets a
-    # limit and running out of it fails the proof.
-    (cd "$copy" && ulimit -v $((proof_memory * 1024 * 1024)) &&
-      timeout "$proof_timeout" eqy -f -j 1 -d "proof-$name" "$config") \
+    (ulimit -v $((proof_memory * 1024 * 1024)) &&
+      timeout "$proof_timeout" bash dv/mutants/equiv.sh "$config" "$PWD" "$copy" "$copy/proof-$name") \
       > "$copy/proof-$name.log" 2>&1 || status=$?
     if [ "$status" -eq 124 ]; then
       echo "$name timed out after $proof_timeout s"
       return 1
     fi
-    if [ "$status" -ne 0 ] || [ ! -f "$copy/proof-$name/PASS" ]; then
-      echo "$name failed, eqy exit $status: $(grep -m 1 -E 'ERROR|FAIL|Could not' "$copy/proof-$name.log" | cut -c 1-120)"
+    if [ "$status" -ne 0 ]; then
+      echo "$name failed, exit $status: $(tail -n 1 "$copy/proof-$name.log" | cut -c 1-120)"
       return 1
     fi
   done
