@@ -463,6 +463,21 @@ mutants have not been run against them. ``tb_regs`` alone kills mutant m027
 (the drop counters' word index), which top_overload and top_max_overload let
 pass, and it compares ``sw/pd_regs.h`` with the register map.
 
+A mutant that survives its test can instead be proved equivalent to the
+design. ``dv/mutants/equivalent.tsv`` names the proof configurations of such
+a row, and ``make mutants`` runs them on the row's copy against the plain
+tree in the same run. ``dv/mutants/equiv.sh`` writes the unit from both trees
+as an AIG with Yosys and proves the two sequentially equivalent with ABC's
+``dsec``. The row passes only when every one of its proofs passes, and a
+proof that errors or runs past ``MUTANT_PROOF_TIMEOUT`` or
+``MUTANT_PROOF_MEMORY`` fails it as a survivor would. m065 is proved on
+pd_trig_table of the default build (its serial form, not the maximum build's
+blocked form), and m083 on pd_merge_leaf with the parameters of each of the
+three leaf kinds that pd_merger places in the default build. eqy's SAT
+proofs of the same units ran out of 6 GB and were dropped. The same proof
+of the command leaf with ``>`` turned into ``<`` ends "NOT EQUIVALENT", run
+by hand. m069 and m070 hold the two waivers.
+
 Long runs
 ---------
 
