@@ -190,7 +190,7 @@ estimate, and most miss by ideal clocks (known issues, target:*-timing).
 | --- | --- | --- | --- |
 | Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,360,174 cells and 435,913 flip-flops, 1,443 CPU seconds and 11.9 GB at the peak with two threads, on this revision's RTL but for an assertion and a comment. The clock is missed by 423 ps by the synthesis estimate of the layout, from the ingress's skid lanes into the checker's refresh tracker high bound, and by 748.3 ps by ideal clocks before repair, from the checker's drop queue into its lanes. Worst path into each unit by ideal clocks: checker -748.3 ps, trigger -645.9 ps (the path walk), merger -582.6 ps (the join node's bound), packer -439.8 ps (the chunk limit), statistics -420.4 ps (the hot-row top-k store), trace buffer -283.0 ps (the ring's ending flag), AXI drain -155.1 ps, ingress -141.3 ps, registers +147.8 ps, time base +153.6 ps, and no codec endpoint among them. The synthesis reported the clock out of reach, so other paths were not pushed below the worst. The release RTL missed by 982 ps by the estimate and 1,464 ps by ideal clocks, worst in the codec | `make synth` |
 | Timing of the reduced build | no negative slack | Not run on this revision. On a revision of this work before the capture start by stamp and the merger leaves' new bounds: 1,244,684 cells and 212,163 flip-flops, 431 CPU seconds and 3.8 GB at the peak with two threads, -384.8 ps by ideal clocks before repair (a merger leaf's queue count into its queue) and -233.0 ps by the estimate (the sequencer's arm flags into its bound), with no codec endpoint among the 20 worst. The revision before gave -745.1 and -355.3 ps, both in the codec | `make synth SYNTH_BUILD=reduced` |
-| Paths from one unit into another in one clock, reduced build with every unit kept in place | no path across units | On the release RTL, 74 pairs of driving unit and end unit carried such paths, 33 of them with failing endpoints (97,986, counted once per pair), the worst -1,134 ps from the side queue's trigger bound into a merger leaf's bound, and paths ran through a third unit in the merger's takes, the codec's bound and take, the qualifier's lanes, the trace buffer's flags and every unit window. On a revision with the credit push, the registered packer, trace buffer, drain, time base and trigger bound but before the registered window responses, the codec's skipped input buffer and the new merger tree (1,110,681 cells), 65 pairs remain, 19 with failing endpoints (45,550), the worst -787.9 ps from the checker's registered violation events into the side queue's logic, and 7 pairs still run through a third unit: the qualifier's lanes into the trace FIFO and the unit-window reads, which are registered since. The failing paths now start at a flip-flop of the driving unit and fail in the receiver's logic, under a clock that the run reports out of reach. Not run on the final revision | `make synth-boundaries` |
+| Paths from one unit into another in one clock, reduced build with every unit kept in place | no path across units | On this revision: 65 pairs of driving unit and end unit carry such paths, 4 of them with failing endpoints (6,071, counted once per pair): pd_ingress into pd_checker -253.2 ps (the skid lanes into the RAA tracker's sums), pd_regs into pd_merger -245.5 ps (CTRL through the trace path's choice of raw or coded records), pd_regs into pd_checker -171.5 ps and pd_trace_buffer into pd_side_queue -73.3 ps. Every failing path starts at a flip-flop of its sender. One pair still runs through a third unit, the trace path's stop gate through the qualifier into the trace FIFO (905 endpoints, all passing). 1,287,069 cells, 2,384 CPU seconds and 5.0 GB at the peak. On the release RTL, 74 pairs with 33 failing, the worst -1,134 ps | `make synth-boundaries` |
 | Synthesized netlist of the reduced build from unknown values | every control output known after reset, one test passing | top_random with the codec on passed in the simulator on the reduced build's netlist of an earlier revision (not run on this revision's netlist), every register starting unknown: 4,605 of 4,605 commands decoded from the monitor and from the buffer, and trig_o, irq_o, the APB response and the AXI valid and ready lines known at every clock edge from the first one in reset (4 clocks of reset) | `make pnr-xcheck` after `make synth SYNTH_BUILD=reduced` |
 
 ### Layouts
