@@ -589,8 +589,7 @@ void pdcm_reset(int num_subch, int ts_width)
   pd_codec_enc_init(&dpi_enc, num_subch, ts_width);
 }
 
-int pdcm_command(int subch, int cmd, int ap, int rank, int bg, int bank, int addr, long long ts, int row,
-                 int rowvalid, int row_sent, int absolute)
+static pd_tap_cmd_t dpi_tap(int subch, int cmd, int ap, int rank, int bg, int bank)
 {
   pd_tap_cmd_t tap;
   memset(&tap, 0, sizeof(tap));
@@ -600,6 +599,13 @@ int pdcm_command(int subch, int cmd, int ap, int rank, int bg, int bank, int add
   tap.rank = rank;
   tap.bg = bg;
   tap.bank = bank;
+  return tap;
+}
+
+int pdcm_command(int subch, int cmd, int ap, int rank, int bg, int bank, int addr, long long ts, int row,
+                 int rowvalid, int row_sent, int absolute)
+{
+  pd_tap_cmd_t tap = dpi_tap(subch, cmd, ap, rank, bg, bank);
   tap.addr = (uint32_t)addr;
   int bank_index = pd_codec_bank_index(pd_codec_location(rank, bg, bank));
   dpi_enc.sent[subch].known[bank_index] = (uint8_t)(row_sent != 0);
@@ -612,14 +618,7 @@ int pdcm_command(int subch, int cmd, int ap, int rank, int bg, int bank, int add
 int pdcm_run(int subch, int cmd, int ap, int rank, int bg, int bank, int step, int count, int spacing, long long ts,
              int absolute)
 {
-  pd_tap_cmd_t first;
-  memset(&first, 0, sizeof(first));
-  first.subch = subch;
-  first.cmd = cmd;
-  first.ap = ap;
-  first.rank = rank;
-  first.bg = bg;
-  first.bank = bank;
+  pd_tap_cmd_t first = dpi_tap(subch, cmd, ap, rank, bg, bank);
   dpi_enc.absolute[subch] = absolute != 0;
   memset(dpi_bytes, 0, sizeof(dpi_bytes));
   return (int)pd_codec_enc_run(&dpi_enc, &first, step, count, spacing, (uint64_t)ts, dpi_bytes);
