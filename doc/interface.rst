@@ -76,9 +76,9 @@ ap        1      auto-precharge, for RD and WR
 rank      4      chip select or logical rank
 bg        3      bank group
 bank      2      bank
-addr      18     row for ACT, column in bits 10:0 for RD and WR, MR address in bits
-                 7:0 and operand in bits 15:8 for MRW, MR address for MRR, bank
-                 index in ``bank`` for the same-bank commands
+addr      18     row for ACT, column in bits 10:0 and bits 17:11 zero for RD and WR,
+                 MR address in bits 7:0 and operand in bits 15:8 for MRW, MR address
+                 for MRR, bank index in ``bank`` for the same-bank commands
 ========= ====== ===================================================================
 
 Fields above the build's rank, bank group and bank counts must be zero. A
@@ -124,10 +124,11 @@ Ingress
 ``pd_ingress`` registers the eight slots of each subchannel, stamps each
 occupied slot and writes the occupied slots of a clock, in phase order, into a
 skid buffer of 32 entries. The skid buffer releases up to five records per
-clock into five record lanes, oldest first. Legal DDR5 traffic with two ranks
-can hold five commands in eight CK for as long as the scheduler likes (ACT and
-PREpb to each rank and one column command), so four lanes would lose legal
-traffic and the design uses five.
+clock into five record lanes, oldest first. The records that arrive in a
+clock can leave in that clock, after the older ones. Legal DDR5 traffic with
+two ranks can hold five commands in eight CK for as long as the scheduler
+likes (ACT and PREpb to each rank and one column command), so four lanes would
+lose legal traffic and the design uses five.
 
 The skid buffers of all subchannels release in step. A record of tap clock
 ``t`` is released only when no subchannel still holds a record of a tap clock
@@ -164,10 +165,11 @@ counted in the subchannel's ``FILTERED`` counter while capture is on. The
 timing checker, the tracker and every other unit of the event pipeline see
 every command, filtered or not.
 
-Filters act on commands that reach the trace FIFO from the clock after the
-write, and may be changed at any time, during capture too. A filtered command
-never enters the codec's state, so the trace decodes correctly whatever the
-filters are.
+A filter write that completes in clock ``w`` acts on the commands that leave
+the skid buffer at the edge that ends clock ``w - 3`` and later (clock ``w``
+with HasChecker = 0). Filters may be changed at any time, during capture too.
+A filtered command never enters the codec's state, so the trace decodes
+correctly whatever the filters are.
 
 Trace format
 ------------
@@ -214,6 +216,9 @@ Bits       Field    Meaning
 95         rowvalid RD and WR: the tracker knew the open row
 ========== ======== ==================================================================
 
+The tracker runs whatever ``CTRL.checker`` is. With HasChecker = 0 there is
+none and ``rowvalid`` is 0.
+
 The tap's ``addr`` of a RD or WR is its column. A decoder recovers every tap
 field of an ACT, MRW, MRR, PRE, REF, RFM and power command from ``row``, and
 of a RD or WR from ``col``.
@@ -228,7 +233,9 @@ Bytes  Field  Meaning
 3:2    ctxlen bytes of codec context that follow byte 23, zero with the codec off
 7:4    seq    block sequence number since capture was enabled, the first block is 0
 15:8   ts     full trace timestamp of the last timestamped record packed before
-              this block (of the last member for a RUN), zero if none
+              this block (of the last member for a RUN, a violation's
+              ``second_ts``, a gap's ``first``, a time load's ``new``), zero if
+              none
 23:16  count  records packed before this block since capture was enabled (sync and
               padding not counted)
 ====== ====== =====================================================================
@@ -255,8 +262,9 @@ Bytes  Field  Meaning
 ====== ====== =====================================================================
 
 A loss run longer than 65,535 records leaves as several gap records with the
-same ``first`` field, the last one carrying the remainder. Pending losses are
-discarded when capture ends.
+same ``first`` field, the last one carrying the remainder. Each piece's
+``last`` field is the latest loss of the run when the piece is written.
+Pending losses are discarded when capture ends.
 
 A time-load record marks a load of the system time.
 
@@ -478,8 +486,11 @@ column command to that bank carry its row. A decoder that started at a later
 block can meet an omitted row for a bank it holds nothing for. Then the row
 is not available until the bank's next ACT or COL record with a row, and no
 tap field is lost, because the tap carries only the column of a RD or WR. To
-keep that window short the codec forgets what it has sent at every block
-start and sends each bank's row again with its next column command.
+keep that window short the codec forgets what it has sent once it learns of a
+block start, and then sends each bank's row again with its next column
+command. It learns of the start a few clocks late, so a column record among
+the subchannel's first 175 records in a block can still omit a row that a
+decoder starting at the block does not hold.
 
 Codec state
 ^^^^^^^^^^^
@@ -723,7 +734,8 @@ Address  Name             Acc  Fields
 0x0008   FEATURE1         RO   6:0 TopK, 10:7 VictimDepth, 21:11 BufferKiB,
                                 23:22 AXI width (0 128, 1 256, 2 512), 27:24 record lanes
 0x0010   CTRL             RW   0 capture, 1 codec, 2 checker, 3 statistics, 4 mode
-                                (0 stop, 1 trigger), 5 AXI mode (0 on-chip, 1 system memory)
+                                (0 stop, 1 trigger), 5 AXI mode (0 on-chip, 1 system memory),
+                                bits of a unit that is left out read zero
 0x0014   STATUS           RO   0 capturing, 1 triggered, 2 done, 3 wrapped, 4 frozen by
                                 trigger
 0x0018   IRQ_STATUS       W1C  0 trigger, 1 capture done, 2 gap, 3 violation, 4 window
@@ -740,8 +752,8 @@ Address  Name             Acc  Fields
 0x0044   RECORDS          RO   records packed since capture was enabled, low 32 bits
                                 (restarts one clock after capture starts)
 0x0048   BLOCK_SEQ        RO   sequence number of the block being filled
-0x0050   TIME_OFFSET_LO   RO   time offset, bits 31:0
-0x0054   TIME_OFFSET_HI   RO   time offset, bits 63:32
+0x0050   TIME_OFFSET_LO   RO   time offset modulo 2^TsWidth, bits 31:0
+0x0054   TIME_OFFSET_HI   RO   time offset modulo 2^TsWidth, bits 63:32, higher bits zero
 0x0080   LINE_DATA0..15   RO   holding register words 0 to 15 (0x0080 to 0x00BC)
 0x0100   SKID_DROPS0..7   RC   commands dropped at the skid buffer, per subchannel
 0x0120   TRACE_DROPS0..7  RC   records dropped at the trace FIFO, per subchannel
@@ -764,8 +776,9 @@ The trigger sequencer, the trace path's qualifier and codec, the statistics
 and the AXI drain each decode a 4 KiB window of their own, given below with
 their units. An access to an aligned address in a window holds PREADY low for
 one clock, a write as well as a read, and a write takes effect at the end of
-the completing clock. The window of a unit that is left out of the build
-reads zero without an error.
+the completing clock and a read returns the value held in its first access
+clock. The window of a unit that is left out of the build reads zero without
+an error.
 
 ======== ================ =====================================================
 Window   Unit             Contents
@@ -920,7 +933,8 @@ is disabled in ``RULE_ENABLE`` is not checked, counted or reported.
 Lanes of one clock are checked in time order, as if each command arrived alone.
 
 The timing registers may be written during capture. A write that completes in
-clock ``w`` applies to the commands on the record lanes from clock ``w + 2`` on.
+clock ``w`` applies to the commands that leave the skid buffer at the edge that
+ends clock ``w + 1`` and later.
 Every rule of a command is judged against the registers of one clock, and its
 violation record's programmed value and its margin are taken from the same
 clock, so a write in the clocks around a command never splits its check from
@@ -947,8 +961,8 @@ No   Rule             Later command             Reference, and condition        
                                                 exceeds the register
 10   RFC              any                       REFab, same rank                                 tRFC
 11   RFCSB            ACT                       REFsb that covered the bank                      tRFCSB
-12   REFSBRD          REFsb, ACT of a bank the  REFsb, same rank                                 tREFSBRD
-                      REFsb did not cover
+12   REFSBRD          REFsb, ACT of a bank the  REFsb, same rank. For an ACT the latest REFsb    tREFSBRD
+                      REFsb did not cover       of the rank that did not cover the bank
 13   RFM              any                       RFMab, same rank                                 tRFM
 14   RFMSB            ACT                       RFMsb that covered the bank                      tRFMSB
 15   RC               ACT                       ACT, same bank                                   tRC
@@ -985,8 +999,10 @@ No   Rule             Later command             Reference, and condition        
 "Any" means any command to the rank, including another of the reference's
 kind. RD and WR include their auto-precharge forms. RDA closes its bank at its
 own time for the purposes of ILL_CAS_CLOSED and ILL_ACT_OPEN, and RP_AP checks
-the next ACT against the sum of registers in the table. A precharge of a bank
-that is already closed is legal, changes nothing and is checked only by PPD.
+the next ACT against the sum of registers in the table. The reference of RTP
+(WRPRE) is the last RD (WR) to the bank since its ACT, and with none the rule
+is not checked. A precharge of a bank that is already closed is legal, changes
+nothing and is checked only by PPD.
 
 Bank state
 ^^^^^^^^^^
@@ -1000,7 +1016,7 @@ Every field is unknown after reset, after the checker is enabled
 (``CTRL.checker`` from 0 to 1) and, for the rank of a command dropped at the
 skid buffer, after the drop. A check whose reference or state is unknown is
 skipped and counted in ``SKIPPED_CHECKS`` (one count per skipped rule check).
-A field becomes known as follows.
+A field becomes known, and an unknown one skips checks, as follows.
 
 * Open state and row: PREpb, PREsb and PREab close the covered banks, ACT opens
   its bank with its row, RDA and WRA close their bank.
@@ -1010,6 +1026,15 @@ A field becomes known as follows.
   on (see below). The first REFab or completed REFsb set starts the rise times.
 * Refresh set: REFab empties it.
 * RAA: starts at zero, so it can only underestimate.
+* A precharge of a bank whose state is unknown closes it and leaves its closer
+  unknown.
+* An RDA or WRA to a bank known closed leaves its closer as it was.
+* An ACT whose bank's closer is unknown skips one check, counted as RP's.
+* A rule of a command that covers several banks is skipped when the state or
+  reference of any covered bank is unknown.
+* A REFsb while the refresh set is unknown skips REF_PULLIN.
+* A bank-group or rank reference is the latest known command of its scope, and
+  is unknown only while none is known.
 
 The checker holds the drops of up to eight clocks of a subchannel that its
 skid buffer has not yet released past. A drop that arrives while eight are
@@ -1336,7 +1361,8 @@ A top-k record reports one entry of a report.
 Bytes  Field    Meaning
 ====== ======== ===================================================================
 0      kind     0x17
-1      flags    bit 0 unit (0 margin, 1 hot-row), bit 1 inexact
+1      flags    bit 0 unit (0 margin, 1 hot-row), bit 1 inexact, the flag in the
+                clock in which the record is formed
 2      position position of the entry in the report, 0 first
 3      entries  entries in the report (``fill``)
 7:4    value    margin top-k: the margin, sign-extended. Hot-row top-k: the count
@@ -1392,7 +1418,8 @@ Freeze and clear request in one clock            the clear wins, the freeze is i
 Freeze request while frozen                      no effect
 Window close while a dump is in progress         the dump continues, the close is counted in
                                                  ``DUMP_SKIPS`` and its window is not dumped
-``CTRL.stats`` cleared in a window's last clock  the window is discarded without a close
+``CTRL.stats`` cleared by a write that completes the window is discarded without a close. A
+before a window's last clock                     clear in the last clock lets it close
 Two ACTs of one clock with the same new key      the first takes an entry with ``m + 1``, the
                                                  second raises it to ``m + 2``
 ================================================ ================================================
@@ -1892,9 +1919,11 @@ no burst issued.
 To restart, software clears ``CTRL.capture``, waits until ``STATUS.done`` is
 set and ``DRAIN_STATUS.busy`` is 0 (no burst outstanding), reads the ring up to
 ``WRITE_PTR`` if it wants the data, removes the cause and sets
-``CTRL.capture`` again. A capture start clears the error, ``ERROR_PTR``,
-``clamped`` and ``wrapped`` and restarts the ring at ``RING_BASE``. Lines that
-were staged but not sent when the drain stopped are discarded. A capture must
+``CTRL.capture`` again. A capture start clears the error, ``ERROR_PTR`` and
+``wrapped`` from the third clock after the access clock of the write that sets
+``CTRL.capture``, and ``clamped`` from the second, and restarts the ring at
+``RING_BASE``. Lines that were staged but not sent when the drain stopped are
+discarded. A capture must
 not be started while ``DRAIN_STATUS.busy`` is 1, because the responses of the
 earlier capture's bursts would then move the new capture's pointer.
 
