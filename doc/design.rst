@@ -740,10 +740,19 @@ pd_codec and pd_codec_format
   violation record of a run member is not held back. Where a load falls on
   that CK the last member itself stands in, because the run's record may then
   take the last member's time. A time load brings the due time forward to one
-  CK before the load. The load's record passes the codec
-  before the commands stamped ahead of it, so its internal time is kept, and
-  ``ap_load_ahead`` checks that no command stamped after a load reaches the
-  codec within the three clocks that it takes the load to reach the due time.
+  CK before the load. The load's record passes the codec before the
+  commands stamped ahead of it, and more loads can pass in that time, so
+  every load waits in a queue of 16 entries (the depth of the side queue's
+  time-load queue) as the CK before it. A held run is due before the first
+  queued load after its last member. Every entry is
+  compared with the last member and, in its low 16 bits, with the due
+  time's add, whose carry then picks the compare of the upper bits, so no
+  carry ripples into the due time register. The oldest load leaves the
+  queue once the watermark of the clock before lies above it and no held
+  run lies below it, one load a clock. ``ap_load_ahead`` checks that no
+  command stamped after a load reaches the codec within the three clocks
+  that it takes the load to reach the due time, and ``ap_load_room`` that a
+  load never finds the queue full. The depth is not proven.
   A held run keeps the time form of its first member when the first command
   after a skid gap (a marked one) closes it, even where its record follows
   the gap record in the trace (interface specification, Choice of forms), so

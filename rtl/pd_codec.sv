@@ -421,9 +421,11 @@ module pd_codec #(
   // member's time, and it is placed there, or earlier at an idle-timeout
   // flush. A time load makes it due just before the load's internal time,
   // because a decoder must read its members ahead of the time-load record,
-  // in the time base they were stamped in. Commands stamped before the load
-  // still reach the codec after the load's record has passed it, so the
-  // load's time is kept rather than acted on at once.
+  // in the time base they were stamped in. Commands stamped before a load
+  // still reach the codec after the load's record has passed it, and further
+  // loads can follow in that time, so every load waits in a queue until the
+  // watermark has passed it. The run is due before the first queued load
+  // after its last member, never a later one.
   //
   // The due time is a register formed from the held run of the clock
   // before, and the watermark it bounds is compared with the register of
@@ -434,11 +436,10 @@ module pd_codec #(
   // a load falls on that CK, and then the last member itself stands in.
   logic        load_q;
   pd_itime_t   load_itime_q;
-  logic        load_seen_q;
-  pd_itime_t   before_load_q;
   logic [16:0] due_low;
   pd_itime_t   due_step;
   logic        load_first;
+  pd_itime_t   before_load;
   pd_itime_t   due_q;
   logic        due_valid_q;
   pd_itime_t   behind;
@@ -462,33 +463,130 @@ module pd_codec #(
     return value ^ ~any_below;
   endfunction
 
+  // Whether one time lies below another, combined in a tree of halves so
+  // that a time from the input port passes few gates.
+  function automatic logic itime_below(pd_itime_t lower, pd_itime_t upper);
+    pd_itime_t less;
+    pd_itime_t same;
+    less = ~lower & upper;
+    same = ~(lower ^ upper);
+    for (int span = 1; span < ITimeWidth; span *= 2) begin
+      for (int bit_index = 0; bit_index + span < ITimeWidth; bit_index += 2 * span) begin
+        less[bit_index] = less[bit_index+span] | (same[bit_index+span] & less[bit_index]);
+        same[bit_index] = same[bit_index+span] & same[bit_index];
+      end
+    end
+    return less[0];
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_q        <= 1'b0;
-      load_itime_q  <= '0;
-      load_seen_q   <= 1'b0;
-      before_load_q <= '0;
+      load_q       <= 1'b0;
+      load_itime_q <= '0;
     end else if (!capture_i || !enable_i) begin
-      load_q        <= 1'b0;
-      load_itime_q  <= '0;
-      load_seen_q   <= 1'b0;
-      before_load_q <= '0;
+      load_q       <= 1'b0;
+      load_itime_q <= '0;
     end else begin
       load_q <= load_i && load_itime_i != '0;
       if (load_i) begin
         load_itime_q <= load_itime_i;
       end
-      if (load_q) begin
-        load_seen_q   <= 1'b1;
-        before_load_q <= one_less(load_itime_q);
-      end
     end
   end
 
-  assign due_low    = {1'b0, held_q.last_itime[15:0]} +
-                      {1'b0, held_q.count > 5'd1 ? held_q.spacing : 16'hFFFF};
-  assign due_step   = {held_q.last_itime[ITimeWidth-1:16] + (ITimeWidth - 16)'(due_low[16]), due_low[15:0]};
-  assign load_first = load_seen_q && held_q.last_itime <= before_load_q && before_load_q < due_step;
+  // Queue of pending loads, oldest first, each kept as the CK before it,
+  // as deep as the side queue's queue of time-load records. The oldest load
+  // leaves once the watermark of the clock before lies above that CK and no
+  // held run lies below the load, so a run that waits for the head keeps its
+  // load. One load leaves a clock, which keeps the shift to a two-way choice.
+  // A load that the watermark has passed is below every later run, so it
+  // does no harm while it waits to leave.
+  localparam int unsigned LoadSlots = Cfg.SideFifoDepth;
+
+  logic      [LoadSlots-1:0] pending_valid_q;
+  pd_itime_t [LoadSlots-1:0] pending_before_q;
+  logic      [LoadSlots-1:0] pending_reached;
+  logic      [LoadSlots-1:0] pending_first;
+  logic      [LoadSlots-1:0] pending_soon;
+  logic      [LoadSlots-1:0] pending_at_last;
+  logic                      pending_gone;
+  logic      [LoadSlots-1:0] pending_valid_next;
+  pd_itime_t [LoadSlots-1:0] pending_before_next;
+
+  assign due_low  = {1'b0, held_q.last_itime[15:0]} +
+                    {1'b0, held_q.count > 5'd1 ? held_q.spacing : 16'hFFFF};
+  assign due_step = {held_q.last_itime[ITimeWidth-1:16] + (ITimeWidth - 16)'(due_low[16]), due_low[15:0]};
+
+  // The first queued load after the held run's last member. Each entry is
+  // compared with the last member in its upper 48 and its low 16 bits apart.
+  // Whether it lies below the due time is taken from the low bits against
+  // the add and from the upper bits against the last member's, equal or one
+  // more as the carry picks, so the add's carry does not ripple into a
+  // compare.
+  always_comb begin
+    load_first  = 1'b0;
+    before_load = '0;
+    for (int slot = 0; slot < LoadSlots; slot++) begin
+      logic upper_above;
+      logic upper_same;
+      logic upper_next;
+      logic lower_below_last;
+      logic lower_same;
+      logic lower_below_due;
+      upper_above      = itime_below(ITimeWidth'(held_q.last_itime[ITimeWidth-1:16]),
+                                     ITimeWidth'(pending_before_q[slot][ITimeWidth-1:16]));
+      upper_same       = pending_before_q[slot][ITimeWidth-1:16] == held_q.last_itime[ITimeWidth-1:16];
+      upper_next       = codec_is_next(pending_before_q[slot][ITimeWidth-1:16],
+                                       held_q.last_itime[ITimeWidth-1:16], ITimeWidth - 16);
+      lower_below_last = pending_before_q[slot][15:0] < held_q.last_itime[15:0];
+      lower_same       = pending_before_q[slot][15:0] == held_q.last_itime[15:0];
+      lower_below_due  = pending_before_q[slot][15:0] < due_low[15:0];
+      pending_reached[slot] = pending_valid_q[slot] && (upper_above || (upper_same && !lower_below_last));
+      pending_soon[slot]    = due_low[16] ? upper_same || (upper_next && lower_below_due)
+                                          : upper_same && lower_below_due;
+      pending_at_last[slot] = pending_valid_q[slot] && upper_same && lower_same;
+    end
+    for (int slot = 0; slot < LoadSlots; slot++) begin
+      pending_first[slot] = pending_reached[slot] && (slot == 0 || !pending_reached[slot-1]);
+      load_first          = load_first | (pending_first[slot] && pending_soon[slot]);
+      before_load         = before_load | ({ITimeWidth{pending_first[slot]}} & pending_before_q[slot]);
+    end
+  end
+
+  // a passed load leaves from the front, and a new one joins at the back
+  assign pending_gone = pending_valid_q[0] && itime_below(pending_before_q[0], behind_q) &&
+      !(held_q.valid && pending_reached[0]);
+
+  always_comb begin
+    pending_valid_next  = pending_valid_q;
+    pending_before_next = pending_before_q;
+    if (pending_gone) begin
+      pending_valid_next  = pending_valid_q >> 1;
+      pending_before_next = pending_before_q >> ITimeWidth;
+    end
+    if (load_q) begin
+      for (int slot = 0; slot < LoadSlots; slot++) begin
+        if (!pending_valid_next[slot]) begin
+          pending_before_next[slot] = one_less(load_itime_q);
+        end
+      end
+      pending_valid_next = {pending_valid_next[LoadSlots-2:0], 1'b1} | pending_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_valid_q <= '0;
+    end else if (!capture_i || !enable_i) begin
+      pending_valid_q <= '0;
+    end else begin
+      pending_valid_q <= pending_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pending_before_q <= pending_before_next;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -496,21 +594,21 @@ module pd_codec #(
       due_valid_q <= 1'b0;
       behind_q    <= '0;
     end else begin
-      due_q       <= load_first ? before_load_q : due_step;
+      due_q       <= load_first ? before_load : due_step;
       due_valid_q <= held_q.valid && !format_move;
       behind_q    <= behind;
     end
   end
 
-  assign load_after_last = load_seen_q && before_load_q == held_q.last_itime;
+  assign load_after_last = |pending_at_last;
   assign after_last      = held_q.last_itime + ITimeWidth'(1);
   assign cap             = due_valid_q ? due_q : (load_after_last ? held_q.last_itime : after_last);
 
-  assign due_passed = due_valid_q && behind_q > due_q;
+  assign due_passed = due_valid_q && itime_below(due_q, behind_q);
   // The watermark of the clock before can still lie below the last member
   // when the run closes in the clock after it was formed, so the record never
   // takes a time ahead of its own members.
-  assign held_late  = !due_passed && due_valid_q && behind_q > held_q.last_itime;
+  assign held_late  = !due_passed && due_valid_q && itime_below(held_q.last_itime, behind_q);
   assign held_itime = due_passed ? due_q : (held_late ? behind_q : held_q.last_itime);
   // Near the end of capture every run is closed, from registers only, so the
   // close stays off the coding stage's join chain.
@@ -659,22 +757,6 @@ module pd_codec #(
     a_valid_q
   };
 
-  // Whether one time lies below another, combined in a tree of halves so
-  // that a time from the input port passes few gates.
-  function automatic logic itime_below(pd_itime_t lower, pd_itime_t upper);
-    pd_itime_t less;
-    pd_itime_t same;
-    less = ~lower & upper;
-    same = ~(lower ^ upper);
-    for (int span = 1; span < ITimeWidth; span *= 2) begin
-      for (int bit_index = 0; bit_index + span < ITimeWidth; bit_index += 2 * span) begin
-        less[bit_index] = less[bit_index+span] | (same[bit_index+span] & less[bit_index]);
-        same[bit_index] = same[bit_index+span] & same[bit_index];
-      end
-    end
-    return less[0];
-  endfunction
-
   always_comb begin
     behind     = '0;
     cap_below  = 1'b0;
@@ -693,7 +775,7 @@ module pd_codec #(
 
   assign behind_head    = (held_q.valid && cap_below) ? cap : behind;
   assign held_under_cap = !due_passed && (due_valid_q ?
-      (held_late ? behind_q < due_q : held_q.last_itime < due_q) : !load_after_last);
+      (held_late ? itime_below(behind_q, due_q) : itime_below(held_q.last_itime, due_q)) : !load_after_last);
 
   // The bound is registered and covers what is sent in the next clock or
   // later: a head that stays, else the new head and all behind it. A held
@@ -898,10 +980,22 @@ module pd_codec #(
     enable_i && capture_i && load_i && load_itime_i != '0 |-> behind < load_itime_i ##1 behind < $past(load_itime_i)
       ##1 behind < $past(load_itime_i, 2) ##1 behind < $past(load_itime_i, 3));
 
-  // one load at a time reaches a held run
-  ap_one_load_per_run :
+  ap_load_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_q && held_q.valid |-> !load_first);
+    enable_i && capture_i && load_q |-> !pending_valid_q[LoadSlots-1] || pending_gone);
+
+  for (genvar slot = 0; slot < LoadSlots; slot++) begin : g_load_checks
+    if (slot > 0) begin : g_order
+      ap_loads_in_order :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pending_valid_q[slot] |-> pending_valid_q[slot-1] &&
+          pending_before_q[slot-1] < pending_before_q[slot]);
+    end
+
+    ap_load_soon :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pending_first[slot] |-> pending_soon[slot] == (pending_before_q[slot] < due_step));
+  end
 
   ap_behind_not_below_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
