@@ -27,6 +27,8 @@ module tb_codec;
   logic         [        2:0] out_credit;
   pd_ureg_req_t               ureg_req;
   logic         [       31:0] rdata;
+  logic                       load;
+  pd_itime_t                  load_itime;
 
   pd_codec #(
       .Cfg  (Cfg),
@@ -39,8 +41,8 @@ module tb_codec;
       .ending_i     (ending),
       .block_start_i(block_start),
       .flush_i      (flush),
-      .load_i       (1'b0),
-      .load_itime_i ('0),
+      .load_i       (load),
+      .load_itime_i (load_itime),
       .in_recs_i    (in_recs),
       .in_marks_i   (in_marks),
       .in_bound_i   (in_bound),
@@ -70,6 +72,13 @@ module tb_codec;
   int unsigned drain_clocks;
   bit          draining;
   bit          want_absolute;
+  int unsigned load_every;
+  int unsigned burst_left;
+  int unsigned clock_count;
+  int unsigned hold_until;
+  int unsigned loads_issued;
+  int unsigned loads_crossed;
+  int unsigned runs_before_load;
 
   // the C model's encoder, one record at a time
   import "DPI-C" function void pdcm_reset(input int num_subch, input int ts_width);
@@ -96,6 +105,8 @@ module tb_codec;
   pd_rec_t     expected       [$];
   // commands that follow a skid gap, which must have an absolute time
   bit          bundle_marks   [$] [$];
+  // the first clock in which each bundle may be shown
+  int unsigned bundle_from    [$];
   bit          expected_marks [$];
   pd_itime_t   itime_now;
   pd_ts_t      offset;
@@ -268,7 +279,74 @@ module tb_codec;
     if (bundle.size() != 0) begin
       bundles.push_back(bundle);
       bundle_marks.push_back(marks);
+      bundle_from.push_back(hold_until);
     end
+  endtask
+
+  // A refresh run just before a load: one member, or two or three at 24 CK.
+  task automatic make_refresh_bundle();
+    pd_lanes_t lanes;
+    pd_rec_t [NumLanes:0] recs;
+    bundle_t bundle;
+    bit marks[$];
+    int unsigned count;
+    lanes = '0;
+    count = 1 + $urandom % 3;
+    for (int lane = 0; lane < int'(count); lane++) begin
+      itime_now += (lane == 0) ? 1 + $urandom % 40 : 24;
+      lanes[lane]       = '0;
+      lanes[lane].valid = 1'b1;
+      lanes[lane].cmd   = CMD_REFAB;
+      lanes[lane].itime = itime_now;
+      lanes[lane].ts    = (itime_now + offset) & TsMask;
+    end
+    recs = format_lanes(lanes);
+    for (int lane = 0; lane < int'(count); lane++) begin
+      bundle.push_back(recs[lane]);
+      expected.push_back(recs[lane]);
+      marks.push_back(1'b0);
+      expected_marks.push_back(1'b0);
+    end
+    bundles.push_back(bundle);
+    bundle_marks.push_back(marks);
+    bundle_from.push_back(hold_until);
+  endtask
+
+  // System-time loads. A load at phase 0 of a later clock moves the offset
+  // for every command stamped from then on. As in the trace path, the load
+  // reaches the codec ahead of those commands: none of them is shown, and
+  // the input bound stays below the load, for four clocks.
+  typedef struct {
+    pd_itime_t itime;
+    pd_ts_t    ts;
+  } load_t;
+
+  typedef struct {
+    pd_itime_t   itime;
+    int unsigned ends;
+  } hold_t;
+
+  load_t       loads_pending[$];
+  hold_t       holds[$];
+  bit          load_next;
+  pd_itime_t   load_next_itime;
+
+  task automatic make_load();
+    load_t entry;
+    pd_itime_t earliest;
+    earliest = itime_now + 2;
+    if (loads_pending.size() != 0 && loads_pending[$].itime + 8 > earliest)
+      earliest = loads_pending[$].itime + 8;
+    entry.itime = ((earliest + 7) & ~pd_itime_t'(7)) + 8 * ($urandom % 3);
+    offset      = {$urandom, $urandom};
+    entry.ts    = (entry.itime + offset) & TsMask;
+    loads_pending.push_back(entry);
+    hold_until = clock_count + 5;
+    holds.push_back('{entry.itime, hold_until});
+    itime_now       = entry.itime - 1;
+    load_next       = 1'b1;
+    load_next_itime = entry.itime;
+    loads_issued++;
   endtask
 
   // reference decoder from the specification
@@ -283,6 +361,7 @@ module tb_codec;
   pd_row_t       held      [int];
   pd_itime_t     last_itime;
   pd_itime_t     last_member_itime;
+  pd_itime_t     crossed_itime;
 
   function automatic logic [95:0] raw_fields(logic [4:0] cmd, logic ap, logic [8:0] loc,
                                              pd_row_t row, pd_col_t col, pd_ts_t ts,
@@ -312,8 +391,11 @@ module tb_codec;
     last_member_itime = want.itime;
     checked++;
     if (want_absolute && !absolute_first)
-      fail($sformatf("command %0d is the first after capture start but has no absolute time",
+      fail($sformatf("command %0d is the first after capture start or a load but has no absolute time",
                      checked));
+    if (want.itime < crossed_itime)
+      fail($sformatf("command %0d at %0d is written after the time-load record at %0d", checked,
+                     want.itime, crossed_itime));
     want_absolute = 1'b0;
     if (marked) begin
       marks_checked++;
@@ -357,6 +439,16 @@ module tb_codec;
     pd_ts_t ts;
     logic [127:0] bytes;
     pd_codec_ctx_t ctx;
+
+    // the merger writes a load's record ahead of every record at or after its time
+    while (loads_pending.size() != 0 && rec.itime >= loads_pending[0].itime) begin
+      crossed_itime = loads_pending[0].itime;
+      dec_t         = loads_pending[0].ts;
+      want_absolute = 1'b1;
+      loads_crossed++;
+      void'(loads_pending.pop_front());
+    end
+
     if (rec.cls == CLS_GAP) begin
       pd_rec_t want;
       want = expected.pop_front();
@@ -538,6 +630,8 @@ module tb_codec;
     dec_s         = '0;
     held.delete();
     want_absolute = 1'b1;
+    crossed_itime = '0;
+    loads_pending.delete();
   endtask
 
   // how runs were held and closed, read from the codec
@@ -552,6 +646,10 @@ module tb_codec;
           dut.held_next.count > dut.held_q.count)
         runs_held_on++;
       if (!dut.a_valid_q && dut.due_passed) runs_due++;
+      if (dut.held_q.valid && !dut.held_next.valid && loads_pending.size() != 0 &&
+          dut.held_q.last_itime < loads_pending[0].itime &&
+          dut.held_itime + 1 == loads_pending[0].itime)
+        runs_before_load++;
       if (dut.flush_q && !dut.due_passed && dut.held_q.valid) runs_flushed++;
       if (dut.held_q.valid && dut.held_q.count == 5'(RunMembers - 1) && !dut.held_next.valid)
         runs_limited++;
@@ -573,7 +671,12 @@ module tb_codec;
     in_recs  = '0;
     in_marks = '0;
     in_bound = itime_now + 1;
-    if (bundles.size() != 0) begin
+    while (holds.size() != 0 && holds[0].ends <= clock_count) void'(holds.pop_front());
+    if (holds.size() != 0 && in_bound >= holds[0].itime) in_bound = holds[0].itime - 1;
+    load       = load_next;
+    load_itime = load_next ? load_next_itime : '0;
+    load_next  = 1'b0;
+    if (bundles.size() != 0 && clock_count >= bundle_from[0]) begin
       for (int index = 0; index < bundles[0].size(); index++) begin
         in_recs[index]  = bundles[0][index];
         in_marks[index] = bundle_marks[0][index];
@@ -585,6 +688,15 @@ module tb_codec;
     if (!$value$plusargs("clocks=%d", clocks)) clocks = 20000;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("restart=%d", restart_every)) restart_every = 0;
+    if (!$value$plusargs("loads=%d", load_every)) load_every = 0;
+    burst_left       = 0;
+    clock_count      = 0;
+    loads_issued     = 0;
+    loads_crossed    = 0;
+    runs_before_load = 0;
+    hold_until       = 0;
+    load_next        = 1'b0;
+    load_next_itime  = '0;
     errors        = 0;
     runs_held_on  = 0;
     runs_due      = 0;
@@ -658,10 +770,25 @@ module tb_codec;
         itime_now += 1 + $urandom % 2000;
       end else if ($urandom % 100 == 0) begin
         idle_left = 1 + $urandom % 20;
+      end else if (load_every != 0 && (burst_left != 0 || $urandom % load_every == 0)) begin
+        // a burst of one to three loads one to eight clocks apart, often
+        // with a refresh run just ahead of the first
+        if (burst_left == 0) begin
+          burst_left = 1 + $urandom % 3;
+          if ($urandom % 2) make_refresh_bundle();
+          make_load();
+          burst_left--;
+        end else if ($urandom % 3 == 0) begin
+          make_load();
+          burst_left--;
+        end else if ($urandom % 2 && bundles.size() < 4) begin
+          make_bundle();
+        end
       end else if (bundles.size() < 4) begin
         make_bundle();
       end
       @(negedge clk);
+      clock_count++;
       show_bundle();
       block_start = ($urandom % 64) == 0;
       flush       = ($urandom % 100) == 0;
@@ -697,6 +824,7 @@ module tb_codec;
       if (taken) begin
         void'(bundles.pop_front());
         void'(bundle_marks.pop_front());
+        void'(bundle_from.pop_front());
       end
     end
     $display("tb_codec: %0d commands checked, %0d left, %0d coded bytes for %0d raw bytes",
@@ -714,6 +842,12 @@ module tb_codec;
       fail("a way of holding or closing a run was never taken");
     $display("tb_codec: %0d commands after a skid gap checked", marks_checked);
     if (marks_checked == 0) fail("no command after a skid gap checked");
+    if (load_every != 0) begin
+      $display("tb_codec: %0d loads, %0d passed by the decoder, %0d runs closed just ahead of a load",
+               loads_issued, loads_crossed, runs_before_load);
+      if (loads_crossed == 0 || runs_before_load == 0)
+        fail("no load was passed or no run was closed ahead of one");
+    end
     if (restart_every != 0) begin
       $display("tb_codec: capture restarted %0d times", restarts);
       if (restarts == 0) fail("capture was never restarted");
