@@ -222,6 +222,12 @@ module tb_top #(
   bit load_request;
   longint unsigned load_value;
   bit load_with_commands;
+  // loads in step with bundle_queue: entry n applies in the clock of the n-th queued bundle
+  typedef struct {
+    bit load;
+    longint unsigned value;
+  } planned_load_t;
+  planned_load_t load_queue [$];
   pd_host_sched sched;
 
   longint unsigned skid_clock [NumSubch][64];
@@ -430,6 +436,11 @@ module tb_top #(
       systime <= load_value;
       systime_load <= 1'b1;
       load_request = 1'b0;
+    end else if (load_queue.size() > 0) begin
+      planned_load_t planned;
+      planned = load_queue.pop_front();
+      if (planned.load) systime <= planned.value;
+      systime_load <= planned.load;
     end else begin
       systime_load <= 1'b0;
     end
@@ -894,6 +905,8 @@ module tb_top #(
       "top_restart_backlog": run_restart_backlog();
       "top_stop_drain_overload": run_stop_drain_overload();
       "top_codec_gap_run": run_codec_gap_run();
+      "top_codec_load_runs": run_codec_load_runs();
+      "top_stats_dump_time": run_stats_dump_time();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 

@@ -1031,3 +1031,182 @@
              unavailable);
     pd_dpi_dec_free(block_dec);
   endtask
+
+  // Refresh runs closed by time loads. A PREab, then one to three REFab of one rank at phase 3, 24 CK apart,
+  // on subchannel 0, 1 or both, then two or three loads, the first 1 to 8 clocks after the last member and the
+  // others 1 to 16 clocks apart. The PREab takes the absolute time after the previous case's loads, so the run
+  // is coded with a delta. Each run must be written ahead of the first load's time-load record, and each load
+  // must give its own record. The decoder checks every timestamp, the order of internal time and the absolute
+  // time of the first command after a load.
+  typedef struct {
+    int members;
+    int offset;
+    int spacing;
+    int first_load;
+    int commands;
+  } load_run_case_t;
+
+  function automatic longint unsigned load_run_value(int n);
+    return ((n % 2 == 0) ? 64'h0000_4000_0000_0000 : 64'h0000_0100_0000_0000) + longint'(n) * 64'h0000_0001_0001_1008;
+  endfunction
+
+  task automatic load_run_clock(input bundle_t bundle, input bit load, input longint unsigned value);
+    planned_load_t planned;
+    planned.load = load;
+    planned.value = value;
+    bundle_queue.push_back(bundle);
+    load_queue.push_back(planned);
+  endtask
+
+  task automatic run_codec_load_runs();
+    load_run_case_t cases [$];
+    string which;
+    bit on_subch [NumSubch];
+    int subchannels;
+    int loads;
+    int members_min;
+    int members_max;
+    int offset_min;
+    int offset_max;
+    int spacing_min;
+    int spacing_max;
+    int load_count;
+    longint unsigned issued;
+    int kind;
+    int subch;
+    longint unsigned index;
+    longint unsigned line;
+    longint unsigned ts;
+    longint unsigned field_a;
+    longint unsigned field_b;
+    longint unsigned field_c;
+    longint unsigned load_index [$];
+    longint unsigned last_command [$];
+    int case_of_command;
+    int commands_seen;
+    int late;
+    int late_by_spacing [];
+    longint unsigned queued;
+    bit verbose;
+    check(codec_on, "the load-run test needs +codec and a build with the codec");
+    if (!$value$plusargs("load_subch=%s", which)) which = "0";
+    if (!$value$plusargs("loads=%d", loads)) loads = 2;
+    if (!$value$plusargs("members_min=%d", members_min)) members_min = 1;
+    if (!$value$plusargs("members_max=%d", members_max)) members_max = 3;
+    if (!$value$plusargs("offset_min=%d", offset_min)) offset_min = 1;
+    if (!$value$plusargs("offset_max=%d", offset_max)) offset_max = 8;
+    if (!$value$plusargs("spacing_min=%d", spacing_min)) spacing_min = 1;
+    if (!$value$plusargs("spacing_max=%d", spacing_max)) spacing_max = 16;
+    for (int s = 0; s < NumSubch; s++) on_subch[s] = 1'b0;
+    case (which)
+      "0": on_subch[0] = 1'b1;
+      "1": if (NumSubch > 1) on_subch[1] = 1'b1;
+      "both": begin
+        on_subch[0] = 1'b1;
+        if (NumSubch > 1) on_subch[1] = 1'b1;
+      end
+      default: check(1'b0, $sformatf("unknown +load_subch=%s", which));
+    endcase
+    subchannels = 0;
+    for (int s = 0; s < NumSubch; s++) subchannels += on_subch[s] ? 1 : 0;
+    check(subchannels > 0, $sformatf("+load_subch=%s names no subchannel of the build", which));
+    traffic = TrafficIdle;
+    skid_limit = 0;
+    pd_dpi_dec_keep(mon_dec, 1);
+    begin_capture(32'h0);
+
+    // every case queued at once, the loads in step with the bundles
+    load_count = 0;
+    issued = 0;
+    queued = 0;
+    verbose = $test$plusargs("load_runs_verbose");
+    for (int members = members_min; members <= members_max; members++) begin
+      for (int offset = offset_min; offset <= offset_max; offset++) begin
+        for (int spacing = spacing_min; spacing <= spacing_max; spacing++) begin
+          load_run_case_t run_case;
+          int last;
+          int end_clock;
+          last = 4 + 3 * (members - 1);
+          end_clock = last + offset + (loads - 1) * spacing;
+          run_case = '{members: members, offset: offset, spacing: spacing, first_load: load_count,
+                       commands: (members + 1) * subchannels};
+          cases.push_back(run_case);
+          // the first bundle leaves the queue at the next edge
+          if (verbose) begin
+            $display("load runs: case %0d, %0d member(s), loads %0d and %0d clocks after the last member, first member in clock %0d (%0t)",
+                     cases.size() - 1, members, offset, offset + spacing, cycle + 5 + queued,
+                     $time + 10 * (queued + 5));
+          end
+          for (int c = 0; c <= end_clock + 12; c++) begin
+            bundle_t bundle;
+            bit load;
+            bundle = '0;
+            for (int s = 0; s < NumSubch; s++) begin
+              int rank;
+              int phase;
+              if (!on_subch[s]) continue;
+              // with both subchannels running, subchannel 1 takes another rank and phase
+              rank = (s == 0 || which != "both") ? 0 : int'(Cfg.NumRanks) - 1;
+              phase = (s == 0 || which != "both") ? 3 : 5;
+              if (c == 0) begin
+                bundle[s][1] = refresh_slot(CmdPreAb, rank, 0, 0);
+                issued++;
+              end else if (c >= 4 && c <= last && (c - 4) % 3 == 0) begin
+                bundle[s][phase] = refresh_slot(CmdRefAb, rank, 0, 0);
+                issued++;
+              end
+            end
+            load = c >= last + offset && c <= end_clock && (c - last - offset) % spacing == 0;
+            load_run_clock(bundle, load, load_run_value(load_count));
+            queued++;
+            if (load) load_count++;
+          end
+        end
+      end
+    end
+    wait_bundles();
+    end_capture();
+    check_capture_registers();
+    check(pd_dpi_dec_count(mon_dec, CountCommands) == issued,
+          $sformatf("%0d commands decoded, %0d issued", pd_dpi_dec_count(mon_dec, CountCommands), issued));
+    check(pd_dpi_dec_count(mon_dec, CountTimeLoads) == longint'(load_count),
+          $sformatf("%0d time-load records for %0d loads", pd_dpi_dec_count(mon_dec, CountTimeLoads), load_count));
+
+    // the record of each case's run against its first time-load record
+    case_of_command = 0;
+    commands_seen = 0;
+    while (pd_dpi_dec_pop(mon_dec, kind, subch, index, line, ts, field_a, field_b, field_c) != 0) begin
+      if (kind == KindTimeLoad) load_index.push_back(index);
+      if (kind == KindCommand) begin
+        while (case_of_command < cases.size() && commands_seen >= cases[case_of_command].commands) begin
+          case_of_command++;
+          commands_seen = 0;
+        end
+        if (last_command.size() <= case_of_command) last_command.push_back(index);
+        else if (index > last_command[case_of_command]) last_command[case_of_command] = index;
+        commands_seen++;
+      end
+    end
+    late = 0;
+    late_by_spacing = new[spacing_max + 1];
+    for (int k = 0; k <= spacing_max; k++) late_by_spacing[k] = 0;
+    foreach (cases[i]) begin
+      if (i >= last_command.size() || cases[i].first_load >= load_index.size()) break;
+      if (last_command[i] > load_index[cases[i].first_load]) begin
+        late++;
+        late_by_spacing[cases[i].spacing]++;
+        if (late <= 12) begin
+          check(1'b0, $sformatf("run of %0d member(s), first load %0d clocks after its last member, loads %0d clocks apart: run record %0d after time-load record %0d",
+                                cases[i].members, cases[i].offset, cases[i].spacing, last_command[i],
+                                load_index[cases[i].first_load]));
+        end
+      end
+    end
+    $display("load runs: subchannels %s, %0d cases, %0d commands, %0d loads, %0d runs written after the first load",
+             which, cases.size(), issued, load_count, late);
+    for (int k = spacing_min; k <= spacing_max; k++) begin
+      $display("load runs: loads %0d clocks apart, %0d of %0d runs written after the first load", k, late_by_spacing[k],
+               (members_max - members_min + 1) * (offset_max - offset_min + 1));
+    end
+    check(late == 0, $sformatf("%0d of %0d runs written after the first load that follows them", late, cases.size()));
+  endtask

@@ -66,6 +66,7 @@
 
   typedef struct {
     longint unsigned first_clock;
+    longint unsigned last_clock;
     hot_entry_t entries[$];
     topk_pair_t report[$];
     int fill;
@@ -254,6 +255,7 @@
 
   function automatic void stats_new_dump(output hot_dump_t dump, input longint unsigned first_clock);
     dump.first_clock = first_clock;
+    dump.last_clock = first_clock;
     dump.entries.delete();
     dump.report.delete();
     dump.fill = 0;
@@ -292,6 +294,7 @@
         entry.key = stats_key(int'(field_a[23:16]), int'(field_a[31:24]), int'(field_a[39:32]), int'(field_b[17:0]));
         entry.count = int'(field_b[63:32]);
         dump.entries.push_back(entry);
+        dump.last_clock = field_c / 8;
       end else if (kind == KindTopk && field_a[0]) begin
         if (!in_dump || (dump.report.size() > 0 && field_a[15:8] == 0)) begin
           if (in_dump) dumps.push_back(dump);
@@ -303,6 +306,7 @@
         dump.fill = int'(field_a[23:16]);
         dump.inexact = field_a[1];
         dump.report.push_back('{value: longint'(field_b), tag: field_a[63:32]});
+        dump.last_clock = field_c / 8;
       end else if (kind == KindTopk) begin
         if (!in_margin || field_a[15:8] == 0) begin
           if (in_margin) margins.push_back(margin);
@@ -558,7 +562,8 @@
                                                    value));
     check(!value[5], $sformatf("STATS_STATUS 0x%08h: a dump is still in progress", value));
     stats_expect(StatsHotrowFill, 32'(last_dump.report.size()), "HOTROW_FILL");
-    for (int n = 0; n < TopK + 1; n++) begin
+    // with k = 64 the entry after the last lies outside HOTROW_TOPK
+    for (int n = 0; n < TopK + ((TopK < 64) ? 1 : 0); n++) begin
       logic [31:0] count;
       logic [31:0] tag;
       stats_read(StatsHotrowTopk + 8 * n, count);
@@ -982,4 +987,159 @@
                     pd_dpi_dec_count(mon_dec, CountTopks)));
     check(stats_acts.size() > 1000, $sformatf("only %0d ACTs issued", stats_acts.size()));
     apb_write(RegIrqEnable, 32'h0);
+  endtask
+
+  // Dump duration. Each window gets ACTs of a number of distinct keys on every subchannel, one a clock, each
+  // key one to three times, and nothing else. STATS_STATUS is read back to back from just before each close,
+  // and an observer of the APB port notes the first access clock of every read and its dump bit. Unless the
+  // trace path holds the records back, a dump of window w (closing at the end of clock C) must be over by the
+  // end of clock C + 64 * NumSubch + 2 * VictimDepth + TopK + 8.
+  localparam int DumpBound = 64 * NumSubch + 2 * int'(Cfg.VictimDepth) + TopK + 8;
+
+  bit dump_watch;
+  longint unsigned dump_read_clock [$];
+  bit dump_read_busy [$];
+
+  always @(posedge clk) begin
+    if (rst_ni && dump_watch && apb_req.psel && apb_req.penable && apb_rsp.pready && !apb_req.pwrite &&
+        apb_req.paddr == StatsBase + 16'(StatsStatus)) begin
+      dump_read_clock.push_back(cycle - 1);
+      dump_read_busy.push_back(apb_rsp.prdata[5]);
+    end
+  end
+
+  function automatic int dump_time_repeats(int key_index);
+    return 1 + (key_index * 5) % 3;
+  endfunction
+
+  task automatic dump_time_acts(input int keys);
+    for (int pass = 1; pass <= 3; pass++) begin
+      for (int i = 0; i < keys; i++) begin
+        bundle_t bundle;
+        if (dump_time_repeats(i) < pass) continue;
+        bundle = '0;
+        for (int s = 0; s < NumSubch; s++) begin
+          int key;
+          key = stats_pool_key(s, i);
+          bundle[s][0].valid = 1'b1;
+          bundle[s][0].cmd = pd_cmd_e'(CmdAct);
+          bundle[s][0].rank = pd_rank_t'(key >> 23);
+          bundle[s][0].bg = pd_bg_t'((key >> 20) & 7);
+          bundle[s][0].bank = pd_bank_t'((key >> 18) & 3);
+          bundle[s][0].addr = pd_addr_t'(key & 'h3FFFF);
+        end
+        bundle_queue.push_back(bundle);
+      end
+    end
+  endtask
+
+  task automatic run_stats_dump_time();
+    int plan [$];
+    string tables;
+    hot_dump_t dumps [$];
+    margin_report_t margins [$];
+    hot_dump_t last_dump;
+    bit skipped [];
+    longint unsigned close_clock [$];
+    int act_start;
+    int windows;
+    int d;
+    logic [31:0] value;
+    if (!$value$plusargs("dump_tables=%s", tables)) tables = "sizes";
+    case (tables)
+      "sizes": plan = '{0, 5, 40, HotEntries, HotEntries};
+      "full": plan = '{HotEntries, HotEntries, HotEntries};
+      default: check(1'b0, $sformatf("unknown +dump_tables=%s", tables));
+    endcase
+    check(DumpBound < 1024, $sformatf("the dump bound %0d is not below the minimum window", DumpBound));
+    act_start = (DumpBound + 64 > 400) ? DumpBound + 64 : 400;
+    stats_setup_traffic(0, 0, 1);
+    stats_begin(32'h0, 1024);
+    dump_read_clock.delete();
+    dump_read_busy.delete();
+    dump_watch = 1'b1;
+    foreach (plan[w]) begin
+      longint unsigned start;
+      longint unsigned close;
+      start = stats_start + longint'(w) * stats_window;
+      close = start + stats_window - 1;
+      close_clock.push_back(close);
+      while (cycle < start + longint'(act_start)) @(posedge clk);
+      dump_time_acts(plan[w]);
+      while (cycle + 8 < close) @(posedge clk);
+      do begin
+        stats_read(StatsStatus, value);
+      end while ((value[5] || cycle <= close + 4) && cycle < close + 1000);
+    end
+    // the observer takes the last read at the edge that ends it
+    repeat (2) @(posedge clk);
+    dump_watch = 1'b0;
+    windows = int'(stats_closes(cycle));
+    check(windows == plan.size(), $sformatf("%0d windows closed, the test expects %0d", windows, plan.size()));
+    stats_expect(StatsWindowCount, 32'(windows), "WINDOW_COUNT");
+    stats_expect(StatsDumpSkips, 32'h0, "DUMP_SKIPS");
+    stats_expect(StatsHotrowBusy, 32'h0, "HOTROW_BUSY");
+    // stop the windows, so that the report registers keep the last traced dump
+    ctrl_value &= ~(32'h1 << CtrlStats);
+    apb_write(RegCtrl, ctrl_value);
+    stats_log_on = 1'b0;
+    end_capture();
+
+    // duration of each dump from the reads of the dump bit
+    foreach (close_clock[w]) begin
+      longint unsigned first_busy;
+      longint unsigned last_busy;
+      longint unsigned first_idle;
+      bit busy_seen;
+      bit idle_seen;
+      busy_seen = 1'b0;
+      idle_seen = 1'b0;
+      first_busy = 0;
+      last_busy = 0;
+      first_idle = 0;
+      foreach (dump_read_clock[r]) begin
+        if (dump_read_clock[r] <= close_clock[w] || dump_read_clock[r] > close_clock[w] + 1000) continue;
+        if (idle_seen) break;
+        if (dump_read_busy[r]) begin
+          if (!busy_seen) first_busy = dump_read_clock[r];
+          busy_seen = 1'b1;
+          last_busy = dump_read_clock[r];
+        end else if (busy_seen) begin
+          idle_seen = 1'b1;
+          first_idle = dump_read_clock[r];
+        end
+      end
+      check(busy_seen && first_busy <= close_clock[w] + 4,
+            $sformatf("window %0d (%0d keys a subchannel): no dump in progress in the first clocks after the close",
+                      w, plan[w]));
+      check(idle_seen, $sformatf("window %0d (%0d keys a subchannel): the dump still runs 1,000 clocks after the close",
+                                 w, plan[w]));
+      $display("statistics: window %0d, %0d keys a subchannel: dump in progress up to clock %0d after the close, over at clock %0d, bound %0d",
+               w, plan[w], last_busy - close_clock[w], first_idle - close_clock[w], DumpBound);
+      check(!busy_seen || last_busy <= close_clock[w] + longint'(DumpBound),
+            $sformatf("window %0d (%0d keys a subchannel): STATS_STATUS shows the dump in progress %0d clocks after the close, above the bound of %0d",
+                      w, plan[w], last_busy - close_clock[w], DumpBound));
+    end
+
+    // the dumped records against the model, and the last record of each dump against the bound
+    stats_collect(dumps, margins);
+    check(margins.size() == 0, "margin top-k records without a freeze");
+    skipped = new[windows];
+    foreach (skipped[w]) skipped[w] = 1'b0;
+    stats_check_dumps(dumps, windows, skipped, last_dump);
+    stats_check_hotrow_model(windows, skipped);
+    d = 0;
+    foreach (plan[w]) begin
+      if (plan[w] == 0) continue;
+      if (d >= dumps.size()) break;
+      check(dumps[d].entries.size() == plan[w] * NumSubch,
+            $sformatf("window %0d: %0d hot-row records for %0d keys on each of %0d subchannels", w,
+                      dumps[d].entries.size(), plan[w], NumSubch));
+      // a record stamped at phase 0 of clock t is formed in clock t + 1
+      check(dumps[d].last_clock + 1 <= close_clock[w] + longint'(DumpBound),
+            $sformatf("window %0d: the dump's last record is formed %0d clocks after the close, above the bound of %0d",
+                      w, dumps[d].last_clock + 1 - close_clock[w], DumpBound));
+      d++;
+    end
+    if (dumps.size() > 0) stats_check_hotrow_registers(last_dump);
   endtask
