@@ -73,6 +73,7 @@ module tb_codec;
   bit          draining;
   bit          want_absolute;
   int unsigned load_every;
+  int unsigned same_pct;
   int unsigned burst_left;
   int unsigned clock_count;
   int unsigned hold_until;
@@ -338,7 +339,8 @@ module tb_codec;
     if (loads_pending.size() != 0 && loads_pending[$].itime + 8 > earliest)
       earliest = loads_pending[$].itime + 8;
     entry.itime = ((earliest + 7) & ~pd_itime_t'(7)) + 8 * ($urandom % 3);
-    offset      = {$urandom, $urandom};
+    // a load of the value that the old base would read leaves the offset
+    if ($urandom % 100 >= same_pct) offset = {$urandom, $urandom};
     entry.ts    = (entry.itime + offset) & TsMask;
     loads_pending.push_back(entry);
     hold_until = clock_count + 5;
@@ -689,6 +691,7 @@ module tb_codec;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("restart=%d", restart_every)) restart_every = 0;
     if (!$value$plusargs("loads=%d", load_every)) load_every = 0;
+    if (!$value$plusargs("same=%d", same_pct)) same_pct = 0;
     burst_left       = 0;
     clock_count      = 0;
     loads_issued     = 0;
