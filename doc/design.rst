@@ -794,18 +794,13 @@ pd_codec and pd_codec_format
   has the same bytes and the same latency as without the codec.
 
   Synthesized alone in the default build at 1818 ps (the ASAP7 slow corner,
-  ``make synth-unit UNIT_TOP=pd_codec``), the codec has 8,348 flip-flops and
-  60,680 cells and infers no memory. By the synthesis estimate of the layout
-  it meets the clock with a worst slack of +53.4 ps, from the input buffer's
-  valid bit into the first stage's register. By ideal clocks before repair
-  it misses by 83.8 ps, from the input port (the second record's time)
-  through the first stage's delta into its register. In the top that input
-  comes from the trace FIFO's output register rather than 30 percent of the
-  clock after the edge. Between registers, a timing report of the same run
-  by path class (not a make target) gave -26.2 ps by ideal clocks, from a
-  first-stage column through the column subtract and the coding into the
-  head register, where the revision before gave -132.8 ps and -219.7 ps in
-  two runs from the first stage's valid bit through the chain of joins.
+  ``make synth-unit UNIT_TOP=pd_codec``), the codec has 9,328 flip-flops and
+  67,558 cells and infers no memory. By the synthesis estimate of the layout
+  it meets the clock with a worst slack of +46 ps, from the coding state into
+  the head register. By ideal clocks before repair it misses by 65.1 ps, from the
+  held run's register through the chain of joins into the head's sent-valid
+  register. In the top the codec's inputs come from registers of the trace
+  FIFO rather than 30 percent of the clock after the edge.
 
   Inside the reduced top (``make synth SYNTH_BUILD=reduced``) the codec is
   no longer the worst unit, and the 20 worst endpoints lie in the merger's
