@@ -740,10 +740,19 @@ pd_codec and pd_codec_format
   violation record of a run member is not held back. Where a load falls on
   that CK the last member itself stands in, because the run's record may then
   take the last member's time. A time load brings the due time forward to one
-  CK before the load. The load's record passes the codec
-  before the commands stamped ahead of it, so its internal time is kept, and
-  ``ap_load_ahead`` checks that no command stamped after a load reaches the
-  codec within the three clocks that it takes the load to reach the due time.
+  CK before the load. The load's record passes the codec before the
+  commands stamped ahead of it, and more loads can pass in that time, so
+  every load waits in a queue of 16 entries (the depth of the side queue's
+  time-load queue) as the CK before it. A held run is due before the first
+  queued load after its last member. Every entry is
+  compared with the last member and, in its low 16 bits, with the due
+  time's add, whose carry then picks the compare of the upper bits, so no
+  carry ripples into the due time register. The oldest load leaves the
+  queue once the watermark of the clock before lies above it and no held
+  run lies below it, one load a clock. ``ap_load_ahead`` checks that no
+  command stamped after a load reaches the codec within the three clocks
+  that it takes the load to reach the due time, and ``ap_load_room`` that a
+  load never finds the queue full. The depth is not proven.
   A held run keeps the time form of its first member when the first command
   after a skid gap (a marked one) closes it, even where its record follows
   the gap record in the trace (interface specification, Choice of forms), so
@@ -785,18 +794,13 @@ pd_codec and pd_codec_format
   has the same bytes and the same latency as without the codec.
 
   Synthesized alone in the default build at 1818 ps (the ASAP7 slow corner,
-  ``make synth-unit UNIT_TOP=pd_codec``), the codec has 8,348 flip-flops and
-  60,680 cells and infers no memory. By the synthesis estimate of the layout
-  it meets the clock with a worst slack of +53.4 ps, from the input buffer's
-  valid bit into the first stage's register. By ideal clocks before repair
-  it misses by 83.8 ps, from the input port (the second record's time)
-  through the first stage's delta into its register. In the top that input
-  comes from the trace FIFO's output register rather than 30 percent of the
-  clock after the edge. Between registers, a timing report of the same run
-  by path class (not a make target) gave -26.2 ps by ideal clocks, from a
-  first-stage column through the column subtract and the coding into the
-  head register, where the revision before gave -132.8 ps and -219.7 ps in
-  two runs from the first stage's valid bit through the chain of joins.
+  ``make synth-unit UNIT_TOP=pd_codec``), the codec has 9,328 flip-flops and
+  67,558 cells and infers no memory. By the synthesis estimate of the layout
+  it meets the clock with a worst slack of +46 ps, from the coding state into
+  the head register. By ideal clocks before repair it misses by 65.1 ps, from the
+  held run's register through the chain of joins into the head's sent-valid
+  register. In the top the codec's inputs come from registers of the trace
+  FIFO rather than 30 percent of the clock after the edge.
 
   Inside the reduced top (``make synth SYNTH_BUILD=reduced``) the codec is
   no longer the worst unit, and the 20 worst endpoints lie in the merger's
