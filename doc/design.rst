@@ -779,9 +779,12 @@ pd_codec and pd_codec_format
   to five writes per clock, so no memory is inferred. Writes are taken from
   every ACT and every RD or WR with a known row at the moment the bundle enters
   the codec. Later records of the same bundle see earlier writes through a
-  forwarding compare. The table is cleared at capture start and one clock
-  after every block start from the packer, whose broadcast is registered at
-  the codec's boundary.
+  forwarding compare. The table is cleared at capture start, and at the end of
+  the third clock after the packer places a block's sync record, because the
+  packer's block-start broadcast is registered twice on its way into the
+  codec. Records coded in those clocks, and those already waiting between the
+  codec and the packer, can still omit a row, 175 records a subchannel at
+  most (interface specification, Codec).
 
   Each coded record carries its subchannel's codec state after it in bytes 16
   to 31 of the merger's record, beyond its length, and its bytes from its
