@@ -152,7 +152,9 @@ Each subchannel has four filters that decide which commands are written to
 the trace. A filter compares the 96-bit raw record that the command would
 have (section Trace format, with the timestamp field) with its ``MATCH``
 value in the bits set in its ``MASK`` value, and matches when
-``((raw ^ MATCH) & MASK) == 0``. A filter that is not enabled takes no part.
+``((raw ^ MATCH) & MASK) == 0``. The record it compares is never escaped, so
+a code outside the command table stands in ``cmd`` as it is, with ``col``
+zero. A filter that is not enabled takes no part.
 An include filter passes the commands it matches and an exclude filter removes
 them.
 
@@ -184,6 +186,7 @@ First byte Record           Bytes   Written by
 ========== ================ ======= ==============================================
 0x00       padding          1       packer
 0x01-0x10  raw command      12      every subchannel with the codec off or left out
+0x1F       raw command      12      as above, for a command code outside the table
 0x20-0xFF  coded command    1-13    every subchannel with the codec on
 0x11       sync             24 + C  packer, first record of every block (C is
                                     16 times NumSubch with the codec on, else 0)
@@ -195,13 +198,16 @@ First byte Record           Bytes   Written by
 0x17       top-k            24      statistics, one per top-k report entry
 ========== ================ ======= ==============================================
 
-A raw command record is 96 bits. Its first five bits are the command code, so
-its first byte's low five bits lie in 1 to 16.
+A raw command record is 96 bits. Its first five bits are the command code if
+the code is in the command table. A code outside the table (0 and 17 to 31) is
+written as the escape value 31 in ``cmd``, and the code itself is placed in
+``col`` bits 4:0, which such a command does not otherwise use. A raw record's
+first byte therefore has its low five bits in 1 to 16 or equal to 31.
 
 ========== ======== ==================================================================
 Bits       Field    Meaning
 ========== ======== ==================================================================
-4:0        cmd      command code
+4:0        cmd      command code, or 31 for a code outside the command table
 5          ap       auto-precharge
 8:6        subch    subchannel
 12:9       rank     rank
@@ -209,14 +215,16 @@ Bits       Field    Meaning
 17:16      bank     bank
 35:18      row      ACT: the row. RD and WR: the open row if ``rowvalid``, else zero.
                     MRW and MRR: ``addr`` bits 17:0. Other commands: ``addr`` bits 17:0
-46:36      col      RD and WR: ``addr`` bits 10:0. Other commands: zero
+46:36      col      RD and WR: ``addr`` bits 10:0. A code outside the command table:
+                    the code in bits 4:0, the rest zero. Other commands: zero
 94:47      ts       trace timestamp, low 48 bits
 95         rowvalid RD and WR: the tracker knew the open row
 ========== ======== ==================================================================
 
 The tap's ``addr`` of a RD or WR is its column. A decoder recovers every tap
 field of an ACT, MRW, MRR, PRE, REF, RFM and power command from ``row``, and
-of a RD or WR from ``col``.
+of a RD or WR from ``col``. A command of a code outside the table has its
+``addr`` in ``row`` as well.
 
 A sync record starts every block.
 
@@ -371,8 +379,8 @@ A location is 3:0 rank, 6:4 bank group, 8:7 bank. An ACT's row is the
 subchannel's previous ACT row ``R`` plus the row delta, modulo 2^18. Any
 other command code, including a code outside the command table, is a CMDS or
 CMDF record. The raw fields that a coded record does not carry are zero, as
-in the raw record (``col`` of every command but RD and WR, ``rowvalid`` of
-every command but RD and WR).
+in the raw record (``col`` of every command but RD, WR and a code outside the
+command table, ``rowvalid`` of every command but RD and WR).
 
 A RUN record stands for ``n`` commands (``n`` is members plus two, 2 to 17) of
 one command code, all with the record's ap and bank group and ``addr`` zero.
@@ -1440,7 +1448,8 @@ every masked bit equals the match and the record's subchannel passes the
 comparator's subchannel select (one subchannel, or any). A comparator sees the
 command as it leaves the skid buffer, before the tracker, so the record it
 compares is the raw command record with these differences: for RD and WR the
-``row`` field is zero and ``rowvalid`` is zero. The ``subch`` field is the
+``row`` field is zero and ``rowvalid`` is zero, and a code outside the command
+table stands in ``cmd`` as it is, with ``col`` zero. The ``subch`` field is the
 record's subchannel and ``ts`` the low 48 bits of its trace timestamp. With a
 mask of zero a comparator hits every record of the selected subchannels. A
 comparator never hits the clock slot.
