@@ -637,8 +637,12 @@ pd_trace_fifo
   context has restarted (``ap_codec_after_start`` in pd_trace_path).
 
 pd_raw_format
-  Turns a bundle of lanes into raw command records. The qualifier uses it to
-  see the record that each lane would become.
+  Turns a bundle of lanes into raw command records. In the trace FIFO with
+  the codec off it writes a code outside the command table as the escape
+  value 31 with the code in ``col``, and with the codec on it leaves the code
+  as it is for the codec to parse. The qualifier uses it without the escape
+  to see the record that each lane would become, so a filter matches the real
+  code.
 
 pd_qualifier
   One per subchannel, ahead of the trace FIFO and after the tap of the event

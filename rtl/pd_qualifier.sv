@@ -68,12 +68,13 @@ module pd_qualifier #(
     end
   end
 
-  // raw records of the lanes, as the trace FIFO would write them
+  // raw records of the lanes, with the real code of every command
   pd_rec_t [NumLanes:0] raw;
 
   pd_raw_format #(
       .Subch(Subch)
   ) u_raw (
+      .escape_i(1'b0),
       .gap_i  ('0),
       .lanes_i(lanes_i),
       .recs_o (raw)

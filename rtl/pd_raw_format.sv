@@ -1,6 +1,7 @@
 module pd_raw_format #(
   parameter int unsigned Subch = 0
 ) (
+  input  logic                                   escape_i,
   input  pd_pkg::pd_rec_t                        gap_i,
   input  pd_pkg::pd_lanes_t                      lanes_i,
   output pd_pkg::pd_rec_t   [pd_pkg::NumLanes:0] recs_o
@@ -12,6 +13,7 @@ module pd_raw_format #(
   localparam int unsigned ColLsb = 36;
   localparam int unsigned TsLsb = 47;
   localparam int unsigned RowValidBit = 95;
+  localparam logic [4:0] CmdEscape = 5'd31;
 
   pd_rec_t [NumLanes-1:0] command;
 
@@ -19,8 +21,10 @@ module pd_raw_format #(
     for (int lane = 0; lane < NumLanes; lane++) begin
       pd_lane_t source;
       logic     column;
-      source = lanes_i[lane];
-      column = source.cmd inside {CMD_RD, CMD_WR};
+      logic     escaped;
+      source  = lanes_i[lane];
+      column  = source.cmd inside {CMD_RD, CMD_WR};
+      escaped = escape_i && !(source.cmd inside {[CMD_ACT:CMD_PDX]});
 
       command[lane] = '0;
       if (source.valid) begin
@@ -42,6 +46,12 @@ module pd_raw_format #(
           command[lane].data[RowValidBit]      = source.row_known;
         end else begin
           command[lane].data[RowLsb+:RowWidth] = source.addr;
+        end
+        // A code outside the table would read as padding or as the kind of
+        // another record, so the escape takes its place and it moves to col.
+        if (escaped) begin
+          command[lane].data[4:0]       = CmdEscape;
+          command[lane].data[ColLsb+:5] = source.cmd;
         end
         command[lane].data[TsLsb+:RawTsWidth] = source.ts[RawTsWidth-1:0];
       end

@@ -489,6 +489,7 @@ module pd_trace_fifo #(
   pd_raw_format #(
     .Subch(Subch)
   ) u_format (
+    .escape_i(!codec_q),  // the codec codes the real command code
     .gap_i  (loading_gap),
     .lanes_i(loading.lanes),
     .recs_o (loading_recs)
