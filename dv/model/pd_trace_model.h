@@ -62,6 +62,8 @@ extern "C" {
 #define PD_CMD_SRX   14
 #define PD_CMD_PDE   15
 #define PD_CMD_PDX   16
+/* cmd of a raw record whose code is outside the table, the code is in col */
+#define PD_CMD_ESCAPE 31
 
 #define PD_NUM_RULES 43
 

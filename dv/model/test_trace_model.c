@@ -122,11 +122,17 @@ static uint32_t rnd(void)
   return rng_state;
 }
 
-static void random_tap(pd_tap_cmd_t *tap, int subch)
+/* with odd_codes a quarter of the commands take a code outside the table */
+static void random_tap(pd_tap_cmd_t *tap, int subch, int odd_codes)
 {
   static const int codes[] = {1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16};
+  static const int outside[] = {0, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31};
   tap->subch = subch;
-  tap->cmd = codes[rnd() % 16];
+  if (odd_codes && rnd() % 4 == 0) {
+    tap->cmd = outside[rnd() % 16];
+  } else {
+    tap->cmd = codes[rnd() % 16];
+  }
   tap->ap = (tap->cmd == PD_CMD_RD || tap->cmd == PD_CMD_WR) ? (int)(rnd() & 1) : 0;
   tap->rank = (int)(rnd() % 2);
   tap->bg = (int)(rnd() % 8);
@@ -136,13 +142,13 @@ static void random_tap(pd_tap_cmd_t *tap, int subch)
 
 /* commands in merge order: time, then subchannel */
 static size_t make_traffic(cmd_t *cmds, size_t max, int num_subch, uint64_t start_itime, uint64_t offset,
-                           uint64_t ts_mask)
+                           uint64_t ts_mask, int odd_codes)
 {
   size_t n = 0;
   for (uint64_t itime = start_itime; n + (size_t)num_subch < max; itime++) {
     for (int s = 0; s < num_subch; s++) {
       if (rnd() % 3 == 0) {
-        random_tap(&cmds[n].tap, s);
+        random_tap(&cmds[n].tap, s, odd_codes);
         cmds[n].itime = itime;
         cmds[n].ts = (itime + offset) & ts_mask;
         n++;
@@ -203,6 +209,74 @@ static void test_raw_layout(void)
   CHECK(seen == 2, "two commands decoded, got %d", seen);
 }
 
+/* codes 0 and 17 to 31 behind the escape */
+static void test_escaped_codes(void)
+{
+  uint8_t got[PD_RAW_BYTES];
+  pd_tap_cmd_t zero = {0, 0, 0, 0, 0, 0, 0x1234};
+  pd_enc_raw(got, &zero, 0, 0, 0x40);
+  CHECK(got[0] == 0x1f && got[2] == 0xd0 && got[3] == 0x48 && got[4] == 0x00 && got[5] == 0x00 && got[6] == 0x20,
+        "raw code 0 record layout %02x %02x %02x %02x %02x %02x", got[0], got[2], got[3], got[4], got[5], got[6]);
+  pd_tap_cmd_t odd = {3, 17, 1, 2, 5, 2, 0x3ffff};
+  pd_enc_raw(got, &odd, 0, 0, 0x40);
+  CHECK(got[0] == 0xff && got[4] == 0x1f && got[5] == 0x01, "raw code 17 record layout %02x %02x %02x", got[0],
+        got[4], got[5]);
+
+  /* the fault's order: code 0, commands, code 17, commands, all decoded once */
+  static const int order[] = {PD_CMD_ACT, 0, PD_CMD_RD, PD_CMD_ACT, 17, PD_CMD_PREPB, PD_CMD_RD, 31, PD_CMD_PREPB};
+  const int count = (int)(sizeof(order) / sizeof(order[0]));
+  stream_t stream;
+  stream_init(&stream, 1, 0);
+  pd_sb_t *sb = pd_sb_create(1, 48);
+  for (int i = 0; i < count; i++) {
+    pd_tap_cmd_t tap = {0, order[i], 0, 0, 0, 0, order[i] == PD_CMD_RD ? 0x40 : 0x1234};
+    pd_sb_add_command(sb, &tap, (uint64_t)(100 + 8 * i), (uint64_t)(100 + 8 * i), 0);
+    stream_raw(&stream, &tap, (uint64_t)(100 + 8 * i));
+  }
+  pd_dec_t *dec = pd_dec_create(sb, 1, 48, "escape");
+  pd_dec_begin(dec, 1, 1, 0);
+  pd_dec_set_reference(dec, 100);
+  pd_dec_keep_commands(dec, 1);
+  feed(dec, &stream, 0, 1);
+  pd_dec_finish(dec, 0, 0);
+  CHECK(pd_dec_errors(dec) == 0, "escape: %d errors", pd_dec_errors(dec));
+  CHECK(pd_dec_count(dec, PD_COUNT_MATCHED) == (uint64_t)count, "escape: %llu of %d commands matched",
+        (unsigned long long)pd_dec_count(dec, PD_COUNT_MATCHED), count);
+  int seen = 0;
+  pd_record_t rec;
+  while (pd_dec_pop(dec, &rec)) {
+    if (rec.kind == PD_KIND_COMMAND && seen < count) {
+      CHECK(rec.tap.cmd == order[seen] && rec.ts == (uint64_t)(100 + 8 * seen) &&
+                rec.tap.addr == (order[seen] == PD_CMD_RD ? 0x40u : 0x1234u),
+            "escape: command %d decoded as code %d addr 0x%x", seen, rec.tap.cmd, rec.tap.addr);
+      seen++;
+    }
+  }
+  CHECK(seen == count, "escape: %d of %d commands popped", seen, count);
+  pd_dec_destroy(dec);
+  pd_sb_destroy(sb);
+
+  /* a code written as it is, or an escape around a code of the table, is an error */
+  for (int which = 0; which < 2; which++) {
+    uint8_t *first = stream.bytes + PD_SYNC_BYTES + PD_RAW_BYTES;
+    uint8_t saved[PD_RAW_BYTES];
+    memcpy(saved, first, sizeof(saved));
+    if (which == 0) {
+      first[0] = 0x00;
+    } else {
+      first[4] = (uint8_t)((first[4] & 0x0f) | (PD_CMD_RD << 4));
+    }
+    dec = pd_dec_create(NULL, 1, 48, "escape-bad");
+    pd_dec_set_verbose(dec, -1);
+    pd_dec_begin(dec, 1, 1, 0);
+    feed(dec, &stream, 0, 1);
+    CHECK(pd_dec_errors(dec) > 0, "escape-bad %d: expected errors, got none", which);
+    pd_dec_destroy(dec);
+    memcpy(first, saved, sizeof(saved));
+  }
+  stream_free(&stream);
+}
+
 /* build a stream of traffic, optionally dropping commands into gap records */
 typedef struct {
   int num_subch;
@@ -217,6 +291,7 @@ typedef struct {
   int corrupt_at;
   int gap_count_error;
   int silent_drop_at;
+  int odd_codes;
 } traffic_opts_t;
 
 typedef struct {
@@ -250,7 +325,8 @@ static int run_traffic(const traffic_opts_t *opts, int expect_errors, const char
 {
   uint64_t mask = opts->ts_width >= 64 ? ~UINT64_C(0) : ((UINT64_C(1) << opts->ts_width) - 1);
   cmd_t *cmds = calloc(opts->count + 16, sizeof(cmd_t));
-  size_t n = make_traffic(cmds, opts->count, opts->num_subch, opts->start_itime, opts->offset, mask);
+  size_t n = make_traffic(cmds, opts->count, opts->num_subch, opts->start_itime, opts->offset, mask,
+                          opts->odd_codes);
   event_t *events = calloc(2 * n + 16, sizeof(event_t));
   size_t nevents = 0;
   pd_sb_t *sb = pd_sb_create(opts->num_subch, opts->ts_width);
@@ -406,6 +482,14 @@ static void test_clean_streams(void)
   run_traffic(&opts, 0, "losses2");
   opts.num_subch = 8;
   run_traffic(&opts, 0, "losses8");
+
+  /* codes outside the command table, escaped in the raw records */
+  opts.odd_codes = 1;
+  run_traffic(&opts, 0, "odd-codes-losses8");
+  opts.num_subch = 2;
+  opts.drop_every = 0;
+  opts.gap_source_split = 0;
+  run_traffic(&opts, 0, "odd-codes");
 }
 
 static void test_bad_streams(void)
@@ -890,7 +974,7 @@ static void test_open_ends(void)
   /* a window cut out of the middle: earlier and later commands are not in it */
   pd_sb_t *sb = pd_sb_create(2, 48);
   cmd_t *cmds = calloc(4000, sizeof(cmd_t));
-  size_t n = make_traffic(cmds, 4000, 2, 100, 0, (UINT64_C(1) << 48) - 1);
+  size_t n = make_traffic(cmds, 4000, 2, 100, 0, (UINT64_C(1) << 48) - 1, 0);
   stream_t stream;
   stream_init(&stream, 2, 0);
   for (size_t i = 0; i < n; i++) {
@@ -925,6 +1009,7 @@ static void test_open_ends(void)
 int main(void)
 {
   test_raw_layout();
+  test_escaped_codes();
   test_clean_streams();
   test_bad_streams();
   test_gaps();
