@@ -57,6 +57,9 @@ The test names are those of the list files.
    * - Bursts of five to eight one-CK commands in one clock
      - top_bursts, top_same_phase
      - CI
+   * - Commands of a code outside the command table (0 and 17 to 31), one in sixteen, written behind the escape in raw records and seen with their own code by the filters
+     - merger_random, qualifier_random_1, qualifier_random_2, test_trace_model (make cmodel-test)
+     - CI
    * - Sustained overload producing counted gaps
      - top_overload, top_max_overload, merger_overflow
      - CI

@@ -147,6 +147,10 @@ module tb_merger #(
     end else begin
       rec.data[35:18] = lane.addr;
     end
+    if (!(lane.cmd inside {[CMD_ACT:CMD_PDX]})) begin
+      rec.data[4:0]   = 5'd31;
+      rec.data[40:36] = lane.cmd;
+    end
     rec.data[94:47] = lane.ts[47:0];
     return rec;
   endfunction
@@ -476,7 +480,11 @@ module tb_merger #(
     pd_lane_t lane;
     lane           = '0;
     lane.valid     = 1'b1;
-    lane.cmd       = pd_cmd_e'(1 + $urandom % 16);
+    if ($urandom % 16 == 0) begin
+      lane.cmd = pd_cmd_e'(5'($urandom_range(1) ? 0 : $urandom_range(31, 17)));
+    end else begin
+      lane.cmd = pd_cmd_e'(1 + $urandom % 16);
+    end
     lane.ap        = 1'($urandom);
     lane.rank      = 4'($urandom);
     lane.bg        = 3'($urandom);

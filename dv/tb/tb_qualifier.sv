@@ -49,7 +49,7 @@ module tb_qualifier;
   logic [95:0] mask   [NumFilters];
   logic [95:0] match  [NumFilters];
 
-  // raw record of a lane, from the trace format
+  // raw record of a lane, from the trace format, never escaped
   function automatic logic [95:0] raw_of(pd_lane_t lane);
     logic [95:0] raw;
     raw        = '0;
@@ -135,7 +135,11 @@ module tb_qualifier;
     pd_lane_t lane;
     lane           = '0;
     lane.valid     = 1'b1;
-    lane.cmd       = pd_cmd_e'(1 + $urandom % 16);
+    if ($urandom % 16 == 0) begin
+      lane.cmd = pd_cmd_e'(5'($urandom_range(1) ? 0 : $urandom_range(31, 17)));
+    end else begin
+      lane.cmd = pd_cmd_e'(1 + $urandom % 16);
+    end
     lane.ap        = $urandom % 2;
     lane.rank      = $urandom % 2;
     lane.bg        = $urandom % 8;
