@@ -120,6 +120,11 @@ static int is_column(int cmd)
   return cmd == PD_CMD_RD || cmd == PD_CMD_WR;
 }
 
+static int in_table(int cmd)
+{
+  return cmd >= PD_CMD_ACT && cmd <= PD_CMD_PDX;
+}
+
 static uint64_t tap_key(const pd_tap_cmd_t *tap)
 {
   return (uint64_t)(tap->cmd & 0x1f) | ((uint64_t)(tap->ap & 1) << 5) | ((uint64_t)(tap->rank & 0xf) << 6) |
@@ -798,6 +803,10 @@ static void handle_command(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *rec
   uint64_t low = get_bits(bytes, 47, 48);
   rec->rowvalid = (int)get_bits(bytes, 95, 1);
   rec->ts = extend_ts(dec, low);
+  int escaped = rec->tap.cmd == PD_RAW_ESCAPE;
+  if (escaped) {
+    rec->tap.cmd = (int)(rec->col & 0x1f);
+  }
   rec->tap.addr = is_column(rec->tap.cmd) ? rec->col : rec->row;
   note_timestamp(dec, rec->ts);
   rec->itime = to_itime(dec, rec->ts);
@@ -806,7 +815,11 @@ static void handle_command(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *rec
     dec_error(dec, "command on subchannel %d of a %d-subchannel build", rec->subch, dec->num_subch);
     return;
   }
-  if (is_column(rec->tap.cmd)) {
+  if (escaped) {
+    if (in_table(rec->tap.cmd) || (rec->col >> 5) != 0) {
+      dec_error(dec, "escaped command record carries column 0x%03x, not a code outside the table", rec->col);
+    }
+  } else if (is_column(rec->tap.cmd)) {
     if (!rec->rowvalid && rec->row != 0) {
       dec_error(dec, "column command with rowvalid 0 carries row 0x%05x", rec->row);
     }
@@ -1271,7 +1284,7 @@ static void handle_coded(pd_dec_t *dec, const uint8_t *bytes, size_t length, pd_
 static size_t record_length(int first_byte)
 {
   int code = first_byte & 0x1f;
-  if (first_byte != 0 && code >= PD_CMD_ACT && code <= PD_CMD_PDX) {
+  if (in_table(code) || code == PD_RAW_ESCAPE) {
     return PD_RAW_BYTES;
   }
   switch (first_byte) {
@@ -1765,18 +1778,22 @@ void pd_dec_report(const pd_dec_t *dec)
 
 size_t pd_enc_raw(uint8_t *out, const pd_tap_cmd_t *tap, uint32_t row, int rowvalid, uint64_t ts)
 {
+  int code = tap->cmd & 0x1f;
   memset(out, 0, PD_RAW_BYTES);
-  put_bits(out, 0, 5, (uint64_t)tap->cmd);
+  put_bits(out, 0, 5, (uint64_t)(in_table(code) ? code : PD_RAW_ESCAPE));
   put_bits(out, 5, 1, (uint64_t)tap->ap);
   put_bits(out, 6, 3, (uint64_t)tap->subch);
   put_bits(out, 9, 4, (uint64_t)tap->rank);
   put_bits(out, 13, 3, (uint64_t)tap->bg);
   put_bits(out, 16, 2, (uint64_t)tap->bank);
-  if (is_column(tap->cmd)) {
+  if (is_column(code)) {
     put_bits(out, 18, 18, rowvalid ? row : 0);
     put_bits(out, 36, 11, tap->addr & 0x7ff);
   } else {
     put_bits(out, 18, 18, tap->addr & 0x3ffff);
+    if (!in_table(code)) {
+      put_bits(out, 36, 11, (uint64_t)code);
+    }
   }
   put_bits(out, 47, 48, ts & PD_M48);
   put_bits(out, 95, 1, (uint64_t)(rowvalid ? 1 : 0));

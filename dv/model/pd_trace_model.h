@@ -62,6 +62,8 @@ extern "C" {
 #define PD_CMD_SRX   14
 #define PD_CMD_PDE   15
 #define PD_CMD_PDX   16
+/* raw cmd field of a code outside the table, which then stands in col bits 4:0 */
+#define PD_RAW_ESCAPE 31
 
 #define PD_NUM_RULES 43
 

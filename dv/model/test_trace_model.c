@@ -203,6 +203,55 @@ static void test_raw_layout(void)
   CHECK(seen == 2, "two commands decoded, got %d", seen);
 }
 
+/* codes outside the table travel escaped, as cmd 31 with the code in col */
+static void test_raw_escape(void)
+{
+  stream_t stream;
+  stream_init(&stream, 2, 0);
+  pd_sb_t *sb = pd_sb_create(2, 48);
+  int sent = 0;
+  for (int code = 0; code < 32; code++) {
+    if (code >= PD_CMD_ACT && code <= PD_CMD_PDX) {
+      continue;
+    }
+    pd_tap_cmd_t tap = {code % 2, code, code % 3 == 0, code % 2, code % 8, code % 4, 0x1234u + (uint32_t)code};
+    uint8_t record[PD_RAW_BYTES];
+    uint64_t ts = 1000 + 8 * (uint64_t)code;
+    pd_enc_raw(record, &tap, 0, 0, ts);
+    CHECK((record[0] & 0x1f) == PD_RAW_ESCAPE, "code %d: first byte 0x%02x", code, record[0]);
+    stream_put(&stream, record, sizeof(record), ts);
+    pd_sb_add_command(sb, &tap, ts, ts, 0);
+    sent++;
+  }
+  pd_dec_t *dec = pd_dec_create(sb, 2, 48, "escape");
+  feed(dec, &stream, 0, 1);
+  pd_dec_finish(dec, 0, 0);
+  CHECK(pd_dec_errors(dec) == 0, "escaped records decode with %d errors", pd_dec_errors(dec));
+  CHECK(pd_dec_count(dec, PD_COUNT_MATCHED) == (uint64_t)sent, "%llu of %d escaped commands matched",
+        (unsigned long long)pd_dec_count(dec, PD_COUNT_MATCHED), sent);
+  pd_dec_destroy(dec);
+  pd_sb_destroy(sb);
+  stream_free(&stream);
+
+  /* an escape that names a code of the table, or sets col above bit 4 */
+  static const uint32_t bad_col[] = {PD_CMD_RD, 0x31};
+  for (int i = 0; i < 2; i++) {
+    pd_tap_cmd_t tap = {0, 0, 0, 0, 0, 0, 0x55};
+    uint8_t record[PD_RAW_BYTES];
+    pd_enc_raw(record, &tap, 0, 0, 64);
+    record[4] = (uint8_t)((record[4] & 0x0f) | ((bad_col[i] & 0x0f) << 4));
+    record[5] = (uint8_t)((record[5] & 0x80) | (bad_col[i] >> 4));
+    stream_init(&stream, 2, 0);
+    stream_put(&stream, record, sizeof(record), 64);
+    dec = pd_dec_create(NULL, 2, 48, "bad escape");
+    pd_dec_set_verbose(dec, -1);
+    feed(dec, &stream, 0, 1);
+    CHECK(pd_dec_errors(dec) > 0, "escape with col 0x%03x decodes without an error", bad_col[i]);
+    pd_dec_destroy(dec);
+    stream_free(&stream);
+  }
+}
+
 /* build a stream of traffic, optionally dropping commands into gap records */
 typedef struct {
   int num_subch;
@@ -925,6 +974,7 @@ static void test_open_ends(void)
 int main(void)
 {
   test_raw_layout();
+  test_raw_escape();
   test_clean_streams();
   test_bad_streams();
   test_gaps();

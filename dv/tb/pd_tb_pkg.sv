@@ -164,4 +164,10 @@ package pd_tb_pkg;
     endcase
   endfunction
 
+  // codes outside the command table: 0 and 17 to 31
+  function automatic int outside_code();
+    int pick = $urandom_range(15);
+    return (pick == 0) ? 0 : 16 + pick;
+  endfunction
+
 endpackage

@@ -154,6 +154,7 @@ module tb_top #(
   chandle buf_dec;
   longint unsigned logged_commands;
   longint unsigned logged_loads;
+  longint unsigned logged_by_code [32];
   longint unsigned same_phase_pairs;
   longint unsigned clocks_with_burst [9];
   bit [7:0] occupancy_ring [64];
@@ -189,6 +190,7 @@ module tb_top #(
             mask[p] = 1'b1;
             logged_commands++;
             if (!qual_note(s, tap[s][p], (itime + offset) & TsMask) && log_on) begin
+              logged_by_code[int'(tap[s][p].cmd)]++;
               pd_dpi_sb_cmd(sb, s, int'(tap[s][p].cmd), int'(tap[s][p].ap), int'(tap[s][p].rank),
                             int'(tap[s][p].bg), int'(tap[s][p].bank), int'(tap[s][p].addr), itime,
                             (itime + offset) & TsMask, int'(log_optional));
@@ -214,6 +216,7 @@ module tb_top #(
   int max_per_clock;
   int burst_percent;
   int full_count;
+  int outside_percent;
   int skid_limit;
   int force_phases;
   bit [7:0] force_mask;
@@ -248,6 +251,12 @@ module tb_top #(
       CmdMrr: slot.addr = pd_addr_t'($urandom_range(8'hFF));
       default: slot.addr = ($urandom_range(7) == 0) ? pd_addr_t'($urandom_range(18'h3FFFF)) : '0;
     endcase
+    // a one-CK slot with a code outside the command table, every field random
+    if (outside_percent > 0 && !two_ck(cmd) && $urandom_range(99) < outside_percent) begin
+      slot.cmd = pd_cmd_e'(outside_code());
+      slot.ap = 1'($urandom_range(1));
+      slot.addr = pd_addr_t'($urandom_range(18'h3FFFF));
+    end
     return slot;
   endfunction
 
@@ -802,6 +811,8 @@ module tb_top #(
   `include "top/axi_cases.svh"
   `include "top/boundary.svh"
   `include "top/edges.svh"
+  `include "top/codes.svh"
+  `include "top/start.svh"
 
   initial begin
     rst_ni = 1'b1;
@@ -815,6 +826,7 @@ module tb_top #(
     max_per_clock = 5;
     burst_percent = 0;
     full_count = ReleasePerClock;
+    outside_percent = 0;
     skid_limit = 0;
     monitor_limit = 64'hFFFF_FFFF_FFFF_FFFF;
     shadow_on = 1'b1;
@@ -894,6 +906,8 @@ module tb_top #(
       "top_restart_backlog": run_restart_backlog();
       "top_stop_drain_overload": run_stop_drain_overload();
       "top_codec_gap_run": run_codec_gap_run();
+      "top_outside_codes": run_outside_codes();
+      "top_start_load": run_start_load();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 
