@@ -803,13 +803,9 @@ static void handle_command(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *rec
   uint64_t low = get_bits(bytes, 47, 48);
   rec->rowvalid = (int)get_bits(bytes, 95, 1);
   rec->ts = extend_ts(dec, low);
-  int escaped = rec->tap.cmd == PD_CMD_ESCAPE;
+  int escaped = rec->tap.cmd == PD_RAW_ESCAPE;
   if (escaped) {
     rec->tap.cmd = (int)(rec->col & 0x1f);
-    if (in_table(rec->tap.cmd) || (rec->col >> 5) != 0) {
-      dec_error(dec, "escaped command carries column 0x%03x", rec->col);
-    }
-    rec->col = 0;
   }
   rec->tap.addr = is_column(rec->tap.cmd) ? rec->col : rec->row;
   note_timestamp(dec, rec->ts);
@@ -819,10 +815,11 @@ static void handle_command(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *rec
     dec_error(dec, "command on subchannel %d of a %d-subchannel build", rec->subch, dec->num_subch);
     return;
   }
-  if (!escaped && !in_table(rec->tap.cmd)) {
-    dec_error(dec, "raw command record of code %d is not escaped", rec->tap.cmd);
-  }
-  if (is_column(rec->tap.cmd)) {
+  if (escaped) {
+    if (in_table(rec->tap.cmd) || (rec->col >> 5) != 0) {
+      dec_error(dec, "escaped command record carries column 0x%03x, not a code outside the table", rec->col);
+    }
+  } else if (is_column(rec->tap.cmd)) {
     if (!rec->rowvalid && rec->row != 0) {
       dec_error(dec, "column command with rowvalid 0 carries row 0x%05x", rec->row);
     }
@@ -1287,7 +1284,7 @@ static void handle_coded(pd_dec_t *dec, const uint8_t *bytes, size_t length, pd_
 static size_t record_length(int first_byte)
 {
   int code = first_byte & 0x1f;
-  if (in_table(code) || code == PD_CMD_ESCAPE) {
+  if (in_table(code) || code == PD_RAW_ESCAPE) {
     return PD_RAW_BYTES;
   }
   switch (first_byte) {
@@ -1781,21 +1778,22 @@ void pd_dec_report(const pd_dec_t *dec)
 
 size_t pd_enc_raw(uint8_t *out, const pd_tap_cmd_t *tap, uint32_t row, int rowvalid, uint64_t ts)
 {
+  int code = tap->cmd & 0x1f;
   memset(out, 0, PD_RAW_BYTES);
-  put_bits(out, 0, 5, (uint64_t)(in_table(tap->cmd) ? tap->cmd : PD_CMD_ESCAPE));
+  put_bits(out, 0, 5, (uint64_t)(in_table(code) ? code : PD_RAW_ESCAPE));
   put_bits(out, 5, 1, (uint64_t)tap->ap);
   put_bits(out, 6, 3, (uint64_t)tap->subch);
   put_bits(out, 9, 4, (uint64_t)tap->rank);
   put_bits(out, 13, 3, (uint64_t)tap->bg);
   put_bits(out, 16, 2, (uint64_t)tap->bank);
-  if (is_column(tap->cmd)) {
+  if (is_column(code)) {
     put_bits(out, 18, 18, rowvalid ? row : 0);
     put_bits(out, 36, 11, tap->addr & 0x7ff);
   } else {
     put_bits(out, 18, 18, tap->addr & 0x3ffff);
-  }
-  if (!in_table(tap->cmd)) {
-    put_bits(out, 36, 5, (uint64_t)tap->cmd);
+    if (!in_table(code)) {
+      put_bits(out, 36, 11, (uint64_t)code);
+    }
   }
   put_bits(out, 47, 48, ts & PD_M48);
   put_bits(out, 95, 1, (uint64_t)(rowvalid ? 1 : 0));

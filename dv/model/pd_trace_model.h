@@ -62,8 +62,8 @@ extern "C" {
 #define PD_CMD_SRX   14
 #define PD_CMD_PDE   15
 #define PD_CMD_PDX   16
-/* cmd of a raw record whose code is outside the table, the code is in col */
-#define PD_CMD_ESCAPE 31
+/* raw cmd field of a code outside the table, which then stands in col bits 4:0 */
+#define PD_RAW_ESCAPE 31
 
 #define PD_NUM_RULES 43
 
