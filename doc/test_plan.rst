@@ -221,6 +221,9 @@ The test names are those of the list files.
    * - Command codes outside the table (0 and 17 to 31) on every subchannel: code 0 and, four clocks later, code 17 at phase 0 of subchannel 0 with addr 0x1234 among ACT, RD and PREpb, then random traffic in which some one-CK commands carry such a code with a random ap and addr. Every command must decode once with its fields at its timestamp from the packer's lines and the APB readout, and each code as often as it was issued, codec off and on and in the minimum build
      - top_outside_codes, top_codec_outside_codes, top_min_outside_codes
      - CI. top_outside_codes and top_min_outside_codes are listed as known issues (the raw record does not escape such codes)
+   * - The same with two exclude filters of subchannel 0 on ``cmd`` 17 and ``cmd`` 31, which must remove exactly those codes, compared as they are, and count them in ``FILTERED0``
+     - top_outside_codes_filter, top_codec_outside_codes_filter, top_min_outside_codes_filter
+     - CI. The raw forms are listed as known issues with top_outside_codes
    * - Capture started by a write with access clock ``c`` and a system-time load in one clock from ``c`` - 3 to ``c`` + 8, a capture for each, with every subchannel busy at phases 0, 3 and 6 from ``c`` - 4 to ``c`` + 10, codec off and on and in the minimum build. The trace must hold exactly the commands of clock ``c`` on, at the stamps of their clocks, and the load's time-load record when the load is in clock ``c`` or later, first in the trace when it is in clock ``c``
      - top_start_load, top_codec_start_load, top_min_start_load
      - CI, listed as known issues (no time-load record for a load in clock ``c``)

@@ -4,7 +4,9 @@
   // bank group and bank 0 with addr 0x1234, among ACT, RD and PREpb of subchannel 0 in the clocks between
   // and after. Then random traffic in which some one-CK commands of every subchannel carry such a code,
   // with ap and addr random. Every command must decode exactly once with every tap field at its timestamp,
-  // from the packer's lines and from the APB readout, and each code must decode as often as it was issued.
+  // from the packer's lines and from the APB readout, and each code must decode as often as it was written.
+  // With +outside_filter two exclude filters of subchannel 0 remove codes 17 and 31, which they must see
+  // in the record's cmd field as they are.
 
   localparam int OutsideCaseClocks = 12;
 
@@ -54,16 +56,18 @@
     longint unsigned first_count;
     longint unsigned monitor_by_code [32];
     longint unsigned readout_by_code [32];
-    longint unsigned outside_issued;
+    longint unsigned outside_written;
     longint unsigned outside_monitor;
     longint unsigned outside_readout;
-    longint unsigned issued;
+    longint unsigned written;
     int plain_zero;
     int plain_seventeen;
     int readout_zero;
     int readout_seventeen;
     int percent;
+    bit filter;
     if (!$value$plusargs("outside_percent=%d", percent)) percent = 15;
+    filter = $test$plusargs("outside_filter");
     for (int code = 0; code < 32; code++) logged_by_code[code] = 0;
     traffic = TrafficIdle;
     density = (NumSubch > 2) ? 440 / NumSubch : 220;
@@ -71,6 +75,19 @@
     skid_limit = SkidSafeLimit;
     pd_dpi_dec_keep(mon_dec, 1);
     pd_dpi_dec_keep(buf_dec, 1);
+    if (filter) begin
+      qual_on = 1'b1;
+      qual_clear_filters();
+      for (int f = 0; f < 2; f++) begin
+        qual_filter_t exclude;
+        exclude = '{default: '0};
+        exclude.enable = 1'b1;
+        exclude.exclude = 1'b1;
+        exclude.mask[RawCmd+:5] = 5'h1F;
+        exclude.match[RawCmd+:5] = (f == 0) ? 5'd17 : 5'd31;
+        qual_write_filter(0, f, exclude);
+      end
+    end
     begin_capture(32'h0);
 
     // the plain case
@@ -94,30 +111,37 @@
     outside_decoded(mon_dec, monitor_by_code, plain_zero, plain_seventeen);
     outside_decoded(buf_dec, readout_by_code, readout_zero, readout_seventeen);
     check(plain_zero == 1, $sformatf("code 0 of the plain case decoded %0d times from the packer's lines", plain_zero));
-    check(plain_seventeen == 1,
+    check(plain_seventeen == (filter ? 0 : 1),
           $sformatf("code 17 of the plain case decoded %0d times from the packer's lines", plain_seventeen));
-    check(readout_zero == 1 && readout_seventeen == 1,
+    check(readout_zero == 1 && readout_seventeen == plain_seventeen,
           $sformatf("codes 0 and 17 of the plain case decoded %0d and %0d times from the APB readout", readout_zero,
                     readout_seventeen));
-    outside_issued = 0;
+    if (filter) check(qual_filtered[0] > 0, "the filters of codes 17 and 31 removed no command");
+    outside_written = 0;
     outside_monitor = 0;
     outside_readout = 0;
-    issued = 0;
+    written = 0;
     for (int code = 0; code < 32; code++) begin
-      issued += logged_by_code[code];
+      written += logged_by_code[code];
       if (code == 0 || code > 16) begin
-        outside_issued += logged_by_code[code];
+        outside_written += logged_by_code[code];
         outside_monitor += monitor_by_code[code];
         outside_readout += readout_by_code[code];
-        check(logged_by_code[code] > 0, $sformatf("code %0d was never issued", code));
+        if (!filter || NumSubch > 1 || (code != 17 && code != 31)) begin
+          check(logged_by_code[code] > 0, $sformatf("code %0d was never written", code));
+        end
       end
       if (logged_by_code[code] != monitor_by_code[code] || logged_by_code[code] != readout_by_code[code]) begin
-        check(1'b0, $sformatf("code %0d: %0d issued, %0d decoded from the packer's lines, %0d from the APB readout",
+        check(1'b0, $sformatf("code %0d: %0d written, %0d decoded from the packer's lines, %0d from the APB readout",
                               code, logged_by_code[code], monitor_by_code[code], readout_by_code[code]));
       end
     end
-    $display("outside codes: %0d of %0d issued commands, %0d decoded from the packer's lines and %0d from the APB readout",
-             outside_issued, issued, outside_monitor, outside_readout);
+    $display("outside codes: %0d of %0d written commands, %0d decoded from the packer's lines and %0d from the APB readout, %0d filtered",
+             outside_written, written, outside_monitor, outside_readout, qual_filtered[0]);
+    if (filter) begin
+      qual_clear_filters();
+      qual_on = 1'b0;
+    end
     pd_dpi_dec_keep(mon_dec, 0);
     pd_dpi_dec_keep(buf_dec, 0);
   endtask
