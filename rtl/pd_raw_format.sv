@@ -13,7 +13,6 @@ module pd_raw_format #(
   localparam int unsigned ColLsb = 36;
   localparam int unsigned TsLsb = 47;
   localparam int unsigned RowValidBit = 95;
-  localparam logic [4:0] CmdEscape = 5'd31;
 
   pd_rec_t [NumLanes-1:0] command;
 
@@ -34,7 +33,6 @@ module pd_raw_format #(
         command[lane].cls         = CLS_COMMAND;
         command[lane].subch       = pd_subch_t'(Subch);
         command[lane].len         = 6'(RawRecBytes);
-        command[lane].data[4:0]   = source.cmd;
         command[lane].data[5]     = source.ap;
         command[lane].data[8:6]   = pd_subch_t'(Subch);
         command[lane].data[12:9]  = source.rank;
@@ -48,11 +46,10 @@ module pd_raw_format #(
           command[lane].data[RowLsb+:RowWidth] = source.addr;
         end
         // A code outside the table would read as padding or as the kind of
-        // another record, so the escape takes its place and it moves to col.
-        if (escaped) begin
-          command[lane].data[4:0]       = CmdEscape;
-          command[lane].data[ColLsb+:5] = source.cmd;
-        end
+        // another record, so it moves to col, which such a command leaves
+        // zero, and the escape (all ones) takes its place.
+        command[lane].data[4:0]       = source.cmd | {5{escaped}};
+        command[lane].data[ColLsb+:5] |= source.cmd & {5{escaped}};
         command[lane].data[TsLsb+:RawTsWidth] = source.ts[RawTsWidth-1:0];
       end
     end
