@@ -174,7 +174,7 @@ estimate, and most miss by ideal clocks (known issues, target:*-timing).
 | pd_stats | 20,102 | 124,859 | -82 ps / +1 ps | the margin top-k unit's draining flags into its store by ideal clocks, the hot-row table of subchannel 0 (its occupancy into the head-hit register) by the estimate |
 | pd_merger_default | not kept | 1,272,709 | -388.7 ps / +16.6 ps | a buffer's valid bit in the commands' node into the node's bound by ideal clocks, the root's selection base into the output register by the estimate |
 | pd_codec | 8,361 | 61,101 | -25.6 ps / +35 ps | a record's time at the input port through the first stage's delta compare into the first stage's register |
-| pd_trace_fifo_qual (qualifier and trace FIFO of one subchannel) | 23,700 | 99,021 | -114.9 ps / +7 ps | the skid-gap tracker's valid flag into its count by ideal clocks, the lanes into the mark queue's times (`mark_itime_q`) by the estimate |
+| pd_trace_fifo_qual (qualifier and trace FIFO of one subchannel) | 23,700 | 102,377 | -137.1 ps / +6.9 ps | the lanes into the mark queue's times (`mark_itime_q`) by ideal clocks, the capture flag into the output register's records (`head_recs_q`) by the estimate |
 | pd_side_queue_default | 39,708 | 184,462 | -321.1 ps / +32.9 ps | `capture_i` through a violation queue's gap take into its gap counter by ideal clocks, the time-load queue's count into its pair's FIFO by the estimate |
 | pd_side_queue_max | 95,959 | 532,031 | -509.5 ps / +35.6 ps | a violation event at the input port into a violation queue's bank FIFO by ideal clocks, the sequencer queue's read bank into the side pair's FIFO by the estimate |
 | pd_packer_default | 12,399 | 108,197 | -292.2 ps / +23 ps | the end-offset sums into the packed context register |
