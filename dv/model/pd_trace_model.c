@@ -826,6 +826,9 @@ static void handle_command(pd_dec_t *dec, const uint8_t *bytes, pd_record_t *rec
   } else if (rec->col != 0) {
     dec_error(dec, "cmd %d carries column 0x%03x", rec->tap.cmd, rec->col);
   }
+  if (!is_column(rec->tap.cmd) && rec->rowvalid) {
+    dec_error(dec, "cmd %d carries rowvalid", rec->tap.cmd);
+  }
   check_order(dec, rec->itime, PD_CLS_COMMAND, rec->subch, "command");
   dec->counts[PD_COUNT_COMMANDS]++;
 
