@@ -57,6 +57,9 @@ The test names are those of the list files.
    * - Bursts of five to eight one-CK commands in one clock
      - top_bursts, top_same_phase
      - CI
+   * - Commands of a code outside the command table (0 and 17 to 31), one in sixteen, written behind the escape in raw records and seen with their own code by the filters
+     - merger_random, qualifier_random_1, qualifier_random_2, test_trace_model (make cmodel-test)
+     - CI
    * - Sustained overload producing counted gaps
      - top_overload, top_max_overload, merger_overflow
      - CI
@@ -218,6 +221,18 @@ The test names are those of the list files.
    * - Refresh runs of one to three members open on subchannel 0 when its skid buffer overflows, codec on. Every command decodes with its timestamp or in a gap, the first command stamped after a gap's first lost command has an absolute time, and no run has members on both sides of that command
      - top_codec_gap_run
      - CI. 126 of 233 gaps have a run open at their first lost command
+   * - Command codes outside the table (0 and 17 to 31) on every subchannel: code 0 and, four clocks later, code 17 at phase 0 of subchannel 0 with addr 0x1234 among ACT, RD and PREpb, then random traffic in which some one-CK commands carry such a code with a random ap and addr. Every command must decode once with its fields at its timestamp from the packer's lines and the APB readout, and each code as often as it was issued, codec off and on and in the minimum build
+     - top_outside_codes, top_codec_outside_codes, top_min_outside_codes
+     - CI
+   * - The same with two exclude filters of subchannel 0 on ``cmd`` 17 and ``cmd`` 31, which must remove exactly those codes, compared as they are, and count them in ``FILTERED0``
+     - top_outside_codes_filter, top_codec_outside_codes_filter, top_min_outside_codes_filter
+     - CI
+   * - Capture started by a write with access clock ``c`` and a system-time load in one clock from ``c`` - 3 to ``c`` + 8, a capture for each, with every subchannel busy at phases 0, 3 and 6 from ``c`` - 4 to ``c`` + 10, codec off and on and in the minimum build. The trace must hold exactly the commands of clock ``c`` on, at the stamps of their clocks, and the load's time-load record when the load is in clock ``c`` or later, first in the trace when it is in clock ``c``
+     - top_start_load, top_codec_start_load, top_min_start_load
+     - CI, listed as known issues (no time-load record for a load in clock ``c``)
+   * - The same captures with software triggers instead of the load, one in clock ``c`` - 2 and one in clock ``c`` + 2, ``c`` + 3, ``c`` + 4 or ``c`` + 6 (the APB allows none in clocks ``c`` - 1 to ``c`` + 1). Only the later trigger's record may be in the trace, at its timestamp
+     - top_start_trigger, top_min_start_trigger
+     - CI, listed as known issues (no record for the trigger in clock ``c`` + 2)
    * - 1,000,000 commands at minimum spacing, no loss
      - top_stress_legal, top_stress_peak; top_stress_legal_short, top_stress_peak_short
      - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI
