@@ -815,9 +815,20 @@ pd_side_queue
   counted and reported by a gap record. It also queues the sequencer's trigger
   records and holds the statistics unit's records in a two-entry FIFO. The
   ready that goes back to the statistics unit is a register, high when the
-  FIFO will have room for a record after the clock's own push and pop, or
-  while capture is off. A record that moves is kept when capture was on in
-  the clock that set the ready, as the other side records are.
+  FIFO will have room for a record after the clock's own push and pop.
+
+  Every queue keeps what enters it while ``capture_i`` is high in that
+  clock. The flag first reads high two clocks after the access clock of the
+  write that starts capture, so a record stamped in clock ``p`` belongs to
+  the capture exactly when the flag is high in clock ``p + 2``. A time-load
+  record enters its queue in that clock, and the software trigger takes the
+  flag of that clock, two clocks after its pulse. Violation events leave the
+  checker later than that, sequencer records leave the trigger unit later
+  still, and a statistics record reaches the side queue at the earliest two
+  clocks after the clock whose stamp it carries. Records stamped before the
+  start that still enter are dropped by the packer. A statistics record that
+  moves while capture is off is dropped too, and one that moves as capture
+  starts has room, because the ready does not depend on capture.
 
   A software trigger's timestamp is the time base's stamp register in the
   clock after the pulse, which then holds phase 0 of the pulse's clock with

@@ -69,9 +69,14 @@ module pd_side_queue #(
   // verilator lint_on UNUSEDSIGNAL
 
   // input stage
-  // Violation events come from the checker's output register and go to their
-  // queues without another register, gated by capture_i of the same clock.
-  logic      capture_q;
+  // Capture is judged by stamp. capture_i first reads high two clocks after
+  // the access clock of the starting write, so a record stamped in clock p
+  // belongs to the capture exactly when capture_i is high in clock p + 2.
+  // Every queue is gated by capture_i of the clock in which its record
+  // enters. Time loads and software triggers are timed to enter in clock
+  // p + 2 or to carry that clock's flag, and violations and sequencer
+  // records arrive later than that. Records stamped before the start that
+  // still enter are dropped by the packer.
   logic      load_valid_q;
   pd_rec_t   load_q;
   pd_itime_t now_q;
@@ -79,12 +84,10 @@ module pd_side_queue #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      capture_q    <= 1'b0;
       load_valid_q <= 1'b0;
       now_q        <= '0;
       trig_a_q     <= 1'b0;
     end else begin
-      capture_q    <= capture_i;
       load_valid_q <= tl_rec_i.valid;
       now_q        <= now_i;
       trig_a_q     <= sw_trigger_i;
@@ -178,17 +181,14 @@ module pd_side_queue #(
     end
   end
 
-  // The capture flag of the trigger is taken from the clock of the pulse.
-  logic trig_capture_b_q;
-  logic trig_capture_c_q;
+  // the trigger's capture flag, from the second clock after the pulse
+  logic trig_capture_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trig_capture_b_q <= 1'b0;
-      trig_capture_c_q <= 1'b0;
+      trig_capture_q <= 1'b0;
     end else begin
-      trig_capture_b_q <= capture_q;
-      trig_capture_c_q <= trig_capture_b_q;
+      trig_capture_q <= capture_i;
     end
   end
 
@@ -210,7 +210,7 @@ module pd_side_queue #(
   ) u_trig_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .capture_i   (trig_capture_c_q),
+    .capture_i   (trig_capture_q),
     .in_recs_i   (trig_in),
     .in_bound_i  (trig_in_bound),
     .out_recs_o  (sw_rec),
@@ -245,7 +245,7 @@ module pd_side_queue #(
   ) u_load_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .capture_i   (capture_q),
+    .capture_i   (capture_i),
     .in_recs_i   (load_in),
     .in_bound_i  (now_q),
     .out_recs_o  (load_rec),
@@ -299,10 +299,9 @@ module pd_side_queue #(
   assign seq_held = (seq_rec.valid || seq_gap || capture_i && seq_trig_rec_i.valid) ? seq_bound
                   : '1;
 
-  // Statistics records wait at the source rather than being lost. Outside
-  // capture they are taken and dropped, so the source never stalls there.
-  // The ready is a register that promises room for one record, and a record
-  // that moves is kept if capture was on in the clock the ready was set.
+  // Statistics records wait at the source rather than being lost. The ready
+  // is a register that promises room for one record whatever capture does
+  // next, and a record that moves outside capture is dropped.
   localparam int unsigned StatsDepth = 2;
 
   pd_rec_t                              stats_in;
@@ -338,7 +337,7 @@ module pd_side_queue #(
     .count_o     (stats_count)
   );
 
-  assign stats_push       = stats_rec_i.valid && stats_ready_q && capture_q;
+  assign stats_push       = stats_rec_i.valid && stats_ready_q && capture_i;
   assign stats_count_next = stats_count + ($clog2(StatsDepth + 1))'(stats_push)
                           - ($clog2(StatsDepth + 1))'(stats_shown && stats_take);
 
@@ -346,7 +345,7 @@ module pd_side_queue #(
     if (!rst_ni) begin
       stats_ready_q <= 1'b0;
     end else begin
-      stats_ready_q <= 32'(stats_count_next) < StatsDepth || !capture_i;
+      stats_ready_q <= 32'(stats_count_next) < StatsDepth;
     end
   end
 

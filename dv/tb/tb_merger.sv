@@ -511,9 +511,13 @@ module tb_merger #(
     return event_out;
   endfunction
 
-  int unsigned stall_left;
-  logic        stats_taken;
-  pd_itime_t   seq_last;
+  int unsigned     stall_left;
+  logic            stats_taken;
+  pd_itime_t       seq_last;
+  logic            load_judged;
+  pd_rec_t         load_judge;
+  pd_rec_t         trigger_judge       [$];
+  longint unsigned trigger_judge_clock [$];
 
   // drive one clock of inputs; called just after a falling edge
   task automatic drive_clock(logic active);
@@ -540,11 +544,24 @@ module tb_merger #(
       out_ready = active ? chance(ready_pct) : 1'b1;
     end
 
+    // A record stamped in clock p is kept when capture is on in clock p + 2,
+    // which is when a load enters its queue and when a trigger's flag is read.
+    if (load_judged) begin
+      if (capture) offer(load_judge);
+      load_judged = 1'b0;
+    end
+    while (trigger_judge.size() != 0 && trigger_judge_clock[0] <= clock_index) begin
+      if (capture) offer(trigger_judge[0]);
+      void'(trigger_judge.pop_front());
+      void'(trigger_judge_clock.pop_front());
+    end
+
     // a load shows the next clock, in the base it sets for this one
     tl_rec = '0;
     if (load_pending) begin
-      tl_rec = load_next;
-      if (capture) offer(load_next);
+      tl_rec       = load_next;
+      load_judge   = load_next;
+      load_judged  = 1'b1;
       load_pending = 1'b0;
     end
     stamp_ts = stamp_next;
@@ -563,8 +580,9 @@ module tb_merger #(
 
     // software trigger, stamped in the base of its own clock
     sw_trigger = active && chance(trig_pct);
-    if (sw_trigger && capture) begin
-      offer(trigger_record(clock_time, stamp_next));
+    if (sw_trigger) begin
+      trigger_judge.push_back(trigger_record(clock_time, stamp_next));
+      trigger_judge_clock.push_back(clock_index + 2);
     end
 
     // Sequencer records trail the clock by seq_lag clocks and fall on phases
@@ -711,7 +729,7 @@ module tb_merger #(
     for (int subch = 0; subch < NumSubch; subch++) begin
       if (skid[subch].size() != 0 || viol_due[subch].size() != 0) return 1'b0;
     end
-    return !load_pending && !stats_rec.valid;
+    return !load_pending && !load_judged && trigger_judge.size() == 0 && !stats_rec.valid;
   endfunction
 
   task automatic run(int unsigned clocks, logic active);
@@ -768,6 +786,9 @@ module tb_merger #(
     gap_events      = 0;
     gap_total       = 0;
     load_pending    = 1'b0;
+    load_judged     = 1'b0;
+    trigger_judge.delete();
+    trigger_judge_clock.delete();
     last_key        = '0;
   endfunction
 
