@@ -813,9 +813,19 @@ pd_codec and pd_codec_format
 pd_side_queue
   Formats violation, trigger and time-load records and queues them. Losses are
   counted and reported by a gap record. It also queues the sequencer's trigger
-  records and holds the statistics unit's records in a two-entry FIFO. The
-  ready that goes back to the statistics unit is a register, high when the
-  FIFO will have room for a record after the clock's own push and pop.
+  records and holds the statistics unit's records. The ready that goes back
+  to the statistics unit is a register, high when the side queue will have
+  room for a record after the clock's own push and pop.
+
+  A dump offers a statistics record every clock, and each record waits in
+  the late pairs until the skid gaps' bounds pass its time. Those bounds
+  come from the trace FIFOs and trail the clock by seven clocks, and a
+  record reaches the side queue two clocks after its stamp, so about five
+  records wait at once. They are held in an eight-entry wait FIFO, which
+  covers that backlog and the round trip of the ready. The wait FIFO feeds
+  a two-entry FIFO whose head the pair reads, so the pair's compare stays
+  behind a two-way multiplexer. A record moves on while the head FIFO's
+  registered count shows room, so no take reaches the wait FIFO.
 
   Every queue keeps what enters it while ``capture_i`` is high in that
   clock. The flag first reads high two clocks after the access clock of the

@@ -302,19 +302,31 @@ module pd_side_queue #(
   // Statistics records wait at the source rather than being lost. The ready
   // is a register that promises room for one record whatever capture does
   // next, and a record that moves outside capture is dropped.
+  //
+  // A dump offers a record every clock, and each waits about five clocks in
+  // the pairs for the skid gaps' bounds. The wait FIFO covers that and the
+  // ready's round trip. Its head moves into the two-entry FIFO that the pair
+  // reads on that FIFO's registered room, so no take reaches the wait FIFO.
+  localparam int unsigned StatsWaitDepth = 8;
   localparam int unsigned StatsDepth = 2;
+  localparam int unsigned StatsWaitWidth = $clog2(StatsWaitDepth + 1);
 
-  pd_rec_t                              stats_in;
-  logic                                 stats_push_ready;
-  logic                                 stats_shown;
-  pd_rec_t                              stats_head;
-  logic      [$clog2(StatsDepth+1)-1:0] stats_count;
-  pd_rec_t                              stats_rec;
-  pd_itime_t                            stats_bound;
-  logic                                 stats_take;
-  logic                                 stats_ready_q;
-  logic                                 stats_push;
-  logic      [$clog2(StatsDepth+1)-1:0] stats_count_next;
+  pd_rec_t                       stats_in;
+  logic                          stats_push;
+  logic                          stats_wait_ready;
+  logic                          stats_waiting;
+  pd_rec_t                       stats_wait_head;
+  logic     [StatsWaitWidth-1:0] stats_wait_count;
+  logic     [StatsWaitWidth-1:0] stats_wait_count_next;
+  logic                          stats_move;
+  logic                          stats_push_ready;
+  logic                          stats_shown;
+  pd_rec_t                       stats_head;
+  logic     [$clog2(StatsDepth+1)-1:0] stats_count;
+  pd_rec_t                       stats_rec;
+  pd_itime_t                     stats_bound;
+  logic                          stats_take;
+  logic                          stats_ready_q;
 
   always_comb begin
     stats_in       = stats_rec_i;
@@ -324,34 +336,54 @@ module pd_side_queue #(
 
   pd_fifo #(
     .T    (pd_rec_t),
+    .Depth(StatsWaitDepth)
+  ) u_stats_wait (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(stats_push),
+    .push_ready_o(stats_wait_ready),
+    .push_data_i (stats_in),
+    .pop_valid_o (stats_waiting),
+    .pop_ready_i (stats_move),
+    .pop_data_o  (stats_wait_head),
+    .count_o     (stats_wait_count)
+  );
+
+  pd_fifo #(
+    .T    (pd_rec_t),
     .Depth(StatsDepth)
   ) u_stats_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_valid_i(stats_push),
+    .push_valid_i(stats_move),
     .push_ready_o(stats_push_ready),
-    .push_data_i (stats_in),
+    .push_data_i (stats_wait_head),
     .pop_valid_o (stats_shown),
     .pop_ready_i (stats_take),
     .pop_data_o  (stats_head),
     .count_o     (stats_count)
   );
 
-  assign stats_push       = stats_rec_i.valid && stats_ready_q && capture_i;
-  assign stats_count_next = stats_count + ($clog2(StatsDepth + 1))'(stats_push)
-                          - ($clog2(StatsDepth + 1))'(stats_shown && stats_take);
+  assign stats_push            = stats_rec_i.valid && stats_ready_q && capture_i;
+  assign stats_move            = stats_waiting && stats_push_ready;
+  assign stats_wait_count_next = stats_wait_count + StatsWaitWidth'(stats_push)
+                               - StatsWaitWidth'(stats_move);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stats_ready_q <= 1'b0;
     end else begin
-      stats_ready_q <= 32'(stats_count_next) < StatsDepth;
+      stats_ready_q <= 32'(stats_wait_count_next) < StatsWaitDepth;
     end
   end
 
+  logic unused_stats_count;
+  assign unused_stats_count = ^stats_count;
+
   assign stats_ready_o = stats_ready_q;
-  assign stats_rec = stats_shown ? stats_head : '0;
+  assign stats_rec     = stats_shown ? stats_head : '0;
   assign stats_bound   = stats_shown ? stats_head.itime
+                       : stats_waiting ? stats_wait_head.itime
                        : stats_rec_i.valid ? stats_rec_i.itime : stats_bound_i;
 
   // one leaf for both triggers, one for time loads and statistics
@@ -793,7 +825,7 @@ module pd_side_queue #(
   ));
 
   ap_stats_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stats_push |-> stats_push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stats_push |-> stats_wait_ready);
 
   // every record still in the late stream is at or above its bound
   for (genvar stream = 1; stream < 2 * LateLeaves; stream++) begin : g_late_checks

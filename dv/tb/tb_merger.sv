@@ -100,6 +100,7 @@ module tb_merger #(
   int unsigned     active_subch;
   int unsigned     jump_pct;
   int unsigned     wm_lag;
+  int unsigned     release_lag;
   int unsigned     capture_off_pct;
   int unsigned     reset_at;
   int unsigned     expect_no_loss;
@@ -686,6 +687,11 @@ module tb_merger #(
       end
       released_now    = (skid[subch].size() != 0) ? skid[subch][0].itime : clock_time + 8;
       released[subch] = released_now;
+      // a lagging release stands in for the checker's delay ahead of the trace FIFO
+      if (release_lag != 0) begin
+        released[subch] = (released_history[subch].size() >= release_lag)
+            ? released_history[subch][released_history[subch].size()-release_lag] : time_base;
+      end
 
       // A time-driven event sits at the end of the released span, so it
       // follows every lane event of the clock and precedes later ones.
@@ -718,7 +724,7 @@ module tb_merger #(
       if (viol_due[subch].size() != 0 && viol_due[subch][0].second_itime < viol_wm[subch]) begin
         viol_wm[subch] = viol_due[subch][0].second_itime;
       end
-      while (released_history[subch].size() > ViolDelay + wm_lag + 2) begin
+      while (released_history[subch].size() > ViolDelay + wm_lag + release_lag + 2) begin
         void'(released_history[subch].pop_front());
       end
     end
@@ -942,6 +948,7 @@ module tb_merger #(
     if (!$value$plusargs("active=%d", active_subch)) active_subch = NumSubch;
     if (!$value$plusargs("jump=%d", jump_pct)) jump_pct = 0;
     if (!$value$plusargs("wm_lag=%d", wm_lag)) wm_lag = 0;
+    if (!$value$plusargs("release_lag=%d", release_lag)) release_lag = 0;
     if (!$value$plusargs("capture_off=%d", capture_off_pct)) capture_off_pct = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("no_loss=%d", expect_no_loss)) expect_no_loss = 0;
