@@ -1498,6 +1498,13 @@ Dump sequence
   hot-row top-k, waits for it to be ready and writes its report. The margin
   report shares the slot and waits while the dump uses it.
 
+  With the trace path idle the side queue takes a record every clock
+  (pd_side_queue), so the slot is always free. In ``make test``,
+  ``top_stats_dump_time`` reads the dump in progress up to 168 clocks after
+  the close with full tables against its limit of 184 (132 with empty
+  tables), and ``top_max_stats_dump_time`` up to 579 clocks in the maximum
+  build against 600.
+
 Record slot
   One register holds the record offered to the trace path. A record is stamped
   with the time base's stamp of the clock before the one in which it is loaded,
