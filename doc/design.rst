@@ -866,7 +866,11 @@ pd_side_queue
   because the side leaf takes the sequencer's bound straight from the
   sequencer's register. The sequencer's records reach their queue without a
   register, and the pair that orders the triggers uses the sequencer's
-  bound.
+  bound. While the sequencer queue is empty, both of its bounds come from
+  the arriving record whatever the capture flag, so ``capture_i`` reaches
+  neither pair's pick nor the side stream's bound. A record dropped outside
+  capture holds them back for its own clock only, and an empty queue has no
+  gap pending, because a gap waits only behind a full queue.
 
   The late stream's part of that bound is not taken from the pairs, whose
   registers would add a clock per level. A pair's shown record is the
@@ -896,11 +900,12 @@ pd_side_queue
 
   ``make synth-unit UNIT_TOP=pd_side_queue_default`` (the default build,
   ports unregistered under the port delays of ``syn/pd_top.sdc``) gives
-  184,462 cells and 39,708 flip-flops. The synthesis estimate of the layout
-  meets the clock with 32.9 ps, from the time-load queue's count into the
-  FIFO of the pair that joins time loads and statistics. With ideal clocks
-  before repair the worst slack is -321.1 ps, from ``capture_i`` through a
-  violation queue's gap take and loss count into its gap counter.
+  195,710 cells and 42,843 flip-flops. The synthesis estimate of the layout
+  meets the clock with 39 ps, from the sequencer queue's count into the
+  FIFO of the pair that orders the triggers. With ideal clocks before
+  repair the worst slack is -403.4 ps, from a violation event at the input
+  port through an unbuffered net of 38 loads into a violation queue's bank
+  FIFO.
 
   The maximum build's side queue (``make synth-unit
   UNIT_TOP=pd_side_queue_max``) gives 532,031 cells and 95,959 flip-flops.

@@ -258,14 +258,17 @@ module pd_side_queue #(
 
   // Sequencer trigger records, sorted as subchannel 0. The side stream's
   // bound leaves the sequencer's own bound out, because the side leaf takes
-  // it straight from the sequencer's register, so the queue's bound is kept
-  // only while it comes from a record: the shown one, a gap record pushed
-  // into the empty queue, or one arriving. A gap that waits for room has a
-  // full queue in front of it.
+  // it straight from the sequencer's register, so only a shown or arriving
+  // record holds it. Both bounds of an empty queue are formed here without
+  // the capture flag, to keep that input port off the picks of the pairs. A
+  // record dropped outside capture then holds them for its own clock only.
+  // An empty queue has no gap pending, because a gap waits only behind a
+  // full queue.
   pd_rec_t         seq_in;
   pd_rec_t         seq_rec;
   pd_itime_t       seq_held;
   pd_itime_t       seq_bound;
+  pd_itime_t       seq_queue_bound;
   logic            seq_take;
   logic      [7:0] seq_drops;
   logic            seq_gap;
@@ -289,15 +292,18 @@ module pd_side_queue #(
     .in_recs_i   (seq_in),
     .in_bound_i  (seq_trig_bound_i),
     .out_recs_o  (seq_rec),
-    .out_bound_o (seq_bound),
+    .out_bound_o (seq_queue_bound),
     .take_i      (seq_take),
     .credit_i    ('0),
     .drop_count_o(seq_drops),
     .gap_event_o (seq_gap)
   );
 
-  assign seq_held = (seq_rec.valid || seq_gap || capture_i && seq_trig_rec_i.valid) ? seq_bound
-                  : '1;
+  assign seq_held  = seq_trig_rec_i.valid ? seq_trig_rec_i.itime : '1;
+  assign seq_bound = seq_trig_rec_i.valid ? seq_trig_rec_i.itime : seq_trig_bound_i;
+
+  logic unused_seq_bound;
+  assign unused_seq_bound = ^seq_queue_bound;
 
   // Statistics records wait at the source rather than being lost. The ready
   // is a register that promises room for one record whatever capture does
@@ -888,6 +894,13 @@ module pd_side_queue #(
   ap_seq_ordered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_trig_rec_i.valid |-> seq_trig_rec_i.itime >= seq_last_q);
+
+  ap_seq_gap_shown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_gap |-> seq_rec.valid);
+
+  ap_seq_empty_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !seq_rec.valid && capture_i |-> seq_bound == seq_queue_bound);
 
   ap_seq_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
