@@ -229,10 +229,22 @@ The test names are those of the list files.
      - CI
    * - Capture started by a write with access clock ``c`` and a system-time load in one clock from ``c`` - 3 to ``c`` + 8, a capture for each, with every subchannel busy at phases 0, 3 and 6 from ``c`` - 4 to ``c`` + 10, codec off and on and in the minimum build. The trace must hold exactly the commands of clock ``c`` on, at the stamps of their clocks, and the load's time-load record when the load is in clock ``c`` or later, first in the trace when it is in clock ``c``
      - top_start_load, top_codec_start_load, top_min_start_load
-     - CI, listed as known issues (no time-load record for a load in clock ``c``)
+     - CI
    * - The same captures with software triggers instead of the load, one in clock ``c`` - 2 and one in clock ``c`` + 2, ``c`` + 3, ``c`` + 4 or ``c`` + 6 (the APB allows none in clocks ``c`` - 1 to ``c`` + 1). Only the later trigger's record may be in the trace, at its timestamp
      - top_start_trigger, top_min_start_trigger
      - CI, listed as known issues (no record for the trigger in clock ``c`` + 2)
+   * - Refresh runs of one to three REFab of rank 0, 24 CK apart, closed by system-time loads, codec on: the first load 1 to 8 clocks after the last member and the second 1 to 16 clocks after the first (384 cases a test), on subchannel 0, on subchannel 1, on both, and on both with a third load. Each run's record must come ahead of the first time-load record, each load must give its own time-load record, and every command must decode once at its timestamp in order of internal time
+     - top_codec_load_runs, top_codec_load_runs_subch1, top_codec_load_runs_both, top_codec_load_runs_three
+     - CI
+   * - The codec alone with bursts of one to three loads 1 to 8 clocks apart, often just after a run of one to three REFab, against the C model's encoder, and loads of which a quarter keep the time offset
+     - codec_loads_1, codec_loads_2, codec_loads_same
+     - CI
+   * - Duration of each statistics dump with the trace path idle, from the window's close to the clock in which ``STATS_STATUS`` bit 5 falls, with tables of 0, 5, 40 and 64 keys a subchannel, against 64 * NumSubch + 2 * VictimDepth + TopK + 8 clocks (184 in the default build, 600 in the maximum). ``DUMP_SKIPS`` must stay zero and every dump must match the hot-row and top-k models
+     - top_stats_dump_time, top_max_stats_dump_time
+     - CI. 168 clocks with full tables in the default build and 579 in the maximum
+   * - The side queue alone with a statistics record offered in every clock while the released time lags as the checker's does, in the default and the maximum build, at 0.98 records a clock at least, and time loads and software triggers stamped in the clocks around a capture start, each kept exactly when its stamp is at or after the start
+     - merger_stats_rate, merger_max_stats_rate, merger_capture_side
+     - CI
    * - 1,000,000 commands at minimum spacing, no loss
      - top_stress_legal, top_stress_peak; top_stress_legal_short, top_stress_peak_short
      - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI
