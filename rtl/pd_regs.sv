@@ -451,11 +451,14 @@ module pd_regs #(
         read_line_q <= read_line_q + LineIndexWidth'(1'b1);
       end
 
-      // Capture state is judged in the setup clock. No other transfer can
-      // change CTRL before the access clock, which carries the pulse.
+      // CTRL is judged in the setup clock, because no other transfer can
+      // change it before the access clock that carries the pulse. The
+      // capturing flag is left to the side queue, which reads it two clocks
+      // after the pulse. Here it would still be low for a trigger in the
+      // first access clock after the write that starts capture.
       sw_trigger_q <= capture && apb_req_i.pwrite && (decode_region == RegionMisc) &&
                       (decode_index[4:0] == WordSwTrigger) && apb_req_i.pwdata[0] &&
-                      ctrl_q[CtrlCapture] && capturing_i;
+                      ctrl_q[CtrlCapture];
     end
   end
 

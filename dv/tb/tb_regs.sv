@@ -531,9 +531,7 @@ module tb_regs;
   logic                           bus_write;
   logic            [        31:0] bus_value;
   bit                             bus_unspecified;
-  bit                             trigger_write;
-  bit                             trigger_either;
-  bit                             capturing_setup;
+  bit                             trigger_lagging;
   logic                           exp_pready;
   logic                           exp_rd_req;
   logic                           exp_sw_trigger;
@@ -554,6 +552,7 @@ module tb_regs;
   int unsigned                    cov_first_cycle_access;
   int unsigned                    cov_reset_in_transfer;
   int unsigned                    cov_sw_trigger;
+  int unsigned                    cov_trigger_lagging;
   int unsigned                    cov_min_clear;
   int unsigned                    cov_codec_locked;
   int unsigned                    cov_irq_high;
@@ -590,8 +589,7 @@ module tb_regs;
       exp_pready     = 1'b0;
       exp_rd_req     = 1'b0;
       exp_sw_trigger = 1'b0;
-      trigger_write  = 1'b0;
-      trigger_either = 1'b0;
+      trigger_lagging = 1'b0;
       exp_min_clear  = '0;
       exp_irq        = 1'b0;
       check("pready in reset", 64'(rsp.pready), 0);
@@ -605,12 +603,8 @@ module tb_regs;
       check("pready", 64'(rsp.pready), 64'(exp_pready));
       check("irq_o", 64'(irq), 64'(exp_irq));
       check("rd_req_o", 64'(rd_req), 64'(exp_rd_req));
-      // The trigger pulse is left unchecked when CTRL.capture and capturing
-      // differ or capturing changes during the write, because either may be
-      // read as capture being on.
-      if (!trigger_write || !trigger_either && capturing == capturing_setup) begin
-        check("sw_trigger_o", 64'(sw_trigger), 64'(exp_sw_trigger));
-      end
+      check("sw_trigger_o", 64'(sw_trigger), 64'(exp_sw_trigger));
+      if (trigger_lagging && sw_trigger) cov_trigger_lagging++;
       check("min_clear_o", 64'(min_clear), 64'(exp_min_clear));
       if (rd_req) check("rd_line_o", 64'(rd_line), 64'(stored['h40]));
       check("ctrl_o", 64'(ctrl), 64'(ctrl_bits()));
@@ -631,8 +625,7 @@ module tb_regs;
       next_rd_req     = 1'b0;
       next_sw_trigger = 1'b0;
       next_min_clear  = '0;
-      trigger_write   = 1'b0;
-      trigger_either  = 1'b0;
+      trigger_lagging = 1'b0;
 
       // a unit write strobe only in the completing clock of a write to an
       // aligned word of a built unit's window, which the unit decodes
@@ -665,11 +658,10 @@ module tb_regs;
             end else if (req.pwrite) begin
               bus         = BusLast;
               next_pready = 1'b1;
+              // the trace buffer's capturing flag has no say in the pulse
               if (target.kind == KSwTrigger && req.pwdata[0]) begin
-                trigger_write   = 1'b1;
-                next_sw_trigger = stored['h10][0] && capturing;
-                trigger_either  = stored['h10][0] != capturing;
-                capturing_setup = capturing;
+                next_sw_trigger = stored['h10][0];
+                trigger_lagging = stored['h10][0] && !capturing;
               end
               if (target.kind == KMinMargin && target.word == 0 && Cfg.HasChecker) begin
                 next_min_clear[target.index] = 1'b1;
@@ -783,6 +775,10 @@ module tb_regs;
   // stimulus of the other units
   int unsigned traffic;
   int unsigned meet_percent;
+  bit          capture_follow;
+  logic        capture_before;
+
+  always @(posedge clk) capture_before <= ctrl.capture;
 
   task automatic drive_quiet();
     skid_drop_inc  = '0;
@@ -874,6 +870,11 @@ module tb_regs;
         stamp_itime                                   = {$urandom, $urandom};
         stamp_ts                                      = (stamp_itime + offset) & TsMask;
       end
+
+      // The trace buffer's flag rises in the second clock after the access
+      // clock of the write that sets CTRL.capture.
+      if (capture_follow) capturing = capture_before;
+
       if ($urandom_range(0, 9) == 0) begin
         int rule;
         logic [127:0] bits;
@@ -1215,6 +1216,22 @@ module tb_regs;
     end
   endtask
 
+  // triggers around a capture start, the nearest to it that the APB allows
+  task automatic triggers_at_start();
+    capture_follow = 1'b1;
+    repeat (8) begin
+      apb_write(16'h0010, $urandom & ~32'h1);
+      idle($urandom_range(1, 3));
+      apb_write(16'h0020, 32'h1);
+      apb_write(16'h0010, $urandom | 32'h1);
+      apb_write(16'h0020, 32'h1);
+      apb_write(16'h0020, 32'h1);
+      random_idle();
+      apb_read(16'h0014);
+    end
+    capture_follow = 1'b0;
+  endtask
+
   task automatic irq_sequence();
     repeat (100) begin
       apb_write(16'h001c, $urandom);
@@ -1282,6 +1299,7 @@ module tb_regs;
     ack_delay                                                                        = 0;
     copy_busy                                                                        = 1'b0;
     traffic                                                                          = 0;
+    capture_follow                                                                   = 1'b0;
     meet_percent                                                                     = 0;
     cycle                                                                            = 0;
     checks                                                                           = 0;
@@ -1305,6 +1323,7 @@ module tb_regs;
     exp_min_clear                                                                    = '0;
     {cov_counter_meet, cov_irq_meet, cov_saturated, cov_line_waits, cov_line_wrap}   = '0;
     {cov_hole_errors, cov_first_cycle_access, cov_reset_in_transfer, cov_sw_trigger} = '0;
+    cov_trigger_lagging                                                              = 0;
     {cov_min_clear, cov_codec_locked, cov_irq_high, cov_unit_writes}                 = '0;
     drive_quiet();
     model_reset();
@@ -1337,6 +1356,7 @@ module tb_regs;
     saturate_counters();
 
     $display("tb_regs: capture, triggers and minimum clears");
+    triggers_at_start();
     capturing = 1'b1;
     capture_and_triggers();
 
@@ -1373,6 +1393,7 @@ module tb_regs;
     check("scenario: access in the first clock after reset", 64'(cov_first_cycle_access > 1), 1);
     check("scenario: reset in a transfer", 64'(cov_reset_in_transfer > 0), 1);
     check("scenario: software trigger pulse", 64'(cov_sw_trigger > 0), 1);
+    check("scenario: trigger before the capturing flag rises", 64'(cov_trigger_lagging > 0), 1);
     check("scenario: interrupt raised", 64'(cov_irq_high > 0), 1);
     if (Cfg.HasChecker) check("scenario: minimum clear pulse", 64'(cov_min_clear > 0), 1);
     if (Cfg.HasCodec) check("scenario: codec write while capturing", 64'(cov_codec_locked > 0), 1);
