@@ -1305,9 +1305,11 @@ pd_regs
   from the units (status and pointers of the trace buffer, counter
   increments, minimum margins, the time base's stamp registers, the line
   copy acknowledge) reach only the read-data register, the counters, the
-  interrupt status and the transfer state. The software trigger, which
-  depends on the capturing flag, and the line copy request, which depends on
-  the acknowledge, are registers formed from those inputs.
+  interrupt status and the transfer state. The line copy request, which
+  depends on the acknowledge, is a register formed from those inputs. The
+  software trigger is gated by ``CTRL.capture`` alone, because the capturing
+  flag lags the start, and the side queue keeps its record by that flag two
+  clocks after the pulse.
 
   The time offset is read as the stamp register less the stamp's internal
   time, subtracted in the first access clock, so a read sees a load from the

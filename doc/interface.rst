@@ -749,7 +749,9 @@ Address  Name             Acc  Fields
 0x0018   IRQ_STATUS       W1C  0 trigger, 1 capture done, 2 gap, 3 violation, 4 window
                                 closed, 5 drain error, 6 ring threshold
 0x001C   IRQ_ENABLE       RW   same bits as IRQ_STATUS
-0x0020   SW_TRIGGER       WO   writing 1 to bit 0 triggers while capturing, reads zero
+0x0020   SW_TRIGGER       WO   writing 1 to bit 0 triggers if the write's access clock follows
+                                that of the write that sets CTRL.capture and precedes both the
+                                clearing write's and the end of capture, reads zero
 0x0024   PRETRIG_DEPTH    RW   23:0 records kept before the trigger
 0x0030   WRITE_LINE       RO   line being filled, or the line after the last one written
                                 (modulo the line count) once done

@@ -232,7 +232,7 @@ The test names are those of the list files.
      - CI, listed as known issues (no time-load record for a load in clock ``c``)
    * - The same captures with software triggers instead of the load, one in clock ``c`` - 2 and one in clock ``c`` + 2, ``c`` + 3, ``c`` + 4 or ``c`` + 6 (the APB allows none in clocks ``c`` - 1 to ``c`` + 1). Only the later trigger's record may be in the trace, at its timestamp
      - top_start_trigger, top_min_start_trigger
-     - CI, listed as known issues (no record for the trigger in clock ``c`` + 2)
+     - CI
    * - 1,000,000 commands at minimum spacing, no loss
      - top_stress_legal, top_stress_peak; top_stress_legal_short, top_stress_peak_short
      - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI
