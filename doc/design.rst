@@ -1316,14 +1316,17 @@ pd_regs
   clock after the load clock (pd_timebase).
 
   Synthesized alone (``make synth-unit UNIT_TOP=pd_regs_default``, whose
-  wrapper registers the unit requests once more) the block has 16,732 cells,
-  3,200 of them registers, and a worst slack of 111.4 ps with ideal clocks
-  before repair, from the stamp's internal time through the offset
-  subtraction into the read-data register. By the layout estimate the worst
-  path has 43.8 ps, from the registered word index through the read
-  multiplexer into the read-data register, the subtraction 146.2 ps and a
-  unit response through the AND-OR to the APB port 393.1 ps, under the port
-  delays of ``syn/pd_top.sdc``. With the offset taken from a register of
+  wrapper registers the unit requests once more) the block has 16,750 cells,
+  3,200 of them registers, and a worst slack of 44.3 ps with ideal clocks
+  before repair, from the stamp through the offset subtraction into the
+  read-data register. By the layout estimate that path has 106.4 ps, the
+  registered word index through the read multiplexer into the read-data
+  register 119.9 ps and a unit response through the AND-OR to the APB port
+  392.5 ps, under the port delays of ``syn/pd_top.sdc``. The revision before,
+  whose software trigger also read the capturing flag, gave 16,732 cells,
+  111.4 ps with ideal clocks and 43.8 ps by the estimate, so these figures
+  move by tens of picoseconds between runs with small changes away from
+  their paths. With the offset taken from a register of
   ``pd_timebase`` the same run gave 16,708 cells, 172.7 ps in the
   skipped-checks counter with ideal clocks and 143 ps by the estimate.
 
