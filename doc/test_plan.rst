@@ -232,7 +232,7 @@ The test names are those of the list files.
      - CI
    * - The same captures with software triggers instead of the load, one in clock ``c`` - 2 and one in clock ``c`` + 2, ``c`` + 3, ``c`` + 4 or ``c`` + 6 (the APB allows none in clocks ``c`` - 1 to ``c`` + 1). Only the later trigger's record may be in the trace, at its timestamp
      - top_start_trigger, top_min_start_trigger
-     - CI, listed as known issues (no record for the trigger in clock ``c`` + 2)
+     - CI
    * - Refresh runs of one to three REFab of rank 0, 24 CK apart, closed by system-time loads, codec on: the first load 1 to 8 clocks after the last member and the second 1 to 16 clocks after the first (384 cases a test), on subchannel 0, on subchannel 1, on both, and on both with a third load. Each run's record must come ahead of the first time-load record, each load must give its own time-load record, and every command must decode once at its timestamp in order of internal time
      - top_codec_load_runs, top_codec_load_runs_subch1, top_codec_load_runs_both, top_codec_load_runs_three
      - CI
