@@ -523,3 +523,56 @@ TEST_TOOLS=sim``.
      - Medium as described
      - None needed. Holds.
      - checker_ref_clamp_edge
+
+Faults of the trace path at the ports
+-------------------------------------
+
+These faults were seen at the ports of ``pd_top`` on legal input, after the
+capture start and end by stamp. Each test below was written from the
+specification alone, failed on the revision before its fix and passes in
+the simulator with ``make test TEST_TOOLS=sim``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 36 16
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 81
+     - Codec off. A command of code 0 and one of code 17 on subchannel 0 among ACT, RD and PREpb. The first became a raw record whose first byte is 0x00, which a decoder skips as padding, and the second one whose first byte is 0x11, a sync record, so the rest of the block was lost to a decoder.
+     - High
+     - Fixed. A raw record of a code outside the command table carries 31 in ``cmd`` and the code in ``col`` bits 4:0 (Trace format). The filters and the trigger's comparators still see the code as it is, and the C decoder reads the escape.
+     - top_outside_codes, top_min_outside_codes, top_outside_codes_filter, top_min_outside_codes_filter, top_codec_outside_codes (control), merger_random, qualifier_random_1
+   * - 82
+     - Codec on. A refresh run held open, then two system-time loads 1 to 7 clocks apart. The second load took the place of the first in the codec's single pending load, so the run was written after the first time-load record with a delta time, or ``ap_one_load_per_run`` fired.
+     - High
+     - Fixed. The codec keeps every pending load in a queue of 16, and a held run is due one CK before the first queued load after its last member.
+     - top_codec_load_runs, top_codec_load_runs_subch1, top_codec_load_runs_both, top_codec_load_runs_three, codec_loads_1, codec_loads_2
+   * - 83
+     - Codec on. A system-time load of the value that the old time base would read. The offset does not change, so the codec, which took a load from the timestamps, wrote the next command with a delta time, and a refresh could join a run across the load.
+     - Medium
+     - See known issue codec_loads_same.
+     - codec_loads_same
+   * - 84
+     - A system-time load in the access clock of the write that sets ``CTRL.capture``. The commands of that clock were in the trace, stamped in the new base, and the load's time-load record was not, because the side queue judged it by the capture flag of a clock later.
+     - High
+     - Fixed. Each side queue keeps a record by the capture flag of the second clock after its stamp, which first reads 1 for the start's access clock.
+     - top_start_load, top_codec_start_load, top_min_start_load, merger_capture_side
+   * - 85
+     - A software trigger in the first access clock that the APB allows after the write that starts capture (clock ``c`` + 2). The register block judged it by the capturing flag, which rises a clock later, and dropped it.
+     - Medium
+     - Fixed. The register block refuses a trigger only while ``CTRL.capture`` is 0, and the side queue's gate of row 84 decides whether its record belongs to the capture.
+     - top_start_trigger, top_min_start_trigger, regs_default_1, regs_min_1
+   * - 86
+     - A hot-row dump of full tables with the trace path idle took about 249 clocks in the default build against its limit of 184, and 786 against 600 in the maximum build. Its records waited in the side queue's late pairs for the violation queues' bound, with room for about six.
+     - Medium
+     - Fixed. The statistics records wait in an eight-entry FIFO ahead of the side queue's pair. A dump of full tables takes 168 clocks in the default build and 579 in the maximum.
+     - top_stats_dump_time, top_max_stats_dump_time, merger_stats_rate, merger_max_stats_rate
+   * - 87
+     - The constraints that synthesis, the layout and its report read had no clock uncertainty and no clock transition, so the layouts kept no setup margin for jitter and no hold margin for skew.
+     - Medium
+     - Fixed. ``syn/pd_top.sdc`` sets 60 ps of setup and 25 ps of hold uncertainty and a 40 ps clock transition, and a layout whose flow or report drops one of them fails.
+     - make pnr (README, Layouts)
