@@ -163,6 +163,7 @@ module pd_codec #(
   logic         [Records-1:0] a_refs_q;
   pd_rec_t                    a_gap_q;
   in_bundle_t                 source;
+  logic         [Records-1:0] crossed;
 
   assign source = front_valid_q ? front_q : arriving_bundle;
 
@@ -361,6 +362,9 @@ module pd_codec #(
   always_ff @(posedge clk_i) begin
     if (accept) begin
       a_recs_q            <= looked_up;
+      for (int index = 0; index < Records; index++) begin
+        a_recs_q[index].pair_near <= looked_up[index].pair_near && !crossed[index];
+      end
       a_marks_q           <= source.marks;
       a_gap_q             <= '0;
       a_gap_q.valid       <= source.recs[0].valid;
@@ -586,6 +590,49 @@ module pd_codec #(
 
   always_ff @(posedge clk_i) begin
     pending_before_q <= pending_before_next;
+  end
+
+  // Loads between each record and the command before it. A load of the
+  // value that the old base would read leaves the timestamps' offset as it
+  // was, so the delta compare cannot see it. Each record is compared with
+  // the queued loads instead, and a record with a load ahead of it loses its
+  // delta, which gives it an absolute time and keeps it out of a run.
+  logic [LoadSlots-1:0]              before_past;
+  logic [  Records-1:0][LoadSlots-1:0] record_past;
+  logic [  Records-1:0]              source_past_head;
+  logic                              load_passed_q;
+
+  always_comb begin
+    for (int slot = 0; slot < LoadSlots; slot++) begin
+      before_past[slot] = itime_below(pending_before_q[slot], before_itime);
+    end
+    for (int index = 0; index < Records; index++) begin
+      logic [LoadSlots-1:0] earlier_past;
+      logic                 after_before;
+      for (int slot = 0; slot < LoadSlots; slot++) begin
+        record_past[index][slot] = itime_below(pending_before_q[slot], source.recs[index].itime);
+      end
+      after_before = index == 0 || (index == 1 && source.recs[0].gap);
+      earlier_past = after_before ? before_past : record_past[(index == 0) ? 0 : index - 1];
+      crossed[index] = |(pending_valid_q & record_past[index] & ~earlier_past) ||
+          (after_before && load_passed_q);
+      source_past_head[index] = arriving_cmd[index] && record_past[index][0];
+    end
+  end
+
+  // A load that leaves the queue before any command after it has been taken
+  // is kept as a flag for the next command, because an idle subchannel's
+  // bound can pass a load long before its next command arrives.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_passed_q <= 1'b0;
+    end else if (!capture_i || !enable_i) begin
+      load_passed_q <= 1'b0;
+    end else if (pending_gone && !before_past[0] && !(accept && |source_past_head)) begin
+      load_passed_q <= 1'b1;
+    end else if (accept && |arriving_cmd) begin
+      load_passed_q <= 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -979,6 +1026,31 @@ module pd_codec #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     enable_i && capture_i && load_i && load_itime_i != '0 |-> behind < load_itime_i ##1 behind < $past(load_itime_i)
       ##1 behind < $past(load_itime_i, 2) ##1 behind < $past(load_itime_i, 3));
+
+  // Records taken before a load has entered the queue lie below it.
+  function automatic logic bundle_below(in_bundle_t bundle, pd_itime_t limit);
+    logic below;
+    below = 1'b1;
+    for (int index = 0; index < Records; index++) begin
+      if (bundle.recs[index].valid && bundle.recs[index].itime >= limit) below = 1'b0;
+    end
+    return below;
+  endfunction
+
+  function automatic logic stage_below(pd_itime_t limit);
+    logic below;
+    below = 1'b1;
+    for (int index = 0; index < Records; index++) begin
+      if (a_live_q[index] && a_recs_q[index].itime >= limit) below = 1'b0;
+    end
+    return below;
+  endfunction
+
+  ap_load_before_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    enable_i && capture_i && load_i && load_itime_i != '0 |->
+      stage_below(load_itime_i) && (!accept || bundle_below(source, load_itime_i))
+      ##1 (!accept || bundle_below(source, $past(load_itime_i))));
 
   ap_load_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
