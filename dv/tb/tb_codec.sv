@@ -74,6 +74,8 @@ module tb_codec;
   bit          want_absolute;
   int unsigned load_every;
   int unsigned same_pct;
+  int unsigned quiet_pct;
+  int unsigned loads_idle;
   int unsigned burst_left;
   int unsigned clock_count;
   int unsigned hold_until;
@@ -346,6 +348,8 @@ module tb_codec;
     hold_until = clock_count + 5;
     holds.push_back('{entry.itime, hold_until});
     itime_now       = entry.itime - 1;
+    // a quiet tap long enough for the bound to pass the load first
+    if (quiet_pct != 0 && $urandom % 100 < quiet_pct) idle_left = 7 + $urandom % 8;
     load_next       = 1'b1;
     load_next_itime = entry.itime;
     loads_issued++;
@@ -643,6 +647,10 @@ module tb_codec;
   int unsigned runs_limited;
 
   always @(posedge clk) begin
+    if (rst_n && dut.load_passed_q && dut.accept && |dut.arriving_cmd) loads_idle++;
+  end
+
+  always @(posedge clk) begin
     if (rst_n && dut.format_move) begin
       if (dut.a_valid_q && dut.held_q.valid && dut.held_next.valid &&
           dut.held_next.count > dut.held_q.count)
@@ -692,6 +700,8 @@ module tb_codec;
     if (!$value$plusargs("restart=%d", restart_every)) restart_every = 0;
     if (!$value$plusargs("loads=%d", load_every)) load_every = 0;
     if (!$value$plusargs("same=%d", same_pct)) same_pct = 0;
+    if (!$value$plusargs("quiet=%d", quiet_pct)) quiet_pct = 0;
+    loads_idle       = 0;
     burst_left       = 0;
     clock_count      = 0;
     loads_issued     = 0;
@@ -850,6 +860,10 @@ module tb_codec;
                loads_issued, loads_crossed, runs_before_load);
       if (loads_crossed == 0 || runs_before_load == 0)
         fail("no load was passed or no run was closed ahead of one");
+      if (quiet_pct != 0) begin
+        $display("tb_codec: %0d commands taken after a load that had left the queue", loads_idle);
+        if (loads_idle == 0) fail("no load left the queue ahead of the next command");
+      end
     end
     if (restart_every != 0) begin
       $display("tb_codec: capture restarted %0d times", restarts);
