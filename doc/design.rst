@@ -757,6 +757,16 @@ pd_codec and pd_codec_format
   command stamped after a load reaches the codec within the three clocks
   that it takes the load to reach the due time, and ``ap_load_room`` that a
   load never finds the queue full. The depth is not proven.
+  A load of the value that the old base would read leaves the timestamps'
+  offset as it was, so the first stage does not rely on the timestamps to
+  find a load. Every record that it takes is compared with every queued
+  load, and a record with a load between it and the command before it is
+  stored without its delta, which gives it an absolute time and keeps it out
+  of any run. A load that leaves the queue before a later command has been
+  taken sets a flag that does the same for the next command, because the
+  bound of an idle subchannel can pass a load long before that command
+  arrives. ``ap_load_before_queue`` checks that no record at or after a load
+  is taken before the load has entered the queue.
   A held run keeps the time form of its first member when the first command
   after a skid gap (a marked one) closes it, even where its record follows
   the gap record in the trace (interface specification, Choice of forms), so
