@@ -657,7 +657,8 @@ pd_codec and pd_codec_format
   bundle (a gap record and up to five commands), which moves in a clock in
   which the codec's ready is high. A bundle that arrives while the codec's
   two-bundle input buffer is empty and its first stage is free goes straight
-  into the first stage's register, and otherwise waits in the buffer. The
+  into the first stage's register, and otherwise waits in the buffer, as it
+  always does while a time load is queued (see below). The
   ready is a register, set while the spare place will be free after the
   clock, so a high ready promises room for a bundle whatever the clock
   brings, and the merger's credits never reach the trace FIFO's head in the
@@ -762,11 +763,16 @@ pd_codec and pd_codec_format
   find a load. Every record that it takes is compared with every queued
   load, and a record with a load between it and the command before it is
   stored without its delta, which gives it an absolute time and keeps it out
-  of any run. A load that leaves the queue before a later command has been
+  of any run. While the queue holds a load no bundle skips the input buffer,
+  so these compares start from the buffer's registers and stay off the
+  input port's paths, at the cost of one clock for bundles that arrive in
+  that time. A load that leaves the queue before a later command has been
   taken sets a flag that does the same for the next command, because the
   bound of an idle subchannel can pass a load long before that command
   arrives. ``ap_load_before_queue`` checks that no record at or after a load
-  is taken before the load has entered the queue.
+  is taken before the load has entered the queue, and
+  ``ap_queued_loads_buffered`` that no bundle skips the buffer while a load
+  is queued.
   A held run keeps the time form of its first member when the first command
   after a skid gap (a marked one) closes it, even where its record follows
   the gap record in the trace (interface specification, Choice of forms), so

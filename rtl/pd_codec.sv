@@ -103,9 +103,13 @@ module pd_codec #(
     end
   end
 
+  // While a time load is queued every bundle passes the buffer, so that its
+  // compares with the queued loads start from registers.
+  logic load_queued_q;
+
   assign in_push    = in_ready_q && in_recs_i[0].valid;
   assign in_ready_o = in_ready_q;
-  assign accept     = enable_i && a_free && (front_valid_q || in_push);
+  assign accept     = enable_i && a_free && (front_valid_q || (in_push && !load_queued_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -592,14 +596,26 @@ module pd_codec #(
     pending_before_q <= pending_before_next;
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_queued_q <= 1'b0;
+    end else if (!capture_i || !enable_i) begin
+      load_queued_q <= 1'b0;
+    end else begin
+      load_queued_q <= |pending_valid_next;
+    end
+  end
+
   // Loads between each record and the command before it. A load of the
   // value that the old base would read leaves the timestamps' offset as it
   // was, so the delta compare cannot see it. Each record is compared with
   // the queued loads instead, and a record with a load ahead of it loses its
-  // delta, which gives it an absolute time and keeps it out of a run.
+  // delta, which gives it an absolute time and keeps it out of a run. Only
+  // the buffer's records are compared, because no bundle skips the buffer
+  // while the queue holds a load.
   logic [LoadSlots-1:0]              before_past;
   logic [  Records-1:0][LoadSlots-1:0] record_past;
-  logic [  Records-1:0]              source_past_head;
+  logic [  Records-1:0]              front_past_head;
   logic                              load_passed_q;
 
   always_comb begin
@@ -610,13 +626,14 @@ module pd_codec #(
       logic [LoadSlots-1:0] earlier_past;
       logic                 after_before;
       for (int slot = 0; slot < LoadSlots; slot++) begin
-        record_past[index][slot] = itime_below(pending_before_q[slot], source.recs[index].itime);
+        record_past[index][slot] = itime_below(pending_before_q[slot], front_q.recs[index].itime);
       end
       after_before = index == 0 || (index == 1 && source.recs[0].gap);
       earlier_past = after_before ? before_past : record_past[(index == 0) ? 0 : index - 1];
       crossed[index] = |(pending_valid_q & record_past[index] & ~earlier_past) ||
           (after_before && load_passed_q);
-      source_past_head[index] = arriving_cmd[index] && record_past[index][0];
+      front_past_head[index] = front_q.recs[index].valid && !front_q.recs[index].gap &&
+          record_past[index][0];
     end
   end
 
@@ -628,7 +645,7 @@ module pd_codec #(
       load_passed_q <= 1'b0;
     end else if (!capture_i || !enable_i) begin
       load_passed_q <= 1'b0;
-    end else if (pending_gone && !before_past[0] && !(accept && |source_past_head)) begin
+    end else if (pending_gone && !before_past[0] && !(accept && front_valid_q && |front_past_head)) begin
       load_passed_q <= 1'b1;
     end else if (accept && |arriving_cmd) begin
       load_passed_q <= 1'b0;
@@ -1051,6 +1068,10 @@ module pd_codec #(
     enable_i && capture_i && load_i && load_itime_i != '0 |->
       stage_below(load_itime_i) && (!accept || bundle_below(source, load_itime_i))
       ##1 (!accept || bundle_below(source, $past(load_itime_i))));
+
+  ap_queued_loads_buffered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept && pending_valid_q != '0 |-> front_valid_q);
 
   ap_load_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
