@@ -1044,30 +1044,15 @@ module pd_codec #(
     enable_i && capture_i && load_i && load_itime_i != '0 |-> behind < load_itime_i ##1 behind < $past(load_itime_i)
       ##1 behind < $past(load_itime_i, 2) ##1 behind < $past(load_itime_i, 3));
 
-  // Records taken before a load has entered the queue lie below it.
-  function automatic logic bundle_below(in_bundle_t bundle, pd_itime_t limit);
-    logic below;
-    below = 1'b1;
-    for (int index = 0; index < Records; index++) begin
-      if (bundle.recs[index].valid && bundle.recs[index].itime >= limit) below = 1'b0;
-    end
-    return below;
-  endfunction
-
-  function automatic logic stage_below(pd_itime_t limit);
-    logic below;
-    below = 1'b1;
-    for (int index = 0; index < Records; index++) begin
-      if (a_live_q[index] && a_recs_q[index].itime >= limit) below = 1'b0;
-    end
-    return below;
-  endfunction
-
-  ap_load_before_queue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    enable_i && capture_i && load_i && load_itime_i != '0 |->
-      stage_below(load_itime_i) && (!accept || bundle_below(source, load_itime_i))
-      ##1 (!accept || bundle_below(source, $past(load_itime_i))));
+  // records taken before a load has entered the queue lie below it
+  for (genvar index = 0; index < Records; index++) begin : g_load_order_checks
+    ap_load_before_queue :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enable_i && capture_i && load_i && load_itime_i != '0 |->
+        (!a_live_q[index] || a_recs_q[index].itime < load_itime_i) &&
+        (!accept || !source.recs[index].valid || source.recs[index].itime < load_itime_i)
+        ##1 (!accept || !source.recs[index].valid || source.recs[index].itime < $past(load_itime_i)));
+  end
 
   ap_queued_loads_buffered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
