@@ -42,6 +42,7 @@
     longint unsigned second_ts;
     longint unsigned second_cycle;
     int programmed;
+    bit straddle;
   } expected_viol_t;
 
   // a trigger record as written, with the clock of its line write
@@ -62,6 +63,7 @@
   written_trig_t latency_triggers [longint unsigned];
   longint unsigned latency_trig_rises [$];
   bit latency_trig_last;
+  longint unsigned latency_load_cycles [$];
 
   always @(posedge clk) begin
     if (rst_ni && latency_on) begin
@@ -71,6 +73,7 @@
       base = 8 * cycle;
       // the time base's own process may or may not have applied this clock's load yet
       stamp_offset = systime_load ? ((systime - base) & TsMask) : offset;
+      if (systime_load) latency_load_cycles.push_back(cycle);
       for (int s = 0; s < NumSubch; s++) begin
         for (int p = 0; p < 8; p++) begin
           if (tap[s][p].valid) begin
@@ -147,6 +150,7 @@
     latency_trig_rises.delete();
     latency_trig_last = 1'b0;
     latency_sampled.delete();
+    latency_load_cycles.delete();
     latency_closed = 0;
     latency_block = 0;
   endtask
@@ -182,14 +186,14 @@
           found = 1'b1;
           index_of.push_back(int'(index));
           latency = int'(got.cycle - expected[e].second_cycle);
-          check(got.fields[8] == 1'b0 && int'(got.fields[23:16]) == expected[e].rank &&
+          check(got.fields[8] == expected[e].straddle && int'(got.fields[23:16]) == expected[e].rank &&
                   int'(got.fields[31:24]) == expected[e].bg && int'(got.fields[39:32]) == expected[e].bank &&
                   int'(got.fields[47:40]) == expected[e].first_cmd &&
                   int'(got.fields[55:48]) == expected[e].second_cmd,
-                $sformatf("%s %0d: rank %0d bg %0d bank %0d commands %0d, %0d straddle %0d, expected %0d %0d %0d %0d, %0d",
+                $sformatf("%s %0d: rank %0d bg %0d bank %0d commands %0d, %0d straddle %0d, expected %0d %0d %0d %0d, %0d straddle %0d",
                           what, e, got.fields[23:16], got.fields[31:24], got.fields[39:32], got.fields[47:40],
                           got.fields[55:48], got.fields[8], expected[e].rank, expected[e].bg, expected[e].bank,
-                          expected[e].first_cmd, expected[e].second_cmd));
+                          expected[e].first_cmd, expected[e].second_cmd, expected[e].straddle));
           check(got.spacing[31:0] == 32'((expected[e].second_ts - expected[e].first_ts) & TsMask) &&
                   int'(got.spacing[63:32]) == expected[e].programmed,
                 $sformatf("%s %0d: measured %0d programmed %0d, expected %0d and %0d", what, e, got.spacing[31:0],
@@ -341,6 +345,9 @@
   // whose action word is zero, or that only records; trig_o stays low and the sequencer fires no step.
   // +viol_other: every RD is on subchannel 0, with a PREpb of subchannel 1 in its tap clock, 3 CK earlier in
   // the first four pairs and at the same phase in the last four. A PREpb breaks no rule with these settings.
+  // +viol_load: 20 pairs, each with one system-time load from 6 clocks before to 3 clocks after the RD's tap
+  // clock, in turn a load that keeps the offset and one that moves it. A load after the ACT's clock and no later
+  // than the RD's sets the straddle flag.
   task automatic run_viol_latency();
     expected_viol_t expected [$];
     int index_of [$];
@@ -351,6 +358,8 @@
     bit quiet_arm;
     bit quiet_records;
     bit other;
+    bit load;
+    int load_delta [$];
     int other_phase [8];
     int neighbour_subch;
     string mode;
@@ -361,6 +370,8 @@
     quiet_arm = $test$plusargs("viol_armed_zero") || quiet_records;
     armed = $test$plusargs("viol_armed") || quiet_arm;
     other = $test$plusargs("viol_other");
+    load = $test$plusargs("viol_load");
+    check(!(load && (armed || other)), "+viol_load runs alone");
     other_phase = '{3, 4, 6, 7, 0, 2, 5, 7};
     neighbour_subch = (NumSubch > 1) ? 1 : 0;
     if (other) check(NumSubch > 1, "+viol_other needs two subchannels");
@@ -369,10 +380,12 @@
     if (quiet_arm) mode = {mode, quiet_records ? ", sequencer armed on a record-only branch" :
                                                  ", sequencer armed on a branch of action word zero"};
     if (other) mode = {mode, ", subchannel 1 in the tap clock"};
+    if (load) mode = {mode, ", a system-time load from 6 clocks before to 3 after"};
     latency_timing_clear();
     apb_write(RegTiming0 + 16'(4 * TimingRcd), 32'd100);
     apb_write(RegTiming0 + 16'(4 * TimingRaaMmt), 32'hFFFF);
     if (other) pairs = 8;
+    else if (load) pairs = 20;
     else pairs = (NumSubch > 2) ? NumSubch : 4;
     if (armed) latency_arm_begin();
     latency_begin();
@@ -391,6 +404,9 @@
       int rd;
       int phase;
       int neighbour_phase;
+      int delta;
+      bit keep;
+      longint unsigned offset_before;
       viol.subch = other ? 0 : k % NumSubch;
       viol.rule = RuleRcd;
       viol.rank = 0;
@@ -399,6 +415,9 @@
       viol.first_cmd = CmdAct;
       viol.second_cmd = CmdRd;
       viol.programmed = 100;
+      delta = k / 2 - 6;
+      keep = (k % 2 == 0);
+      viol.straddle = load && (delta == -1 || delta == 0);
       phase = other ? other_phase[k] : (3 * k) % 7;
       neighbour_phase = (k < 4) ? phase - 3 : phase;
       slot = '0;
@@ -413,16 +432,43 @@
       neighbour.bg = pd_bg_t'((k + 1) % int'(Cfg.NumBankGroups));
       neighbour.bank = pd_bank_t'(viol.bank);
       start = cycle;
-      bundle = '0;
-      bundle[viol.subch][phase] = slot;
-      bundle_queue.push_back(bundle);
-      bundle = '0;
-      bundle_queue.push_back(bundle);
-      slot.cmd = pd_cmd_e'(CmdRd);
-      slot.addr = pd_addr_t'(11'h010 + 8 * k);
-      bundle[viol.subch][phase] = slot;
-      if (other) bundle[neighbour_subch][neighbour_phase] = neighbour;
-      bundle_queue.push_back(bundle);
+      offset_before = offset;
+      if (load) begin
+        longint unsigned first_clock;
+        // The queues are filled between edges, so the first bundle is in the tap in the next clock. Four idle
+        // clocks lead the ACT and three follow the RD, so the load has its own slot in the queue for every delta.
+        @(negedge clk);
+        first_clock = cycle + 1;
+        for (int c = 0; c < 10; c++) begin
+          planned_load_t planned;
+          bundle = '0;
+          if (c == 4) bundle[viol.subch][phase] = slot;
+          if (c == 6) begin
+            slot.cmd = pd_cmd_e'(CmdRd);
+            slot.addr = pd_addr_t'(11'h010 + 8 * k);
+            bundle[viol.subch][phase] = slot;
+          end
+          planned.load = (c == 6 + delta);
+          planned.value = (8 * (first_clock + longint'(c)) + offset) & TsMask;
+          if (!keep) begin
+            planned.value = (planned.value + ((k % 4 == 1) ? 64'h0000_0001_0000_0000 + 64'(k) * 64'h1111
+                                                            : -64'h0007_3210 - 64'(k))) & TsMask;
+          end
+          bundle_queue.push_back(bundle);
+          load_queue.push_back(planned);
+        end
+      end else begin
+        bundle = '0;
+        bundle[viol.subch][phase] = slot;
+        bundle_queue.push_back(bundle);
+        bundle = '0;
+        bundle_queue.push_back(bundle);
+        slot.cmd = pd_cmd_e'(CmdRd);
+        slot.addr = pd_addr_t'(11'h010 + 8 * k);
+        bundle[viol.subch][phase] = slot;
+        if (other) bundle[neighbour_subch][neighbour_phase] = neighbour;
+        bundle_queue.push_back(bundle);
+      end
       repeat (80) @(posedge clk);
       act = latency_find_sample(viol.subch, CmdAct, 0, viol.bg, viol.bank, start);
       rd = latency_find_sample(viol.subch, CmdRd, 0, viol.bg, viol.bank, start);
@@ -431,6 +477,11 @@
         viol.first_ts = latency_sampled[act].ts;
         viol.second_ts = latency_sampled[rd].ts;
         viol.second_cycle = latency_sampled[rd].cycle;
+        // both timestamps are in the RD's base, which a straddling load has moved
+        if (load) begin
+          viol.first_ts = (viol.second_ts - 8 * (latency_sampled[rd].cycle - latency_sampled[act].cycle)) & TsMask;
+          load_delta.push_back(delta);
+        end
         expected.push_back(viol);
         if (other) begin
           int pre;
@@ -440,6 +491,19 @@
                 $sformatf("pair %0d: the PREpb of subchannel %0d was not sampled %0d CK ahead of the RD", k,
                           neighbour_subch, phase - neighbour_phase));
         end
+        if (load) begin
+          int found;
+          found = -1;
+          foreach (latency_load_cycles[i]) if (latency_load_cycles[i] >= start) found = i;
+          check(found >= 0 && latency_load_cycles.size() == k + 1 &&
+                  latency_load_cycles[found] == latency_sampled[rd].cycle + longint'(delta),
+                $sformatf("pair %0d: the load was not applied %0d clocks from the RD's tap clock", k, delta));
+          check((offset == offset_before) == keep,
+                $sformatf("pair %0d: offset 0x%0h after the load, 0x%0h before, the load should %s it", k, offset,
+                          offset_before, keep ? "keep" : "move"));
+          $display("pair %0d: load %0d clocks from the RD's tap clock at clock %0d, %s the offset, straddle %0d", k,
+                   delta, latency_sampled[rd].cycle + longint'(delta), keep ? "keeps" : "moves", viol.straddle);
+        end
       end
     end
 
@@ -448,6 +512,14 @@
     if (worst >= 0) begin
       $display("violation latency: %0d clocks from the sampling edge to the line write, the largest of %0d pairs%s",
                worst, expected.size(), mode);
+    end
+    if (load && worst >= 0) begin
+      foreach (expected[e]) begin
+        if (index_of[e] >= 0 &&
+            int'(latency_written[longint'(index_of[e])].cycle - expected[e].second_cycle) == worst) begin
+          $display("largest latency with a load %0d clocks from the RD's tap clock (pair %0d)", load_delta[e], e);
+        end
+      end
     end
     if (armed && quiet_arm) begin
       trig_finish();
@@ -560,6 +632,7 @@
           viol.second_ts = latency_sampled[found].ts;
           viol.second_cycle = latency_sampled[found].cycle;
           viol.programmed = 4000;
+          viol.straddle = 1'b0;
           expected.push_back(viol);
         end
         start = latency_sampled[found].cycle + 1;
