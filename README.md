@@ -45,20 +45,29 @@ ASAP7.
 
 Release 1.0 has every feature wired into `pd_top` and tested at the top
 level, and the known-issues list holds no known data corruption or hang.
-This revision follows it with registered interfaces between the units: every
-output that another unit reads comes from a flip-flop of its sender, record
-streams into the merger move by credits, and the packer forms the SRAM
-banks and addresses (`doc/design.rst`, Interfaces between units). A capture
-now starts and ends by stamp, so a restart with the trace path backed up and
-a software stop with every trace FIFO full lose no record without a gap.
-Both latency targets are met in every case that `make latency` and `make
-trig-latency` measure, in the default and the maximum build, with the codec
-on and off. Several timing targets are still missed and stand in the
-known-issues list with their best figures: the whole top misses 550 MHz,
-several units alone miss it by ideal clocks and the checker also by the
-estimate, the maximum build's sequencer misses the clock by about 4.2 ns,
-and the layouts of the release describe earlier RTL (Results and Known
-issues).
+The boundary revision that followed it registered the interfaces between the
+units: every output that another unit reads comes from a flip-flop of its
+sender, record streams into the merger move by credits, and the packer forms
+the SRAM banks and addresses (`doc/design.rst`, Interfaces between units). A
+capture starts and ends by stamp, so a restart with the trace path backed up
+and a software stop with every trace FIFO full lose no record without a gap.
+
+This revision mends faults of the trace path seen at the ports of `pd_top`. A
+command whose code is outside the command table is written behind an escape
+in its raw record, the codec keeps every pending system-time load, the side
+queues keep exactly the records stamped from the start's access clock on, a
+software trigger just after the start is taken, and a hot-row dump streams a
+record a clock. The clock of `syn/pd_top.sdc` now carries a setup and a hold
+uncertainty and a transition, and thirteen units are laid out under it on
+this revision's RTL, all but the trigger unit passing. Both latency targets
+are met in every case that `make latency` and `make trig-latency` measured
+before, in the default and the maximum build, with the codec on and off, but
+a system-time load in the two clocks before the later command of a violating
+pair delays its record to 19 clocks. That miss and several timing targets
+stand in the known-issues list with their best figures: the whole top misses
+550 MHz, several units alone miss it by ideal clocks and the checker also by
+the estimate, the maximum build's sequencer misses the clock by about 4.2 ns,
+and the trigger unit's layout misses setup (Results and Known issues).
 
 The specification is in `doc/interface.rst`, the microarchitecture in
 `doc/design.rst` and the review findings in `doc/design_review.rst`. Software
@@ -132,8 +141,8 @@ unit testbenches add their own extremes: `tb_checker_min`/`_max`,
 
 ## Results
 
-Each row names the revision it was measured on: this revision, the release
-revision or an earlier one. The known-issues list gives the reason for every
+Each row names the revision it was measured on: this revision, the boundary
+revision before it, the release revision or an earlier one. The known-issues list gives the reason for every
 miss.
 
 ### Function and latency
@@ -159,10 +168,12 @@ Each row is one run of `make synth-unit UNIT_TOP=<unit>` at 550 MHz (1818 ps)
 at the ASAP7 slow corner, the unit's ports under the 30 percent port delay of
 `syn/pd_top.sdc`. Slack is given by ideal clocks before repair and by the
 synthesis estimate of the layout. Units that were laid out are in the layout
-table below. Every row is of this revision's RTL of its unit unless it says
-otherwise. The statistics unit, the ingress, the AXI drain and the top-k unit
-did not change in this revision, so their rows of the revision before stand.
-Every unit but the checker and the maximum build's trigger unit meets by the
+table below. The rows of pd_codec, pd_trace_fifo_qual, pd_side_queue_default
+and pd_regs_default are of this revision's RTL, and the others of the
+boundary revision, whose RTL of those units did not change since. Every row
+was run before `syn/pd_top.sdc` gained its clock margins, so each slack by
+ideal clocks would be about 60 ps lower under the setup uncertainty. Every
+unit but the checker and the maximum build's trigger unit meets by the
 estimate, and most miss by ideal clocks (known issues, target:*-timing).
 
 | Unit | Flip-flops | Cells | Worst slack, ideal / estimate | Worst path |
@@ -173,24 +184,24 @@ estimate, and most miss by ideal clocks (known issues, target:*-timing).
 | pd_checker_reduced (one subchannel, one rank) | not kept | not kept | -329.9 ps / +9.8 ps | the RAA tracker's counters by ideal clocks. Revision before, not run on this one |
 | pd_stats | 20,102 | 124,859 | -82 ps / +1 ps | the margin top-k unit's draining flags into its store by ideal clocks, the hot-row table of subchannel 0 (its occupancy into the head-hit register) by the estimate |
 | pd_merger_default | not kept | 1,272,709 | -388.7 ps / +16.6 ps | a buffer's valid bit in the commands' node into the node's bound by ideal clocks, the root's selection base into the output register by the estimate |
-| pd_codec | 8,361 | 61,101 | -25.6 ps / +35 ps | a record's time at the input port through the first stage's delta compare into the first stage's register |
+| pd_codec | 9,330 | 82,640 | -56.1 ps / +33 ps | the held run into the sent-row table (`sent_valid_q`) and the head register (`head_recs_q`) |
 | pd_trace_fifo_qual (qualifier and trace FIFO of one subchannel) | 23,700 | 102,377 | -137.1 ps / +6.9 ps | the lanes into the mark queue's times (`mark_itime_q`) by ideal clocks, the capture flag into the output register's records (`head_recs_q`) by the estimate |
-| pd_side_queue_default | 39,708 | 184,462 | -321.1 ps / +32.9 ps | `capture_i` through a violation queue's gap take into its gap counter by ideal clocks, the time-load queue's count into its pair's FIFO by the estimate |
-| pd_side_queue_max | 95,959 | 532,031 | -509.5 ps / +35.6 ps | a violation event at the input port into a violation queue's bank FIFO by ideal clocks, the sequencer queue's read bank into the side pair's FIFO by the estimate |
+| pd_side_queue_default | 42,843 | 195,710 | -403.4 ps / +39 ps | a violation input (`viol_i`) through a net of 38 loads left unbuffered into a violation queue's FIFO by ideal clocks; the path by the estimate was not read |
+| pd_side_queue_max (boundary revision, not run on this one) | 95,959 | 532,031 | -509.5 ps / +35.6 ps | a violation event at the input port into a violation queue's bank FIFO by ideal clocks, the sequencer queue's read bank into the side pair's FIFO by the estimate |
 | pd_packer_default | 12,399 | 108,197 | -292.2 ps / +23 ps | the end-offset sums into the packed context register |
 | pd_timebase | 327 | 1,404 | +245.0 ps / +291 ps | the clock counter's carry into its high half |
 | pd_ingress | 13,075 | 64,435 | -149 ps / +11 ps | `stamp_ts_i`, under its port delay, into the phase timestamps (`phase_ts_q`) by ideal clocks, a skid buffer's write pointer into its ring by the estimate |
 | pd_axi_drain_default (inputs no longer registered by the wrapper) | 4,124 | 15,602 | -189.9 ps / +16.7 ps | the B response at the bus port through the burst record into the sent-line count |
 | pd_topk_k64 | 4,513 | 29,493 | +26 ps / +8 ps | the draining flags into the store |
-| pd_regs_default (the unit-window requests registered once more by the wrapper) | 3,200 | 16,732 | +111.4 ps / +43.8 ps | the stamp's internal time through the time-offset subtraction into the read data by ideal clocks, the word index through the read multiplexer by the estimate |
+| pd_regs_default (the unit-window requests registered once more by the wrapper) | 3,200 | 16,750 | +44.3 ps / +106.4 ps | the stamp's internal time through the time-offset subtraction into the read data by ideal clocks |
 
 ### Whole top
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,360,174 cells and 435,913 flip-flops, 1,443 CPU seconds and 11.9 GB at the peak with two threads, on this revision's RTL but for an assertion and a comment. The clock is missed by 423 ps by the synthesis estimate of the layout, from the ingress's skid lanes into the checker's refresh tracker high bound, and by 748.3 ps by ideal clocks before repair, from the checker's drop queue into its lanes. Worst path into each unit by ideal clocks: checker -748.3 ps, trigger -645.9 ps (the path walk), merger -582.6 ps (the join node's bound), packer -439.8 ps (the chunk limit), statistics -420.4 ps (the hot-row top-k store), trace buffer -283.0 ps (the ring's ending flag), AXI drain -155.1 ps, ingress -141.3 ps, registers +147.8 ps, time base +153.6 ps, and no codec endpoint among them. The synthesis reported the clock out of reach, so other paths were not pushed below the worst. The release RTL missed by 982 ps by the estimate and 1,464 ps by ideal clocks, worst in the codec | `make synth` |
+| Timing of the default build at 550 MHz, ASAP7 slow corner | no negative slack | 3,360,174 cells and 435,913 flip-flops, 1,443 CPU seconds and 11.9 GB at the peak with two threads, on the boundary revision's RTL but for an assertion and a comment, and not run on this revision. The clock is missed by 423 ps by the synthesis estimate of the layout, from the ingress's skid lanes into the checker's refresh tracker high bound, and by 748.3 ps by ideal clocks before repair, from the checker's drop queue into its lanes. Worst path into each unit by ideal clocks: checker -748.3 ps, trigger -645.9 ps (the path walk), merger -582.6 ps (the join node's bound), packer -439.8 ps (the chunk limit), statistics -420.4 ps (the hot-row top-k store), trace buffer -283.0 ps (the ring's ending flag), AXI drain -155.1 ps, ingress -141.3 ps, registers +147.8 ps, time base +153.6 ps, and no codec endpoint among them. The synthesis reported the clock out of reach, so other paths were not pushed below the worst. The release RTL missed by 982 ps by the estimate and 1,464 ps by ideal clocks, worst in the codec | `make synth` |
 | Timing of the reduced build | no negative slack | Not run on this revision. On a revision of this work before the capture start by stamp and the merger leaves' new bounds: 1,244,684 cells and 212,163 flip-flops, 431 CPU seconds and 3.8 GB at the peak with two threads, -384.8 ps by ideal clocks before repair (a merger leaf's queue count into its queue) and -233.0 ps by the estimate (the sequencer's arm flags into its bound), with no codec endpoint among the 20 worst. The revision before gave -745.1 and -355.3 ps, both in the codec | `make synth SYNTH_BUILD=reduced` |
-| Paths from one unit into another in one clock, reduced build with every unit kept in place | no path across units | On this revision: 65 pairs of driving unit and end unit carry such paths, 4 of them with failing endpoints (6,071, counted once per pair): pd_ingress into pd_checker -253.2 ps (the skid lanes into the RAA tracker's sums), pd_regs into pd_merger -245.5 ps (CTRL through the trace path's choice of raw or coded records), pd_regs into pd_checker -171.5 ps and pd_trace_buffer into pd_side_queue -73.3 ps. Every failing path starts at a flip-flop of its sender. One pair still runs through a third unit, the trace path's stop gate through the qualifier into the trace FIFO (905 endpoints, all passing). 1,287,069 cells, 2,384 CPU seconds and 5.0 GB at the peak. On the release RTL, 74 pairs with 33 failing, the worst -1,134 ps | `make synth-boundaries` |
+| Paths from one unit into another in one clock, reduced build with every unit kept in place | no path across units | On the boundary revision, not run on this one: 65 pairs of driving unit and end unit carry such paths, 4 of them with failing endpoints (6,071, counted once per pair): pd_ingress into pd_checker -253.2 ps (the skid lanes into the RAA tracker's sums), pd_regs into pd_merger -245.5 ps (CTRL through the trace path's choice of raw or coded records), pd_regs into pd_checker -171.5 ps and pd_trace_buffer into pd_side_queue -73.3 ps. Every failing path starts at a flip-flop of its sender. One pair still runs through a third unit, the trace path's stop gate through the qualifier into the trace FIFO (905 endpoints, all passing). 1,287,069 cells, 2,384 CPU seconds and 5.0 GB at the peak. On the release RTL, 74 pairs with 33 failing, the worst -1,134 ps | `make synth-boundaries` |
 | Synthesized netlist of the reduced build from unknown values | every control output known after reset, one test passing | top_random with the codec on passed in the simulator on the reduced build's netlist of an earlier revision (not run on this revision's netlist), every register starting unknown: 4,605 of 4,605 commands decoded from the monitor and from the buffer, and trig_o, irq_o, the APB response and the AXI valid and ready lines known at every clock edge from the first one in reset (4 clocks of reset) | `make pnr-xcheck` after `make synth SYNTH_BUILD=reduced` |
 
 ### Layouts
