@@ -61,7 +61,10 @@ pnr-synth:
 	@grep -E '^(cells|registers|worst slack) ' $(UNIT_DIR)/synth/results.txt | sed 's/^/  synthesis /'
 
 # The flow's own make runs in a clean environment of make variables, so that
-# none of this make's command line reaches it.
+# none of this make's command line reaches it. The flow hands the constraints
+# from step to step in SDC files that it writes itself, and its first read
+# only warns on a line that names nothing, so the clock margins are looked
+# for in its last file.
 pnr-flow:
 	@echo "pnr: $(PNR_UNIT) layout (log $(UNIT_DIR)/flow.log)"
 	@MAKEFLAGS= MAKELEVEL= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -73,6 +76,13 @@ pnr-flow:
 	  PNR_NETLIST=$(abspath $(UNIT_DIR)/synth/$(PNR_UNIT).v) \
 	  > $(UNIT_DIR)/flow.log 2>&1 || \
 	  { tail -n 30 $(UNIT_DIR)/flow.log >&2; echo "pnr: $(PNR_UNIT) layout failed" >&2; exit 1; }
+	@for command in set_clock_uncertainty set_clock_transition; do \
+	  given=$$(grep -c "^$$command " $(PNR_SDC)); \
+	  kept=$$(grep -c "^$$command " $(PNR_RESULTS)/6_final.sdc); \
+	  if [ "$$kept" -lt "$$given" ]; then \
+	    echo "pnr: $(PNR_UNIT) layout kept $$kept of $$given $$command lines of $(PNR_SDC)" >&2; exit 1; \
+	  fi; \
+	done
 
 # figures at the slow and fast corners, the routing checked once
 PNR_RESULTS = $(UNIT_DIR)/flow/results/asap7/$(PNR_UNIT)/base

@@ -1,6 +1,7 @@
 # One line of result for a unit from its figures. Every figure must be
 # present and read as a number, and the unit fails on an unrouted net, a
-# wiring fault, a DRC violation or negative slack at either corner.
+# wiring fault, a DRC violation or negative slack at either corner. The
+# margins are printed from the slow corner's run.
 BEGIN {
   split("cells nets unrouted wiring_faults drc", names, " ")
   for (i in names) {
@@ -10,6 +11,13 @@ BEGIN {
   for (i in kinds) {
     needed[kinds[i] " WC"] = 1
     needed[kinds[i] " BC"] = 1
+  }
+
+  # clock margins of the SDC, which both corners must have read
+  split("uncertainty_setup uncertainty_hold clock_transition", margins, " ")
+  for (i in margins) {
+    needed[margins[i] " WC"] = 1
+    needed[margins[i] " BC"] = 1
   }
 }
 
@@ -48,6 +56,7 @@ END {
   for (i = 1; i <= 4; i++) {
     printf " %s %s/%s", kinds[i], seen[kinds[i] " WC"], seen[kinds[i] " BC"]
   }
+  printf " uncertainty %s/%s transition %s", seen["uncertainty_setup WC"], seen["uncertainty_hold WC"], seen["clock_transition WC"]
   if (problems != "") {
     sub(/^ /, "", problems)
     printf " (%s)", problems

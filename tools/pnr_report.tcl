@@ -8,6 +8,30 @@ foreach lib $::env(PNR_LIBS) {
 }
 read_db $results/6_final.odb
 read_sdc $::env(PNR_SDC)
+
+# clock margins as the timer holds them
+# A line of the SDC that fails on a name only warns, so the margins are read
+# back from the timer's own copy and a dropped one leaves its figure missing.
+set channel [file tempfile sdc_copy]
+close $channel
+write_sdc $sdc_copy
+set channel [open $sdc_copy]
+set margins {}
+while {[gets $channel line] >= 0} {
+  if {[regexp {^set_clock_uncertainty (-setup |-hold )?([-0-9.]+) } $line -> kind value]} {
+    if {$kind ne "-hold "} {
+      dict set margins uncertainty_setup $value
+    }
+    if {$kind ne "-setup "} {
+      dict set margins uncertainty_hold $value
+    }
+  } elseif {[regexp {^set_clock_transition ([-0-9.]+) } $line -> value]} {
+    dict set margins clock_transition $value
+  }
+}
+close $channel
+file delete $sdc_copy
+
 set_propagated_clock [all_clocks]
 read_spef $results/6_final.spef
 
@@ -57,6 +81,10 @@ if {[info exists ::env(PNR_LAYOUT_CHECKS)]} {
   figure drc [$markers getMarkerCount]
 }
 
+dict for {name value} $margins {
+  figure "$name $corner" [format %.1f $value]
+}
+
 # slack in ps
 figure "setup_wns $corner" [sta::format_time [sta::worst_slack_cmd max] 1]
 figure "setup_tns $corner" [sta::format_time [sta::total_negative_slack_cmd max] 1]
@@ -64,3 +92,5 @@ figure "hold_wns $corner" [sta::format_time [sta::worst_slack_cmd min] 1]
 figure "hold_tns $corner" [sta::format_time [sta::total_negative_slack_cmd min] 1]
 report_checks -path_delay max -format end
 report_checks -path_delay min -format end
+report_checks -path_delay max -format full_clock_expanded
+report_checks -path_delay min -format full_clock_expanded
