@@ -4,7 +4,7 @@
 # one after another.
 
 UNITS      ?= pd_timebase pd_axi_drain_default pd_codec pd_topk_k64 pd_packer_default pd_ingress \
-  pd_regs_default pd_trace_fifo_qual pd_stats pd_checker_reduced pd_merge_viol_default
+  pd_regs_default pd_trace_fifo_qual pd_side_queue_default pd_stats pd_checker_reduced pd_merge_viol_default
 PNR_DIR    := $(BUILD)/pnr
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC    := $(SDC_FILE)
