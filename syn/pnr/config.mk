@@ -43,6 +43,11 @@ PNR_DONT_BUFFER_PORTS_pd_trigger_default  = 1
 # between registers, so its repairs aim 30 ps past zero.
 PNR_SETUP_SLACK_MARGIN_pd_codec = 30
 
+# The packer's first layout under the clock uncertainty missed setup at WC by
+# 23.7 ps from its record inputs, on paths that hold repair had padded for
+# the early side of the same inputs. Its repairs keep 30 ps of setup slack.
+PNR_SETUP_SLACK_MARGIN_pd_packer_default = 30
+
 ifneq ($(PNR_DIE_AREA_$(PNR_UNIT)),)
 export DIE_AREA  = $(PNR_DIE_AREA_$(PNR_UNIT))
 export CORE_AREA = $(PNR_CORE_AREA_$(PNR_UNIT))

@@ -100,7 +100,8 @@ synthesized alone, placed and routed by the stock OpenROAD-flow-scripts from
 corner WC and fast corner BC), and its routed netlist is proved equal to its
 RTL by the equivalence checker. A unit fails on an unrouted net, a DRC
 violation of the router, negative setup or hold slack at either corner, a
-missing figure, or any answer of the equivalence checker but a proof. The
+missing figure (a clock margin of the SDC that was dropped is one), or any
+answer of the equivalence checker but a proof. The
 proof starts from one clock of reset with registers not paired one to one, so
 it holds for runs that begin with a reset. `make pnr-equiv-change` proves a
 copy of a routed netlist with one cell changed, to show that a difference is
@@ -195,44 +196,57 @@ estimate, and most miss by ideal clocks (known issues, target:*-timing).
 
 ### Layouts
 
-Each unit is laid out alone at 550 MHz, WC and BC corners, by `make pnr
+Each unit is laid out alone at 550 MHz at the WC and BC corners by `make pnr
 UNITS=<unit>`. The targets are every net routed, no DRC violation of the
 router, no negative setup or hold slack at either corner and the routed
-netlist proved equal to its RTL. The rows down to pd_trigger are of the
-release RTL of their units, and the last one of earlier RTL. The interfaces of this revision changed the RTL of every unit in the
-table but pd_topk_k64 and pd_ingress, and none of them was laid out again, so
-the table describes the release, not this revision.
+netlist proved equal to its RTL.
 
-| Unit | Cells | Nets, all routed | DRC | Setup slack WC / BC | Hold slack WC / BC | Equivalence |
-| --- | --- | --- | --- | --- | --- | --- |
-| pd_timebase | 2,249 | 2,339 | 0 | +376.0 / +836.8 ps | +37.5 / +35.4 ps | proved |
-| pd_axi_drain_default (inputs registered by the wrapper) | 13,825 | 14,516 | 0 | +153.3 / +716.4 ps | +38.0 / +33.8 ps | proved |
-| pd_topk_k64 | 35,450 | 35,510 | 0 | +231.8 / +1,004.6 ps | +70.5 / +30.0 ps | proved |
-| pd_ingress (both subchannels) | 79,183 | 79,865 | 0 | +172.7 / +744.5 ps | +69.5 / +36.3 ps | proved |
-| pd_regs_default (the register block, its unit-window requests registered once more by the wrapper, on a 200 um die) | 29,031 | 35,080 | 0 | +321.5 / +852.7 ps | +66.7 / +29.1 ps | proved |
-| pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | 128,780 | 129,997 | 0 | +39.7 / +415.4 ps | +73.5 / +33.3 ps | proved |
-| pd_stats (hot-row tables and both top-k units) | 141,701 | 142,252 | 0 | +99.8 / +414.7 ps | +70.7 / +27.0 ps | proved |
-| pd_merge_viol_default (the merger's fused node that joins the violations of both subchannels, with the buffer that it writes in the node above, inputs and that buffer's pops, frees and read offsets registered by the wrapper) | 158,716 | 160,486 | 0 | +101.9 / +630.6 ps | +56.8 / +31.0 ps | proved |
-| pd_packer_default (inputs registered by the wrapper) | 155,950 | 160,109 | 0 | +301.5 / +788.7 ps | +53.4 / +22.8 ps | proved |
-| pd_codec (one subchannel, the setup repair aimed 30 ps past zero), fails setup at WC | 85,214 | 86,826 | 0 | -8.2 / +364.6 ps | +43.0 / +34.8 ps | proved |
-| pd_trigger, fails setup at WC | 511,796 | 516,848 | 0 | -182.6 / +258.5 ps | +41.8 / +14.1 ps | proved |
-| pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper), before the delayed copies of the limits | 428,411 | 436,634 | 0 | +32.6 / +703.1 ps | +38.8 / +17.6 ps | proved, with a budget of 5,400 s |
+The clock of `syn/pd_top.sdc` carries a setup uncertainty of 60 ps, a hold
+uncertainty of 25 ps and, for the steps before the clock tree is built, a
+transition of 40 ps. Every slack in the table is what remains after the
+uncertainty. Rows of the release RTL were laid out under the SDC of the
+release, which had none of these margins, and their slack does not include
+them.
 
-Not laid out on the release RTL, or failing: the reduced checker was started
-on the release RTL and stopped when the disk filled, so its row is of the
-RTL before the delayed copies of the limits. The trigger unit's second attempt
-(`pd_trigger_default`, inputs registered by the wrapper, the setup repair
-aimed 20 ps past zero) did worse, -417.8 ps after global routing, and its
-detailed routing stopped with 47 violations left. The trace buffer with its 32
-fakeram7_256x256 macros (`pd_trace_buffer_default`) failed twice: on a 378
+| Unit | RTL and SDC | Cells | Nets, all routed | DRC | Setup slack WC / BC | Hold slack WC / BC | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| pd_timebase | this revision, margins | 1,876 | 1,927 | 0 | +378.5 / +1,057.6 ps | +19.4 / +9.9 ps | proved |
+| pd_axi_drain_default (inputs not registered by the wrapper) | this revision, margins | 19,447 | 20,143 | 0 | +202.0 / +751.4 ps | +40.3 / +10.7 ps | proved |
+| pd_topk_k64 | this revision, margins | 36,380 | 36,440 | 0 | +188.1 / +857.5 ps | +50.4 / +10.6 ps | proved |
+| pd_ingress (both subchannels) | this revision, margins | 79,652 | 80,336 | 0 | +176.9 / +717.6 ps | +59.0 / +12.8 ps | proved |
+| pd_regs_default (the register block, its unit-window requests registered once more by the wrapper, on a 200 um die) | this revision, margins | 29,286 | 35,409 | 0 | +213.5 / +473.7 ps | +42.7 / +6.3 ps | proved |
+| pd_packer_default (inputs not registered by the wrapper, the setup repair aimed 30 ps past zero) | this revision, margins | 173,737 | 178,901 | 0 | +58.6 / +668.8 ps | +51.4 / +9.5 ps | proved |
+| pd_merge_viol_default (the merger's node that joins the violations of both subchannels, with the buffer that it writes in the node above, the leaves' batches and that buffer's pops, frees and read offsets registered by the wrapper) | this revision, margins | 167,892 | 169,651 | 0 | +56.6 / +587.6 ps | +15.4 / +13.1 ps | proved |
+| pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | release, no margins | 128,780 | 129,997 | 0 | +39.7 / +415.4 ps | +73.5 / +33.3 ps | proved |
+| pd_stats (hot-row tables and both top-k units) | release, no margins | 141,701 | 142,252 | 0 | +99.8 / +414.7 ps | +70.7 / +27.0 ps | proved |
+| pd_codec (one subchannel, the setup repair aimed 30 ps past zero), fails setup at WC | release, no margins | 85,214 | 86,826 | 0 | -8.2 / +364.6 ps | +43.0 / +34.8 ps | proved |
+| pd_trigger, fails setup at WC | release, no margins | 511,796 | 516,848 | 0 | -182.6 / +258.5 ps | +41.8 / +14.1 ps | proved |
+| pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper) | RTL before the delayed copies of the limits, no margins | 428,411 | 436,634 | 0 | +32.6 / +703.1 ps | +38.8 / +17.6 ps | proved, with a budget of 5,400 s |
+
+The packer's first layout under the margins, on the stock repair settings,
+missed setup at WC by 23.7 ps (-129.0 ps in total) from a record input, on a
+path that hold repair had padded with twelve buffers for the early side of
+the same inputs. It routed with no DRC and was proved equal. Its second
+layout, in the table, aims the setup repair 30 ps past zero
+(`syn/pnr/config.mk`).
+
+The side queue (`pd_side_queue_default`) has not been laid out. The trigger
+unit and the reduced checker were not laid out on this revision. The
+trigger unit's second attempt on the release RTL (`pd_trigger_default`,
+inputs registered by the wrapper, the setup repair aimed 20 ps past zero)
+did worse, -417.8 ps after global routing, and its detailed routing stopped
+with 47 violations left. The reduced checker was started on the release RTL
+and stopped when the disk filled, so its row is of the RTL before the
+delayed copies of the limits. The trace buffer with its 32 fakeram7_256x256
+macros (`pd_trace_buffer_default`) failed twice on the release RTL: on a 378
 by 394 um die its clock tree latency of 410 to 588 ps, which the port delays
 of `syn/pd_top.sdc` do not include, left its port paths at -334 ps setup and
 -446 ps hold, and global routing stopped over capacity. The merger's fused
-join node with the root's buffer (`pd_merge_join_default`, 295,933 cells)
-missed after placement by 699 ps on its read port and 340 ps on the fused
-selection, whose path runs between registers of the RTL. The whole merger
-(1,096,432 cells) and the reduced top (983,457 cells) are too large to lay
-out whole on this flow in reasonable time. Each is a line of
+join node with the root's buffer (`pd_merge_join_default`, 295,933 cells,
+release RTL) missed after placement by 699 ps on its read port and 340 ps on
+the fused selection, whose path runs between registers of the RTL. The whole
+merger (1,096,432 cells) and the reduced top (983,457 cells) are too large to
+lay out whole on this flow in reasonable time. Each is a line of
 `pnr:units-not-laid-out` in the known issues.
 
 ### Checks
