@@ -217,9 +217,9 @@ them.
 | pd_regs_default (the register block, its unit-window requests registered once more by the wrapper, on a 200 um die) | this revision, margins | 29,286 | 35,409 | 0 | +213.5 / +473.7 ps | +42.7 / +6.3 ps | proved |
 | pd_packer_default (inputs not registered by the wrapper, the setup repair aimed 30 ps past zero) | this revision, margins | 173,737 | 178,901 | 0 | +58.6 / +668.8 ps | +51.4 / +9.5 ps | proved |
 | pd_merge_viol_default (the merger's node that joins the violations of both subchannels, with the buffer that it writes in the node above, the leaves' batches and that buffer's pops, frees and read offsets registered by the wrapper) | this revision, margins | 167,892 | 169,651 | 0 | +56.6 / +587.6 ps | +15.4 / +13.1 ps | proved |
+| pd_codec (one subchannel, the setup repair aimed 30 ps past zero) | this revision, margins | 91,020 | 92,891 | 0 | +77.2 / +690.2 ps | +48.4 / +8.3 ps | proved |
 | pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | release, no margins | 128,780 | 129,997 | 0 | +39.7 / +415.4 ps | +73.5 / +33.3 ps | proved |
 | pd_stats (hot-row tables and both top-k units) | release, no margins | 141,701 | 142,252 | 0 | +99.8 / +414.7 ps | +70.7 / +27.0 ps | proved |
-| pd_codec (one subchannel, the setup repair aimed 30 ps past zero), fails setup at WC | release, no margins | 85,214 | 86,826 | 0 | -8.2 / +364.6 ps | +43.0 / +34.8 ps | proved |
 | pd_trigger, fails setup at WC | release, no margins | 511,796 | 516,848 | 0 | -182.6 / +258.5 ps | +41.8 / +14.1 ps | proved |
 | pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper) | RTL before the delayed copies of the limits, no margins | 428,411 | 436,634 | 0 | +32.6 / +703.1 ps | +38.8 / +17.6 ps | proved, with a budget of 5,400 s |
 
