@@ -637,8 +637,12 @@ pd_trace_fifo
   context has restarted (``ap_codec_after_start`` in pd_trace_path).
 
 pd_raw_format
-  Turns a bundle of lanes into raw command records. The qualifier uses it to
-  see the record that each lane would become.
+  Turns a bundle of lanes into raw command records. In the trace FIFO with
+  the codec off it writes a code outside the command table as the escape
+  value 31 with the code in ``col``, and with the codec on it leaves the code
+  as it is for the codec to parse. The qualifier uses it without the escape
+  to see the record that each lane would become, so a filter matches the real
+  code.
 
 pd_qualifier
   One per subchannel, ahead of the trace FIFO and after the tap of the event
@@ -820,11 +824,32 @@ pd_codec and pd_codec_format
 pd_side_queue
   Formats violation, trigger and time-load records and queues them. Losses are
   counted and reported by a gap record. It also queues the sequencer's trigger
-  records and holds the statistics unit's records in a two-entry FIFO. The
-  ready that goes back to the statistics unit is a register, high when the
-  FIFO will have room for a record after the clock's own push and pop, or
-  while capture is off. A record that moves is kept when capture was on in
-  the clock that set the ready, as the other side records are.
+  records and holds the statistics unit's records. The ready that goes back
+  to the statistics unit is a register, high when the side queue will have
+  room for a record after the clock's own push and pop.
+
+  A dump offers a statistics record every clock, and each record waits in
+  the late pairs until the skid gaps' bounds pass its time. Those bounds
+  come from the trace FIFOs and trail the clock by seven clocks, and a
+  record reaches the side queue two clocks after its stamp, so about five
+  records wait at once. They are held in an eight-entry wait FIFO, which
+  covers that backlog and the round trip of the ready. The wait FIFO feeds
+  a two-entry FIFO whose head the pair reads, so the pair's compare stays
+  behind a two-way multiplexer. A record moves on while the head FIFO's
+  registered count shows room, so no take reaches the wait FIFO.
+
+  Every queue keeps what enters it while ``capture_i`` is high in that
+  clock. The flag first reads high two clocks after the access clock of the
+  write that starts capture, so a record stamped in clock ``p`` belongs to
+  the capture exactly when the flag is high in clock ``p + 2``. A time-load
+  record enters its queue in that clock, and the software trigger takes the
+  flag of that clock, two clocks after its pulse. Violation events leave the
+  checker later than that, sequencer records leave the trigger unit later
+  still, and a statistics record reaches the side queue at the earliest two
+  clocks after the clock whose stamp it carries. Records stamped before the
+  start that still enter are dropped by the packer. A statistics record that
+  moves while capture is off is dropped too, and one that moves as capture
+  starts has room, because the ready does not depend on capture.
 
   A software trigger's timestamp is the time base's stamp register in the
   clock after the pulse, which then holds phase 0 of the pulse's clock with
@@ -852,7 +877,11 @@ pd_side_queue
   because the side leaf takes the sequencer's bound straight from the
   sequencer's register. The sequencer's records reach their queue without a
   register, and the pair that orders the triggers uses the sequencer's
-  bound.
+  bound. While the sequencer queue is empty, both of its bounds come from
+  the arriving record whatever the capture flag, so ``capture_i`` reaches
+  neither pair's pick nor the side stream's bound. A record dropped outside
+  capture holds them back for its own clock only, and an empty queue has no
+  gap pending, because a gap waits only behind a full queue.
 
   The late stream's part of that bound is not taken from the pairs, whose
   registers would add a clock per level. A pair's shown record is the
@@ -882,11 +911,12 @@ pd_side_queue
 
   ``make synth-unit UNIT_TOP=pd_side_queue_default`` (the default build,
   ports unregistered under the port delays of ``syn/pd_top.sdc``) gives
-  184,462 cells and 39,708 flip-flops. The synthesis estimate of the layout
-  meets the clock with 32.9 ps, from the time-load queue's count into the
-  FIFO of the pair that joins time loads and statistics. With ideal clocks
-  before repair the worst slack is -321.1 ps, from ``capture_i`` through a
-  violation queue's gap take and loss count into its gap counter.
+  195,710 cells and 42,843 flip-flops. The synthesis estimate of the layout
+  meets the clock with 39 ps, from the sequencer queue's count into the
+  FIFO of the pair that orders the triggers. With ideal clocks before
+  repair the worst slack is -403.4 ps, from a violation event at the input
+  port through an unbuffered net of 38 loads into a violation queue's bank
+  FIFO.
 
   The maximum build's side queue (``make synth-unit
   UNIT_TOP=pd_side_queue_max``) gives 532,031 cells and 95,959 flip-flops.
@@ -1483,6 +1513,13 @@ Dump sequence
   the same entry as a top-k pair. One clock after the walk it freezes the
   hot-row top-k, waits for it to be ready and writes its report. The margin
   report shares the slot and waits while the dump uses it.
+
+  With the trace path idle the side queue takes a record every clock
+  (pd_side_queue), so the slot is always free. In ``make test``,
+  ``top_stats_dump_time`` reads the dump in progress up to 168 clocks after
+  the close with full tables against its limit of 184 (132 with empty
+  tables), and ``top_max_stats_dump_time`` up to 579 clocks in the maximum
+  build against 600.
 
 Record slot
   One register holds the record offered to the trace path. A record is stamped

@@ -57,6 +57,9 @@ The test names are those of the list files.
    * - Bursts of five to eight one-CK commands in one clock
      - top_bursts, top_same_phase
      - CI
+   * - Commands of a code outside the command table (0 and 17 to 31), one in sixteen, written behind the escape in raw records and seen with their own code by the filters
+     - merger_random, qualifier_random_1, qualifier_random_2, test_trace_model (make cmodel-test)
+     - CI
    * - Sustained overload producing counted gaps
      - top_overload, top_max_overload, merger_overflow
      - CI
@@ -218,6 +221,30 @@ The test names are those of the list files.
    * - Refresh runs of one to three members open on subchannel 0 when its skid buffer overflows, codec on. Every command decodes with its timestamp or in a gap, the first command stamped after a gap's first lost command has an absolute time, and no run has members on both sides of that command
      - top_codec_gap_run
      - CI. 126 of 233 gaps have a run open at their first lost command
+   * - Command codes outside the table (0 and 17 to 31) on every subchannel: code 0 and, four clocks later, code 17 at phase 0 of subchannel 0 with addr 0x1234 among ACT, RD and PREpb, then random traffic in which some one-CK commands carry such a code with a random ap and addr. Every command must decode once with its fields at its timestamp from the packer's lines and the APB readout, and each code as often as it was issued, codec off and on and in the minimum build
+     - top_outside_codes, top_codec_outside_codes, top_min_outside_codes
+     - CI
+   * - The same with two exclude filters of subchannel 0 on ``cmd`` 17 and ``cmd`` 31, which must remove exactly those codes, compared as they are, and count them in ``FILTERED0``
+     - top_outside_codes_filter, top_codec_outside_codes_filter, top_min_outside_codes_filter
+     - CI
+   * - Capture started by a write with access clock ``c`` and a system-time load in one clock from ``c`` - 3 to ``c`` + 8, a capture for each, with every subchannel busy at phases 0, 3 and 6 from ``c`` - 4 to ``c`` + 10, codec off and on and in the minimum build. The trace must hold exactly the commands of clock ``c`` on, at the stamps of their clocks, and the load's time-load record when the load is in clock ``c`` or later, first in the trace when it is in clock ``c``
+     - top_start_load, top_codec_start_load, top_min_start_load
+     - CI
+   * - The same captures with software triggers instead of the load, one in clock ``c`` - 2 and one in clock ``c`` + 2, ``c`` + 3, ``c`` + 4 or ``c`` + 6 (the APB allows none in clocks ``c`` - 1 to ``c`` + 1). Only the later trigger's record may be in the trace, at its timestamp
+     - top_start_trigger, top_min_start_trigger
+     - CI, listed as known issues (no record for the trigger in clock ``c`` + 2)
+   * - Refresh runs of one to three REFab of rank 0, 24 CK apart, closed by system-time loads, codec on: the first load 1 to 8 clocks after the last member and the second 1 to 16 clocks after the first (384 cases a test), on subchannel 0, on subchannel 1, on both, and on both with a third load. Each run's record must come ahead of the first time-load record, each load must give its own time-load record, and every command must decode once at its timestamp in order of internal time
+     - top_codec_load_runs, top_codec_load_runs_subch1, top_codec_load_runs_both, top_codec_load_runs_three
+     - CI
+   * - The codec alone with bursts of one to three loads 1 to 8 clocks apart, often just after a run of one to three REFab, against the C model's encoder, and loads of which a quarter keep the time offset
+     - codec_loads_1, codec_loads_2, codec_loads_same
+     - CI
+   * - Duration of each statistics dump with the trace path idle, from the window's close to the clock in which ``STATS_STATUS`` bit 5 falls, with tables of 0, 5, 40 and 64 keys a subchannel, against 64 * NumSubch + 2 * VictimDepth + TopK + 8 clocks (184 in the default build, 600 in the maximum). ``DUMP_SKIPS`` must stay zero and every dump must match the hot-row and top-k models
+     - top_stats_dump_time, top_max_stats_dump_time
+     - CI. 168 clocks with full tables in the default build and 579 in the maximum
+   * - The side queue alone with a statistics record offered in every clock while the released time lags as the checker's does, in the default and the maximum build, at 0.98 records a clock at least, and time loads and software triggers stamped in the clocks around a capture start, each kept exactly when its stamp is at or after the start
+     - merger_stats_rate, merger_max_stats_rate, merger_capture_side
+     - CI
    * - 1,000,000 commands at minimum spacing, no loss
      - top_stress_legal, top_stress_peak; top_stress_legal_short, top_stress_peak_short
      - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI

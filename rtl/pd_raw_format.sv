@@ -1,6 +1,7 @@
 module pd_raw_format #(
   parameter int unsigned Subch = 0
 ) (
+  input  logic                                   escape_i,
   input  pd_pkg::pd_rec_t                        gap_i,
   input  pd_pkg::pd_lanes_t                      lanes_i,
   output pd_pkg::pd_rec_t   [pd_pkg::NumLanes:0] recs_o
@@ -19,8 +20,10 @@ module pd_raw_format #(
     for (int lane = 0; lane < NumLanes; lane++) begin
       pd_lane_t source;
       logic     column;
-      source = lanes_i[lane];
-      column = source.cmd inside {CMD_RD, CMD_WR};
+      logic     escaped;
+      source  = lanes_i[lane];
+      column  = source.cmd inside {CMD_RD, CMD_WR};
+      escaped = escape_i && !(source.cmd inside {[CMD_ACT:CMD_PDX]});
 
       command[lane] = '0;
       if (source.valid) begin
@@ -30,7 +33,6 @@ module pd_raw_format #(
         command[lane].cls         = CLS_COMMAND;
         command[lane].subch       = pd_subch_t'(Subch);
         command[lane].len         = 6'(RawRecBytes);
-        command[lane].data[4:0]   = source.cmd;
         command[lane].data[5]     = source.ap;
         command[lane].data[8:6]   = pd_subch_t'(Subch);
         command[lane].data[12:9]  = source.rank;
@@ -43,6 +45,11 @@ module pd_raw_format #(
         end else begin
           command[lane].data[RowLsb+:RowWidth] = source.addr;
         end
+        // A code outside the table would read as padding or as the kind of
+        // another record, so it moves to col, which such a command leaves
+        // zero, and the escape (all ones) takes its place.
+        command[lane].data[4:0]       = source.cmd | {5{escaped}};
+        command[lane].data[ColLsb+:5] |= source.cmd & {5{escaped}};
         command[lane].data[TsLsb+:RawTsWidth] = source.ts[RawTsWidth-1:0];
       end
     end

@@ -69,9 +69,14 @@ module pd_side_queue #(
   // verilator lint_on UNUSEDSIGNAL
 
   // input stage
-  // Violation events come from the checker's output register and go to their
-  // queues without another register, gated by capture_i of the same clock.
-  logic      capture_q;
+  // Capture is judged by stamp. capture_i first reads high two clocks after
+  // the access clock of the starting write, so a record stamped in clock p
+  // belongs to the capture exactly when capture_i is high in clock p + 2.
+  // Every queue is gated by capture_i of the clock in which its record
+  // enters. Time loads and software triggers are timed to enter in clock
+  // p + 2 or to carry that clock's flag, and violations and sequencer
+  // records arrive later than that. Records stamped before the start that
+  // still enter are dropped by the packer.
   logic      load_valid_q;
   pd_rec_t   load_q;
   pd_itime_t now_q;
@@ -79,12 +84,10 @@ module pd_side_queue #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      capture_q    <= 1'b0;
       load_valid_q <= 1'b0;
       now_q        <= '0;
       trig_a_q     <= 1'b0;
     end else begin
-      capture_q    <= capture_i;
       load_valid_q <= tl_rec_i.valid;
       now_q        <= now_i;
       trig_a_q     <= sw_trigger_i;
@@ -178,17 +181,14 @@ module pd_side_queue #(
     end
   end
 
-  // The capture flag of the trigger is taken from the clock of the pulse.
-  logic trig_capture_b_q;
-  logic trig_capture_c_q;
+  // the trigger's capture flag, from the second clock after the pulse
+  logic trig_capture_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trig_capture_b_q <= 1'b0;
-      trig_capture_c_q <= 1'b0;
+      trig_capture_q <= 1'b0;
     end else begin
-      trig_capture_b_q <= capture_q;
-      trig_capture_c_q <= trig_capture_b_q;
+      trig_capture_q <= capture_i;
     end
   end
 
@@ -210,7 +210,7 @@ module pd_side_queue #(
   ) u_trig_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .capture_i   (trig_capture_c_q),
+    .capture_i   (trig_capture_q),
     .in_recs_i   (trig_in),
     .in_bound_i  (trig_in_bound),
     .out_recs_o  (sw_rec),
@@ -245,7 +245,7 @@ module pd_side_queue #(
   ) u_load_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .capture_i   (capture_q),
+    .capture_i   (capture_i),
     .in_recs_i   (load_in),
     .in_bound_i  (now_q),
     .out_recs_o  (load_rec),
@@ -258,14 +258,17 @@ module pd_side_queue #(
 
   // Sequencer trigger records, sorted as subchannel 0. The side stream's
   // bound leaves the sequencer's own bound out, because the side leaf takes
-  // it straight from the sequencer's register, so the queue's bound is kept
-  // only while it comes from a record: the shown one, a gap record pushed
-  // into the empty queue, or one arriving. A gap that waits for room has a
-  // full queue in front of it.
+  // it straight from the sequencer's register, so only a shown or arriving
+  // record holds it. Both bounds of an empty queue are formed here without
+  // the capture flag, to keep that input port off the picks of the pairs. A
+  // record dropped outside capture then holds them for its own clock only.
+  // An empty queue has no gap pending, because a gap waits only behind a
+  // full queue.
   pd_rec_t         seq_in;
   pd_rec_t         seq_rec;
   pd_itime_t       seq_held;
   pd_itime_t       seq_bound;
+  pd_itime_t       seq_queue_bound;
   logic            seq_take;
   logic      [7:0] seq_drops;
   logic            seq_gap;
@@ -289,33 +292,47 @@ module pd_side_queue #(
     .in_recs_i   (seq_in),
     .in_bound_i  (seq_trig_bound_i),
     .out_recs_o  (seq_rec),
-    .out_bound_o (seq_bound),
+    .out_bound_o (seq_queue_bound),
     .take_i      (seq_take),
     .credit_i    ('0),
     .drop_count_o(seq_drops),
     .gap_event_o (seq_gap)
   );
 
-  assign seq_held = (seq_rec.valid || seq_gap || capture_i && seq_trig_rec_i.valid) ? seq_bound
-                  : '1;
+  assign seq_held  = seq_trig_rec_i.valid ? seq_trig_rec_i.itime : '1;
+  assign seq_bound = seq_trig_rec_i.valid ? seq_trig_rec_i.itime : seq_trig_bound_i;
 
-  // Statistics records wait at the source rather than being lost. Outside
-  // capture they are taken and dropped, so the source never stalls there.
-  // The ready is a register that promises room for one record, and a record
-  // that moves is kept if capture was on in the clock the ready was set.
+  logic unused_seq_bound;
+  assign unused_seq_bound = ^seq_queue_bound;
+
+  // Statistics records wait at the source rather than being lost. The ready
+  // is a register that promises room for one record whatever capture does
+  // next, and a record that moves outside capture is dropped.
+  //
+  // A dump offers a record every clock, and each waits about five clocks in
+  // the pairs for the skid gaps' bounds. The wait FIFO covers that and the
+  // ready's round trip. Its head moves into the two-entry FIFO that the pair
+  // reads on that FIFO's registered room, so no take reaches the wait FIFO.
+  localparam int unsigned StatsWaitDepth = 8;
   localparam int unsigned StatsDepth = 2;
+  localparam int unsigned StatsWaitWidth = $clog2(StatsWaitDepth + 1);
 
-  pd_rec_t                              stats_in;
-  logic                                 stats_push_ready;
-  logic                                 stats_shown;
-  pd_rec_t                              stats_head;
-  logic      [$clog2(StatsDepth+1)-1:0] stats_count;
-  pd_rec_t                              stats_rec;
-  pd_itime_t                            stats_bound;
-  logic                                 stats_take;
-  logic                                 stats_ready_q;
-  logic                                 stats_push;
-  logic      [$clog2(StatsDepth+1)-1:0] stats_count_next;
+  pd_rec_t                       stats_in;
+  logic                          stats_push;
+  logic                          stats_wait_ready;
+  logic                          stats_waiting;
+  pd_rec_t                       stats_wait_head;
+  logic     [StatsWaitWidth-1:0] stats_wait_count;
+  logic     [StatsWaitWidth-1:0] stats_wait_count_next;
+  logic                          stats_move;
+  logic                          stats_push_ready;
+  logic                          stats_shown;
+  pd_rec_t                       stats_head;
+  logic     [$clog2(StatsDepth+1)-1:0] stats_count;
+  pd_rec_t                       stats_rec;
+  pd_itime_t                     stats_bound;
+  logic                          stats_take;
+  logic                          stats_ready_q;
 
   always_comb begin
     stats_in       = stats_rec_i;
@@ -325,34 +342,54 @@ module pd_side_queue #(
 
   pd_fifo #(
     .T    (pd_rec_t),
+    .Depth(StatsWaitDepth)
+  ) u_stats_wait (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(stats_push),
+    .push_ready_o(stats_wait_ready),
+    .push_data_i (stats_in),
+    .pop_valid_o (stats_waiting),
+    .pop_ready_i (stats_move),
+    .pop_data_o  (stats_wait_head),
+    .count_o     (stats_wait_count)
+  );
+
+  pd_fifo #(
+    .T    (pd_rec_t),
     .Depth(StatsDepth)
   ) u_stats_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_valid_i(stats_push),
+    .push_valid_i(stats_move),
     .push_ready_o(stats_push_ready),
-    .push_data_i (stats_in),
+    .push_data_i (stats_wait_head),
     .pop_valid_o (stats_shown),
     .pop_ready_i (stats_take),
     .pop_data_o  (stats_head),
     .count_o     (stats_count)
   );
 
-  assign stats_push       = stats_rec_i.valid && stats_ready_q && capture_q;
-  assign stats_count_next = stats_count + ($clog2(StatsDepth + 1))'(stats_push)
-                          - ($clog2(StatsDepth + 1))'(stats_shown && stats_take);
+  assign stats_push            = stats_rec_i.valid && stats_ready_q && capture_i;
+  assign stats_move            = stats_waiting && stats_push_ready;
+  assign stats_wait_count_next = stats_wait_count + StatsWaitWidth'(stats_push)
+                               - StatsWaitWidth'(stats_move);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stats_ready_q <= 1'b0;
     end else begin
-      stats_ready_q <= 32'(stats_count_next) < StatsDepth || !capture_i;
+      stats_ready_q <= 32'(stats_wait_count_next) < StatsWaitDepth;
     end
   end
 
+  logic unused_stats_count;
+  assign unused_stats_count = ^stats_count;
+
   assign stats_ready_o = stats_ready_q;
-  assign stats_rec = stats_shown ? stats_head : '0;
+  assign stats_rec     = stats_shown ? stats_head : '0;
   assign stats_bound   = stats_shown ? stats_head.itime
+                       : stats_waiting ? stats_wait_head.itime
                        : stats_rec_i.valid ? stats_rec_i.itime : stats_bound_i;
 
   // one leaf for both triggers, one for time loads and statistics
@@ -794,7 +831,7 @@ module pd_side_queue #(
   ));
 
   ap_stats_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stats_push |-> stats_push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stats_push |-> stats_wait_ready);
 
   // every record still in the late stream is at or above its bound
   for (genvar stream = 1; stream < 2 * LateLeaves; stream++) begin : g_late_checks
@@ -857,6 +894,13 @@ module pd_side_queue #(
   ap_seq_ordered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_trig_rec_i.valid |-> seq_trig_rec_i.itime >= seq_last_q);
+
+  ap_seq_gap_shown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_gap |-> seq_rec.valid);
+
+  ap_seq_empty_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !seq_rec.valid && capture_i |-> seq_bound == seq_queue_bound);
 
   ap_seq_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
