@@ -48,6 +48,10 @@ PNR_SETUP_SLACK_MARGIN_pd_codec = 30
 # the early side of the same inputs. Its repairs keep 30 ps of setup slack.
 PNR_SETUP_SLACK_MARGIN_pd_packer_default = 30
 
+# The side queue's layout before its wait FIFO missed setup at WC by 32.8 ps
+# the same way, from viol_i into a violation queue's bank FIFO.
+PNR_SETUP_SLACK_MARGIN_pd_side_queue_default = 30
+
 ifneq ($(PNR_DIE_AREA_$(PNR_UNIT)),)
 export DIE_AREA  = $(PNR_DIE_AREA_$(PNR_UNIT))
 export CORE_AREA = $(PNR_CORE_AREA_$(PNR_UNIT))

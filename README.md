@@ -218,10 +218,10 @@ them.
 | pd_packer_default (inputs not registered by the wrapper, the setup repair aimed 30 ps past zero) | this revision, margins | 173,737 | 178,901 | 0 | +58.6 / +668.8 ps | +51.4 / +9.5 ps | proved |
 | pd_merge_viol_default (the merger's node that joins the violations of both subchannels, with the buffer that it writes in the node above, the leaves' batches and that buffer's pops, frees and read offsets registered by the wrapper) | this revision, margins | 167,892 | 169,651 | 0 | +56.6 / +587.6 ps | +15.4 / +13.1 ps | proved |
 | pd_codec (one subchannel, the setup repair aimed 30 ps past zero) | this revision, margins | 91,020 | 92,891 | 0 | +77.2 / +690.2 ps | +48.4 / +8.3 ps | proved |
+| pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper) | this revision, margins | 445,978 | 459,273 | 0 | +53.8 / +624.2 ps | +20.9 / +3.1 ps | proved |
 | pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | release, no margins | 128,780 | 129,997 | 0 | +39.7 / +415.4 ps | +73.5 / +33.3 ps | proved |
 | pd_stats (hot-row tables and both top-k units) | release, no margins | 141,701 | 142,252 | 0 | +99.8 / +414.7 ps | +70.7 / +27.0 ps | proved |
 | pd_trigger, fails setup at WC | release, no margins | 511,796 | 516,848 | 0 | -182.6 / +258.5 ps | +41.8 / +14.1 ps | proved |
-| pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper) | RTL before the delayed copies of the limits, no margins | 428,411 | 436,634 | 0 | +32.6 / +703.1 ps | +38.8 / +17.6 ps | proved, with a budget of 5,400 s |
 
 The packer's first layout under the margins, on the stock repair settings,
 missed setup at WC by 23.7 ps (-129.0 ps in total) from a record input, on a
@@ -231,13 +231,10 @@ layout, in the table, aims the setup repair 30 ps past zero
 (`syn/pnr/config.mk`).
 
 The side queue (`pd_side_queue_default`) has not been laid out. The trigger
-unit and the reduced checker were not laid out on this revision. The
-trigger unit's second attempt on the release RTL (`pd_trigger_default`,
+unit was not laid out on this revision. Its second attempt on the release RTL (`pd_trigger_default`,
 inputs registered by the wrapper, the setup repair aimed 20 ps past zero)
 did worse, -417.8 ps after global routing, and its detailed routing stopped
-with 47 violations left. The reduced checker was started on the release RTL
-and stopped when the disk filled, so its row is of the RTL before the
-delayed copies of the limits. The trace buffer with its 32 fakeram7_256x256
+with 47 violations left. The trace buffer with its 32 fakeram7_256x256
 macros (`pd_trace_buffer_default`) failed twice on the release RTL: on a 378
 by 394 um die its clock tree latency of 410 to 588 ps, which the port delays
 of `syn/pd_top.sdc` do not include, left its port paths at -334 ps setup and
