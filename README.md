@@ -219,7 +219,7 @@ them.
 | pd_merge_viol_default (the merger's node that joins the violations of both subchannels, with the buffer that it writes in the node above, the leaves' batches and that buffer's pops, frees and read offsets registered by the wrapper) | this revision, margins | 167,892 | 169,651 | 0 | +56.6 / +587.6 ps | +15.4 / +13.1 ps | proved |
 | pd_codec (one subchannel, the setup repair aimed 30 ps past zero) | this revision, margins | 91,020 | 92,891 | 0 | +77.2 / +690.2 ps | +48.4 / +8.3 ps | proved |
 | pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper) | this revision, margins | 445,978 | 459,273 | 0 | +53.8 / +624.2 ps | +20.9 / +3.1 ps | proved |
-| pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | release, no margins | 128,780 | 129,997 | 0 | +39.7 / +415.4 ps | +73.5 / +33.3 ps | proved |
+| pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | this revision, margins | 123,031 | 124,317 | 0 | +104.6 / +695.7 ps | +43.0 / +5.7 ps | proved |
 | pd_stats (hot-row tables and both top-k units) | release, no margins | 141,701 | 142,252 | 0 | +99.8 / +414.7 ps | +70.7 / +27.0 ps | proved |
 | pd_trigger, fails setup at WC | release, no margins | 511,796 | 516,848 | 0 | -182.6 / +258.5 ps | +41.8 / +14.1 ps | proved |
 
