@@ -106,7 +106,7 @@ pnr-report:
 # its inputs one folder below the real folder that it runs in. Only exit 0
 # is a pass; 2 (no answer) fails like a difference.
 PNR_EQUIV_BUDGET ?= 1800
-# the reduced checker was proved in about 42 minutes, past the default
+# the reduced checker has taken up to 42 minutes to prove, past the default
 PNR_EQUIV_BUDGET_pd_checker_reduced := 5400
 pnr_quoted = $(subst $(eval) ,$(comma) ,$(foreach word,$(1),'$(word)'))
 comma := ,
