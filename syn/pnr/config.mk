@@ -48,9 +48,11 @@ PNR_SETUP_SLACK_MARGIN_pd_codec = 30
 # the early side of the same inputs. Its repairs keep 30 ps of setup slack.
 PNR_SETUP_SLACK_MARGIN_pd_packer_default = 30
 
-# The side queue's layout before its wait FIFO missed setup at WC by 32.8 ps
-# the same way, from viol_i into a violation queue's bank FIFO.
-PNR_SETUP_SLACK_MARGIN_pd_side_queue_default = 30
+# The side queue's inputs are padded for hold the same way. Its layout before
+# the wait FIFO missed setup at WC by 32.8 ps from viol_i into a violation
+# queue's bank FIFO, and with the wait FIFO and the repairs aimed 30 ps past
+# zero by 7.5 ps, so they aim 60 ps past zero.
+PNR_SETUP_SLACK_MARGIN_pd_side_queue_default = 60
 
 ifneq ($(PNR_DIE_AREA_$(PNR_UNIT)),)
 export DIE_AREA  = $(PNR_DIE_AREA_$(PNR_UNIT))

@@ -219,6 +219,7 @@ them.
 | pd_merge_viol_default (the merger's node that joins the violations of both subchannels, with the buffer that it writes in the node above, the leaves' batches and that buffer's pops, frees and read offsets registered by the wrapper) | this revision, margins | 167,892 | 169,651 | 0 | +56.6 / +587.6 ps | +15.4 / +13.1 ps | proved |
 | pd_codec (one subchannel, the setup repair aimed 30 ps past zero) | this revision, margins | 91,020 | 92,891 | 0 | +77.2 / +690.2 ps | +48.4 / +8.3 ps | proved |
 | pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper) | this revision, margins | 445,978 | 459,273 | 0 | +53.8 / +624.2 ps | +20.9 / +3.1 ps | proved |
+| pd_side_queue_default (ports not registered by the wrapper, the setup repair aimed 60 ps past zero) | this revision, margins | 288,689 | 295,018 | 0 | +35.5 / +678.2 ps | +36.2 / +1.5 ps | proved |
 | pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | this revision, margins | 123,031 | 124,317 | 0 | +104.6 / +695.7 ps | +43.0 / +5.7 ps | proved |
 | pd_stats (hot-row tables and both top-k units) | release, no margins | 141,701 | 142,252 | 0 | +99.8 / +414.7 ps | +70.7 / +27.0 ps | proved |
 | pd_trigger, fails setup at WC | release, no margins | 511,796 | 516,848 | 0 | -182.6 / +258.5 ps | +41.8 / +14.1 ps | proved |
@@ -228,10 +229,12 @@ missed setup at WC by 23.7 ps (-129.0 ps in total) from a record input, on a
 path that hold repair had padded with twelve buffers for the early side of
 the same inputs. It routed with no DRC and was proved equal. Its second
 layout, in the table, aims the setup repair 30 ps past zero
-(`syn/pnr/config.mk`).
+(`syn/pnr/config.mk`). The side queue's inputs are padded for hold the same
+way. Its layout with the repair aimed 30 ps past zero missed setup at WC by
+7.5 ps (-28.2 ps in total), from `viol_i` into a violation queue's bank FIFO
+through 15 hold buffers, and its second, in the table, aims 60 ps past zero.
 
-The side queue (`pd_side_queue_default`) has not been laid out. The trigger
-unit was not laid out on this revision. Its second attempt on the release RTL (`pd_trigger_default`,
+The trigger unit was not laid out on this revision. Its second attempt on the release RTL (`pd_trigger_default`,
 inputs registered by the wrapper, the setup repair aimed 20 ps past zero)
 did worse, -417.8 ps after global routing, and its detailed routing stopped
 with 47 violations left. The trace buffer with its 32 fakeram7_256x256
