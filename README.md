@@ -214,14 +214,14 @@ them.
 | pd_axi_drain_default (inputs not registered by the wrapper) | this revision, margins | 19,447 | 20,143 | 0 | +202.0 / +751.4 ps | +40.3 / +10.7 ps | proved |
 | pd_topk_k64 | this revision, margins | 36,380 | 36,440 | 0 | +188.1 / +857.5 ps | +50.4 / +10.6 ps | proved |
 | pd_ingress (both subchannels) | this revision, margins | 79,652 | 80,336 | 0 | +176.9 / +717.6 ps | +59.0 / +12.8 ps | proved |
-| pd_regs_default (the register block, its unit-window requests registered once more by the wrapper, on a 200 um die) | this revision, margins | 29,286 | 35,409 | 0 | +213.5 / +473.7 ps | +42.7 / +6.3 ps | proved |
+| pd_regs_default (the register block, its unit-window requests registered once more by the wrapper, on a 200 um die) | this revision, margins | 28,418 | 34,511 | 0 | +241.5 / +448.0 ps | +44.0 / +8.3 ps | proved |
 | pd_packer_default (inputs not registered by the wrapper, the setup repair aimed 30 ps past zero) | this revision, margins | 173,737 | 178,901 | 0 | +58.6 / +668.8 ps | +51.4 / +9.5 ps | proved |
 | pd_merge_viol_default (the merger's node that joins the violations of both subchannels, with the buffer that it writes in the node above, the leaves' batches and that buffer's pops, frees and read offsets registered by the wrapper) | this revision, margins | 167,892 | 169,651 | 0 | +56.6 / +587.6 ps | +15.4 / +13.1 ps | proved |
 | pd_codec (one subchannel, the setup repair aimed 30 ps past zero) | this revision, margins | 91,020 | 92,891 | 0 | +77.2 / +690.2 ps | +48.4 / +8.3 ps | proved |
 | pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper) | this revision, margins | 445,978 | 459,273 | 0 | +53.8 / +624.2 ps | +20.9 / +3.1 ps | proved |
 | pd_side_queue_default (ports not registered by the wrapper, the setup repair aimed 60 ps past zero) | this revision, margins | 288,689 | 295,018 | 0 | +35.5 / +678.2 ps | +36.2 / +1.5 ps | proved |
+| pd_stats (hot-row tables and both top-k units) | this revision, margins | 141,685 | 142,237 | 0 | +103.8 / +517.0 ps | +46.3 / +7.5 ps | proved |
 | pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | this revision, margins | 123,031 | 124,317 | 0 | +104.6 / +695.7 ps | +43.0 / +5.7 ps | proved |
-| pd_stats (hot-row tables and both top-k units) | release, no margins | 141,701 | 142,252 | 0 | +99.8 / +414.7 ps | +70.7 / +27.0 ps | proved |
 | pd_trigger, fails setup at WC | release, no margins | 511,796 | 516,848 | 0 | -182.6 / +258.5 ps | +41.8 / +14.1 ps | proved |
 
 The packer's first layout under the margins, on the stock repair settings,
