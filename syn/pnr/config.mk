@@ -39,6 +39,13 @@ PNR_MACROS_pd_trace_buffer_default    = $(PNR_CONFIG_DIR)pd_trace_buffer_default
 PNR_SETUP_SLACK_MARGIN_pd_trigger_default = 20
 PNR_DONT_BUFFER_PORTS_pd_trigger_default  = 1
 
+# The trigger unit's layout under the clock margins missed setup at WC by
+# 537.4 ps in the sequencer, from its next-state flags into the table's result
+# register, and hold at BC by 0.1 ps. The second attempt aims the setup repair
+# 20 ps and the hold repair 10 ps past zero.
+PNR_SETUP_SLACK_MARGIN_pd_trigger = 20
+PNR_HOLD_SLACK_MARGIN_pd_trigger  = 10
+
 # The codec's first layout missed setup at WC by 23 ps on its held-run path
 # between registers, so its repairs aim 30 ps past zero.
 PNR_SETUP_SLACK_MARGIN_pd_codec = 30
@@ -67,6 +74,9 @@ export PLACE_DENSITY ?= 0.60
 # placement and timing repair
 ifneq ($(PNR_SETUP_SLACK_MARGIN_$(PNR_UNIT)),)
 export SETUP_SLACK_MARGIN = $(PNR_SETUP_SLACK_MARGIN_$(PNR_UNIT))
+endif
+ifneq ($(PNR_HOLD_SLACK_MARGIN_$(PNR_UNIT)),)
+export HOLD_SLACK_MARGIN = $(PNR_HOLD_SLACK_MARGIN_$(PNR_UNIT))
 endif
 ifneq ($(PNR_DONT_BUFFER_PORTS_$(PNR_UNIT)),)
 export DONT_BUFFER_PORTS = $(PNR_DONT_BUFFER_PORTS_$(PNR_UNIT))

@@ -222,7 +222,7 @@ them.
 | pd_side_queue_default (ports not registered by the wrapper, the setup repair aimed 60 ps past zero) | this revision, margins | 288,689 | 295,018 | 0 | +35.5 / +678.2 ps | +36.2 / +1.5 ps | proved |
 | pd_stats (hot-row tables and both top-k units) | this revision, margins | 141,685 | 142,237 | 0 | +103.8 / +517.0 ps | +46.3 / +7.5 ps | proved |
 | pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | this revision, margins | 123,031 | 124,317 | 0 | +104.6 / +695.7 ps | +43.0 / +5.7 ps | proved |
-| pd_trigger, fails setup at WC | release, no margins | 511,796 | 516,848 | 0 | -182.6 / +258.5 ps | +41.8 / +14.1 ps | proved |
+| pd_trigger, fails setup at WC and hold at BC | this revision, margins | 556,047 | 561,011 | 0 | -537.4 / +485.5 ps | +22.4 / -0.1 ps | proved |
 
 The packer's first layout under the margins, on the stock repair settings,
 missed setup at WC by 23.7 ps (-129.0 ps in total) from a record input, on a
@@ -234,10 +234,13 @@ way. Its layout with the repair aimed 30 ps past zero missed setup at WC by
 7.5 ps (-28.2 ps in total), from `viol_i` into a violation queue's bank FIFO
 through 15 hold buffers, and its second, in the table, aims 60 ps past zero.
 
-The trigger unit was not laid out on this revision. Its second attempt on the release RTL (`pd_trigger_default`,
-inputs registered by the wrapper, the setup repair aimed 20 ps past zero)
-did worse, -417.8 ps after global routing, and its detailed routing stopped
-with 47 violations left. The trace buffer with its 32 fakeram7_256x256
+The trigger unit misses setup at WC by 537.4 ps (-620,073.3 ps in total) in
+the sequencer, from its next-state flags (`u_seq.next_hot_q`) into the
+end-of-step table's result register (`u_seq.u_table.result_o`), and hold at
+BC by 0.1 ps (`u_seq.u_table.exit_o`). The reset's recovery check from
+`rst_ni` into the loop's `u_seq.u_loop.used_q` misses by 46.3 ps at WC. The
+setup miss needs the sequencer's paths shortened in the RTL
+(target:trigger-timing). The trace buffer with its 32 fakeram7_256x256
 macros (`pd_trace_buffer_default`) failed twice on the release RTL: on a 378
 by 394 um die its clock tree latency of 410 to 588 ps, which the port delays
 of `syn/pd_top.sdc` do not include, left its port paths at -334 ps setup and
