@@ -204,25 +204,23 @@ netlist proved equal to its RTL.
 The clock of `syn/pd_top.sdc` carries a setup uncertainty of 60 ps, a hold
 uncertainty of 25 ps and, for the steps before the clock tree is built, a
 transition of 40 ps. Every slack in the table is what remains after the
-uncertainty. Rows of the release RTL were laid out under the SDC of the
-release, which had none of these margins, and their slack does not include
-them.
+uncertainty.
 
 | Unit | RTL and SDC | Cells | Nets, all routed | DRC | Setup slack WC / BC | Hold slack WC / BC | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| pd_timebase | this revision, margins | 1,876 | 1,927 | 0 | +378.5 / +1,057.6 ps | +19.4 / +9.9 ps | proved |
-| pd_axi_drain_default (inputs not registered by the wrapper) | this revision, margins | 19,447 | 20,143 | 0 | +202.0 / +751.4 ps | +40.3 / +10.7 ps | proved |
-| pd_topk_k64 | this revision, margins | 36,380 | 36,440 | 0 | +188.1 / +857.5 ps | +50.4 / +10.6 ps | proved |
-| pd_ingress (both subchannels) | this revision, margins | 79,652 | 80,336 | 0 | +176.9 / +717.6 ps | +59.0 / +12.8 ps | proved |
-| pd_regs_default (the register block, its unit-window requests registered once more by the wrapper, on a 200 um die) | this revision, margins | 28,418 | 34,511 | 0 | +241.5 / +448.0 ps | +44.0 / +8.3 ps | proved |
-| pd_packer_default (inputs not registered by the wrapper, the setup repair aimed 30 ps past zero) | this revision, margins | 173,737 | 178,901 | 0 | +58.6 / +668.8 ps | +51.4 / +9.5 ps | proved |
-| pd_merge_viol_default (the merger's node that joins the violations of both subchannels, with the buffer that it writes in the node above, the leaves' batches and that buffer's pops, frees and read offsets registered by the wrapper) | this revision, margins | 167,892 | 169,651 | 0 | +56.6 / +587.6 ps | +15.4 / +13.1 ps | proved |
-| pd_codec (one subchannel, the setup repair aimed 30 ps past zero) | this revision, margins | 91,020 | 92,891 | 0 | +77.2 / +690.2 ps | +48.4 / +8.3 ps | proved |
-| pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper) | this revision, margins | 445,978 | 459,273 | 0 | +53.8 / +624.2 ps | +20.9 / +3.1 ps | proved |
-| pd_side_queue_default (ports not registered by the wrapper, the setup repair aimed 60 ps past zero) | this revision, margins | 288,689 | 295,018 | 0 | +35.5 / +678.2 ps | +36.2 / +1.5 ps | proved |
-| pd_stats (hot-row tables and both top-k units) | this revision, margins | 141,685 | 142,237 | 0 | +103.8 / +517.0 ps | +46.3 / +7.5 ps | proved |
-| pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | this revision, margins | 123,031 | 124,317 | 0 | +104.6 / +695.7 ps | +43.0 / +5.7 ps | proved |
-| pd_trigger, fails setup at WC and hold at BC | this revision, margins | 556,047 | 561,011 | 0 | -537.4 / +485.5 ps | +22.4 / -0.1 ps | proved |
+| pd_timebase | this revision, SDC with margins | 1,876 | 1,927 | 0 | +378.5 / +1,057.6 ps | +19.4 / +9.9 ps | proved |
+| pd_axi_drain_default (inputs not registered by the wrapper) | this revision, SDC with margins | 19,447 | 20,143 | 0 | +202.0 / +751.4 ps | +40.3 / +10.7 ps | proved |
+| pd_topk_k64 | this revision, SDC with margins | 36,380 | 36,440 | 0 | +188.1 / +857.5 ps | +50.4 / +10.6 ps | proved |
+| pd_ingress (both subchannels) | this revision, SDC with margins | 79,652 | 80,336 | 0 | +176.9 / +717.6 ps | +59.0 / +12.8 ps | proved |
+| pd_regs_default (the register block, its unit-window requests registered once more by the wrapper, on a 200 um die) | this revision, SDC with margins | 28,418 | 34,511 | 0 | +241.5 / +448.0 ps | +44.0 / +8.3 ps | proved |
+| pd_packer_default (inputs not registered by the wrapper, the setup repair aimed 30 ps past zero) | this revision, SDC with margins | 173,737 | 178,901 | 0 | +58.6 / +668.8 ps | +51.4 / +9.5 ps | proved |
+| pd_merge_viol_default (the merger's node that joins the violations of both subchannels, with the buffer that it writes in the node above, the leaves' batches and that buffer's pops, frees and read offsets registered by the wrapper) | this revision, SDC with margins | 167,892 | 169,651 | 0 | +56.6 / +587.6 ps | +15.4 / +13.1 ps | proved |
+| pd_codec (one subchannel, the setup repair aimed 30 ps past zero) | this revision, SDC with margins | 91,020 | 92,891 | 0 | +77.2 / +690.2 ps | +48.4 / +8.3 ps | proved |
+| pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper) | this revision, SDC with margins | 445,978 | 459,273 | 0 | +53.8 / +624.2 ps | +20.9 / +3.1 ps | proved |
+| pd_side_queue_default (ports not registered by the wrapper, the setup repair aimed 60 ps past zero) | this revision, SDC with margins | 288,689 | 295,018 | 0 | +35.5 / +678.2 ps | +36.2 / +1.5 ps | proved |
+| pd_stats (hot-row tables and both top-k units) | this revision, SDC with margins | 141,685 | 142,237 | 0 | +103.8 / +517.0 ps | +46.3 / +7.5 ps | proved |
+| pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | this revision, SDC with margins | 123,031 | 124,317 | 0 | +104.6 / +695.7 ps | +43.0 / +5.7 ps | proved |
+| pd_trigger, fails setup at WC and hold at BC | this revision, SDC with margins | 556,047 | 561,011 | 0 | -537.4 / +485.5 ps | +22.4 / -0.1 ps | proved |
 
 The packer's first layout under the margins, on the stock repair settings,
 missed setup at WC by 23.7 ps (-129.0 ps in total) from a record input, on a
