@@ -4,7 +4,7 @@
 # one after another.
 
 UNITS      ?= pd_timebase pd_axi_drain_default pd_codec pd_topk_k64 pd_packer_default pd_ingress \
-  pd_regs_default pd_trace_fifo_qual pd_stats pd_checker_reduced pd_merge_viol_default
+  pd_regs_default pd_trace_fifo_qual pd_side_queue_default pd_stats pd_checker_reduced pd_merge_viol_default
 PNR_DIR    := $(BUILD)/pnr
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC    := $(SDC_FILE)
@@ -61,7 +61,10 @@ pnr-synth:
 	@grep -E '^(cells|registers|worst slack) ' $(UNIT_DIR)/synth/results.txt | sed 's/^/  synthesis /'
 
 # The flow's own make runs in a clean environment of make variables, so that
-# none of this make's command line reaches it.
+# none of this make's command line reaches it. The flow hands the constraints
+# from step to step in SDC files that it writes itself, and its first read
+# only warns on a line that names nothing, so the clock margins are looked
+# for in its last file.
 pnr-flow:
 	@echo "pnr: $(PNR_UNIT) layout (log $(UNIT_DIR)/flow.log)"
 	@MAKEFLAGS= MAKELEVEL= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -73,6 +76,13 @@ pnr-flow:
 	  PNR_NETLIST=$(abspath $(UNIT_DIR)/synth/$(PNR_UNIT).v) \
 	  > $(UNIT_DIR)/flow.log 2>&1 || \
 	  { tail -n 30 $(UNIT_DIR)/flow.log >&2; echo "pnr: $(PNR_UNIT) layout failed" >&2; exit 1; }
+	@for command in set_clock_uncertainty set_clock_transition; do \
+	  given=$$(grep -c "^$$command " $(PNR_SDC)); \
+	  kept=$$(grep -c "^$$command " $(PNR_RESULTS)/6_final.sdc); \
+	  if [ "$$kept" -lt "$$given" ]; then \
+	    echo "pnr: $(PNR_UNIT) layout kept $$kept of $$given $$command lines of $(PNR_SDC)" >&2; exit 1; \
+	  fi; \
+	done
 
 # figures at the slow and fast corners, the routing checked once
 PNR_RESULTS = $(UNIT_DIR)/flow/results/asap7/$(PNR_UNIT)/base
@@ -96,7 +106,7 @@ pnr-report:
 # its inputs one folder below the real folder that it runs in. Only exit 0
 # is a pass; 2 (no answer) fails like a difference.
 PNR_EQUIV_BUDGET ?= 1800
-# the reduced checker was proved in about 42 minutes, past the default
+# the reduced checker has taken up to 42 minutes to prove, past the default
 PNR_EQUIV_BUDGET_pd_checker_reduced := 5400
 pnr_quoted = $(subst $(eval) ,$(comma) ,$(foreach word,$(1),'$(word)'))
 comma := ,

@@ -39,9 +39,27 @@ PNR_MACROS_pd_trace_buffer_default    = $(PNR_CONFIG_DIR)pd_trace_buffer_default
 PNR_SETUP_SLACK_MARGIN_pd_trigger_default = 20
 PNR_DONT_BUFFER_PORTS_pd_trigger_default  = 1
 
+# The trigger unit's layout under the clock margins missed setup at WC by
+# 537.4 ps in the sequencer, from its next-state flags into the table's result
+# register, and hold at BC by 0.1 ps. The second attempt aims the setup repair
+# 20 ps and the hold repair 10 ps past zero.
+PNR_SETUP_SLACK_MARGIN_pd_trigger = 20
+PNR_HOLD_SLACK_MARGIN_pd_trigger  = 10
+
 # The codec's first layout missed setup at WC by 23 ps on its held-run path
 # between registers, so its repairs aim 30 ps past zero.
 PNR_SETUP_SLACK_MARGIN_pd_codec = 30
+
+# The packer's first layout under the clock uncertainty missed setup at WC by
+# 23.7 ps from its record inputs, on paths that hold repair had padded for
+# the early side of the same inputs. Its repairs keep 30 ps of setup slack.
+PNR_SETUP_SLACK_MARGIN_pd_packer_default = 30
+
+# The side queue's inputs are padded for hold the same way. Its layout before
+# the wait FIFO missed setup at WC by 32.8 ps from viol_i into a violation
+# queue's bank FIFO, and with the wait FIFO and the repairs aimed 30 ps past
+# zero by 7.5 ps, so they aim 60 ps past zero.
+PNR_SETUP_SLACK_MARGIN_pd_side_queue_default = 60
 
 ifneq ($(PNR_DIE_AREA_$(PNR_UNIT)),)
 export DIE_AREA  = $(PNR_DIE_AREA_$(PNR_UNIT))
@@ -56,6 +74,9 @@ export PLACE_DENSITY ?= 0.60
 # placement and timing repair
 ifneq ($(PNR_SETUP_SLACK_MARGIN_$(PNR_UNIT)),)
 export SETUP_SLACK_MARGIN = $(PNR_SETUP_SLACK_MARGIN_$(PNR_UNIT))
+endif
+ifneq ($(PNR_HOLD_SLACK_MARGIN_$(PNR_UNIT)),)
+export HOLD_SLACK_MARGIN = $(PNR_HOLD_SLACK_MARGIN_$(PNR_UNIT))
 endif
 ifneq ($(PNR_DONT_BUFFER_PORTS_$(PNR_UNIT)),)
 export DONT_BUFFER_PORTS = $(PNR_DONT_BUFFER_PORTS_$(PNR_UNIT))
