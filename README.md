@@ -150,8 +150,8 @@ miss.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | 0 lost on this revision but for an assertion and the codec testbench's byte check: five commands in every clock on both subchannels (top_stress_peak) lost 0 of 1,010,000 in 101,323 clocks, and legal traffic (top_stress_legal) 0 of 1,000,377 in 894,323 clocks, 46 laps of the buffer each (simulator) | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200 TEST_TOOLS=sim` |
-| Lost records with the codec on, the same streams | none | 0 lost on the same revision: top_codec_stress_peak 0 of 1,010,000 in 109,554 clocks at 2.58:1, and top_codec_stress_legal 0 of 1,000,377 in 902,554 clocks at 2.20:1 (simulator). An earlier revision lost 1,270 of 110,000 in Verilator, which did not come back, and its cause was not found | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200 TEST_TOOLS=sim` |
+| Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | 0 lost on this revision's RTL: five commands in every clock on both subchannels (top_stress_peak) lost 0 of 1,010,000 in 101,323 clocks, and legal traffic (top_stress_legal) 0 of 1,001,084 in 896,323 clocks, 46 laps of the buffer each (simulator) | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200 TEST_TOOLS=sim` |
+| Lost records with the codec on, the same streams | none | 0 lost on the same revision: top_codec_stress_peak 0 of 1,010,000 in 109,554 clocks at 2.58:1, and top_codec_stress_legal 0 of 1,001,084 in 904,554 clocks at 2.20:1 (simulator). An earlier revision lost 1,270 of 110,000 in Verilator, which did not come back, and its cause was not found | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200 TEST_TOOLS=sim` |
 | Compression against the 96-bit raw record over every byte written, default build: sequential reads with page hits, uniform random addresses | 3:1 and 1.8:1 | 6.86:1 and 2.38:1 (top_codec_compression_seq and _random). An idle stream of REFab at tREFI 17,160 CK: 22.67:1 on the coded bytes and 12.75:1 on the bytes written for one rank, 2.96:1 and 2.55:1 for two ranks issued in turn (top_codec_compression_refresh1 and _refresh2). Simulator, the same revision as the stress runs | `make compression TEST_TOOLS=sim` |
 | Violation record in the trace after the slot that samples the later command | 16 clocks | Default build: 15 clocks with the codec off and 16 with it on, in every case: alone (top_viol_latency), with a command of the other subchannel in the tap clock (_other), with the sequencer armed to fire and record (_armed), on a branch of action word zero (_armed_zero) and on a branch that only records (_armed_record), and 16 for a refresh-run member's violation with the codec on (top_codec_run_viol). Maximum build: 16 with the codec off and on (top_max_viol_latency, top_max_codec_viol_latency). Missed with a system-time load near the later command: 19 clocks codec off and on with the load in its tap clock, 18 and 17 with it one and two clocks earlier, and 17 with the codec on and the load 1 to 3 clocks after it (top_viol_latency_load, top_codec_viol_latency_load, known issues). Simulator, this revision | `make latency` |
 | Trigger out after the matching command, after the command of a violation-event condition, and after trig_i (skid buffers empty) | 10 clocks | 10, 10 and 10 clocks, and 10 for the third of four violations in one clock (simulator, this revision), and 10 clocks with the sequencer armed in the latency tests | `make trig-latency` |
