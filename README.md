@@ -156,11 +156,11 @@ miss.
 | Violation record in the trace after the slot that samples the later command | 16 clocks | Default build: 15 clocks with the codec off and 16 with it on, in every case: alone (top_viol_latency), with a command of the other subchannel in the tap clock (_other), with the sequencer armed to fire and record (_armed), on a branch of action word zero (_armed_zero) and on a branch that only records (_armed_record), and 16 for a refresh-run member's violation with the codec on (top_codec_run_viol). Maximum build: 16 with the codec off and on (top_max_viol_latency, top_max_codec_viol_latency). Missed with a system-time load near the later command: 19 clocks codec off and on with the load in its tap clock, 18 and 17 with it one and two clocks earlier, and 17 with the codec on and the load 1 to 3 clocks after it (top_viol_latency_load, top_codec_viol_latency_load, known issues). Simulator, this revision | `make latency` |
 | Trigger out after the matching command, after the command of a violation-event condition, and after trig_i (skid buffers empty) | 10 clocks | 10, 10 and 10 clocks, and 10 for the third of four violations in one clock (simulator, this revision), and 10 clocks with the sequencer armed in the latency tests | `make trig-latency` |
 | Inexact events, worst-case stream, k = 32, victim banks of 8, one pair per clock | 0 | 0 of 100,000 pairs in the simulator (topk_worst, checked in every clock against the C model of the ordered buffer). The top-k RTL is the same in this revision | `make topk-inexact` |
-| Long checker runs: references at the 2^24 - 1 CK horizon, a postponement report 16.8 million CK after its REFab, 1,000,000 legal commands against the reference model | pass | checker_horizon, checker_ref_horizon and checker_soak_long pass in the simulator on the revision of the stress runs, whose checker is this revision's | `make test TEST_LISTS="dv/tests/long/checker_horizon.list dv/tests/long/checker_soak.list" TEST_TOOLS=sim` |
+| Long checker runs: references at the 2^24 - 1 CK horizon, a postponement report 16.8 million CK after its REFab, 1,000,000 legal commands against the reference model | pass | checker_horizon, checker_ref_horizon and checker_soak_long pass in the simulator on the boundary revision, whose checker is this revision's | `make test TEST_LISTS="dv/tests/long/checker_horizon.list dv/tests/long/checker_soak.list" TEST_TOOLS=sim` |
 
 The long runs of the 256 KiB buffer (`dv/tests/long/top_buffer.list`: ring
 wrap, stop mode filling the ring, and a trigger, each raw and coded) pass in
-the simulator on the revision of the stress runs, every command of the kept
+the simulator on the boundary revision, every command of the kept
 blocks decoded once with no gap. CI runs the same tests on a 64 KiB buffer.
 
 ### Timing of the units alone
