@@ -41,8 +41,8 @@ PNR_DONT_BUFFER_PORTS_pd_trigger_default  = 1
 
 # The trigger unit's layout under the clock margins missed setup at WC by
 # 537.4 ps in the sequencer, from its next-state flags into the table's result
-# register, and hold at BC by 0.1 ps. The second attempt aims the setup repair
-# 20 ps and the hold repair 10 ps past zero.
+# register, and hold at BC by 0.1 ps. Its repairs aim 20 ps past zero for
+# setup and 10 ps for hold, which meets hold and leaves setup at -391.7 ps.
 PNR_SETUP_SLACK_MARGIN_pd_trigger = 20
 PNR_HOLD_SLACK_MARGIN_pd_trigger  = 10
 

@@ -231,7 +231,7 @@ uncertainty.
 | pd_side_queue_default (ports not registered by the wrapper, the setup repair aimed 60 ps past zero) | this revision, SDC with margins | 288,689 | 295,018 | 0 | +35.5 / +678.2 ps | +36.2 / +1.5 ps | proved |
 | pd_stats (hot-row tables and both top-k units) | this revision, SDC with margins | 141,685 | 142,237 | 0 | +103.8 / +517.0 ps | +46.3 / +7.5 ps | proved |
 | pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | this revision, SDC with margins | 123,031 | 124,317 | 0 | +104.6 / +695.7 ps | +43.0 / +5.7 ps | proved |
-| pd_trigger, fails setup at WC and hold at BC | this revision, SDC with margins | 556,047 | 561,011 | 0 | -537.4 / +485.5 ps | +22.4 / -0.1 ps | proved |
+| pd_trigger (the setup repair aimed 20 ps and the hold repair 10 ps past zero), fails setup at WC | this revision, SDC with margins | 549,279 | 554,245 | 0 | -391.7 / +567.1 ps | +31.2 / +7.1 ps | proved |
 
 The packer's first layout under the margins, on the stock repair settings,
 missed setup at WC by 23.7 ps (-129.0 ps in total) from a record input, on a
@@ -243,14 +243,17 @@ way. Its layout with the repair aimed 30 ps past zero missed setup at WC by
 7.5 ps (-28.2 ps in total), from `viol_i` into a violation queue's bank FIFO
 through 15 hold buffers, and its second, in the table, aims 60 ps past zero.
 
-The trigger unit misses setup at WC by 537.4 ps (-620,073.3 ps in total) in
-the sequencer, from its next-state flags (`u_seq.next_hot_q`) into the
-end-of-step table's result register (`u_seq.u_table.result_o`), and hold at
-BC by 0.1 ps (`u_seq.u_table.exit_o`). The reset's recovery check from
-`rst_ni` into the loop's `u_seq.u_loop.used_q` misses by 46.3 ps at WC. The
-setup miss needs the sequencer's paths shortened in the RTL
-(target:trigger-timing). The trace buffer with its 32 fakeram7_256x256
-macros (`pd_trace_buffer_default`) failed twice on the release RTL: on a 378
+The trigger unit's first layout, on the stock settings, missed setup at WC
+by 537.4 ps (-620,073.3 ps in total) from the sequencer's next-state flags
+(`u_seq.next_hot_q`) into the end-of-step table's result register
+(`u_seq.u_table.result_o`), hold at BC by 0.1 ps and the reset's recovery
+check into `u_seq.u_loop.used_q` by 46.3 ps. Its second, in the table, meets
+hold and recovery but misses setup at WC by 391.7 ps (-376,267.4 ps in
+total) inside the serial end-of-step table (`u_seq.u_table.g_serial.late_q`
+into `u_seq.u_table.result_o`). The miss needs the table shortened in the
+RTL (target:trigger-timing).
+
+The trace buffer with its 32 fakeram7_256x256 macros (`pd_trace_buffer_default`) failed twice on the release RTL: on a 378
 by 394 um die its clock tree latency of 410 to 588 ps, which the port delays
 of `syn/pd_top.sdc` do not include, left its port paths at -334 ps setup and
 -446 ps hold, and global routing stopped over capacity. The merger's fused
