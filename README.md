@@ -268,10 +268,10 @@ lay out whole on this flow in reasonable time. Each is a line of
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Formal proofs at small sizes (`doc/test_plan.rst`, Formal proofs) | every proof complete or to its stated depth | 17 checks pass: pd_fifo, the merge pair and the AXI drain's limits proved complete, the merge node, with nodes and with leaves below it, to 9 clocks, the AXI W beats to 20 clocks and the ingress to 5 clocks, with their cover checks and a random run of each harness in the simulator (54 s in the clean-clone run of this revision) | `make formal` |
-| Lines and branch points of `rtl/` hit by the Verilator tests of `make test`, and hits on every cover point | 90%, 90%, every point hit | 7,278 of 7,428 lines (98.0%) and 2,292 of 2,383 branch points (96.2%) over 214 Verilator runs of the clean-clone run of this revision, no exclusion, and all 46 cover points hit. The two listed tests that fail in Verilator (top_axi_freeze, buffer_stage_1) leave no data. The run's own coverage stage failed because those two were not yet listed, and the figures are from make coverage on the same run's data with the list of this revision | `make coverage` |
-| Deliberate test bugs (mutants) of `dv/mutants/mutants.tsv` killed by their tests | every row killed, or proved equivalent, at most two waived with their reasons | 59 of 61 pass in the clean-clone run of this revision (400 s): 57 killed, m065 and m083 proved equivalent by `dv/mutants/equiv.sh` in the same run, and m069 and m070 survive and are waived with their reasons (known issue mutants:new-units) | `make mutants` |
-| CI time, clean clone | half an hour with coverage and formal | About 28 minutes on this revision's RTL, with no other job on the machine: test 1,255 s (281 of 283 tests passing; top_axi_freeze and buffer_stage_1 failed in Verilator and are listed since), coverage 0 s (failed on the same two, see above) and mutants 400 s in turn, and lint 674 s, elab 148 s and formal 54 s beside the test stage, which passed. The commits after the run change only the known-issues list, the README and the documents | `bash .ci/run` |
+| Formal proofs at small sizes (`doc/test_plan.rst`, Formal proofs) | every proof complete or to its stated depth | 17 checks pass: pd_fifo, the merge pair and the AXI drain's limits proved complete, the merge node, with nodes and with leaves below it, to 9 clocks, the AXI W beats to 20 clocks and the ingress to 5 clocks, with their cover checks and a random run of each harness in the simulator (40 s in the clean-clone run of this revision) | `make formal` |
+| Lines and branch points of `rtl/` hit by the Verilator tests of `make test`, and hits on every cover point | 90%, 90%, every point hit | 7,347 of 7,497 lines (98.0%) and 2,313 of 2,406 branch points (96.1%) over 232 Verilator runs of the clean-clone run of this revision, no exclusion, and all 46 cover points hit. The four listed tests that fail in Verilator (top_axi_freeze, buffer_stage_1, top_viol_latency_load, top_codec_viol_latency_load) leave no data | `make coverage` |
+| Deliberate test bugs (mutants) of `dv/mutants/mutants.tsv` killed by their tests | every row killed, or proved equivalent, at most two waived with their reasons | 59 of 61 pass in the clean-clone run of this revision (330 s): 57 killed, m065 and m083 proved equivalent by `dv/mutants/equiv.sh` in the same run, and m069 and m070 survive and are waived with their reasons (known issue mutants:new-units) | `make mutants` |
+| CI time, clean clone | half an hour with coverage and formal | About 27 minutes on this revision, with the long stress runs and a layout on the machine for about its first quarter hour: test 1,269 s (305 of 309 tests passing, the other four listed known issues), coverage 5 s and mutants 330 s in turn, and lint 715 s, elab 141 s and formal 40 s beside the test stage. The commits after the run change only the README | `bash .ci/run` |
 
 The unit and top-level tests, their state and the review findings they cover
 are listed in `doc/test_plan.rst` and `doc/design_review.rst`.
