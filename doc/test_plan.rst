@@ -245,6 +245,9 @@ The test names are those of the list files.
    * - The side queue alone with a statistics record offered in every clock while the released time lags as the checker's does, in the default and the maximum build, at 0.98 records a clock at least, and time loads and software triggers stamped in the clocks around a capture start, each kept exactly when its stamp is at or after the start
      - merger_stats_rate, merger_max_stats_rate, merger_capture_side
      - CI
+   * - The violation-latency pairs with one system-time load each, swept from six clocks before to three clocks after the later command's tap clock, keeping and moving the offset, codec off and on. Each load must land in its clock and each record must carry the right straddle flag and time base, and the worst latency must be at most 16 clocks
+     - top_viol_latency_load, top_codec_viol_latency_load, make latency
+     - CI, listed as known issues: 19 clocks with the load in the later command's tap clock
    * - 1,000,000 commands at minimum spacing, no loss
      - top_stress_legal, top_stress_peak; top_stress_legal_short, top_stress_peak_short
      - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI
