@@ -554,8 +554,8 @@ the simulator with ``make test TEST_TOOLS=sim``.
    * - 83
      - Codec on. A system-time load of the value that the old time base would read. The offset does not change, so the codec, which took a load from the timestamps, wrote the next command with a delta time, and a refresh could join a run across the load.
      - Medium
-     - See known issue codec_loads_same.
-     - codec_loads_same
+     - Fixed. Each record the codec takes is compared with the queued loads, and one with a load between it and the command before it gets an absolute time and joins no run. A load that the watermark passes before the next command marks that command the same way.
+     - codec_loads_same, codec_loads_quiet
    * - 84
      - A system-time load in the access clock of the write that sets ``CTRL.capture``. The commands of that clock were in the trace, stamped in the new base, and the load's time-load record was not, because the side queue judged it by the capture flag of a clock later.
      - High

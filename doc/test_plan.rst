@@ -236,8 +236,8 @@ The test names are those of the list files.
    * - Refresh runs of one to three REFab of rank 0, 24 CK apart, closed by system-time loads, codec on: the first load 1 to 8 clocks after the last member and the second 1 to 16 clocks after the first (384 cases a test), on subchannel 0, on subchannel 1, on both, and on both with a third load. Each run's record must come ahead of the first time-load record, each load must give its own time-load record, and every command must decode once at its timestamp in order of internal time
      - top_codec_load_runs, top_codec_load_runs_subch1, top_codec_load_runs_both, top_codec_load_runs_three
      - CI
-   * - The codec alone with bursts of one to three loads 1 to 8 clocks apart, often just after a run of one to three REFab, against the C model's encoder, and loads of which a quarter keep the time offset
-     - codec_loads_1, codec_loads_2, codec_loads_same
+   * - The codec alone with bursts of one to three loads 1 to 8 clocks apart, often just after a run of one to three REFab, against the C model's encoder, loads of which a quarter or a half keep the time offset, and loads that the bound passes before the next command
+     - codec_loads_1, codec_loads_2, codec_loads_same, codec_loads_quiet
      - CI
    * - Duration of each statistics dump with the trace path idle, from the window's close to the clock in which ``STATS_STATUS`` bit 5 falls, with tables of 0, 5, 40 and 64 keys a subchannel, against 64 * NumSubch + 2 * VictimDepth + TopK + 8 clocks (184 in the default build, 600 in the maximum). ``DUMP_SKIPS`` must stay zero and every dump must match the hot-row and top-k models
      - top_stats_dump_time, top_max_stats_dump_time
