@@ -528,9 +528,10 @@ Faults of the trace path at the ports
 -------------------------------------
 
 These faults were seen at the ports of ``pd_top`` on legal input, after the
-capture start and end by stamp. Each test below was written from the
-specification alone, failed on the revision before its fix and passes in
-the simulator with ``make test TEST_TOOLS=sim``.
+capture start and end by stamp. The top-level tests below were written from
+the specification alone and the unit tests with the fixes. Each failed on
+the revision before its fix and passes in the simulator with ``make test
+TEST_TOOLS=sim``.
 
 .. list-table::
    :header-rows: 1
