@@ -529,8 +529,8 @@ Faults of the trace path at the ports
 
 These faults were seen at the ports of ``pd_top`` on legal input, after the
 capture start and end by stamp. The top-level tests below were written from
-the specification alone and the unit tests with the fixes. Each failed on
-the revision before its fix and passes in the simulator with ``make test
+the specification alone and the unit tests with the fixes. Each but the
+controls failed on the revision before its fix and passes in the simulator with ``make test
 TEST_TOOLS=sim``.
 
 .. list-table::
@@ -546,7 +546,7 @@ TEST_TOOLS=sim``.
      - Codec off. A command of code 0 and one of code 17 on subchannel 0 among ACT, RD and PREpb. The first became a raw record whose first byte is 0x00, which a decoder skips as padding, and the second one whose first byte is 0x11, a sync record, so the rest of the block was lost to a decoder.
      - High
      - Fixed. A raw record of a code outside the command table carries 31 in ``cmd`` and the code in ``col`` bits 4:0 (Trace format). The filters and the trigger's comparators still see the code as it is, and the C decoder reads the escape.
-     - top_outside_codes, top_min_outside_codes, top_outside_codes_filter, top_min_outside_codes_filter, top_codec_outside_codes (control), merger_random, qualifier_random_1
+     - top_outside_codes, top_min_outside_codes, top_outside_codes_filter, top_min_outside_codes_filter, merger_random, and the controls top_codec_outside_codes and qualifier_random_1, in which the codec and the filters see the code as it is
    * - 82
      - Codec on. A refresh run held open, then two system-time loads 1 to 7 clocks apart. The second load took the place of the first in the codec's single pending load, so the run was written after the first time-load record with a delta time, or ``ap_one_load_per_run`` fired.
      - High
