@@ -181,8 +181,8 @@ estimate, and most miss by ideal clocks (known issues, target:*-timing).
 | --- | --- | --- | --- | --- |
 | pd_trigger | 51,779 | 392,219 | -237.2 ps / +6.6 ps | the sequencer's loop state (`u_seq.u_loop.state_q`) into its trigger bound (`u_seq.bound_q`) by ideal clocks, and the sequencer's next-state flags into its table's result register by the estimate |
 | pd_trigger_max (41 positions a step, end-of-step table in blocks of six) | 195,179 | 3,916,519 | -4,181 ps / -3,565 ps | the path walk (`u_path.on_late_q` into `take_code_o`). The table itself is at -3,337 ps at clock 7 |
-| pd_checker (both subchannels) | 105,905 | 926,218 | -762.1 ps / -463 ps | a lane's time at the input port through the drop queue's place compare and the barrier into the bank reference of a precharge or all-bank lane by ideal clocks, `released_i` into the same register by the estimate. Run on a form of this revision's RAA tracker that read its decrement table by index, where the RTL selects the entry by an AND-OR |
-| pd_checker_reduced (one subchannel, one rank) | not kept | not kept | -329.9 ps / +9.8 ps | the RAA tracker's counters by ideal clocks. Revision before, not run on this one |
+| pd_checker (both subchannels) | 105,905 | 926,218 | -762.1 ps / -463 ps | a lane's time at the input port through the drop queue's place compare and the barrier into the bank reference of a precharge or all-bank lane by ideal clocks, `released_i` into the same register by the estimate. Run on a form of the RAA tracker that read its decrement table by index, where the RTL selects the entry by an AND-OR |
+| pd_checker_reduced (one subchannel, one rank) | not kept | not kept | -329.9 ps / +9.8 ps | the RAA tracker's counters by ideal clocks. An earlier revision, not run on the boundary revision or this one |
 | pd_stats | 20,102 | 124,859 | -82 ps / +1 ps | the margin top-k unit's draining flags into its store by ideal clocks, the hot-row table of subchannel 0 (its occupancy into the head-hit register) by the estimate |
 | pd_merger_default | not kept | 1,272,709 | -388.7 ps / +16.6 ps | a buffer's valid bit in the commands' node into the node's bound by ideal clocks, the root's selection base into the output register by the estimate |
 | pd_codec | 9,330 | 82,640 | -56.1 ps / +33 ps | the held run into the sent-row table (`sent_valid_q`) and the head register (`head_recs_q`) |
