@@ -194,7 +194,10 @@ LATENCY_TESTS      := top_viol_latency top_codec_viol_latency top_max_viol_laten
   $(LATENCY_TRIG_TESTS) top_viol_latency_other top_codec_viol_latency_other top_codec_run_viol \
   top_viol_latency_armed_zero top_codec_viol_latency_armed_zero \
   top_viol_latency_armed_record top_codec_viol_latency_armed_record \
-  top_viol_latency_load top_codec_viol_latency_load
+  top_viol_latency_load top_codec_viol_latency_load \
+  top_max_viol_latency_load top_max_codec_viol_latency_load \
+  top_viol_latency_two_loads top_codec_viol_latency_two_loads \
+  top_viol_latency_load_traffic top_codec_viol_latency_load_traffic top_codec_run_load
 
 latency:
 	@mkdir -p $(BUILD)
