@@ -248,6 +248,18 @@ The test names are those of the list files.
    * - The violation-latency pairs with one system-time load each, swept from six clocks before to three clocks after the later command's tap clock, keeping and moving the offset, codec off and on. Each load must land in its clock and each record must carry the right straddle flag and time base, and the worst latency must be at most 16 clocks
      - top_viol_latency_load, top_codec_viol_latency_load, make latency
      - CI, listed as known issues: 19 clocks with the load in the later command's tap clock
+   * - The same sweep in the maximum build, 20 pairs over the eight subchannels, codec off and on
+     - top_max_viol_latency_load, top_max_codec_viol_latency_load, make latency
+     - CI, in the simulator. Fails on this revision: make latency measures 21 clocks with the load in the RD's tap clock, codec off and on
+   * - Two loads near the later command of each pair, 1, 2, 3 or 4 clocks apart, each spacing swept so that both loads lie from six clocks before to four clocks after the RD's tap clock (34 pairs), every load keeping or moving the offset, codec off and on. Both loads must land in their clocks and leave the planned offset, the straddle flag must be set when either lies after the ACT's clock and no later than the RD's, and the worst latency must be at most 16 clocks
+     - top_viol_latency_two_loads, top_codec_viol_latency_two_loads, make latency
+     - CI. Fails on this revision: make latency measures 19 clocks with one of the loads in the RD's tap clock, codec off and on
+   * - One load swept from six clocks before to four clocks after the RD's tap clock, keeping and moving the offset, while rank 1 of both subchannels reads and writes in every clock of the pair's window, the pair's own clocks and subchannel included, codec off and on. The filler's banks are opened long before its first access and every timing register but tRCD is zero, so the filler breaks no rule and every violation record must be the pair's. Two pairs without a load come first and give the traffic's own figure
+     - top_viol_latency_load_traffic, top_codec_viol_latency_load_traffic, make latency
+     - CI. Fails on this revision: make latency measures 19 clocks with the load in the RD's tap clock, codec off and on. Without a load the pairs take 15 clocks with the codec off and 16 with it on
+   * - Refresh runs of three REFab 64 CK apart on subchannel 0, each member after the first breaking tRFC against the one before, while subchannel 1 issues ACTs, codec on. Each run is followed by a load in its last member's tap clock or 1 to 6 clocks after it, keeping and moving the offset. Every violation record must reach the buffer within 16 clocks with the right straddle flag, and the runs must be split at the loads
+     - top_codec_run_load, make latency
+     - CI. Fails on this revision: make latency measures 19 clocks for the member after a load in its own tap clock, 17 for a run's last member with the load 1 to 5 clocks after it, and 17 for the first member of the next run two clocks after a load
    * - 1,000,000 commands at minimum spacing, no loss
      - top_stress_legal, top_stress_peak; top_stress_legal_short, top_stress_peak_short
      - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI
