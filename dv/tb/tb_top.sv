@@ -824,6 +824,7 @@ module tb_top #(
   `include "top/edges.svh"
   `include "top/codes.svh"
   `include "top/start.svh"
+  `include "top/loads_held.svh"
 
   initial begin
     rst_ni = 1'b1;
@@ -921,6 +922,8 @@ module tb_top #(
       "top_stats_dump_time": run_stats_dump_time();
       "top_outside_codes": run_outside_codes();
       "top_start_load": run_start_load();
+      "top_loads_held": run_loads_held();
+      "top_loads_every_clock": run_loads_every_clock();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 
