@@ -61,7 +61,7 @@
             planned.load = 1'b1;
             planned.value = {$urandom, $urandom};
             void'(held_spacing.pop_front());
-            if (held_spacing.size() > 0) held_wait = held_spacing[0];
+            if (held_spacing.size() > 0) held_wait = held_spacing[0] - 1;
           end else begin
             held_wait--;
           end
