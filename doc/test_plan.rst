@@ -239,6 +239,12 @@ The test names are those of the list files.
    * - The codec alone with bursts of one to three loads 1 to 8 clocks apart, often just after a run of one to three REFab, against the C model's encoder, loads of which a quarter or a half keep the time offset, and loads that the bound passes before the next command
      - codec_loads_1, codec_loads_2, codec_loads_same, codec_loads_quiet
      - CI
+   * - System-time loads while AWREADY and WREADY are held low and ``DRAIN_STATUS`` bit 8 shows the packer held, in the stop mode with a 4 MiB memory ring. Three in ten free slots of both subchannels take an ACT, RD, WR, PREpb, REFab or REFsb of random rank, bank group and bank. From 5 to 50 clocks into the hold come loads in 20 to 60 consecutive clocks, or 20 to 30 loads 20 to 40 clocks apart, each of a random value, and three to six loads 1 to 30 clocks apart follow the release. Codec on and, as a control, off. Every command must decode once at its timestamp from the packer's lines and from memory or be counted by a gap record, every load must give its own time-load record, and no assertion may fire
+     - top_codec_loads_held_a_1 to _3, top_codec_loads_held_b_1 to _3, top_loads_held_a_1 and _2, top_loads_held_b_1 and _2
+     - CI
+   * - A load in every clock for 200 clocks while the same traffic flows into the on-chip ring, codec on and in the minimum build. Every load must give its own time-load record and every command must decode once at its timestamp, from the packer's lines and from the APB readout
+     - top_codec_loads_every_clock_1 and _2, top_min_loads_every_clock
+     - CI
    * - Duration of each statistics dump with the trace path idle, from the window's close to the clock in which ``STATS_STATUS`` bit 5 falls, with tables of 0, 5, 40 and 64 keys a subchannel, against 64 * NumSubch + 2 * VictimDepth + TopK + 8 clocks (184 in the default build, 600 in the maximum). ``DUMP_SKIPS`` must stay zero and every dump must match the hot-row and top-k models
      - top_stats_dump_time, top_max_stats_dump_time
      - CI. 168 clocks with full tables in the default build and 579 in the maximum

@@ -98,17 +98,13 @@
     @(posedge clk);
   endtask
 
-  // every load of the capture in its own time-load record, or lost in a gap record of source 3
+  // every load of the capture in its own time-load record
   task automatic held_check_loads(input chandle dec, input string what);
     longint unsigned records;
-    longint unsigned side_lost;
     records = pd_dpi_dec_count(dec, CountTimeLoads);
-    side_lost = pd_dpi_dec_count(dec, CountSideLost);
-    $display("%s: %0d loads, %0d while the packer was held, %0d time-load records, %0d lost in side gap records",
-             what, held_issued, held_in_hold, records, side_lost);
-    check(records + side_lost == held_issued,
-          $sformatf("%s: %0d time-load records and %0d side losses for %0d loads", what, records, side_lost,
-                    held_issued));
+    $display("%s: %0d loads, %0d while the packer was held, %0d time-load records, %0d records lost in side gaps",
+             what, held_issued, held_in_hold, records, pd_dpi_dec_count(dec, CountSideLost));
+    check(records == held_issued, $sformatf("%s: %0d time-load records for %0d loads", what, records, held_issued));
   endtask
 
   // Pattern a gives loads in 20 to 60 consecutive clocks during the hold, pattern b 20 to 30 loads 20 to 40
@@ -219,9 +215,7 @@
     read_buffer(1'b0, 1'b0, 1'b1, lines, first_seq, first_count);
     expect_reg(RegSideDrops, 32'h0, '1, "SIDE_DROPS");
     held_check_loads(mon_dec, "monitor");
-    check(pd_dpi_dec_count(mon_dec, CountTimeLoads) == held_issued,
-          $sformatf("%0d time-load records for %0d loads with the trace flowing",
-                    pd_dpi_dec_count(mon_dec, CountTimeLoads), held_issued));
+    held_check_loads(buf_dec, "readout");
     check(pd_dpi_dec_count(buf_dec, CountCommands) == pd_dpi_dec_count(mon_dec, CountCommands),
           "buffer and monitor decode different numbers of commands");
   endtask
