@@ -1,4 +1,4 @@
-  // System-time loads while the AXI bus holds the packer, and loads in every clock with the trace flowing
+  // system-time loads during an AXI hold and in every clock
 
   localparam int HeldCmds [6] = '{CmdAct, CmdRd, CmdWr, CmdPrePb, CmdRefAb, CmdRefSb};
 
