@@ -32,8 +32,7 @@ module pd_side_queue #(
   import pd_pkg::*;
 
   localparam int unsigned NumSubch = Cfg.NumSubch;
-  localparam int unsigned NumLate = NumSubch + 1;
-  localparam int unsigned LateLeaves = 1 << $clog2(NumLate);
+  localparam int unsigned LateLeaves = 1 << $clog2(NumSubch);
   localparam int unsigned SkidDepth = 3;
   localparam int unsigned SideCredits = 2;
   localparam int unsigned Events = NumLanes + 1;
@@ -392,7 +391,9 @@ module pd_side_queue #(
                        : stats_waiting ? stats_wait_head.itime
                        : stats_rec_i.valid ? stats_rec_i.itime : stats_bound_i;
 
-  // one leaf for both triggers, one for time loads and statistics
+  // One pair for both triggers, one for time loads and statistics. Their
+  // bounds run near the present, so the two streams are joined early and
+  // wait in the early pair's FIFO for the skid gaps.
   pd_rec_t   trig_rec;
   pd_itime_t trig_bound;
   logic      trig_take;
@@ -426,6 +427,36 @@ module pd_side_queue #(
     .out_rec_o  (loads_rec),
     .out_bound_o(loads_bound),
     .out_take_i (loads_take)
+  );
+
+  // The loads' bound is read from a register. It runs well ahead of the
+  // skid gaps' bounds, so the clock it loses holds nothing back.
+  pd_itime_t loads_bound_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loads_bound_q <= '0;
+    end else begin
+      loads_bound_q <= loads_bound;
+    end
+  end
+
+  pd_rec_t   early_rec;
+  pd_itime_t early_bound;
+  logic      early_take;
+
+  pd_merge_pair u_early_pair (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .a_rec_i    (trig_rec),
+    .a_bound_i  (trig_bound),
+    .a_take_o   (trig_take),
+    .b_rec_i    (loads_rec),
+    .b_bound_i  (loads_bound_q),
+    .b_take_o   (loads_take),
+    .out_rec_o  (early_rec),
+    .out_bound_o(early_bound),
+    .out_take_i (early_take)
   );
 
   // Skid gaps of each subchannel, pushed by the trace FIFOs against credits
@@ -480,13 +511,12 @@ module pd_side_queue #(
 `endif
   end
 
-  // The skid gaps and the time loads, whose bounds run well ahead of the
-  // commands, are merged in pairs into one stream, and that stream joins the
-  // triggers. A late stream's bound is registered at every pair but two: the
-  // skid gaps' bounds come from the trace FIFOs' registers, and the last
-  // pair's output is registered on its way to the merger. The skid gaps'
-  // bounds trail the commands by the checker's delay, so a register more
-  // would hold back the violation records.
+  // The skid gaps of every subchannel are merged in pairs into one late
+  // stream, which is the skid queue itself with one subchannel. A pair reads
+  // its inputs' bounds from registers, except at the skid queues, whose
+  // bounds come from the trace FIFOs' registers. The skid gaps' bounds trail
+  // the commands by the checker's delay, so a register more there would
+  // hold back the violation records.
   pd_rec_t   late_rec     [2*LateLeaves];
   pd_itime_t late_bound   [2*LateLeaves];
   pd_itime_t late_bound_q [2*LateLeaves];
@@ -497,10 +527,6 @@ module pd_side_queue #(
       assign late_rec[LateLeaves+stream]   = skid_rec[stream];
       assign late_bound[LateLeaves+stream] = skid_bound[stream];
       assign skid_take[stream]             = late_take[LateLeaves+stream];
-    end else if (stream == NumSubch) begin : g_load
-      assign late_rec[LateLeaves+stream]   = loads_rec;
-      assign late_bound[LateLeaves+stream] = loads_bound;
-      assign loads_take                    = late_take[LateLeaves+stream];
     end else begin : g_empty
       assign late_rec[LateLeaves+stream]   = '0;
       assign late_bound[LateLeaves+stream] = '1;
@@ -527,7 +553,7 @@ module pd_side_queue #(
     for (int level = 0; level < 32; level++) begin
       if (leaf < LateLeaves) leaf = 2 * leaf;
     end
-    return leaf < LateLeaves + NumLate;
+    return leaf < LateLeaves + NumSubch;
   endfunction
 
   for (genvar stream = 1; stream < LateLeaves; stream++) begin : g_late
@@ -683,27 +709,31 @@ module pd_side_queue #(
 
   assign late_held = late_value[1];
 
-  // triggers and the late stream
-  pd_rec_t   joined_rec;
-  pd_itime_t joined_bound;
-  logic      joined_take;
+  // Parts of late_held while the late root shows no record, each with its
+  // valid. The final pick compares against them one by one.
+  localparam int unsigned LateCut = (LateLevels == 0) ? 1 : ((LateLevels % 2 == 1) ? 2 : 6);
 
-  pd_merge_pair u_side_pair (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .a_rec_i    (trig_rec),
-    .a_bound_i  (trig_bound),
-    .a_take_o   (trig_take),
-    .b_rec_i    (late_rec[1]),
-    .b_bound_i  (late_bound[1]),
-    .b_take_o   (late_take[1]),
-    .out_rec_o  (joined_rec),
-    .out_bound_o(joined_bound),
-    .out_take_i (joined_take)
-  );
+  logic      [LateCut-1:0] late_cut_valid;
+  pd_itime_t [LateCut-1:0] late_cut;
 
-  // The side stream's bound without the sequencer's later records: each
-  // pair's shown record, else the lower of its inputs as the pair sees them.
+  if (LateLevels == 0) begin : g_cut_leaf
+    assign late_cut_valid = 1'b1;
+    assign late_cut[0]    = late_bound[1];
+  end else if (LateLevels % 2 == 1) begin : g_cut_one
+    assign late_cut_valid = '1;
+    assign late_cut[0]    = late_value[2];
+    assign late_cut[1]    = late_value[3];
+  end else begin : g_cut_two
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      assign late_cut_valid[3*half]   = late_rec[2+half].valid;
+      assign late_cut[3*half]         = late_rec[2+half].itime;
+      assign late_cut_valid[3*half+1] = !late_rec[2+half].valid;
+      assign late_cut[3*half+1]       = late_value[4+2*half];
+      assign late_cut_valid[3*half+2] = !late_rec[2+half].valid;
+      assign late_cut[3*half+2]       = late_value[5+2*half];
+    end
+  end
+
   function automatic pd_itime_t low_of(logic valid, pd_itime_t itime, pd_itime_t bound);
     return valid ? itime : bound;
   endfunction
@@ -712,21 +742,110 @@ module pd_side_queue #(
     return (a < b) ? a : b;
   endfunction
 
-  pd_itime_t trig_held;
-  pd_itime_t joined_held;
+  // parts of the early pair's bound while its FIFO shows no record
+  pd_itime_t [2:0] early_cut;
 
-  assign trig_held = trig_rec.valid ? trig_rec.itime
-                   : lower(low_of(sw_rec.valid, sw_rec.itime, sw_bound),
-                           low_of(seq_rec.valid, seq_rec.itime, seq_held));
+  assign early_cut[0] = trig_rec.valid ? trig_rec.itime : low_of(sw_rec.valid, sw_rec.itime, sw_bound);
+  assign early_cut[1] = trig_rec.valid ? trig_rec.itime : low_of(seq_rec.valid, seq_rec.itime, seq_bound);
+  assign early_cut[2] = low_of(loads_rec.valid, loads_rec.itime, loads_bound_q);
+
+  // Final pick, from the early FIFO's head or the late root's head straight
+  // into the side register, ties to the early head. A head is compared with
+  // each part of the other side's bound in parallel, so the pick is one
+  // compare from the registers and from the skid bounds' ports.
+  localparam int unsigned TagWidth = $bits(pd_class_e) + $bits(pd_subch_t);
+
+  typedef logic [ITimeWidth+TagWidth-1:0] key_t;
+
+  function automatic key_t bound_key(pd_itime_t itime);
+    return {itime, TagWidth'(0)};
+  endfunction
+
+  key_t               early_key;
+  key_t               root_key;
+  logic               early_first;
+  logic [LateCut-1:0] early_below_late;
+  logic [        2:0] root_below_early;
+  logic               pick_early;
+  logic               pick_late;
+
+  assign early_key   = {early_rec.itime, early_rec.cls, early_rec.subch};
+  assign root_key    = {late_rec[1].itime, late_rec[1].cls, late_rec[1].subch};
+  assign early_first = early_key <= root_key;
+
+  always_comb begin
+    for (int part = 0; part < LateCut; part++) begin
+      early_below_late[part] = !late_cut_valid[part] || early_key <= bound_key(late_cut[part]);
+    end
+    for (int part = 0; part < 3; part++) begin
+      root_below_early[part] = root_key <= bound_key(early_cut[part]);
+    end
+  end
+
+  assign pick_early = early_rec.valid && (late_rec[1].valid ? early_first : &early_below_late);
+  assign pick_late  = late_rec[1].valid && (early_rec.valid ? !early_first : &root_below_early);
+
+  // The side stream's bound without the sequencer's later records, the
+  // lowest of the heads and parts above with the sequencer's arriving record
+  // in place of its bound. All compares run side by side.
+  //
   // The late stream's bound may run past the sequencer's. A sequencer record
   // that then arrives pulls this bound back below the trigger-class key the
   // side leaf has sent, and the leaf holds its bound there.
-  assign joined_held = joined_rec.valid ? joined_rec.itime : lower(trig_held, late_held);
+  localparam int unsigned SideParts = 3 + LateCut;
+
+  function automatic pd_itime_t lowest_of(pd_itime_t [SideParts-1:0] part);
+    logic      [SideParts-1:0][SideParts-1:0] below;
+    logic                                     first;
+    pd_itime_t                                result;
+
+    below = '0;
+    for (int left = 0; left < SideParts; left++) begin
+      for (int right = left + 1; right < SideParts; right++) begin
+        below[left][right] = part[left] <= part[right];
+        below[right][left] = !below[left][right];
+      end
+    end
+
+    result = '0;
+    for (int index = 0; index < SideParts; index++) begin
+      first = 1'b1;
+      for (int other = 0; other < SideParts; other++) begin
+        if (other != index) begin
+          first = first && below[index][other];
+        end
+      end
+      if (first) begin
+        result |= part[index];
+      end
+    end
+    return result;
+  endfunction
+
+  pd_itime_t [SideParts-1:0] side_part;
+  pd_itime_t                 side_held;
+
+  always_comb begin
+    side_part[0] = early_rec.valid ? early_rec.itime : early_cut[0];
+    side_part[1] = early_rec.valid ? early_rec.itime
+                 : trig_rec.valid ? trig_rec.itime : low_of(seq_rec.valid, seq_rec.itime, seq_held);
+    side_part[2] = early_rec.valid ? early_rec.itime : early_cut[2];
+    for (int part = 0; part < LateCut; part++) begin
+      side_part[3+part] = late_rec[1].valid ? late_rec[1].itime
+                        : late_cut_valid[part] ? late_cut[part] : '1;
+    end
+  end
+
+  assign side_held = lowest_of(side_part);
 
   // Side stream, sent one record a clock from a register against credits.
-  // Its bound is registered here and taken by the side leaf as it comes.
+  // The bound is registered beside it from the heads and parts of the
+  // clock, so it never passes the record taken with it. It need not hold
+  // that record's time a clock longer, because the side leaf keeps its own
+  // bound at the last record it has passed on.
   logic [$clog2(SideCredits+1)-1:0] side_credits;
   logic                             side_enough;
+  logic                             side_take;
   logic                             side_valid_q;
   pd_rec_t                          side_rec_q;
   pd_itime_t                        side_bound_q;
@@ -744,25 +863,27 @@ module pd_side_queue #(
     .enough_o(side_enough)
   );
 
-  assign joined_take = joined_rec.valid && side_enough;
+  assign side_take    = (pick_early || pick_late) && side_enough;
+  assign early_take   = pick_early && side_enough;
+  assign late_take[1] = pick_late && side_enough;
 
-  // the pair's own bound includes the sequencer's, which the leaf takes itself
+  // the early pair's own bound is used in its parts only
   logic unused_side_credits;
-  assign unused_side_credits = ^{side_credits, joined_bound};
+  assign unused_side_credits = ^{side_credits, early_bound};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       side_valid_q <= 1'b0;
       side_bound_q <= '0;
     end else begin
-      side_valid_q <= joined_take;
-      side_bound_q <= side_valid_q ? side_rec_q.itime : joined_held;
+      side_valid_q <= side_take;
+      side_bound_q <= side_held;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (joined_take) begin
-      side_rec_q <= joined_rec;
+    if (side_take) begin
+      side_rec_q <= pick_early ? early_rec : late_rec[1];
     end
   end
 
@@ -840,13 +961,72 @@ module pd_side_queue #(
       late_rec[stream].valid |-> late_rec[stream].itime >= late_held);
   end
 
-  ap_load_above_late_bound :
+  // every record still in the early stream is at or above the side bound
+  ap_load_above_side_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_rec.valid |-> load_rec.itime >= late_held);
+    load_rec.valid |-> load_rec.itime >= side_held);
 
-  ap_stats_above_late_bound :
+  ap_stats_above_side_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stats_rec.valid |-> stats_rec.itime >= late_held);
+    stats_rec.valid |-> stats_rec.itime >= side_held);
+
+  ap_soft_above_side_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sw_rec.valid |-> sw_rec.itime >= side_held);
+
+  ap_early_above_side_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    early_rec.valid |-> early_rec.itime >= side_held);
+
+  ap_late_above_side_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    late_rec[1].valid |-> late_rec[1].itime >= side_held);
+
+  // the final pick and the side bound as a pair and the trees would form them
+  pd_itime_t trig_held;
+  pd_itime_t loads_held;
+  key_t      early_low;
+  key_t      late_low;
+
+  assign trig_held  = trig_rec.valid ? trig_rec.itime
+                    : lower(low_of(sw_rec.valid, sw_rec.itime, sw_bound),
+                            low_of(seq_rec.valid, seq_rec.itime, seq_held));
+  assign loads_held = low_of(loads_rec.valid, loads_rec.itime, loads_bound_q);
+  assign early_low  = early_rec.valid ? early_key : bound_key(early_bound);
+  assign late_low   = late_rec[1].valid ? root_key : bound_key(late_held);
+
+  ap_pick_early_as_pair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_early == (early_rec.valid && early_low <= late_low));
+
+  ap_pick_late_as_pair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_late == (late_rec[1].valid && !pick_early && late_low <= early_low));
+
+  ap_side_held_as_pairs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    side_held == lower(early_rec.valid ? early_rec.itime : lower(trig_held, loads_held), late_held));
+
+  // the side stream leaves in key order
+  key_t side_last_q;
+  logic side_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_sent_q <= 1'b0;
+      side_last_q <= '0;
+    end else if (side_take) begin
+      side_sent_q <= 1'b1;
+      side_last_q <= pick_early ? early_key : root_key;
+    end
+  end
+
+  ap_side_ordered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    side_take && side_sent_q |-> (pick_early ? early_key : root_key) >= side_last_q);
+
+  ap_one_final_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pick_early && pick_late));
 
   ap_side_above_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
