@@ -115,18 +115,31 @@ two-stage packer and were not traced on this revision.
 The sequencer publishes its trigger-record bound from its loop at clock 9
 (Trigger unit), and the side leaf takes that bound straight from the
 trigger unit's register, so an armed sequencer holds the merger back no
-longer than a disarmed one. The side leaf's bound is then the late
-stream's (skid gaps and time loads). The pairs that merge the late stream
-register their bounds, which would cost a clock a level, so the side queue
-forms the late stream's bound in a tree of its own, two levels a clock
-(pd_side_queue). Between the skid queues and the side stream's bound
-register it passes no register in the default build and one in the
-maximum build, whose nine sources pass four levels. The maximum build's
-commands reach the root on the default build's edges, so both builds now
-meet the 16-clock target. With the codec off the default build's side
-leaf's bound runs a clock ahead of the first table, which a probe of the side leaf in a
-copy of the RTL showed (not a make target), and its records are written at
+longer than a disarmed one. The side leaf's bound is then the skid
+gaps'. The pairs that merge the skid gaps register their bounds, which
+would cost a clock a level, so the side queue forms the late stream's
+bound in a tree of its own, two levels a clock (pd_side_queue). Between
+the skid queues and the side stream's bound register it passes no
+register in the default build and one in the maximum build, whose eight
+skid queues pass three levels. The maximum build's commands reach the
+root on the default build's edges, so both builds now meet the 16-clock
+target. With the codec off the default build's side leaf's bound runs a
+clock ahead of the first table, which a probe of the side leaf in a copy
+of the RTL showed (not a make target), and its records are written at
 edge 15. The later edges of that path were not traced again.
+
+A system-time load near the later command costs the violation no clock in
+that build. The load's record is stamped at phase 0 of its clock, below a
+violation of the same clock, and it waits in the side queue's early FIFO
+until the skid gaps' bound passes it. The final pick sends it in the clock
+in which that happens, and the side stream's bound passes it one clock
+later, which the side leaf's clock ahead absorbs. These edges were worked
+out from the RTL. ``top_viol_latency_load`` moves the load from 6 clocks
+before the RD's tap clock to 3 clocks after it, and ``make latency``
+measures 15 clocks at every distance in the simulator with the codec off.
+Before, the record passed the late root pair's FIFO and the FIFO of the
+pair that joined the triggers after the skid gaps' bound had passed it, and
+the side bound kept its time a clock longer, which gave up to 19 clocks.
 
 This bound runs above the sequencer's whenever the sequencer lags. A
 sequencer record that then reaches the side queue pulls the side stream's
@@ -845,10 +858,10 @@ pd_side_queue
   room for a record after the clock's own push and pop.
 
   A dump offers a statistics record every clock, and each record waits in
-  the late pairs until the skid gaps' bounds pass its time. Those bounds
-  come from the trace FIFOs and trail the clock by seven clocks, and a
-  record reaches the side queue two clocks after its stamp, so about five
-  records wait at once. They are held in an eight-entry wait FIFO, which
+  the early pair and the FIFOs behind it until the skid gaps' bounds pass
+  its time. Those bounds come from the trace FIFOs and trail the clock by
+  seven clocks, and a record reaches the side queue two clocks after its
+  stamp, so about five records wait at once. They are held in an eight-entry wait FIFO, which
   covers that backlog and the round trip of the ready. The wait FIFO feeds
   a two-entry FIFO whose head the pair reads, so the pair's compare stays
   behind a two-way multiplexer. A record moves on while the head FIFO's
@@ -882,20 +895,43 @@ pd_side_queue
 
   The side stream is merged here in ``pd_merge_pair`` stages, one record per
   clock each. Two pairs merge the software and sequencer triggers, and the
-  time loads and statistics. The skid-gap records of each subchannel arrive
-  from the trace FIFO by credits into a three-entry queue, and a tree of pairs
-  merges them with the time loads into one late stream. The pairs pick by
-  bounds registered at each stage except at the skid queues (whose sender
-  registers them) and at the last stage. A last pair joins the late stream
-  to the triggers, and the joined stream is sent to the side leaf from a
-  register against credits, with its bound registered beside it. That bound
-  covers only the records that the side queue holds or takes in the clock,
-  because the side leaf takes the sequencer's bound straight from the
-  sequencer's register. The sequencer's records reach their queue without a
-  register, and the pair that orders the triggers uses the sequencer's
+  time loads and statistics. The bounds of both streams run near the
+  present, so an early pair joins them at once, and their records wait in
+  its FIFO for the skid gaps. The early pair reads the loads' bound from a
+  register, a clock that costs nothing because that bound runs well ahead
+  of the skid gaps'. The skid-gap records of each subchannel arrive from the
+  trace FIFO by credits into a three-entry queue, and a tree of pairs merges
+  them into one late stream. With one subchannel the late stream is that
+  subchannel's queue. The tree's pairs pick by registered bounds, except at
+  the skid queues, whose sender registers them.
+
+  A final pick takes the early FIFO's head or the late root's head straight
+  into the side register against the side credits, ties to the early head,
+  so a record is sent in the clock in which every other side source's bound
+  has passed it. The pick does not form either side's bound first. Each
+  head is compared with every part that the other side's bound is made of
+  (the parts of the late stream's own bound below, or the trigger,
+  sequencer and loads parts of the early pair's bound), and the compares
+  run side by side. The pick is therefore one compare from the registers
+  and from the skid bounds' input ports, shallower than a pair whose inputs
+  are pairs, and the credit return reaches the takes through the credit
+  count's narrow compare and one gate. Simulation assertions check that
+  the pick equals the pair's pick formed from the whole bounds.
+
+  The side stream's bound is registered beside the record. It is the
+  lowest of the same heads and parts, with the sequencer's arriving record
+  in place of the sequencer's bound, and all its compares run side by side.
+  The bound is formed from the heads of the clock in which the record is
+  taken, so it never passes the record sent with it, and it does not keep
+  that record's time for another clock, because the side leaf holds its own
+  bound at the last record it has passed on. That bound covers only the
+  records that the side queue holds or takes in the clock, because the side
+  leaf takes the sequencer's bound straight from the sequencer's register.
+  The sequencer's records reach their queue without a register, and the
+  pair that orders the triggers and the final pick use the sequencer's
   bound. While the sequencer queue is empty, both of its bounds come from
   the arriving record whatever the capture flag, so ``capture_i`` reaches
-  neither pair's pick nor the side stream's bound. A record dropped outside
+  neither the picks nor the side stream's bound. A record dropped outside
   capture holds them back for its own clock only, and an empty queue has no
   gap pending, because a gap waits only behind a full queue.
 
@@ -908,17 +944,15 @@ pd_side_queue
   candidates, and the two pairs of grandchildren) run side by side and a
   one-hot selection picks the result, so a step costs one compare and a
   few gates. Only every second level is registered, counted from the
-  root, whose value goes unregistered into the join with the triggers and
-  then into the bound register. The value of a registered level is a clock
-  older than the shown records above it, but a record that moved up in
-  that clock was below it then, so the value never runs above a record
-  still in flight. Between the skid queues and the bound register the
+  root, whose value goes unregistered into the final pick and the bound
+  register. The value of a registered level is a clock older than the
+  shown records above it, but a record that moved up in that clock was
+  below it then, so the value never runs above a record still in flight. Between the skid queues and the bound register the
   late stream's bound therefore passes no register in the default build's
-  two levels and one in the maximum build's four, where the pairs' bounds
-  passed one and three. The time loads' leaf keeps its registered bound,
-  which runs well ahead of the skid gaps'. The last clock holds one
-  two-level step and the join's compare, as many compares in series as
-  the pairs' own last stage and the join did before.
+  one level and one in the maximum build's three, where the pairs' own
+  bounds pass none and two. The root's level is not formed as one value in
+  the last clock, because the final pick and the bound register compare
+  with its two parts directly.
 
   The late stream's bound is not held under the sequencer's, so a
   sequencer record that arrives below it pulls the side stream's bound
@@ -927,29 +961,30 @@ pd_side_queue
 
   ``make synth-unit UNIT_TOP=pd_side_queue_default`` (the default build,
   ports unregistered under the port delays of ``syn/pd_top.sdc``) gives
-  195,710 cells and 42,843 flip-flops. The synthesis estimate of the layout
-  meets the clock with 39 ps, from the sequencer queue's count into the
-  FIFO of the pair that orders the triggers. With ideal clocks before
-  repair the worst slack is -403.4 ps, from a violation event at the input
-  port through an unbuffered net of 38 loads into a violation queue's bank
-  FIFO.
+  190,812 cells and 41,123 flip-flops. The synthesis estimate of the layout
+  meets the clock with 23.7 ps, from a violation event at the input port
+  into a violation queue's bank FIFO, and next with 26.9 ps, from the load
+  queue's count into the FIFO of the loads' pair. With ideal clocks before
+  repair the worst slack is -381.1 ps, from ``capture_i`` through an
+  unbuffered net of 42 loads into a violation queue's bank FIFO.
 
   The maximum build's side queue (``make synth-unit
-  UNIT_TOP=pd_side_queue_max``) gives 532,031 cells and 95,959 flip-flops.
-  The estimate meets the clock with 35.6 ps, from the sequencer queue's read
-  bank into the FIFO of the pair that joins the late stream to the triggers,
-  and by ideal clocks the worst slack is -509.5 ps, from a violation event at
-  the input port into a violation queue's bank FIFO. Its late tree has nine
-  streams over sixteen leaves, and the pairs with no stream below them are
+  UNIT_TOP=pd_side_queue_max``) gives 530,429 cells and 95,607 flip-flops.
+  The estimate meets the clock with 77.0 ps, from the software trigger
+  queue's read bank into the side stream's bound register, and by ideal
+  clocks the worst slack is -737.5 ps, from a violation event at the input
+  port through an unbuffered net of 42 loads into a violation queue's bank
+  FIFO. Its late tree has eight streams over eight leaves. With a subchannel
+  count that is not a power of two, the pairs with no stream below them are
   left out, because synthesis stops on their FIFOs, which are never written.
 
 pd_merger
   Merge nodes over three kinds of leaf: the commands of each subchannel, the
   violations of each subchannel, and one side leaf. The trace path merges the
-  skid gaps of every subchannel and the time-load and statistics stream in a
-  tree of ``pd_merge_pair`` stages into one late stream, registering each
-  stage's bound, and a last pair joins that stream to the triggers. The side
-  leaf carries one record per clock. One node merges the command leaves of
+  skid gaps of every subchannel in a tree of ``pd_merge_pair`` stages into
+  one late stream, registering each stage's bound, and a final pick joins
+  that stream to the triggers, time loads and statistics. The side leaf
+  carries one record per clock. One node merges the command leaves of
   every subchannel and another the violation leaves. A join node merges the
   violations with the side leaf, and the root takes the commands and the
   join, so the command records and the violation records are two merges from
