@@ -10,6 +10,8 @@ module pd_trace_fifo #(
   input  pd_pkg::pd_lanes_t                      lanes_i,
   input  pd_pkg::pd_drop_t                       drop_i,
   input  pd_pkg::pd_itime_t                      released_i,
+  input  logic                                   load_i,
+  input  pd_pkg::pd_itime_t                      load_itime_i,
   output pd_pkg::pd_rec_t   [pd_pkg::NumLanes:0] cmd_recs_o,
   output logic              [pd_pkg::NumLanes:0] cmd_marks_o,
   output pd_pkg::pd_itime_t                      cmd_bound_o,
@@ -69,6 +71,8 @@ module pd_trace_fifo #(
   pd_ts_t                     drop_first_ts_q;
   logic      [RawTsWidth-1:0] drop_last_ts_q;
   pd_itime_t                  released_q;
+  logic                       load_valid_q;
+  pd_itime_t                  load_itime_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -76,6 +80,7 @@ module pd_trace_fifo #(
       lane_valid_q <= '0;
       drop_valid_q <= 1'b0;
       released_q   <= '0;
+      load_valid_q <= 1'b0;
     end else begin
       capture_q <= capture_i;
       for (int lane = 0; lane < NumLanes; lane++) begin
@@ -83,11 +88,13 @@ module pd_trace_fifo #(
       end
       drop_valid_q <= drop_i.valid;
       released_q   <= released_i;
+      load_valid_q <= load_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     lanes_q            <= lanes_i;
+    load_itime_q       <= load_itime_i;
     drop_count_q       <= drop_i.count;
     drop_first_itime_q <= drop_i.first_itime;
     drop_first_ts_q    <= drop_i.first_ts;
@@ -188,20 +195,25 @@ module pd_trace_fifo #(
   logic      [MarkSlotWidth-1:0] mark_passed_count;
   logic      [    MarkSlots-1:0] mark_valid_next;
   pd_itime_t [    MarkSlots-1:0] mark_itime_next;
+  marks_t                        skid_marks;
   marks_t                        arrived_marks;
 
   assign skid_start = skid_gap_add && !(skid_take ? skid_gap_split : skid_gap_pending);
 
-  // a start passed by lane k lies between lane k - 1 and lane k
+  // A start passed by lane k lies between lane k - 1 and lane k. A kept lane
+  // never has a dropped lane's time, so the lane before is at or below it.
+  logic [MarkSlots-1:0][NumLanes-1:0] mark_above;
+
   always_comb begin
-    arrived_marks = '0;
-    mark_passed   = '0;
+    skid_marks  = '0;
+    mark_passed = '0;
     for (int slot = 0; slot < MarkSlots; slot++) begin
       for (int lane = 0; lane < NumLanes; lane++) begin
-        if (mark_valid_q[slot] && arrived[lane].valid && lanes_q[lane].itime > mark_itime_q[slot]) begin
+        mark_above[slot][lane] = arrived[lane].valid && lanes_q[lane].itime > mark_itime_q[slot];
+        if (mark_valid_q[slot] && mark_above[slot][lane]) begin
           mark_passed[slot] = 1'b1;
-          if (lane == 0 || lanes_q[lane-1].itime < mark_itime_q[slot]) begin
-            arrived_marks[lane] = 1'b1;
+          if (lane == 0 || !mark_above[slot][lane-1]) begin
+            skid_marks[lane] = 1'b1;
           end
         end
       end
@@ -245,6 +257,116 @@ module pd_trace_fifo #(
   always_ff @(posedge clk_i) begin
     mark_itime_q <= mark_itime_next;
   end
+
+  // Time loads. The first command at or after every load's internal time is
+  // marked too, since a command stamped at phase 0 of the load clock is
+  // stamped in the new base. Loads keep a queue of their own, because skid
+  // starts can fall on either side of them. A load arrives here clocks
+  // before any lane stamped at or after it, so it waits only until a lane at
+  // or above it arrives.
+  //
+  // Every load is kept whatever the queue holds. A load that finds the queue
+  // full widens the last entry into an interval, from its lower end to the
+  // newest load, and every later load widens it again while it is the last.
+  // Each lane of the interval and the first lane above it are marked, which
+  // only costs the codec a few absolute times.
+  localparam int unsigned LoadSlots = 4;
+  localparam int unsigned LoadSlotWidth = $clog2(LoadSlots + 1);
+
+  logic                               load_push;
+  logic      [LoadSlots-1:0]          load_mark_valid_q;
+  pd_itime_t [LoadSlots-1:0]          load_mark_itime_q;
+  logic                               load_wide_q;
+  pd_itime_t                          load_upper_q;
+  logic      [LoadSlots-1:0]          load_tail;
+  logic      [LoadSlots-1:0][NumLanes-1:0] load_reached;
+  logic      [NumLanes-1:0]           upper_reached;
+  logic      [LoadSlots-1:0][NumLanes-1:0] load_past;
+  logic      [LoadSlots-1:0]          load_passed;
+  logic      [LoadSlotWidth-1:0]      load_passed_count;
+  marks_t                             load_marks;
+  logic      [LoadSlots-1:0]          load_valid_next;
+  pd_itime_t [LoadSlots-1:0]          load_itime_next;
+  logic                               load_widen;
+  logic                               load_tail_left;
+
+  assign load_push = capture_q && load_valid_q && load_itime_q != '0;
+
+  // lane k is marked by an entry that it reaches and that lane k - 1 did not pass
+  always_comb begin
+    load_marks  = '0;
+    load_passed = '0;
+    for (int slot = 0; slot < LoadSlots; slot++) begin
+      load_tail[slot] = load_mark_valid_q[slot] &&
+          (slot == LoadSlots - 1 || !load_mark_valid_q[(slot+1)%LoadSlots]);
+    end
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      upper_reached[lane] = arrived[lane].valid && lanes_q[lane].itime >= load_upper_q;
+    end
+    for (int slot = 0; slot < LoadSlots; slot++) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        load_reached[slot][lane] = arrived[lane].valid && lanes_q[lane].itime >= load_mark_itime_q[slot];
+        load_past[slot][lane]    = (load_wide_q && load_tail[slot]) ? upper_reached[lane]
+                                                                    : load_reached[slot][lane];
+        if (load_mark_valid_q[slot] && load_past[slot][lane]) begin
+          load_passed[slot] = 1'b1;
+        end
+        if (load_mark_valid_q[slot] && load_reached[slot][lane] &&
+            (lane == 0 || !load_past[slot][lane-1])) begin
+          load_marks[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Passed loads leave from the front and a new one joins at the back. The
+  // entries are in time order, so the passed ones are the first few.
+  always_comb begin
+    load_passed_count = '0;
+    for (int slot = 0; slot < LoadSlots; slot++) begin
+      load_passed_count += LoadSlotWidth'(load_passed[slot]);
+    end
+    load_valid_next = '0;
+    load_itime_next = load_mark_itime_q;
+    for (int slot = 0; slot < LoadSlots; slot++) begin
+      if (32'(slot) + 32'(load_passed_count) < LoadSlots) begin
+        load_valid_next[slot] = load_mark_valid_q[32'(slot)+32'(load_passed_count)];
+        load_itime_next[slot] = load_mark_itime_q[32'(slot)+32'(load_passed_count)];
+      end
+    end
+    load_tail_left = |(load_tail & load_passed);
+    load_widen     = load_push && ((load_wide_q && !load_tail_left) || load_valid_next[LoadSlots-1]);
+    if (load_push && !load_widen) begin
+      for (int slot = LoadSlots - 1; slot >= 0; slot--) begin
+        if (!load_valid_next[slot]) begin
+          load_itime_next[slot] = load_itime_q;
+        end
+      end
+      load_valid_next = {load_valid_next[LoadSlots-2:0], 1'b1} | load_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_mark_valid_q <= '0;
+      load_wide_q       <= 1'b0;
+    end else if (!capture_q) begin
+      load_mark_valid_q <= '0;
+      load_wide_q       <= 1'b0;
+    end else begin
+      load_mark_valid_q <= load_valid_next;
+      load_wide_q       <= load_widen || (load_wide_q && !load_tail_left);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    load_mark_itime_q <= load_itime_next;
+    if (load_widen) begin
+      load_upper_q <= load_itime_q;
+    end
+  end
+
+  assign arrived_marks = skid_marks | load_marks;
 
   // The tail bundle collects lanes while the FIFO is backed up and leaves
   // with five, so that a backlog drains faster than one clock of lanes per
@@ -732,6 +854,42 @@ module pd_trace_fifo #(
   ap_skid_drop_after_lanes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     skid_gap_add && has_lanes |-> lanes_q[lane_count-1].itime < drop_first_itime_q);
+
+  // The marks feed only the codec. A lane stamped at or after a load
+  // reaches the mark test only once the load is in its queue.
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_load_lane_checks
+    ap_load_ahead_of_lanes :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      codec_q && load_push && arrived[lane].valid |-> lanes_q[lane].itime < load_itime_q)
+    else $error("pd_trace_fifo: lane at %0d reached the load marks ahead of the load at %0d",
+                lanes_q[lane].itime, load_itime_q);
+  end
+
+  pd_itime_t load_newest;
+
+  always_comb begin
+    load_newest = '0;
+    for (int slot = 0; slot < LoadSlots; slot++) begin
+      if (load_tail[slot]) begin
+        load_newest = load_wide_q ? load_upper_q : load_mark_itime_q[slot];
+      end
+    end
+  end
+
+  ap_load_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_push |=> load_newest == $past(load_itime_q));
+
+  ap_load_wide_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_wide_q |-> load_mark_valid_q[0] && load_upper_q > load_mark_itime_q[$countones(load_mark_valid_q)-1]);
+
+  for (genvar slot = 1; slot < LoadSlots; slot++) begin : g_load_checks
+    ap_load_marks_ordered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_mark_valid_q[slot] |-> load_mark_valid_q[slot-1] &&
+        load_mark_itime_q[slot] > load_mark_itime_q[slot-1]);
+  end
 
   for (genvar slot = 1; slot < MarkSlots; slot++) begin : g_mark_checks
     ap_skid_marks_ordered :

@@ -176,6 +176,8 @@ module pd_trace_path #(
       .lanes_i      (qualified),
       .drop_i       (intake_drop[subch]),
       .released_i   (released_i[subch]),
+      .load_i       (tl_rec_i.valid),
+      .load_itime_i (tl_rec_i.itime),
       .cmd_recs_o   (fifo_recs[subch]),
       .cmd_marks_o  (fifo_marks[subch]),
       .cmd_bound_o  (fifo_bound[subch]),
