@@ -103,13 +103,9 @@ module pd_codec #(
     end
   end
 
-  // While a time load is queued every bundle passes the buffer, so that its
-  // compares with the queued loads start from registers.
-  logic load_queued_q;
-
   assign in_push    = in_ready_q && in_recs_i[0].valid;
   assign in_ready_o = in_ready_q;
-  assign accept     = enable_i && a_free && (front_valid_q || (in_push && !load_queued_q));
+  assign accept     = enable_i && a_free && (front_valid_q || in_push);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,7 +163,6 @@ module pd_codec #(
   logic         [Records-1:0] a_refs_q;
   pd_rec_t                    a_gap_q;
   in_bundle_t                 source;
-  logic         [Records-1:0] crossed;
 
   assign source = front_valid_q ? front_q : arriving_bundle;
 
@@ -366,9 +361,6 @@ module pd_codec #(
   always_ff @(posedge clk_i) begin
     if (accept) begin
       a_recs_q            <= looked_up;
-      for (int index = 0; index < Records; index++) begin
-        a_recs_q[index].pair_near <= looked_up[index].pair_near && !crossed[index];
-      end
       a_marks_q           <= source.marks;
       a_gap_q             <= '0;
       a_gap_q.valid       <= source.recs[0].valid;
@@ -509,21 +501,38 @@ module pd_codec #(
   // load. One load leaves a clock, which keeps the shift to a two-way choice.
   // A load that the watermark has passed is below every later run, so it
   // does no harm while it waits to leave.
+  //
+  // No load is dropped. One that finds the queue full widens the last entry
+  // into an interval from its own CK to the CK before the newest load, and
+  // every later load widens it again while it is the last. A held run whose
+  // last member lies inside that interval is due at its last member,
+  // because a load it does not know may follow that member by one CK.
   localparam int unsigned LoadSlots = Cfg.SideFifoDepth;
 
   logic      [LoadSlots-1:0] pending_valid_q;
   pd_itime_t [LoadSlots-1:0] pending_before_q;
+  logic                      wide_q;
+  pd_itime_t                 upper_q;
+  logic      [LoadSlots-1:0] pending_tail;
+  logic                      upper_reached;
+  logic      [LoadSlots-1:0] pending_inside;
   logic      [LoadSlots-1:0] pending_reached;
   logic      [LoadSlots-1:0] pending_first;
   logic      [LoadSlots-1:0] pending_soon;
   logic      [LoadSlots-1:0] pending_at_last;
   logic                      pending_gone;
+  logic                      tail_gone;
+  logic                      widen;
+  pd_itime_t                 load_ck_before;
   logic      [LoadSlots-1:0] pending_valid_next;
   pd_itime_t [LoadSlots-1:0] pending_before_next;
 
   assign due_low  = {1'b0, held_q.last_itime[15:0]} +
                     {1'b0, held_q.count > 5'd1 ? held_q.spacing : 16'hFFFF};
   assign due_step = {held_q.last_itime[ITimeWidth-1:16] + (ITimeWidth - 16)'(due_low[16]), due_low[15:0]};
+
+  // the upper end of a wide tail at or above the last member
+  assign upper_reached = wide_q && !itime_below(upper_q, held_q.last_itime);
 
   // The first queued load after the held run's last member. Each entry is
   // compared with the last member in its upper 48 and its low 16 bits apart.
@@ -541,6 +550,7 @@ module pd_codec #(
       logic lower_below_last;
       logic lower_same;
       logic lower_below_due;
+      logic lower_reached;
       upper_above      = itime_below(ITimeWidth'(held_q.last_itime[ITimeWidth-1:16]),
                                      ITimeWidth'(pending_before_q[slot][ITimeWidth-1:16]));
       upper_same       = pending_before_q[slot][ITimeWidth-1:16] == held_q.last_itime[ITimeWidth-1:16];
@@ -549,21 +559,32 @@ module pd_codec #(
       lower_below_last = pending_before_q[slot][15:0] < held_q.last_itime[15:0];
       lower_same       = pending_before_q[slot][15:0] == held_q.last_itime[15:0];
       lower_below_due  = pending_before_q[slot][15:0] < due_low[15:0];
-      pending_reached[slot] = pending_valid_q[slot] && (upper_above || (upper_same && !lower_below_last));
-      pending_soon[slot]    = due_low[16] ? upper_same || (upper_next && lower_below_due)
-                                          : upper_same && lower_below_due;
-      pending_at_last[slot] = pending_valid_q[slot] && upper_same && lower_same;
+      pending_tail[slot] = pending_valid_q[slot] &&
+          (slot == LoadSlots - 1 || !pending_valid_q[(slot+1)%LoadSlots]);
+      lower_reached         = pending_valid_q[slot] && (upper_above || (upper_same && !lower_below_last));
+      pending_inside[slot]  = pending_tail[slot] && upper_reached && !lower_reached;
+      pending_reached[slot] = lower_reached || pending_inside[slot];
+      pending_soon[slot]    = pending_inside[slot] ||
+          (due_low[16] ? upper_same || (upper_next && lower_below_due) : upper_same && lower_below_due);
+      pending_at_last[slot] = pending_inside[slot] || (pending_valid_q[slot] && upper_same && lower_same);
     end
     for (int slot = 0; slot < LoadSlots; slot++) begin
       pending_first[slot] = pending_reached[slot] && (slot == 0 || !pending_reached[slot-1]);
       load_first          = load_first | (pending_first[slot] && pending_soon[slot]);
-      before_load         = before_load | ({ITimeWidth{pending_first[slot]}} & pending_before_q[slot]);
+      before_load         = before_load | ({ITimeWidth{pending_first[slot]}} &
+          (pending_inside[slot] ? held_q.last_itime : pending_before_q[slot]));
     end
   end
 
-  // a passed load leaves from the front, and a new one joins at the back
-  assign pending_gone = pending_valid_q[0] && itime_below(pending_before_q[0], behind_q) &&
+  // A passed load leaves from the front, and a new one joins at the back or
+  // widens the tail. A wide tail leaves once the watermark has passed its
+  // upper end.
+  assign pending_gone   = pending_valid_q[0] &&
+      ((wide_q && pending_tail[0]) ? itime_below(upper_q, behind_q)
+                                   : itime_below(pending_before_q[0], behind_q)) &&
       !(held_q.valid && pending_reached[0]);
+  assign tail_gone      = pending_gone && pending_tail[0];
+  assign load_ck_before = one_less(load_itime_q);
 
   always_comb begin
     pending_valid_next  = pending_valid_q;
@@ -572,10 +593,11 @@ module pd_codec #(
       pending_valid_next  = pending_valid_q >> 1;
       pending_before_next = pending_before_q >> ITimeWidth;
     end
-    if (load_q) begin
+    widen = load_q && ((wide_q && !tail_gone) || pending_valid_next[LoadSlots-1]);
+    if (load_q && !widen) begin
       for (int slot = 0; slot < LoadSlots; slot++) begin
         if (!pending_valid_next[slot]) begin
-          pending_before_next[slot] = one_less(load_itime_q);
+          pending_before_next[slot] = load_ck_before;
         end
       end
       pending_valid_next = {pending_valid_next[LoadSlots-2:0], 1'b1} | pending_valid_next;
@@ -585,70 +607,20 @@ module pd_codec #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_valid_q <= '0;
+      wide_q          <= 1'b0;
     end else if (!capture_i || !enable_i) begin
       pending_valid_q <= '0;
+      wide_q          <= 1'b0;
     end else begin
       pending_valid_q <= pending_valid_next;
+      wide_q          <= widen || (wide_q && !tail_gone);
     end
   end
 
   always_ff @(posedge clk_i) begin
     pending_before_q <= pending_before_next;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      load_queued_q <= 1'b0;
-    end else if (!capture_i || !enable_i) begin
-      load_queued_q <= 1'b0;
-    end else begin
-      load_queued_q <= |pending_valid_next;
-    end
-  end
-
-  // Loads between each record and the command before it. A load of the
-  // value that the old base would read leaves the timestamps' offset as it
-  // was, so the delta compare cannot see it. Each record is compared with
-  // the queued loads instead, and a record with a load ahead of it loses its
-  // delta, which gives it an absolute time and keeps it out of a run. Only
-  // the buffer's records are compared, because no bundle skips the buffer
-  // while the queue holds a load.
-  logic [LoadSlots-1:0]              before_past;
-  logic [  Records-1:0][LoadSlots-1:0] record_past;
-  logic [  Records-1:0]              front_past_head;
-  logic                              load_passed_q;
-
-  always_comb begin
-    for (int slot = 0; slot < LoadSlots; slot++) begin
-      before_past[slot] = itime_below(pending_before_q[slot], before_itime);
-    end
-    for (int index = 0; index < Records; index++) begin
-      logic [LoadSlots-1:0] earlier_past;
-      logic                 after_before;
-      for (int slot = 0; slot < LoadSlots; slot++) begin
-        record_past[index][slot] = itime_below(pending_before_q[slot], front_q.recs[index].itime);
-      end
-      after_before = index == 0 || (index == 1 && source.recs[0].gap);
-      earlier_past = after_before ? before_past : record_past[(index == 0) ? 0 : index - 1];
-      crossed[index] = |(pending_valid_q & record_past[index] & ~earlier_past) ||
-          (after_before && load_passed_q);
-      front_past_head[index] = front_q.recs[index].valid && !front_q.recs[index].gap &&
-          record_past[index][0];
-    end
-  end
-
-  // A load that leaves the queue before any command after it has been taken
-  // is kept as a flag for the next command, because an idle subchannel's
-  // bound can pass a load long before its next command arrives.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      load_passed_q <= 1'b0;
-    end else if (!capture_i || !enable_i) begin
-      load_passed_q <= 1'b0;
-    end else if (pending_gone && !before_past[0] && !(accept && front_valid_q && |front_past_head)) begin
-      load_passed_q <= 1'b1;
-    end else if (accept && |arriving_cmd) begin
-      load_passed_q <= 1'b0;
+    if (widen) begin
+      upper_q <= load_ck_before;
     end
   end
 
@@ -1054,13 +1026,25 @@ module pd_codec #(
         ##1 (!accept || !source.recs[index].valid || source.recs[index].itime < $past(load_itime_i)));
   end
 
-  ap_queued_loads_buffered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    accept && pending_valid_q != '0 |-> front_valid_q);
+  // every load is the newest time of the queue in the clock after
+  pd_itime_t pending_newest;
 
-  ap_load_room :
+  always_comb begin
+    pending_newest = '0;
+    for (int slot = 0; slot < LoadSlots; slot++) begin
+      if (pending_tail[slot]) begin
+        pending_newest = wide_q ? upper_q : pending_before_q[slot];
+      end
+    end
+  end
+
+  ap_load_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    enable_i && capture_i && load_q |-> !pending_valid_q[LoadSlots-1] || pending_gone);
+    enable_i && capture_i && load_q |=> pending_newest == $past(one_less(load_itime_q)));
+
+  ap_wide_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wide_q |-> pending_valid_q[0] && upper_q > pending_before_q[$countones(pending_valid_q)-1]);
 
   for (genvar slot = 0; slot < LoadSlots; slot++) begin : g_load_checks
     if (slot > 0) begin : g_order
@@ -1072,7 +1056,14 @@ module pd_codec #(
 
     ap_load_soon :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pending_first[slot] |-> pending_soon[slot] == (pending_before_q[slot] < due_step));
+      pending_first[slot] && !pending_inside[slot] |->
+        pending_soon[slot] == (pending_before_q[slot] < due_step));
+
+    // a last member inside the wide tail makes the run due at that member
+    ap_load_inside :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pending_inside[slot] |-> pending_first[slot] && load_first &&
+        pending_before_q[slot] < held_q.last_itime && upper_q >= held_q.last_itime);
   end
 
   ap_behind_not_below_head :

@@ -106,8 +106,11 @@ module tb_codec;
   typedef pd_rec_t bundle_t[$];
   bundle_t     bundles        [$];
   pd_rec_t     expected       [$];
-  // commands that follow a skid gap, which must have an absolute time
+  // Marks as the trace FIFO gives them: the first command after a skid gap
+  // (expected_marks) or at or after a load, which must have an absolute time
   bit          bundle_marks   [$] [$];
+  bit          bundle_loaded  [$];
+  bit          load_mark;
   // the first clock in which each bundle may be shown
   int unsigned bundle_from    [$];
   bit          expected_marks [$];
@@ -231,6 +234,7 @@ module tb_codec;
   task automatic make_bundle();
     bundle_t bundle;
     bit marks[$];
+    bit loaded;
     pd_lanes_t lanes;
     pd_rec_t [NumLanes:0] recs;
     int unsigned count;
@@ -271,17 +275,23 @@ module tb_codec;
       lanes[lane].ts    = (itime_now + offset) & TsMask;
     end
     recs = format_lanes(lanes);
+    loaded = 1'b0;
     for (int lane = 0; lane < int'(count); lane++) begin
       bit mark;
       mark = ($urandom % 30) == 0;
       bundle.push_back(recs[lane]);
       expected.push_back(recs[lane]);
-      marks.push_back(mark);
+      marks.push_back(mark || (lane == 0 && load_mark));
       expected_marks.push_back(mark);
+    end
+    if (count != 0 && load_mark) begin
+      loaded    = 1'b1;
+      load_mark = 1'b0;
     end
     if (bundle.size() != 0) begin
       bundles.push_back(bundle);
       bundle_marks.push_back(marks);
+      bundle_loaded.push_back(loaded);
       bundle_from.push_back(hold_until);
     end
   endtask
@@ -307,18 +317,21 @@ module tb_codec;
     for (int lane = 0; lane < int'(count); lane++) begin
       bundle.push_back(recs[lane]);
       expected.push_back(recs[lane]);
-      marks.push_back(1'b0);
+      marks.push_back(lane == 0 && load_mark);
       expected_marks.push_back(1'b0);
     end
     bundles.push_back(bundle);
     bundle_marks.push_back(marks);
+    bundle_loaded.push_back(load_mark);
     bundle_from.push_back(hold_until);
+    load_mark = 1'b0;
   endtask
 
   // System-time loads. A load at phase 0 of a later clock moves the offset
   // for every command stamped from then on. As in the trace path, the load
   // reaches the codec ahead of those commands: none of them is shown, and
-  // the input bound stays below the load, for four clocks.
+  // the input bound stays below the load, for four clocks. The first command
+  // after it is marked.
   typedef struct {
     pd_itime_t itime;
     pd_ts_t    ts;
@@ -352,6 +365,7 @@ module tb_codec;
     if (quiet_pct != 0 && $urandom % 100 < quiet_pct) idle_left = 7 + $urandom % 8;
     load_next       = 1'b1;
     load_next_itime = entry.itime;
+    load_mark       = 1'b1;
     loads_issued++;
   endtask
 
@@ -647,10 +661,6 @@ module tb_codec;
   int unsigned runs_limited;
 
   always @(posedge clk) begin
-    if (rst_n && dut.load_passed_q && dut.accept && |dut.arriving_cmd) loads_idle++;
-  end
-
-  always @(posedge clk) begin
     if (rst_n && dut.format_move) begin
       if (dut.a_valid_q && dut.held_q.valid && dut.held_next.valid &&
           dut.held_next.count > dut.held_q.count)
@@ -710,6 +720,7 @@ module tb_codec;
     hold_until       = 0;
     load_next        = 1'b0;
     load_next_itime  = '0;
+    load_mark        = 1'b0;
     errors        = 0;
     runs_held_on  = 0;
     runs_due      = 0;
@@ -816,6 +827,8 @@ module tb_codec;
 
       // what the coming edge moves
       taken = in_ready && in_recs[0].valid;
+      // a marked command after a load that has already left the codec's queue
+      if (taken && bundle_loaded[0] && dut.pending_valid_q == '0) loads_idle++;
       sent  = {};
       for (int index = 0; index < Coded; index++) begin
         if (out_recs[index].valid) begin
@@ -837,6 +850,7 @@ module tb_codec;
       if (taken) begin
         void'(bundles.pop_front());
         void'(bundle_marks.pop_front());
+        void'(bundle_loaded.pop_front());
         void'(bundle_from.pop_front());
       end
     end
