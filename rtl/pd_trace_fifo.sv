@@ -186,13 +186,12 @@ module pd_trace_fifo #(
   // marks lanes of later clocks. Starts wait in time order until a later
   // lane arrives.
   localparam int unsigned MarkSlots = 16;
-  localparam int unsigned MarkSlotWidth = $clog2(MarkSlots + 1);
 
   logic                          skid_start;
   logic      [    MarkSlots-1:0] mark_valid_q;
   pd_itime_t [    MarkSlots-1:0] mark_itime_q;
   logic      [    MarkSlots-1:0] mark_passed;
-  logic      [MarkSlotWidth-1:0] mark_passed_count;
+  logic      [    MarkSlots:0]   mark_shift;
   logic      [    MarkSlots-1:0] mark_valid_next;
   pd_itime_t [    MarkSlots-1:0] mark_itime_next;
   marks_t                        skid_marks;
@@ -220,18 +219,20 @@ module pd_trace_fifo #(
     end
   end
 
-  // passed starts leave from the front, and a new start joins at the back
+  // Passed starts leave from the front, and a new start joins at the back.
+  // The starts are in time order, so the passed ones are the first few, and
+  // the shift is picked one-hot from where they end rather than counted.
   always_comb begin
-    mark_passed_count = '0;
-    for (int slot = 0; slot < MarkSlots; slot++) begin
-      mark_passed_count += MarkSlotWidth'(mark_passed[slot]);
+    for (int shift = 0; shift <= MarkSlots; shift++) begin
+      mark_shift[shift] = (shift == 0 || mark_passed[(shift+MarkSlots-1)%MarkSlots]) &&
+          (shift == MarkSlots || !mark_passed[shift%MarkSlots]);
     end
     mark_valid_next = '0;
-    mark_itime_next = mark_itime_q;
+    mark_itime_next = '0;
     for (int slot = 0; slot < MarkSlots; slot++) begin
-      if (32'(slot) + 32'(mark_passed_count) < MarkSlots) begin
-        mark_valid_next[slot] = mark_valid_q[32'(slot)+32'(mark_passed_count)];
-        mark_itime_next[slot] = mark_itime_q[32'(slot)+32'(mark_passed_count)];
+      for (int shift = 0; slot + shift < MarkSlots; shift++) begin
+        mark_valid_next[slot] |= mark_shift[shift] && mark_valid_q[slot+shift];
+        mark_itime_next[slot] |= {ITimeWidth{mark_shift[shift]}} & mark_itime_q[slot+shift];
       end
     end
     if (skid_start) begin
@@ -271,7 +272,6 @@ module pd_trace_fifo #(
   // Each lane of the interval and the first lane above it are marked, which
   // only costs the codec a few absolute times.
   localparam int unsigned LoadSlots = 4;
-  localparam int unsigned LoadSlotWidth = $clog2(LoadSlots + 1);
 
   logic                               load_push;
   logic      [LoadSlots-1:0]          load_mark_valid_q;
@@ -283,7 +283,7 @@ module pd_trace_fifo #(
   logic      [NumLanes-1:0]           upper_reached;
   logic      [LoadSlots-1:0][NumLanes-1:0] load_past;
   logic      [LoadSlots-1:0]          load_passed;
-  logic      [LoadSlotWidth-1:0]      load_passed_count;
+  logic      [LoadSlots:0]            load_shift;
   marks_t                             load_marks;
   logic      [LoadSlots-1:0]          load_valid_next;
   pd_itime_t [LoadSlots-1:0]          load_itime_next;
@@ -319,19 +319,18 @@ module pd_trace_fifo #(
     end
   end
 
-  // Passed loads leave from the front and a new one joins at the back. The
-  // entries are in time order, so the passed ones are the first few.
+  // passed loads leave from the front, picked as the starts are
   always_comb begin
-    load_passed_count = '0;
-    for (int slot = 0; slot < LoadSlots; slot++) begin
-      load_passed_count += LoadSlotWidth'(load_passed[slot]);
+    for (int shift = 0; shift <= LoadSlots; shift++) begin
+      load_shift[shift] = (shift == 0 || load_passed[(shift+LoadSlots-1)%LoadSlots]) &&
+          (shift == LoadSlots || !load_passed[shift%LoadSlots]);
     end
     load_valid_next = '0;
-    load_itime_next = load_mark_itime_q;
+    load_itime_next = '0;
     for (int slot = 0; slot < LoadSlots; slot++) begin
-      if (32'(slot) + 32'(load_passed_count) < LoadSlots) begin
-        load_valid_next[slot] = load_mark_valid_q[32'(slot)+32'(load_passed_count)];
-        load_itime_next[slot] = load_mark_itime_q[32'(slot)+32'(load_passed_count)];
+      for (int shift = 0; slot + shift < LoadSlots; shift++) begin
+        load_valid_next[slot] |= load_shift[shift] && load_mark_valid_q[slot+shift];
+        load_itime_next[slot] |= {ITimeWidth{load_shift[shift]}} & load_mark_itime_q[slot+shift];
       end
     end
     load_tail_left = |(load_tail & load_passed);
