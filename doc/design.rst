@@ -604,12 +604,33 @@ pd_trace_fifo
   The first command after the start of each skid-buffer gap record is marked,
   and the codec gives it an absolute time. The start's internal time waits in
   a 16-entry queue until a later lane arrives, and every arriving lane is
-  compared with every entry. A skid drop is always later than the lanes of
+  compared with every entry. The starts are kept in time order, so those
+  that a lane has passed are the first few, and the queue shifts by a
+  one-hot choice of where they end rather than by a count. A skid drop is always later than the lanes of
   its own clock, so the queue holds only starts that are newer than every
   lane that has reached the FIFO. Under sustained overload a start can follow
   every clock while the lanes trail the drops by the skid buffer's delay. The
   depth is not proven; top_overload filled six entries, and the assertion
   ap_skid_marks_room checks it.
+
+  The first command at or after each time load's internal time is marked in
+  the same way, because a command stamped at phase 0 of the load clock is
+  stamped in the new base. The time-load record's valid bit and internal
+  time are registered beside the lanes, and the load waits in a queue of
+  four entries of its own, apart from the skid starts, which can fall on
+  either side of a load. A lane is marked when it lies at or above an entry
+  and the lane before it lies below. The lanes arrive in time order a few
+  clocks after their stamp, so a load enters the queue before any lane
+  stamped at or after it and waits only until the next such lane arrives.
+  ``ap_load_ahead_of_lanes`` checks that order while the codec is on, the
+  only mode in which the marks are read. A load that finds the queue full
+  widens the last entry into an interval that ends at the newest load, kept
+  in a register of its own, and every later load widens that entry while it
+  remains the last. Every lane inside the interval and the first lane at or
+  above its upper end are then marked. This costs a few absolute times but
+  never loses a load, and ``ap_load_kept`` checks that every load is the
+  newest time of the queue in the clock after it is registered. Both queues
+  are cleared while capture is off.
 
   The FIFO's output register holds the records of one bundle, formatted by
   ``pd_raw_format`` on the way in, with their marks. A bundle that finds the
@@ -657,8 +678,7 @@ pd_codec and pd_codec_format
   bundle (a gap record and up to five commands), which moves in a clock in
   which the codec's ready is high. A bundle that arrives while the codec's
   two-bundle input buffer is empty and its first stage is free goes straight
-  into the first stage's register, and otherwise waits in the buffer, as it
-  always does while a time load is queued (see below). The
+  into the first stage's register, and otherwise waits in the buffer. The
   ready is a register, set while the spare place will be free after the
   clock, so a high ready promises room for a bundle whatever the clock
   brings, and the merger's credits never reach the trace FIFO's head in the
@@ -747,32 +767,37 @@ pd_codec and pd_codec_format
   take the last member's time. A time load brings the due time forward to one
   CK before the load. The load's record passes the codec before the
   commands stamped ahead of it, and more loads can pass in that time, so
-  every load waits in a queue of 16 entries (the depth of the side queue's
-  time-load queue) as the CK before it. A held run is due before the first
-  queued load after its last member. Every entry is
+  every load waits in a queue of 16 entries as the CK before it. A held run
+  is due before the first queued load after its last member. Every entry is
   compared with the last member and, in its low 16 bits, with the due
   time's add, whose carry then picks the compare of the upper bits, so no
   carry ripples into the due time register. The oldest load leaves the
   queue once the watermark of the clock before lies above it and no held
-  run lies below it, one load a clock. ``ap_load_ahead`` checks that no
-  command stamped after a load reaches the codec within the three clocks
-  that it takes the load to reach the due time, and ``ap_load_room`` that a
-  load never finds the queue full. The depth is not proven.
-  A load of the value that the old base would read leaves the timestamps'
-  offset as it was, so the first stage does not rely on the timestamps to
-  find a load. Every record that it takes is compared with every queued
-  load, and a record with a load between it and the command before it is
-  stored without its delta, which gives it an absolute time and keeps it out
-  of any run. While the queue holds a load no bundle skips the input buffer,
-  so these compares start from the buffer's registers and stay off the
-  input port's paths, at the cost of one clock for bundles that arrive in
-  that time. A load that leaves the queue before a later command has been
-  taken sets a flag that does the same for the next command, because the
-  bound of an idle subchannel can pass a load long before that command
-  arrives. ``ap_load_before_queue`` checks that no record at or after a load
-  is taken before the load has entered the queue, and
-  ``ap_queued_loads_buffered`` that no bundle skips the buffer while a load
-  is queued.
+  run lies below it, one load a clock.
+
+  A load that finds the queue full widens the last entry into an interval.
+  Its upper end, the CK before the newest load, is kept in a register of
+  its own, and every later load widens the entry while it remains the last.
+  The wide entry counts as a load after the held run once its upper end
+  lies at or above the run's last member. Where the last member lies inside
+  the interval the run is due at that member, and the member is also its cap
+  in the first clock, because a load that the queue no longer tells apart
+  may follow it by one CK. The wide entry leaves once the watermark has
+  passed its upper end and no held run lies below it. These compares start
+  from registers (the last member, the upper end and the watermark of the
+  clock before), so they stay off the input port and the join chain.
+  ``ap_load_ahead`` checks that no command stamped after a load reaches the
+  codec within the three clocks that it takes the load to reach the due
+  time, ``ap_load_before_queue`` that no record at or after a load is taken
+  before the load has entered the queue, and ``ap_load_kept`` that every
+  load is the newest time of the queue in the clock after it is taken.
+
+  The first command after a time load must have an absolute time. The trace
+  FIFO marks it, and the codec treats that mark as it treats a skid-gap
+  mark, so it does not compare its records with the queued loads. The
+  timestamps alone would not do, because a load of the value that the old
+  base would read leaves their offset as it was.
+
   A held run keeps the time form of its first member when the first command
   after a skid gap (a marked one) closes it, even where its record follows
   the gap record in the trace (interface specification, Choice of forms), so
