@@ -259,86 +259,158 @@ module pd_trace_fifo #(
     mark_itime_q <= mark_itime_next;
   end
 
-  // Time loads. The first command at or after every load's internal time is
-  // marked too, since a command stamped at phase 0 of the load clock is
-  // stamped in the new base. Loads keep a queue of their own, because skid
-  // starts can fall on either side of them. A load arrives here clocks
-  // before any lane stamped at or after it, so it waits only until a lane at
-  // or above it arrives.
+  // Time loads. A command is marked when a load lies after the lane before
+  // it and at or before its own time, because a command stamped at phase 0
+  // of the load clock is stamped in the new base. Loads keep a queue of
+  // their own, since skid starts can fall on either side of them. A load
+  // arrives here clocks before any lane stamped at or after it.
   //
-  // Every load is kept whatever the queue holds. A load that finds the queue
-  // full widens the last entry into an interval, from its lower end to the
-  // newest load, and every later load widens it again while it is the last.
-  // Each lane of the interval and the first lane above it are marked, which
-  // only costs the codec a few absolute times.
+  // An entry holds loads in consecutive clocks, from its lower to its upper
+  // end, so a load in every clock takes one entry. Loads fall on phase 0, so
+  // a load of the entry lies between two lanes of its span exactly when the
+  // two lie in different clocks. An entry that the released time has passed
+  // folds into a flag that marks the next lane, which lies above it. A load
+  // that finds the queue full and does not follow the last entry widens
+  // that entry over the clocks between, and while it is wide every later
+  // load widens it again. A wide entry may mark a lane of its span that no
+  // load precedes, which costs an absolute time, but never misses a load.
   localparam int unsigned LoadSlots = 4;
+  localparam int unsigned PhaseBits = $clog2(PhasesPerClock);
 
-  logic                               load_push;
-  logic      [LoadSlots-1:0]          load_mark_valid_q;
-  pd_itime_t [LoadSlots-1:0]          load_mark_itime_q;
-  logic                               load_wide_q;
-  pd_itime_t                          load_upper_q;
-  logic      [LoadSlots-1:0]          load_tail;
-  logic      [LoadSlots-1:0][NumLanes-1:0] load_reached;
-  logic      [NumLanes-1:0]           upper_reached;
-  logic      [LoadSlots-1:0][NumLanes-1:0] load_past;
-  logic      [LoadSlots-1:0]          load_passed;
-  logic      [LoadSlots:0]            load_shift;
-  marks_t                             load_marks;
-  logic      [LoadSlots-1:0]          load_valid_next;
-  pd_itime_t [LoadSlots-1:0]          load_itime_next;
-  logic                               load_widen;
-  logic                               load_tail_left;
+  typedef logic [ITimeWidth-PhaseBits-1:0] clock_t;
+
+  // One less than a clock number, each bit flipped where every lower bit is
+  // zero. The ORs of the lower bits are formed as a prefix tree.
+  function automatic clock_t clock_before(clock_t value);
+    clock_t any_below;
+    any_below = value << 1;
+    for (int span = 1; span < $bits(clock_t); span *= 2) begin
+      any_below = any_below | (any_below << span);
+    end
+    return value ^ ~any_below;
+  endfunction
+
+  logic                                    load_push;
+  logic      [LoadSlots-1:0]               load_mark_valid_q;
+  pd_itime_t [LoadSlots-1:0]               load_low_q;
+  pd_itime_t [LoadSlots-1:0]               load_high_q;
+  logic                                    load_wide_q;
+  logic                                    load_next_q;
+  logic                                    last_lane_valid_q;
+  clock_t                                  last_lane_clock_q;
+  clock_t                                  last_lane_clock;
+  logic      [NumLanes-1:0]                new_clock;
+  logic      [LoadSlots-1:0][NumLanes-1:0] low_reached;
+  logic      [LoadSlots-1:0][NumLanes-1:0] high_reached;
+  logic      [LoadSlots-1:0]               load_tail;
+  logic      [LoadSlots-1:0]               load_passed;
+  logic      [LoadSlots-1:0]               load_released;
+  logic      [LoadSlots-1:0]               load_leave;
+  logic      [LoadSlots:0]                 load_shift;
+  marks_t                                  load_marks;
+  pd_itime_t                               tail_high;
+  logic                                    load_tail_left;
+  logic                                    load_extend;
+  logic                                    load_widen;
+  logic      [LoadSlots-1:0]               load_valid_next;
+  pd_itime_t [LoadSlots-1:0]               load_low_next;
+  pd_itime_t [LoadSlots-1:0]               load_high_next;
 
   assign load_push = capture_q && load_valid_q && load_itime_q != '0;
 
-  // lane k is marked by an entry that it reaches and that lane k - 1 did not pass
+  // each lane against the clock of the lane before it
+  always_comb begin
+    last_lane_clock = last_lane_clock_q;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (arrived[lane].valid) begin
+        last_lane_clock = lanes_q[lane].itime[ITimeWidth-1:PhaseBits];
+      end
+    end
+    new_clock[0] = !last_lane_valid_q || lanes_q[0].itime[ITimeWidth-1:PhaseBits] != last_lane_clock_q;
+    for (int lane = 1; lane < NumLanes; lane++) begin
+      new_clock[lane] = lanes_q[lane].itime[ITimeWidth-1:PhaseBits] !=
+          lanes_q[lane-1].itime[ITimeWidth-1:PhaseBits];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_lane_valid_q <= 1'b0;
+    end else if (!capture_q) begin
+      last_lane_valid_q <= 1'b0;
+    end else if (has_lanes) begin
+      last_lane_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    last_lane_clock_q <= last_lane_clock;
+  end
+
+  // Lane k is marked by an entry whose lower end it reaches, in a clock after
+  // lane k - 1, where lane k - 1 lies below the upper end. An entry still
+  // queued lies above every lane that arrived before.
   always_comb begin
     load_marks  = '0;
     load_passed = '0;
     for (int slot = 0; slot < LoadSlots; slot++) begin
       load_tail[slot] = load_mark_valid_q[slot] &&
           (slot == LoadSlots - 1 || !load_mark_valid_q[(slot+1)%LoadSlots]);
-    end
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      upper_reached[lane] = arrived[lane].valid && lanes_q[lane].itime >= load_upper_q;
-    end
-    for (int slot = 0; slot < LoadSlots; slot++) begin
       for (int lane = 0; lane < NumLanes; lane++) begin
-        load_reached[slot][lane] = arrived[lane].valid && lanes_q[lane].itime >= load_mark_itime_q[slot];
-        load_past[slot][lane]    = (load_wide_q && load_tail[slot]) ? upper_reached[lane]
-                                                                    : load_reached[slot][lane];
-        if (load_mark_valid_q[slot] && load_past[slot][lane]) begin
+        low_reached[slot][lane]  = arrived[lane].valid && lanes_q[lane].itime >= load_low_q[slot];
+        high_reached[slot][lane] = arrived[lane].valid && lanes_q[lane].itime >= load_high_q[slot];
+        if (load_mark_valid_q[slot] && high_reached[slot][lane]) begin
           load_passed[slot] = 1'b1;
         end
-        if (load_mark_valid_q[slot] && load_reached[slot][lane] &&
-            (lane == 0 || !load_past[slot][lane-1])) begin
+        if (load_mark_valid_q[slot] && low_reached[slot][lane] && new_clock[lane] &&
+            (lane == 0 || !high_reached[slot][lane-1])) begin
           load_marks[lane] = 1'b1;
         end
       end
+      load_released[slot] = load_mark_valid_q[slot] && load_high_q[slot] <= released_q;
+    end
+    if (load_next_q && arrived[0].valid) begin
+      load_marks[0] = 1'b1;
     end
   end
 
-  // passed loads leave from the front, picked as the starts are
+  // Passed and released entries leave from the front. Both lie below every
+  // entry that stays, so the shift is picked as for the skid starts.
   always_comb begin
+    load_leave = load_passed | load_released;
     for (int shift = 0; shift <= LoadSlots; shift++) begin
-      load_shift[shift] = (shift == 0 || load_passed[(shift+LoadSlots-1)%LoadSlots]) &&
-          (shift == LoadSlots || !load_passed[shift%LoadSlots]);
+      load_shift[shift] = (shift == 0 || load_leave[(shift+LoadSlots-1)%LoadSlots]) &&
+          (shift == LoadSlots || !load_leave[shift%LoadSlots]);
     end
     load_valid_next = '0;
-    load_itime_next = '0;
+    load_low_next   = '0;
+    load_high_next  = '0;
+    tail_high       = '0;
     for (int slot = 0; slot < LoadSlots; slot++) begin
       for (int shift = 0; slot + shift < LoadSlots; shift++) begin
         load_valid_next[slot] |= load_shift[shift] && load_mark_valid_q[slot+shift];
-        load_itime_next[slot] |= {ITimeWidth{load_shift[shift]}} & load_mark_itime_q[slot+shift];
+        load_low_next[slot]   |= {ITimeWidth{load_shift[shift]}} & load_low_q[slot+shift];
+        load_high_next[slot]  |= {ITimeWidth{load_shift[shift]}} & load_high_q[slot+shift];
+      end
+      tail_high |= {ITimeWidth{load_tail[slot]}} & load_high_q[slot];
+    end
+
+    // a new load extends the last entry, widens it or joins behind it
+    load_tail_left = |(load_tail & load_leave);
+    load_extend    = load_push && load_mark_valid_q != '0 && !load_tail_left && (load_wide_q ||
+        tail_high[ITimeWidth-1:PhaseBits] == clock_before(load_itime_q[ITimeWidth-1:PhaseBits]));
+    load_widen     = load_push && !load_extend && load_valid_next[LoadSlots-1];
+    for (int slot = 0; slot < LoadSlots; slot++) begin
+      if ((load_extend || load_widen) && load_valid_next[slot] &&
+          (slot == LoadSlots - 1 || !load_valid_next[(slot+1)%LoadSlots])) begin
+        load_high_next[slot] = load_itime_q;
       end
     end
-    load_tail_left = |(load_tail & load_passed);
-    load_widen     = load_push && ((load_wide_q && !load_tail_left) || load_valid_next[LoadSlots-1]);
-    if (load_push && !load_widen) begin
+    if (load_push && !load_extend && !load_widen) begin
       for (int slot = LoadSlots - 1; slot >= 0; slot--) begin
         if (!load_valid_next[slot]) begin
-          load_itime_next[slot] = load_itime_q;
+          load_low_next[slot]  = load_itime_q;
+          load_high_next[slot] = load_itime_q;
         end
       end
       load_valid_next = {load_valid_next[LoadSlots-2:0], 1'b1} | load_valid_next;
@@ -349,20 +421,21 @@ module pd_trace_fifo #(
     if (!rst_ni) begin
       load_mark_valid_q <= '0;
       load_wide_q       <= 1'b0;
+      load_next_q       <= 1'b0;
     end else if (!capture_q) begin
       load_mark_valid_q <= '0;
       load_wide_q       <= 1'b0;
+      load_next_q       <= 1'b0;
     end else begin
       load_mark_valid_q <= load_valid_next;
       load_wide_q       <= load_widen || (load_wide_q && !load_tail_left);
+      load_next_q       <= (|(load_released & ~load_passed)) || (load_next_q && !has_lanes);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    load_mark_itime_q <= load_itime_next;
-    if (load_widen) begin
-      load_upper_q <= load_itime_q;
-    end
+    load_low_q  <= load_low_next;
+    load_high_q <= load_high_next;
   end
 
   assign arrived_marks = skid_marks | load_marks;
@@ -864,13 +937,17 @@ module pd_trace_fifo #(
                 lanes_q[lane].itime, load_itime_q);
   end
 
+  ap_load_at_phase_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_push |-> load_itime_q[PhaseBits-1:0] == '0);
+
   pd_itime_t load_newest;
 
   always_comb begin
     load_newest = '0;
     for (int slot = 0; slot < LoadSlots; slot++) begin
       if (load_tail[slot]) begin
-        load_newest = load_wide_q ? load_upper_q : load_mark_itime_q[slot];
+        load_newest = load_high_q[slot];
       end
     end
   end
@@ -881,13 +958,19 @@ module pd_trace_fifo #(
 
   ap_load_wide_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_wide_q |-> load_mark_valid_q[0] && load_upper_q > load_mark_itime_q[$countones(load_mark_valid_q)-1]);
+    load_wide_q |-> load_mark_valid_q[0]);
 
-  for (genvar slot = 1; slot < LoadSlots; slot++) begin : g_load_checks
-    ap_load_marks_ordered :
+  for (genvar slot = 0; slot < LoadSlots; slot++) begin : g_load_checks
+    ap_load_span :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_mark_valid_q[slot] |-> load_mark_valid_q[slot-1] &&
-        load_mark_itime_q[slot] > load_mark_itime_q[slot-1]);
+      load_mark_valid_q[slot] |-> load_low_q[slot] <= load_high_q[slot]);
+
+    if (slot > 0) begin : g_order
+      ap_load_marks_ordered :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        load_mark_valid_q[slot] |-> load_mark_valid_q[slot-1] &&
+          load_low_q[slot] > load_high_q[slot-1]);
+    end
   end
 
   for (genvar slot = 1; slot < MarkSlots; slot++) begin : g_mark_checks
