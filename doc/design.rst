@@ -606,31 +606,43 @@ pd_trace_fifo
   a 16-entry queue until a later lane arrives, and every arriving lane is
   compared with every entry. The starts are kept in time order, so those
   that a lane has passed are the first few, and the queue shifts by a
-  one-hot choice of where they end rather than by a count. A skid drop is always later than the lanes of
-  its own clock, so the queue holds only starts that are newer than every
-  lane that has reached the FIFO. Under sustained overload a start can follow
-  every clock while the lanes trail the drops by the skid buffer's delay. The
-  depth is not proven; top_overload filled six entries, and the assertion
-  ap_skid_marks_room checks it.
+  one-hot choice of where they end rather than by a count. A skid drop is
+  always later than the lanes of its own clock, so the queue holds only
+  starts that are newer than every lane that has reached the FIFO. Under
+  sustained overload a start can follow every clock while the lanes trail
+  the drops by the skid buffer's delay. The depth is not proven;
+  top_overload filled six entries, and the assertion ap_skid_marks_room
+  checks it.
 
-  The first command at or after each time load's internal time is marked in
-  the same way, because a command stamped at phase 0 of the load clock is
-  stamped in the new base. The time-load record's valid bit and internal
-  time are registered beside the lanes, and the load waits in a queue of
-  four entries of its own, apart from the skid starts, which can fall on
-  either side of a load. A lane is marked when it lies at or above an entry
-  and the lane before it lies below. The lanes arrive in time order a few
-  clocks after their stamp, so a load enters the queue before any lane
-  stamped at or after it and waits only until the next such lane arrives.
-  ``ap_load_ahead_of_lanes`` checks that order while the codec is on, the
-  only mode in which the marks are read. A load that finds the queue full
-  widens the last entry into an interval that ends at the newest load, kept
-  in a register of its own, and every later load widens that entry while it
-  remains the last. Every lane inside the interval and the first lane at or
-  above its upper end are then marked. This costs a few absolute times but
-  never loses a load, and ``ap_load_kept`` checks that every load is the
-  newest time of the queue in the clock after it is registered. Both queues
-  are cleared while capture is off.
+  A command is also marked when a time load lies after the lane before it and
+  at or before its own internal time, because a command stamped at phase 0
+  of the load clock is stamped in the new base. The time-load record's
+  valid bit and internal time are registered beside the lanes, and the
+  loads wait in a queue of four entries of their own, apart from the skid
+  starts, which can fall on either side of a load. The lanes arrive in time
+  order a few clocks after their stamp, so a load enters the queue before
+  any lane stamped at or after it. ``ap_load_ahead_of_lanes`` checks that
+  order while the codec is on, the only mode in which the marks are read.
+
+  Each entry holds loads in consecutive clocks, from its lower to its upper
+  end, so a load in every clock takes a single entry. Loads fall on phase 0,
+  so a load of an entry lies between two lanes of its span exactly when
+  the two lie in different clocks. A lane is therefore marked when it lies
+  at or above an entry's lower end, in a later clock than the lane before
+  it (a register keeps the clock of the last lane of the clock before), and
+  that lane lies below the entry's upper end. An entry leaves once a lane at
+  or above its upper end arrives. An entry at or below the released time,
+  which every later lane lies above, leaves as well and sets a flag that
+  marks the next lane to arrive.
+
+  A load that finds the queue full and does not follow the last entry's
+  upper end widens that entry to itself, and while the entry is wide every
+  later load widens it again. A wide entry can mark a lane of its span that
+  no load precedes, which costs an absolute time and breaks the shortest
+  form, but it never misses a load, and ``ap_load_kept`` checks that every
+  load is the upper end of the last entry in the clock after it is
+  registered. The skid starts, the loads and the flag are cleared while
+  capture is off.
 
   The FIFO's output register holds the records of one bundle, formatted by
   ``pd_raw_format`` on the way in, with their marks. A bundle that finds the
