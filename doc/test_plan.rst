@@ -245,6 +245,15 @@ The test names are those of the list files.
    * - A load in every clock for 200 clocks while the same traffic flows into the on-chip ring, codec on and in the minimum build. Every load must give its own time-load record and every command must decode once at its timestamp, from the packer's lines and from the APB readout
      - top_codec_loads_every_clock_1 and _2, top_min_loads_every_clock
      - CI
+   * - Shortest forms and refresh runs among many loads pending at a held packer, in the stop mode with a 4 MiB memory ring. While AWREADY and WREADY are low and ``DRAIN_STATUS`` bit 8 reads 1, subchannel 0 takes 18 to 30 pairs of a command of any kind and a load 1 to 3 clocks later, the loads 2 to 6 clocks apart, then two or three REFab of one rank at one spacing (1, 64 or 1,000 CK, or random up to 2,000 CK) with no load between them, then a closing load before the bus is released. Subchannel 1 takes at most eight reads, writes, activates or precharges during the hold. A quarter of the loads land near the running time. Codec on and, as a control, off. Every command must decode once at its timestamp from the packer's lines and from memory with no gap record, every load must give its own time-load record, no form or run error may be reported, and the codec must write exactly one refresh-run record
+     - top_codec_forms_held_1 to _5, top_forms_held_1 and _2
+     - CI
+   * - The same with the loads of the pairs in consecutive clocks, each command in its load's clock, and the run's two or three REFab in the one clock between the last two loads, 1, 3 or up to 7 CK apart
+     - top_codec_forms_tight_1 to _3, top_forms_tight_1
+     - CI
+   * - Five commands in every clock on subchannel 0 for 300 clocks, placed as the peak stress places them, with a load in every second or every third clock, into the on-chip ring, and the same with a one-CK command in every phase as the overload test drives it, which makes the skid buffer drop. Codec on and, as a control, off. Every command must decode once at its timestamp or be counted by a gap record, from the packer's lines and from the APB readout, every load must give its own time-load record, and no form error may be reported
+     - top_codec_forms_overload_2 and _3, top_forms_overload_2 and _3, top_codec_forms_overload8_2 and _3, top_forms_overload8_2
+     - CI. top_codec_forms_overload8_2 fails, because the codec writes an absolute time for a delta of 4 CK after skid drops on both sides of a load that one gap record spans
    * - Duration of each statistics dump with the trace path idle, from the window's close to the clock in which ``STATS_STATUS`` bit 5 falls, with tables of 0, 5, 40 and 64 keys a subchannel, against 64 * NumSubch + 2 * VictimDepth + TopK + 8 clocks (184 in the default build, 600 in the maximum). ``DUMP_SKIPS`` must stay zero and every dump must match the hot-row and top-k models
      - top_stats_dump_time, top_max_stats_dump_time
      - CI. 168 clocks with full tables in the default build and 579 in the maximum

@@ -826,6 +826,7 @@ module tb_top #(
   `include "top/codes.svh"
   `include "top/start.svh"
   `include "top/loads_held.svh"
+  `include "top/loads_forms.svh"
 
   initial begin
     rst_ni = 1'b1;
@@ -927,6 +928,8 @@ module tb_top #(
       "top_start_load": run_start_load();
       "top_loads_held": run_loads_held();
       "top_loads_every_clock": run_loads_every_clock();
+      "top_forms_held": run_forms_held();
+      "top_forms_overload": run_forms_overload();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 
