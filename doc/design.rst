@@ -631,8 +631,8 @@ pd_trace_fifo
   at or before its own internal time, because a command stamped at phase 0
   of the load clock is stamped in the new base. The time-load record's
   valid bit and internal time are registered beside the lanes, and the
-  loads wait in a queue of four entries of their own, apart from the skid
-  starts, which can fall on either side of a load. The lanes arrive in time
+  loads wait in a queue of their own, apart from the skid starts, which can
+  fall on either side of a load. The lanes arrive in time
   order a few clocks after their stamp, so a load enters the queue before
   any lane stamped at or after it. ``ap_load_ahead_of_lanes`` checks that
   order while the codec is on, the only mode in which the marks are read.
@@ -648,14 +648,20 @@ pd_trace_fifo
   which every later lane lies above, leaves as well and sets a flag that
   marks the next lane to arrive.
 
-  A load that finds the queue full and does not follow the last entry's
-  upper end widens that entry to itself, and while the entry is wide every
-  later load widens it again. A wide entry can mark a lane of its span that
-  no load precedes, which costs an absolute time and breaks the shortest
-  form, but it never misses a load, and ``ap_load_kept`` checks that every
-  load is the upper end of the last entry in the clock after it is
-  registered. The skid starts, the loads and the flag are cleared while
-  capture is off.
+  The queue is deep enough that a load always finds room, so every mark
+  is exact. A record waits in its skid buffer at most
+  ``(SkidDepth * NumSubch - 1) / 5`` clocks (Trigger unit), and with empty
+  skid buffers the released time at the trace FIFO trails a load's clock by
+  four clocks more than the load's own arrival, as read from a trace of
+  ``top_codec_viol_latency_load_traffic``. Every queued entry therefore lies
+  within that wait plus five clocks above the released time (one clock of
+  margin). Entries are separated by a clock without a load, and a load in
+  the clock after the last entry extends it, so the queue holds
+  ``(wait + 4) / 2 + 1`` entries, 9 in the default build and 28 in the
+  maximum. ``ap_load_room`` checks that a load that opens an entry finds a
+  free one, and ``ap_load_kept`` that every load is the upper end of the
+  last entry in the clock after it is registered. The skid starts, the
+  loads and the flag are cleared while capture is off.
 
   The FIFO's output register holds the records of one bundle, formatted by
   ``pd_raw_format`` on the way in, with their marks. A bundle that finds the

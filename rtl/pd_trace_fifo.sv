@@ -269,12 +269,18 @@ module pd_trace_fifo #(
   // end, so a load in every clock takes one entry. Loads fall on phase 0, so
   // a load of the entry lies between two lanes of its span exactly when the
   // two lie in different clocks. An entry that the released time has passed
-  // folds into a flag that marks the next lane, which lies above it. A load
-  // that finds the queue full and does not follow the last entry widens
-  // that entry over the clocks between, and while it is wide every later
-  // load widens it again. A wide entry may mark a lane of its span that no
-  // load precedes, which costs an absolute time, but never misses a load.
-  localparam int unsigned LoadSlots = 4;
+  // folds into a flag that marks the next lane, which lies above it.
+  //
+  // The queue is sized so that it never fills. A record waits in its skid
+  // buffer at most SkidWait clocks, and with empty skid buffers the
+  // released time seen here trails a load's clock by four clocks more than
+  // the load does, so every entry lies in the LoadLag clocks above the
+  // released time (one clock of margin included). Entries are separated by
+  // a clock without a load, and a load in the clock after the last entry
+  // extends it.
+  localparam int unsigned SkidWait = (Cfg.SkidDepth * Cfg.NumSubch - 1) / NumLanes;
+  localparam int unsigned LoadLag = SkidWait + 5;
+  localparam int unsigned LoadSlots = (LoadLag - 1) / 2 + 1;
   localparam int unsigned PhaseBits = $clog2(PhasesPerClock);
 
   typedef logic [ITimeWidth-PhaseBits-1:0] clock_t;
@@ -294,7 +300,6 @@ module pd_trace_fifo #(
   logic      [LoadSlots-1:0]               load_mark_valid_q;
   pd_itime_t [LoadSlots-1:0]               load_low_q;
   pd_itime_t [LoadSlots-1:0]               load_high_q;
-  logic                                    load_wide_q;
   logic                                    load_next_q;
   logic                                    last_lane_valid_q;
   clock_t                                  last_lane_clock_q;
@@ -311,7 +316,6 @@ module pd_trace_fifo #(
   pd_itime_t                               tail_high;
   logic                                    load_tail_left;
   logic                                    load_extend;
-  logic                                    load_widen;
   logic      [LoadSlots-1:0]               load_valid_next;
   pd_itime_t [LoadSlots-1:0]               load_low_next;
   pd_itime_t [LoadSlots-1:0]               load_high_next;
@@ -395,18 +399,17 @@ module pd_trace_fifo #(
       tail_high |= {ITimeWidth{load_tail[slot]}} & load_high_q[slot];
     end
 
-    // a new load extends the last entry, widens it or joins behind it
+    // a new load extends the last entry or joins behind it
     load_tail_left = |(load_tail & load_leave);
-    load_extend    = load_push && load_mark_valid_q != '0 && !load_tail_left && (load_wide_q ||
-        tail_high[ITimeWidth-1:PhaseBits] == clock_before(load_itime_q[ITimeWidth-1:PhaseBits]));
-    load_widen     = load_push && !load_extend && load_valid_next[LoadSlots-1];
+    load_extend    = load_push && load_mark_valid_q != '0 && !load_tail_left &&
+        tail_high[ITimeWidth-1:PhaseBits] == clock_before(load_itime_q[ITimeWidth-1:PhaseBits]);
     for (int slot = 0; slot < LoadSlots; slot++) begin
-      if ((load_extend || load_widen) && load_valid_next[slot] &&
+      if (load_extend && load_valid_next[slot] &&
           (slot == LoadSlots - 1 || !load_valid_next[(slot+1)%LoadSlots])) begin
         load_high_next[slot] = load_itime_q;
       end
     end
-    if (load_push && !load_extend && !load_widen) begin
+    if (load_push && !load_extend) begin
       for (int slot = LoadSlots - 1; slot >= 0; slot--) begin
         if (!load_valid_next[slot]) begin
           load_low_next[slot]  = load_itime_q;
@@ -420,15 +423,12 @@ module pd_trace_fifo #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_mark_valid_q <= '0;
-      load_wide_q       <= 1'b0;
       load_next_q       <= 1'b0;
     end else if (!capture_q) begin
       load_mark_valid_q <= '0;
-      load_wide_q       <= 1'b0;
       load_next_q       <= 1'b0;
     end else begin
       load_mark_valid_q <= load_valid_next;
-      load_wide_q       <= load_widen || (load_wide_q && !load_tail_left);
       load_next_q       <= (|(load_released & ~load_passed)) || (load_next_q && !has_lanes);
     end
   end
@@ -956,9 +956,11 @@ module pd_trace_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_push |=> load_newest == $past(load_itime_q));
 
-  ap_load_wide_tail :
+  // a load that opens an entry always finds room
+  ap_load_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_wide_q |-> load_mark_valid_q[0]);
+    load_push && !load_extend |-> !load_valid_next[LoadSlots-1])
+  else $error("pd_trace_fifo: load at %0d found the load queue full", load_itime_q);
 
   for (genvar slot = 0; slot < LoadSlots; slot++) begin : g_load_checks
     ap_load_span :
