@@ -810,12 +810,16 @@ pd_codec and pd_codec_format
   Its upper end, the CK before the newest load, is kept in a register of
   its own, and every later load widens the entry while it remains the last.
   The wide entry counts as a load after the held run once its upper end
-  lies at or above the run's last member. Where the last member lies inside
-  the interval the run is due at that member, and the member is also its cap
-  in the first clock, because a load that the queue no longer tells apart
-  may follow it by one CK. The wide entry leaves once the watermark has
-  passed its upper end and no held run lies below it. These compares start
-  from registers (the last member, the upper end and the watermark of the
+  lies at or above the run's last member. A run whose last member lies
+  inside the interval stays open and can still take unmarked members, but
+  it is placed at its last member and the codec's bound is capped there
+  while it is held, because a load that the queue no longer tells apart may
+  follow that member by one CK. Such a run closes on the ordinary events
+  and also once the watermark has passed the interval's upper end, after
+  which every record still to come lies behind a load after the last
+  member. The wide entry leaves once the watermark has passed its upper end
+  and no held run lies below it. These compares start from registers (the
+  last member, the upper end, the run's due add and the watermark of the
   clock before), so they stay off the input port and the join chain.
   ``ap_load_ahead`` checks that no command stamped after a load reaches the
   codec within the three clocks that it takes the load to reach the due

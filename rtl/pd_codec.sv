@@ -434,6 +434,13 @@ module pd_codec #(
   // changes the due time is not yet known, and the CK after the run's last
   // member stands in for it. The due time lies at least that far out unless
   // a load falls on that CK, and then the last member itself stands in.
+  //
+  // A last member inside a wide tail keeps the run open, because the
+  // refresh after it may still join. The run is then placed at its last
+  // member and the bound is capped there, since a load that the queue no
+  // longer tells apart may follow that member by one CK. Such a run is due
+  // once the watermark has passed the tail's upper end, or at its own due
+  // time where that comes first.
   logic        load_q;
   pd_itime_t   load_itime_q;
   logic [16:0] due_low;
@@ -451,6 +458,9 @@ module pd_codec #(
   logic        close;
   logic        held_late;
   pd_itime_t   held_itime;
+  logic        held_inside;
+  logic        upper_soon;
+  logic        due_inside_q;
 
   // One less than the load's time, each bit flipped where every lower bit is
   // zero. The ORs of the lower bits are formed as a prefix tree.
@@ -504,9 +514,7 @@ module pd_codec #(
   //
   // No load is dropped. One that finds the queue full widens the last entry
   // into an interval from its own CK to the CK before the newest load, and
-  // every later load widens it again while it is the last. A held run whose
-  // last member lies inside that interval is due at its last member,
-  // because a load it does not know may follow that member by one CK.
+  // every later load widens it again while it is the last.
   localparam int unsigned LoadSlots = Cfg.SideFifoDepth;
 
   logic      [LoadSlots-1:0] pending_valid_q;
@@ -564,17 +572,34 @@ module pd_codec #(
       lower_reached         = pending_valid_q[slot] && (upper_above || (upper_same && !lower_below_last));
       pending_inside[slot]  = pending_tail[slot] && upper_reached && !lower_reached;
       pending_reached[slot] = lower_reached || pending_inside[slot];
-      pending_soon[slot]    = pending_inside[slot] ||
-          (due_low[16] ? upper_same || (upper_next && lower_below_due) : upper_same && lower_below_due);
+      pending_soon[slot]    = (pending_inside[slot] && upper_soon) ||
+          (!pending_inside[slot] &&
+           (due_low[16] ? upper_same || (upper_next && lower_below_due) : upper_same && lower_below_due));
       pending_at_last[slot] = pending_inside[slot] || (pending_valid_q[slot] && upper_same && lower_same);
     end
     for (int slot = 0; slot < LoadSlots; slot++) begin
       pending_first[slot] = pending_reached[slot] && (slot == 0 || !pending_reached[slot-1]);
       load_first          = load_first | (pending_first[slot] && pending_soon[slot]);
       before_load         = before_load | ({ITimeWidth{pending_first[slot]}} &
-          (pending_inside[slot] ? held_q.last_itime : pending_before_q[slot]));
+          (pending_inside[slot] ? upper_q : pending_before_q[slot]));
     end
   end
+
+  // Whether the wide tail's upper end lies below the run's own due time,
+  // split at bit 16 as above. The upper end is at or above the last member.
+  always_comb begin
+    logic upper_same;
+    logic upper_next;
+    logic lower_below_due;
+    upper_same      = upper_q[ITimeWidth-1:16] == held_q.last_itime[ITimeWidth-1:16];
+    upper_next      = codec_is_next(upper_q[ITimeWidth-1:16], held_q.last_itime[ITimeWidth-1:16],
+                                    ITimeWidth - 16);
+    lower_below_due = upper_q[15:0] < due_low[15:0];
+    upper_soon      = due_low[16] ? upper_same || (upper_next && lower_below_due)
+                                  : upper_same && lower_below_due;
+  end
+
+  assign held_inside = |(pending_first & pending_inside);
 
   // A passed load leaves from the front, and a new one joins at the back or
   // widens the tail. A wide tail leaves once the watermark has passed its
@@ -626,26 +651,30 @@ module pd_codec #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      due_q       <= '0;
-      due_valid_q <= 1'b0;
-      behind_q    <= '0;
+      due_q        <= '0;
+      due_valid_q  <= 1'b0;
+      due_inside_q <= 1'b0;
+      behind_q     <= '0;
     end else begin
-      due_q       <= load_first ? before_load : due_step;
-      due_valid_q <= held_q.valid && !format_move;
-      behind_q    <= behind;
+      due_q        <= load_first ? before_load : due_step;
+      due_valid_q  <= held_q.valid && !format_move;
+      due_inside_q <= held_inside;
+      behind_q     <= behind;
     end
   end
 
   assign load_after_last = |pending_at_last;
   assign after_last      = held_q.last_itime + ITimeWidth'(1);
-  assign cap             = due_valid_q ? due_q : (load_after_last ? held_q.last_itime : after_last);
+  assign cap             = (due_valid_q && !due_inside_q) ? due_q
+                         : ((due_valid_q || load_after_last) ? held_q.last_itime : after_last);
 
   assign due_passed = due_valid_q && itime_below(due_q, behind_q);
   // The watermark of the clock before can still lie below the last member
   // when the run closes in the clock after it was formed, so the record never
   // takes a time ahead of its own members.
-  assign held_late  = !due_passed && due_valid_q && itime_below(held_q.last_itime, behind_q);
-  assign held_itime = due_passed ? due_q : (held_late ? behind_q : held_q.last_itime);
+  assign held_late  = !due_passed && due_valid_q && !due_inside_q &&
+                      itime_below(held_q.last_itime, behind_q);
+  assign held_itime = (due_passed && !due_inside_q) ? due_q : (held_late ? behind_q : held_q.last_itime);
   // Near the end of capture every run is closed, from registers only, so the
   // close stays off the coding stage's join chain.
   assign close      = flush_q || ending_q;
@@ -803,15 +832,17 @@ module pd_codec #(
       late_below[place] = itime_below(behind_q, place_itime[place]);
       behind            = behind | (place_sel[place] ? place_itime[place] : '0);
       cap_below         = cap_below | (place_sel[place] &&
-          (due_valid_q ? due_below[place] : last_below[place]));
+          ((due_valid_q && !due_inside_q) ? due_below[place] : last_below[place]));
       held_below        = held_below | (place_sel[place] &&
-          (due_passed ? due_below[place] : (held_late ? late_below[place] : last_below[place])));
+          ((due_passed && !due_inside_q) ? due_below[place]
+                                         : (held_late ? late_below[place] : last_below[place])));
     end
   end
 
   assign behind_head    = (held_q.valid && cap_below) ? cap : behind;
   assign held_under_cap = !due_passed && (due_valid_q ?
-      (held_late ? itime_below(behind_q, due_q) : itime_below(held_q.last_itime, due_q)) : !load_after_last);
+      (!due_inside_q && (held_late ? itime_below(behind_q, due_q) : itime_below(held_q.last_itime, due_q)))
+      : !load_after_last);
 
   // The bound is registered and covers what is sent in the next clock or
   // later: a head that stays, else the new head and all behind it. A held
@@ -1059,7 +1090,7 @@ module pd_codec #(
       pending_first[slot] && !pending_inside[slot] |->
         pending_soon[slot] == (pending_before_q[slot] < due_step));
 
-    // a last member inside the wide tail makes the run due at that member
+    // a last member inside the wide tail keeps the run until the upper end
     ap_load_inside :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       pending_inside[slot] |-> pending_first[slot] && load_first &&
