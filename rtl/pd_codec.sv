@@ -1093,7 +1093,7 @@ module pd_codec #(
     // a last member inside the wide tail keeps the run until the upper end
     ap_load_inside :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pending_inside[slot] |-> pending_first[slot] && load_first &&
+      pending_inside[slot] |-> pending_first[slot] && load_first == upper_soon &&
         pending_before_q[slot] < held_q.last_itime && upper_q >= held_q.last_itime);
   end
 
