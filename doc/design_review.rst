@@ -550,12 +550,12 @@ TEST_TOOLS=sim``.
    * - 82
      - Codec on. A refresh run held open, then two system-time loads 1 to 7 clocks apart. The second load took the place of the first in the codec's single pending load, so the run was written after the first time-load record with a delta time, or ``ap_one_load_per_run`` fired.
      - High
-     - Fixed. The codec keeps every pending load in a queue of 16, and a held run is due one CK before the first queued load after its last member.
+     - Fixed. The codec keeps pending loads in a queue of 16, and a held run is due one CK before the first queued load after its last member. A full queue widens its last entry (row 88).
      - top_codec_load_runs, top_codec_load_runs_subch1, top_codec_load_runs_both, top_codec_load_runs_three, codec_loads_1, codec_loads_2
    * - 83
      - Codec on. A system-time load of the value that the old time base would read. The offset does not change, so the codec, which took a load from the timestamps, wrote the next command with a delta time, and a refresh could join a run across the load.
      - Medium
-     - Fixed. Each record the codec takes is compared with the queued loads, and one with a load between it and the command before it gets an absolute time and joins no run. A load that the watermark passes before the next command marks that command the same way.
+     - Fixed. The trace FIFO marks the first command after every load at its input, where the lanes arrive in time order, and the codec gives a marked command an absolute time and joins it to no run.
      - codec_loads_same, codec_loads_quiet
    * - 84
      - A system-time load in the access clock of the write that sets ``CTRL.capture``. The commands of that clock were in the trace, stamped in the new base, and the load's time-load record was not, because the side queue judged it by the capture flag of a clock later.
@@ -577,3 +577,47 @@ TEST_TOOLS=sim``.
      - Medium
      - Fixed. ``syn/pd_top.sdc`` sets 60 ps of setup and 25 ps of hold uncertainty and a 40 ps clock transition, and a layout whose flow or report drops one of them fails.
      - make pnr (README, Layouts)
+
+Time loads in the trace path
+----------------------------
+
+These faults were seen at the ports of ``pd_top`` on legal input after the
+mends above. The top-level tests were written from the specification alone,
+without the RTL, and each failed on the revision before its fix. They pass in
+the simulator with ``make test TEST_TOOLS=sim`` but for the listed known
+issues named in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 36 16
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 88
+     - Codec on, memory ring in AXI stop mode. While the bus held the packer, loads in 20 to 60 consecutive clocks, or 20 to 30 loads 20 to 40 clocks apart, filled the codec's queue of 16 pending loads, because a load left it only once the codec's watermark, which stood still, had passed it. ``ap_load_room`` fired in every run, and with assertions off a command after a load was once written with a one-byte delta.
+     - High
+     - Fixed. The codec compares no record with its queued loads (row 83), and the queue only places a held run. When it is full its last entry widens over the newer loads, and a held run whose last member lies inside the wide entry stays open with its record time and the codec's bound held at that member. The trace FIFO's load queue is sized from the longest wait of a lane in the skid buffers, so it never widens.
+     - top_codec_loads_held_a_1 to _3, top_codec_loads_held_b_1 to _3 (known issue: a load lost in a side gap after the release), top_codec_loads_every_clock_1 and _2, top_min_loads_every_clock, top_codec_forms_held_1 to _5, top_codec_forms_tight_1 to _3, and the controls top_loads_held_*, top_forms_held_*, top_forms_tight_1
+   * - 89
+     - Codec off. A load in the two clocks before a violating RD or in its tap clock delayed the violation record to 17, 18 and 19 clocks (16 allowed), 21 in the maximum build and 19 with two loads or with busy ranks. The load's record waited in the side queue's late pairs for the skid gaps' bound, then passed two pair FIFOs and the side register, and the side bound kept the sent record's time a clock more.
+     - High
+     - Fixed. The loads and statistics join the triggers in an early pair, where they wait ahead of time, and a final pick moves the early head or the skid gaps' root straight into the side register against the skid gaps' live bound. The side bound is that of the clock, because the merger's side leaf keeps its own bound at the last record it has passed on.
+     - top_viol_latency_load, top_viol_latency_two_loads, top_viol_latency_load_traffic, top_max_viol_latency_load (``make latency``)
+   * - 90
+     - Codec on. A load 1 to 3 clocks after a violating RD delayed its record to 17 clocks, and a load after a refresh run's member to 17 to 19, because every bundle passed the codec's input buffer while a load was queued, a clock more than a bundle that skips it. The cases of row 89 were late by the same clocks with the codec on.
+     - High
+     - Fixed with rows 83 and 89. A bundle skips the buffer whatever loads are queued.
+     - top_codec_viol_latency_load, top_codec_viol_latency_two_loads, top_codec_run_load, top_max_codec_viol_latency_load (``make latency``)
+   * - 91
+     - Codec on, five to eight commands in every clock on one subchannel with a load in every second clock. A form of the trace FIFO's load marks that widened a full queue of four spans gave commands with no load before them an absolute time, which the shortest form forbids. Found by the tests while the marks were made.
+     - Medium
+     - Fixed. The trace FIFO's load queue holds nine spans in the default build and 28 in the maximum, enough for every load that the released time has not yet passed, and ``ap_load_room`` checks it.
+     - top_codec_forms_overload_2 and _3, top_codec_forms_overload8_2 and _3, and the controls top_forms_overload_*
+   * - 92
+     - Codec on, rank 1 of both subchannels busy, a load that keeps the offset in the RD's tap clock. The violation record took 17 clocks because the bundle ahead of it ended a trace block in the packer, which then took nothing new for a clock.
+     - Medium
+     - Open (known issue top_codec_viol_latency_load_traffic). The packer's block end is not changed in this revision.
+     - top_codec_viol_latency_load_traffic (``make latency``)

@@ -241,7 +241,7 @@ The test names are those of the list files.
      - CI
    * - System-time loads while AWREADY and WREADY are held low and ``DRAIN_STATUS`` bit 8 shows the packer held, in the stop mode with a 4 MiB memory ring. Three in ten free slots of both subchannels take an ACT, RD, WR, PREpb, REFab or REFsb of random rank, bank group and bank. From 5 to 50 clocks into the hold come loads in 20 to 60 consecutive clocks, or 20 to 30 loads 20 to 40 clocks apart, each of a random value, and three to six loads 1 to 30 clocks apart follow the release. Codec on and, as a control, off. Every command must decode once at its timestamp from the packer's lines and from memory or be counted by a gap record, every load must give its own time-load record, and no assertion may fire
      - top_codec_loads_held_a_1 to _3, top_codec_loads_held_b_1 to _3, top_loads_held_a_1 and _2, top_loads_held_b_1 and _2
-     - CI
+     - CI. top_codec_loads_held_b_1 to _3 are known issues: a load after the release can be lost into a counted side gap, and the test wants every load's record
    * - A load in every clock for 200 clocks while the same traffic flows into the on-chip ring, codec on and in the minimum build. Every load must give its own time-load record and every command must decode once at its timestamp, from the packer's lines and from the APB readout
      - top_codec_loads_every_clock_1 and _2, top_min_loads_every_clock
      - CI
@@ -253,7 +253,7 @@ The test names are those of the list files.
      - CI
    * - Five commands in every clock on subchannel 0 for 300 clocks, placed as the peak stress places them, with a load in every second or every third clock, into the on-chip ring, and the same with a one-CK command in every phase as the overload test drives it, which makes the skid buffer drop. Codec on and, as a control, off. Every command must decode once at its timestamp or be counted by a gap record, from the packer's lines and from the APB readout, every load must give its own time-load record, and no form error may be reported
      - top_codec_forms_overload_2 and _3, top_forms_overload_2 and _3, top_codec_forms_overload8_2 and _3, top_forms_overload8_2
-     - CI. top_codec_forms_overload8_2 fails, because the codec writes an absolute time for a delta of 4 CK after skid drops on both sides of a load that one gap record spans
+     - CI
    * - Duration of each statistics dump with the trace path idle, from the window's close to the clock in which ``STATS_STATUS`` bit 5 falls, with tables of 0, 5, 40 and 64 keys a subchannel, against 64 * NumSubch + 2 * VictimDepth + TopK + 8 clocks (184 in the default build, 600 in the maximum). ``DUMP_SKIPS`` must stay zero and every dump must match the hot-row and top-k models
      - top_stats_dump_time, top_max_stats_dump_time
      - CI. 168 clocks with full tables in the default build and 579 in the maximum
@@ -265,16 +265,16 @@ The test names are those of the list files.
      - CI, listed as known issues: 19 clocks with the load in the later command's tap clock
    * - The same sweep in the maximum build, 20 pairs over the eight subchannels, codec off and on
      - top_max_viol_latency_load, top_max_codec_viol_latency_load, make latency
-     - CI, in the simulator. Fails on this revision: make latency measures 21 clocks with the load in the RD's tap clock, codec off and on
+     - CI, in the simulator. make latency measures 16 clocks, codec off and on
    * - Two loads near the later command of each pair, 1, 2, 3 or 4 clocks apart, each spacing swept so that both loads lie from six clocks before to four clocks after the RD's tap clock (34 pairs), every load keeping or moving the offset, codec off and on. Both loads must land in their clocks and leave the planned offset, the straddle flag must be set when either lies after the ACT's clock and no later than the RD's, and the worst latency must be at most 16 clocks
      - top_viol_latency_two_loads, top_codec_viol_latency_two_loads, make latency
-     - CI. Fails on this revision: make latency measures 19 clocks with one of the loads in the RD's tap clock, codec off and on
+     - CI. make latency measures 15 clocks with the codec off and 16 with it on
    * - One load swept from six clocks before to four clocks after the RD's tap clock, keeping and moving the offset, while rank 1 of both subchannels reads and writes in every clock of the pair's window, the pair's own clocks and subchannel included, codec off and on. The filler's banks are opened long before its first access and every timing register but tRCD is zero, so the filler breaks no rule and every violation record must be the pair's. Two pairs without a load come first and give the traffic's own figure
      - top_viol_latency_load_traffic, top_codec_viol_latency_load_traffic, make latency
-     - CI. Fails on this revision: make latency measures 19 clocks with the load in the RD's tap clock, codec off and on. Without a load the pairs take 15 clocks with the codec off and 16 with it on
+     - CI. make latency measures 15 clocks with the codec off and 17 with it on, in one pair whose record waits for a block end in the packer (known issue top_codec_viol_latency_load_traffic)
    * - Refresh runs of three REFab 64 CK apart on subchannel 0, each member after the first breaking tRFC against the one before, while subchannel 1 issues ACTs, codec on. Each run is followed by a load in its last member's tap clock or 1 to 6 clocks after it, keeping and moving the offset. Every violation record must reach the buffer within 16 clocks with the right straddle flag, and the runs must be split at the loads
      - top_codec_run_load, make latency
-     - CI. Fails on this revision: make latency measures 19 clocks for the member after a load in its own tap clock, 17 for a run's last member with the load 1 to 5 clocks after it, and 17 for the first member of the next run two clocks after a load
+     - CI. make latency measures 16 clocks
    * - 1,000,000 commands at minimum spacing, no loss
      - top_stress_legal, top_stress_peak; top_stress_legal_short, top_stress_peak_short
      - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI

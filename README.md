@@ -54,20 +54,28 @@ and a software stop with every trace FIFO full lose no record without a gap.
 
 This revision mends faults of the trace path seen at the ports of `pd_top`. A
 command whose code is outside the command table is written behind an escape
-in its raw record, the codec keeps every pending system-time load, the side
-queues keep exactly the records stamped from the start's access clock on, a
-software trigger just after the start is taken, and a hot-row dump streams a
-record a clock. The clock of `syn/pd_top.sdc` now carries a setup and a hold
-uncertainty and a transition, and thirteen units are laid out under it on
-this revision's RTL, all but the trigger unit passing. Both latency targets
-are met in every case that `make latency` and `make trig-latency` measured
-before, in the default and the maximum build, with the codec on and off, but
-a system-time load in the two clocks before the later command of a violating
-pair delays its record to 19 clocks. That miss and several timing targets
-stand in the known-issues list with their best figures: the whole top misses
-550 MHz, several units alone miss it by ideal clocks and the checker also by
-the estimate, the maximum build's sequencer misses the clock by about 4.2 ns,
-and the trigger unit's layout misses setup (Results and Known issues).
+in its raw record, the side queues keep exactly the records stamped from the
+start's access clock on, a software trigger just after the start is taken,
+and a hot-row dump streams a record a clock. Time loads are handled where the
+commands arrive in time order: the trace FIFO marks the first command after
+every load, so the codec compares no record with its queued loads, and the
+codec's queue of pending loads, which only places a held refresh run ahead of
+the next load, widens its last entry instead of overflowing while the trace
+path is held. The side queue joins the time-load records to the triggers
+ahead of time and moves them into its output register in the clock that the
+skid gaps' bound passes them, so a load near a violating command no longer
+delays its record. The clock of `syn/pd_top.sdc` carries a setup and a hold
+uncertainty and a transition, and thirteen units are laid out under it, all
+but the trigger unit passing. Both latency targets are met in every case
+that `make latency` and `make trig-latency` measure, in the default and the
+maximum build, with the codec on and off, but one: a violation record waits a
+clock more when the bundle ahead of it ends a trace block in the packer (17
+clocks in one pair of a test with loads and busy ranks). That miss and
+several timing targets stand in the known-issues list with their best
+figures: the whole top misses 550 MHz, several units alone miss it by ideal
+clocks and the checker also by the estimate, the maximum build's sequencer
+misses the clock by about 4.2 ns, and the trigger unit's layout misses setup
+(Results and Known issues).
 
 The specification is in `doc/interface.rst`, the microarchitecture in
 `doc/design.rst` and the review findings in `doc/design_review.rst`. Software
@@ -153,7 +161,7 @@ miss.
 | Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | 0 lost on this revision's RTL: five commands in every clock on both subchannels (top_stress_peak) lost 0 of 1,010,000 in 101,323 clocks, and legal traffic (top_stress_legal) 0 of 1,001,084 in 896,323 clocks, 46 laps of the buffer each (simulator) | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200 TEST_TOOLS=sim` |
 | Lost records with the codec on, the same streams | none | 0 lost on the same revision: top_codec_stress_peak 0 of 1,010,000 in 109,554 clocks at 2.58:1, and top_codec_stress_legal 0 of 1,001,084 in 904,554 clocks at 2.20:1 (simulator). An earlier revision lost 1,270 of 110,000 in Verilator, which did not come back, and its cause was not found | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200 TEST_TOOLS=sim` |
 | Compression against the 96-bit raw record over every byte written, default build: sequential reads with page hits, uniform random addresses | 3:1 and 1.8:1 | 6.86:1 and 2.38:1 (top_codec_compression_seq and _random). An idle stream of REFab at tREFI 17,160 CK: 22.67:1 on the coded bytes and 12.75:1 on the bytes written for one rank, 2.96:1 and 2.55:1 for two ranks issued in turn (top_codec_compression_refresh1 and _refresh2). Simulator, the same revision as the stress runs | `make compression TEST_TOOLS=sim` |
-| Violation record in the trace after the slot that samples the later command | 16 clocks | Default build: 15 clocks with the codec off and 16 with it on, in every case: alone (top_viol_latency), with a command of the other subchannel in the tap clock (_other), with the sequencer armed to fire and record (_armed), on a branch of action word zero (_armed_zero) and on a branch that only records (_armed_record), and 16 for a refresh-run member's violation with the codec on (top_codec_run_viol). Maximum build: 16 with the codec off and on (top_max_viol_latency, top_max_codec_viol_latency). Missed with a system-time load near the later command: 19 clocks codec off and on with the load in its tap clock, 18 and 17 with it one and two clocks earlier, and 17 with the codec on and the load 1 to 3 clocks after it (top_viol_latency_load, top_codec_viol_latency_load, known issues). Simulator, this revision | `make latency` |
+| Violation record in the trace after the slot that samples the later command | 16 clocks | Default build: 15 clocks with the codec off and 16 with it on: alone (top_viol_latency), with a command of the other subchannel in the tap clock (_other), with the sequencer armed to fire and record (_armed), on a branch of action word zero (_armed_zero) and on a branch that only records (_armed_record), with a system-time load swept from six clocks before to three or four after the later command (_load), with two such loads (_two_loads) and with one while rank 1 of both subchannels is busy (_load_traffic), and 16 for a refresh-run member's violation with the codec on, alone and with a load after it (top_codec_run_viol, top_codec_run_load). Maximum build: 16 with the codec off and on, alone and with a load swept the same way (top_max_viol_latency, top_max_codec_viol_latency, top_max_viol_latency_load, top_max_codec_viol_latency_load). Missed in one case: 17 clocks with the codec on in one pair of top_codec_viol_latency_load_traffic, whose record waits a clock behind a bundle that ends a trace block in the packer (known issues). Simulator, this revision | `make latency` |
 | Trigger out after the matching command, after the command of a violation-event condition, and after trig_i (skid buffers empty) | 10 clocks | 10, 10 and 10 clocks, and 10 for the third of four violations in one clock (simulator, this revision), and 10 clocks with the sequencer armed in the latency tests | `make trig-latency` |
 | Inexact events, worst-case stream, k = 32, victim banks of 8, one pair per clock | 0 | 0 of 100,000 pairs in the simulator (topk_worst, checked in every clock against the C model of the ordered buffer). The top-k RTL is the same in this revision | `make topk-inexact` |
 | Long checker runs: references at the 2^24 - 1 CK horizon, a postponement report 16.8 million CK after its REFab, 1,000,000 legal commands against the reference model | pass | checker_horizon, checker_ref_horizon and checker_soak_long pass in the simulator on the boundary revision, whose checker is this revision's | `make test TEST_LISTS="dv/tests/long/checker_horizon.list dv/tests/long/checker_soak.list" TEST_TOOLS=sim` |
@@ -170,9 +178,11 @@ at the ASAP7 slow corner, the unit's ports under the 30 percent port delay of
 `syn/pd_top.sdc`. Slack is given by ideal clocks before repair and by the
 synthesis estimate of the layout. Units that were laid out are in the layout
 table below. The rows of pd_codec, pd_trace_fifo_qual, pd_side_queue_default
-and pd_regs_default are of this revision's RTL, and the others of the
-boundary revision, whose RTL of those units did not change since. Every row
-was run before `syn/pd_top.sdc` gained its clock margins, so each slack by
+and pd_side_queue_max are of this revision's RTL and were run under the clock
+margins of `syn/pd_top.sdc`. The row of pd_regs_default is of the revision
+before, whose register block this revision keeps, and the others are of the
+boundary revision, whose RTL of those units did not change since. Those rows
+were run before the SDC gained its clock margins, so each of their slacks by
 ideal clocks would be about 60 ps lower under the setup uncertainty. Every
 unit but the checker and the maximum build's trigger unit meets by the
 estimate, and most miss by ideal clocks (known issues, target:*-timing).
@@ -185,10 +195,10 @@ estimate, and most miss by ideal clocks (known issues, target:*-timing).
 | pd_checker_reduced (one subchannel, one rank) | not kept | not kept | -329.9 ps / +9.8 ps | the RAA tracker's counters by ideal clocks. An earlier revision, not run on the boundary revision or this one |
 | pd_stats | 20,102 | 124,859 | -82 ps / +1 ps | the margin top-k unit's draining flags into its store by ideal clocks, the hot-row table of subchannel 0 (its occupancy into the head-hit register) by the estimate |
 | pd_merger_default | not kept | 1,272,709 | -388.7 ps / +16.6 ps | a buffer's valid bit in the commands' node into the node's bound by ideal clocks, the root's selection base into the output register by the estimate |
-| pd_codec | 9,330 | 82,640 | -56.1 ps / +33 ps | the held run into the sent-row table (`sent_valid_q`) and the head register (`head_recs_q`) |
-| pd_trace_fifo_qual (qualifier and trace FIFO of one subchannel) | 23,700 | 102,377 | -137.1 ps / +6.9 ps | the lanes into the mark queue's times (`mark_itime_q`) by ideal clocks, the capture flag into the output register's records (`head_recs_q`) by the estimate |
-| pd_side_queue_default | 42,843 | 195,710 | -403.4 ps / +39 ps | a violation input (`viol_i`) through a net of 38 loads left unbuffered into a violation queue's FIFO by ideal clocks; the path by the estimate was not read |
-| pd_side_queue_max (boundary revision, not run on this one) | 95,959 | 532,031 | -509.5 ps / +35.6 ps | a violation event at the input port into a violation queue's bank FIFO by ideal clocks, the sequencer queue's read bank into the side pair's FIFO by the estimate |
+| pd_codec | 9,394 | 69,848 | -147.6 ps / +59.6 ps | a first-stage record (`a_recs_q`) through the column adder chain into the head register (`head_recs_q`) by ideal clocks and by the estimate |
+| pd_trace_fifo_qual (qualifier and trace FIFO of one subchannel) | 24,989 | 114,665 | -213.1 ps / +64.7 ps | the skid-gap send flag into the gap tracker's count (`skid_valid_q` into `u_skid_gap.count_q`) by ideal clocks, the lanes into the output register's marks (`head_marks_q`) by the estimate |
+| pd_side_queue_default | 41,123 | 190,812 | -381.1 ps / +23.7 ps | the capture flag through a net of 42 loads left unbuffered into a violation queue's FIFO by ideal clocks, a violation input (`viol_i`) into the same FIFO by the estimate |
+| pd_side_queue_max | 95,607 | 530,429 | -737.5 ps / +77.0 ps | a violation input (`viol_i`) through a net of 42 loads left unbuffered into a violation queue's FIFO by ideal clocks, the software trigger queue's read bank into the side bound register (`side_bound_q`) by the estimate |
 | pd_packer_default | 12,399 | 108,197 | -292.2 ps / +23 ps | the end-offset sums into the packed context register |
 | pd_timebase | 327 | 1,404 | +245.0 ps / +291 ps | the clock counter's carry into its high half |
 | pd_ingress | 13,075 | 64,435 | -149 ps / +11 ps | `stamp_ts_i`, under its port delay, into the phase timestamps (`phase_ts_q`) by ideal clocks, a skid buffer's write pointer into its ring by the estimate |
@@ -228,9 +238,9 @@ uncertainty.
 | pd_merge_viol_default (the merger's node that joins the violations of both subchannels, with the buffer that it writes in the node above, the leaves' batches and that buffer's pops, frees and read offsets registered by the wrapper) | this revision, SDC with margins | 167,892 | 169,651 | 0 | +56.6 / +587.6 ps | +15.4 / +13.1 ps | proved |
 | pd_codec (one subchannel, the setup repair aimed 30 ps past zero) | this revision, SDC with margins | 108,836 | 110,659 | 0 | +110.5 / +702.2 ps | +48.7 / +11.9 ps | proved |
 | pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper) | this revision, SDC with margins | 445,978 | 459,273 | 0 | +53.8 / +624.2 ps | +20.9 / +3.1 ps | proved |
-| pd_side_queue_default (ports not registered by the wrapper, the setup repair aimed 60 ps past zero) | this revision, SDC with margins | 288,689 | 295,018 | 0 | +35.5 / +678.2 ps | +36.2 / +1.5 ps | proved |
+| pd_side_queue_default (ports not registered by the wrapper, the setup repair aimed 60 ps past zero) | this revision, SDC with margins | 287,925 | 294,261 | 0 | +35.6 / +679.1 ps | +29.3 / +1.1 ps | proved |
 | pd_stats (hot-row tables and both top-k units) | this revision, SDC with margins | 141,685 | 142,237 | 0 | +103.8 / +517.0 ps | +46.3 / +7.5 ps | proved |
-| pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | this revision, SDC with margins | 123,031 | 124,317 | 0 | +104.6 / +695.7 ps | +43.0 / +5.7 ps | proved |
+| pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | this revision, SDC with margins | 140,470 | 141,818 | 0 | +90.9 / +676.0 ps | +48.1 / +8.2 ps | proved |
 | pd_trigger (the setup repair aimed 20 ps and the hold repair 10 ps past zero), fails setup at WC | this revision, SDC with margins | 549,279 | 554,245 | 0 | -391.7 / +567.1 ps | +31.2 / +7.1 ps | proved |
 
 The packer's first layout under the margins, on the stock repair settings,
