@@ -236,7 +236,7 @@ uncertainty.
 | pd_regs_default (the register block, its unit-window requests registered once more by the wrapper, on a 200 um die) | this revision, SDC with margins | 28,418 | 34,511 | 0 | +241.5 / +448.0 ps | +44.0 / +8.3 ps | proved |
 | pd_packer_default (inputs not registered by the wrapper, the setup repair aimed 30 ps past zero) | this revision, SDC with margins | 173,737 | 178,901 | 0 | +58.6 / +668.8 ps | +51.4 / +9.5 ps | proved |
 | pd_merge_viol_default (the merger's node that joins the violations of both subchannels, with the buffer that it writes in the node above, the leaves' batches and that buffer's pops, frees and read offsets registered by the wrapper) | this revision, SDC with margins | 167,892 | 169,651 | 0 | +56.6 / +587.6 ps | +15.4 / +13.1 ps | proved |
-| pd_codec (one subchannel, the setup repair aimed 30 ps past zero) | this revision, SDC with margins | 108,836 | 110,659 | 0 | +110.5 / +702.2 ps | +48.7 / +11.9 ps | proved |
+| pd_codec (one subchannel, the setup repair aimed 30 ps past zero) | this revision, SDC with margins | 93,838 | 95,686 | 0 | +86.3 / +688.9 ps | +46.0 / +9.6 ps | proved |
 | pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper) | this revision, SDC with margins | 445,978 | 459,273 | 0 | +53.8 / +624.2 ps | +20.9 / +3.1 ps | proved |
 | pd_side_queue_default (ports not registered by the wrapper, the setup repair aimed 60 ps past zero) | this revision, SDC with margins | 287,925 | 294,261 | 0 | +35.6 / +679.1 ps | +29.3 / +1.1 ps | proved |
 | pd_stats (hot-row tables and both top-k units) | this revision, SDC with margins | 141,685 | 142,237 | 0 | +103.8 / +517.0 ps | +46.3 / +7.5 ps | proved |
