@@ -600,7 +600,7 @@ issues named in the table.
      - Codec on, memory ring in AXI stop mode. While the bus held the packer, loads in 20 to 60 consecutive clocks, or 20 to 30 loads 20 to 40 clocks apart, filled the codec's queue of 16 pending loads, because a load left it only once the codec's watermark, which stood still, had passed it. ``ap_load_room`` fired in every run, and with assertions off a command after a load was once written with a one-byte delta.
      - High
      - Fixed. The codec compares no record with its queued loads (row 83), and the queue only places a held run. When it is full its last entry widens over the newer loads, and a held run whose last member lies inside the wide entry stays open with its record time and the codec's bound held at that member. The trace FIFO's load queue is sized from the longest wait of a lane in the skid buffers, so it never widens.
-     - top_codec_loads_held_a_1 to _3, top_codec_loads_held_b_1 to _3 (known issue: a load lost in a side gap after the release), top_codec_loads_every_clock_1 and _2, top_min_loads_every_clock, top_codec_forms_held_1 to _5, top_codec_forms_tight_1 to _3, and the controls top_loads_held_*, top_forms_held_*, top_forms_tight_1
+     - top_codec_loads_held_a_1 to _3, top_codec_loads_held_b_1 to _3 (known issues: a load lost in a side gap after the release), top_codec_loads_every_clock_1 and _2, top_min_loads_every_clock, top_codec_forms_held_1 to _5, top_codec_forms_tight_1 to _3, and the controls top_loads_held_* (top_loads_held_b_1 a known issue in Verilator), top_forms_held_*, top_forms_tight_1
    * - 89
      - Codec off. A load in the two clocks before a violating RD or in its tap clock delayed the violation record to 17, 18 and 19 clocks (16 allowed), 21 in the maximum build and 19 with two loads or with busy ranks. The load's record waited in the side queue's late pairs for the skid gaps' bound, then passed two pair FIFOs and the side register, and the side bound kept the sent record's time a clock more.
      - High

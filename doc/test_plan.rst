@@ -241,7 +241,7 @@ The test names are those of the list files.
      - CI
    * - System-time loads while AWREADY and WREADY are held low and ``DRAIN_STATUS`` bit 8 shows the packer held, in the stop mode with a 4 MiB memory ring. Three in ten free slots of both subchannels take an ACT, RD, WR, PREpb, REFab or REFsb of random rank, bank group and bank. From 5 to 50 clocks into the hold come loads in 20 to 60 consecutive clocks, or 20 to 30 loads 20 to 40 clocks apart, each of a random value, and three to six loads 1 to 30 clocks apart follow the release. Codec on and, as a control, off. Every command must decode once at its timestamp from the packer's lines and from memory or be counted by a gap record, every load must give its own time-load record, and no assertion may fire
      - top_codec_loads_held_a_1 to _3, top_codec_loads_held_b_1 to _3, top_loads_held_a_1 and _2, top_loads_held_b_1 and _2
-     - CI. top_codec_loads_held_b_1 to _3 are known issues: a load after the release can be lost into a counted side gap, and the test wants every load's record
+     - CI. top_codec_loads_held_b_1 to _3 and top_loads_held_b_1 are known issues: a load after the release can be lost into a counted side gap, and the test wants every load's record
    * - A load in every clock for 200 clocks while the same traffic flows into the on-chip ring, codec on and in the minimum build. Every load must give its own time-load record and every command must decode once at its timestamp, from the packer's lines and from the APB readout
      - top_codec_loads_every_clock_1 and _2, top_min_loads_every_clock
      - CI
