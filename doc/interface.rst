@@ -112,6 +112,8 @@ A load (``systime_load_i`` high in clock ``c``) sets the offset so that phase
 0 of clock ``c`` reads ``systime_i``. The slots sampled in that same clock are
 stamped in the new base, so phase ``p`` of clock ``c`` reads ``systime_i +
 p``. A load never moves internal time. Each load writes a time-load record.
+One that finds the time-load queue full is lost, counted in ``SIDE_DROPS`` and
+reported by a gap record of source 3.
 
 A software trigger written in the APB access phase of clock ``c`` has the
 internal time ``8c`` (section Order) and the trace timestamp ``8c`` plus the
@@ -767,7 +769,7 @@ Address  Name             Acc  Fields
 0x0080   LINE_DATA0..15   RO   holding register words 0 to 15 (0x0080 to 0x00BC)
 0x0100   SKID_DROPS0..7   RC   commands dropped at the skid buffer, per subchannel
 0x0120   TRACE_DROPS0..7  RC   records dropped at the trace FIFO, per subchannel
-0x0140   SIDE_DROPS       RC   records dropped at the violation and trigger queues
+0x0140   SIDE_DROPS       RC   records dropped at the violation, trigger and time-load queues
 0x0200   TIMING0..37      RW   15:0 timing register ``n`` (timing register table)
 0x0300   RULE_ENABLE_LO   RW   rules 31:0 checked and reported, resets to all ones
 0x0304   RULE_ENABLE_HI   RW   rules 42:32, resets to all ones
