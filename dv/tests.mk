@@ -197,7 +197,10 @@ LATENCY_TESTS      := top_viol_latency top_codec_viol_latency top_max_viol_laten
   top_viol_latency_load top_codec_viol_latency_load \
   top_max_viol_latency_load top_max_codec_viol_latency_load \
   top_viol_latency_two_loads top_codec_viol_latency_two_loads \
-  top_viol_latency_load_traffic top_codec_viol_latency_load_traffic top_codec_run_load
+  top_viol_latency_load_traffic top_codec_viol_latency_load_traffic top_codec_run_load \
+  top_viol_latency_block_end top_codec_viol_latency_block_end top_max_codec_viol_latency_block_end \
+  top_viol_latency_block_traffic top_codec_viol_latency_block_traffic top_codec_viol_latency_block_traffic_2 \
+  top_codec_viol_latency_block_traffic_3
 
 latency:
 	@mkdir -p $(BUILD)

@@ -819,6 +819,7 @@ module tb_top #(
   `include "top/codec.svh"
   `include "top/latency.svh"
   `include "top/latency_loads.svh"
+  `include "top/latency_blocks.svh"
   `include "top/axi.svh"
   `include "top/axi_cases.svh"
   `include "top/boundary.svh"
@@ -887,6 +888,7 @@ module tb_top #(
       "top_codec_run_viol": run_codec_run_viol();
       "top_viol_latency_loads": run_viol_latency_loads();
       "top_codec_run_load": run_codec_run_load();
+      "top_viol_latency_block": run_viol_latency_block();
       "top_boundary_stress": run_boundary_stress();
       "top_stats_windows": run_stats_windows();
       "top_stats_hammer": run_stats_hammer();

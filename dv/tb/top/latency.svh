@@ -27,6 +27,10 @@
     longint unsigned second_ts;
     longint unsigned spacing;
     longint unsigned cycle;
+    longint unsigned line;
+    longint unsigned seq;
+    longint unsigned position;
+    longint unsigned sync_cycle;
   } written_viol_t;
 
   // a violation the test expects, with the spacing and register value of its pair
@@ -60,6 +64,7 @@
   longint unsigned latency_block;
   sampled_cmd_t latency_sampled [$];
   written_viol_t latency_written [longint unsigned];
+  longint unsigned latency_sync_cycles [longint unsigned];
   written_trig_t latency_triggers [longint unsigned];
   longint unsigned latency_trig_rises [$];
   bit latency_trig_last;
@@ -116,7 +121,11 @@
     longint unsigned field_b;
     longint unsigned field_c;
     longint unsigned first;
+    longint unsigned block_seq;
+    longint unsigned block_count;
     first = latency_block * LinesPerBlock;
+    block_seq = 0;
+    block_count = 0;
     pd_dpi_dec_begin(latency_dec, int'(latency_block == 0), int'(capture_offset_known), capture_offset);
     if (latency_block == 0) pd_dpi_dec_reference(latency_dec, capture_reference);
     for (longint unsigned n = first; n < latency_closed; n++) begin
@@ -126,9 +135,16 @@
       void'(pd_dpi_dec_tail(latency_dec, latency_lines[latency_closed]));
     end
     while (pd_dpi_dec_pop(latency_dec, kind, subch, index, line, ts, field_a, field_b, field_c) != 0) begin
+      if (kind == KindSync) begin
+        block_seq = field_a;
+        block_count = field_b;
+        if (!latency_sync_cycles.exists(block_seq)) latency_sync_cycles[block_seq] = cycle;
+      end
       if (kind == KindViolation && !latency_written.exists(index)) begin
         latency_written[index] = '{index: index, rule: int'(field_a[7:0]), subch: subch, fields: field_a,
-                                   first_ts: field_b, second_ts: ts, spacing: field_c, cycle: cycle};
+                                   first_ts: field_b, second_ts: ts, spacing: field_c, cycle: cycle, line: line,
+                                   seq: block_seq, position: index - block_count,
+                                   sync_cycle: latency_sync_cycles[block_seq]};
       end
       if (kind == KindTrigger && !latency_triggers.exists(index)) begin
         latency_triggers[index] = '{index: index, source: int'(field_a[7:0]), ts: ts, cycle: cycle};
@@ -146,6 +162,7 @@
     pd_dpi_dec_codec(latency_dec, int'(codec_on));
     latency_lines.delete();
     latency_written.delete();
+    latency_sync_cycles.delete();
     latency_triggers.delete();
     latency_trig_rises.delete();
     latency_trig_last = 1'b0;
