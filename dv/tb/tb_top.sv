@@ -827,6 +827,7 @@ module tb_top #(
   `include "top/start.svh"
   `include "top/loads_held.svh"
   `include "top/loads_forms.svh"
+  `include "top/straddle.svh"
 
   initial begin
     rst_ni = 1'b1;
@@ -930,6 +931,8 @@ module tb_top #(
       "top_loads_every_clock": run_loads_every_clock();
       "top_forms_held": run_forms_held();
       "top_forms_overload": run_forms_overload();
+      "top_straddle_backlog": run_straddle_backlog();
+      "top_straddle_postpone": run_straddle_postpone();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 

@@ -169,8 +169,10 @@
   endfunction
 
   // Finds the record of every expected violation among those written, checks its fields and returns the
-  // largest latency, or -1 when a record is missing. A violation above the limit fails the test.
-  function automatic int latency_match(expected_viol_t expected[$], string what, output int index_of[$]);
+  // largest latency, or -1 when a record is missing. A violation above the limit fails the test, unless bounded
+  // is cleared for pairs behind a skid backlog, whose latency the specification does not bound.
+  function automatic int latency_match(expected_viol_t expected[$], string what, output int index_of[$],
+                                       input bit bounded = 1'b1);
     int worst;
     worst = 0;
     index_of.delete();
@@ -201,7 +203,7 @@
                           expected[e].programmed));
           $display("%s %0d: subch %0d rule %0d, later command sampled at clock %0d, record %0d written at clock %0d, %0d clocks",
                    what, e, expected[e].subch, expected[e].rule, expected[e].second_cycle, index, got.cycle, latency);
-          check(latency <= ViolationLatencyLimit,
+          check(!bounded || latency <= ViolationLatencyLimit,
                 $sformatf("%s %0d: violation latency %0d clocks, above %0d", what, e, latency, ViolationLatencyLimit));
           if (latency > worst) worst = latency;
           break;
