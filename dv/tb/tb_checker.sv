@@ -180,6 +180,10 @@ module tb_checker #(
   bit        show_refresh;
   longint    first_count_cycle;
 
+  // the checker's events, kept for tests that read them back
+  bit        keep_events;
+  pd_viol_t  dut_log[$];
+
   // watched command of a directed operation
   bit        watching;
   int        watch_rule;
@@ -481,6 +485,7 @@ module tb_checker #(
         if (got.valid !== 1'b0 && got.valid !== 1'b1) fail($sformatf("viol_o[%0d][%0d] valid is X", s, i));
         if (got.valid !== 1'b1) continue;
         dut_events++;
+        if (keep_events) dut_log.push_back(got);
         if (longint'(got.second_itime) < longint'(wm_prev[s]) && wm_valid) begin
           fail($sformatf("event at itime %0d below the earlier watermark %0d", got.second_itime,
                          wm_prev[s]));
@@ -1720,6 +1725,218 @@ module tb_checker #(
     compare_totals("straddle");
   endtask
 
+  // Backlogs of seven PREpbs of rank 1 a clock, up to 13 clocks on the checked subchannel or the other one,
+  // ahead of an ACT and RD pair that breaks tRCD (1,000) or of a rise of rank 0 that breaks a postponement
+  // limit of one (tREFI 512), with loads of random values in every clock, in random clocks, in every clock
+  // outside the pair, in none, or in one clock of the pair and every clock after it. The flag of each event is
+  // computed here from the loads, for the model's events and the checker's.
+  task automatic test_straddle_backlog(bit postpone);
+    localparam int Window = 64;
+    localparam int Middle = 32;
+    localparam int Gaps [6] = '{0, 1, 2, 3, 4, 6};
+    pd_timing_t values;
+    bit loaded [longint];
+    longint loads [$];
+    longint firsts [$];
+    longint seconds [$];
+    int subchs [$];
+    int held [$];
+    bit out [$];
+    int lengths [$];
+    int patterns [$];
+    int cases;
+    int rank_subch;
+    int wrong [2];
+    int due_count [2];
+    int held_count [2];
+    longint base;
+    longint last_tap;
+    longint first_refresh;
+    pd_viol_t events [$];
+    if (!$value$plusargs("cases=%d", cases)) cases = 40;
+    values = '0;
+    values[T_RCD] = postpone ? 16'd0 : 16'd1000;
+    values[T_RAAMMT] = 16'hFFFF;
+    if (postpone) begin
+      values[T_REFI] = 16'd512;
+      values[T_REF_POSTPONE] = 16'd1;
+    end
+    set_timing_all(values);
+    apply_reset(4);
+    model_events.delete();
+    rank_subch = $urandom_range(NumSubch - 1);
+    base = 4;
+    if (postpone) begin
+      first_refresh = 8 * 3 + $urandom_range(7);
+      put(8 * 2 + 2, CMD_PREAB, 0, 0, 0, 0, 0, rank_subch);
+      put(first_refresh, CMD_REFAB, 0, 0, 0, 0, 0, rank_subch);
+      // the window's middle clock holds the rise that the case checks, from the second on
+      base = (first_refresh + 2 * 512) / 8 - Middle;
+    end
+
+    for (int k = 0; k < cases; k++) begin
+      int mode;
+      int subch;
+      int other;
+      int length;
+      int stop;
+      int gap;
+      int first;
+      int first_phase;
+      int second_phase;
+      int chosen;
+      int pattern;
+      bit used [Window][NumSubch][8];
+      longint window;
+      mode = k % 4;
+      subch = postpone ? rank_subch : ((mode == 1 || mode == 2) ? NumSubch - 1 : 0);
+      other = NumSubch - 1 - subch;
+      length = ($urandom_range(2) == 0) ? 13 : $urandom_range(13, 1);
+      stop = Middle + int'($urandom_range(5)) - 3;
+      gap = postpone ? $urandom_range(26, 1) : Gaps[$urandom_range(5)];
+      first = Middle - gap;
+      window = base + longint'(k) * Window;
+      foreach (used[c, s, p]) used[c][s][p] = 1'b0;
+
+      // backlog on phases 1 to 7
+      for (int c = stop - length + 1; c <= stop; c++) begin
+        for (int p = 1; p < 8; p++) used[c][(mode < 2) ? subch : other][p] = 1'b1;
+      end
+
+      // a command in a backlog clock of its subchannel takes phase 0, the slot after a two-CK one stays empty
+      first_phase = used[first][subch][1] ? 0 : $urandom_range(4);
+      second_phase = (gap == 0) ? $urandom_range(6, first_phase + 2) : (used[Middle][subch][1] ? 0 : $urandom_range(6));
+      if (postpone) begin
+        if (k > 0) begin
+          used[first][subch][first_phase] = 1'b0;
+          put(8 * (window + first) + first_phase, CMD_REFAB, 0, 0, 0, 0, 0, subch);
+          firsts.push_back(8 * (window + first) + first_phase);
+        end else begin
+          firsts.push_back(first_refresh);
+          first = -1;
+        end
+        seconds.push_back(8 * (window + Middle) + first_refresh % 8);
+      end else begin
+        used[first][subch][first_phase] = 1'b0;
+        if (first_phase < 7) used[first][subch][first_phase + 1] = 1'b0;
+        used[Middle][subch][second_phase] = 1'b0;
+        if (second_phase < 7) used[Middle][subch][second_phase + 1] = 1'b0;
+        put(8 * (window + first) + first_phase, CMD_ACT, 0, 0, 0, 0, 'h100, subch);
+        put(8 * (window + Middle) + second_phase, CMD_RD, 0, 0, 0, 0, $urandom_range(11'h7FF), subch);
+        put(8 * (window + Window - 1), CMD_PREPB, 0, 0, 0, 0, 0, subch);
+        firsts.push_back(8 * (window + first) + first_phase);
+        seconds.push_back(8 * (window + Middle) + second_phase);
+      end
+      foreach (used[c, s, p]) begin
+        if (used[c][s][p]) begin
+          put(8 * (window + c) + p, CMD_PREPB, 1, $urandom_range(Cfg.NumBankGroups - 1),
+              $urandom_range(Cfg.NumBanksPerGroup - 1), 0, 0, s);
+        end
+      end
+
+      // loads
+      pattern = (k / 4) % 5;
+      chosen = (Middle > first) ? $urandom_range(Middle, first + 1) : -1;
+      for (int c = 0; c < Window; c++) begin
+        bit load;
+        case (pattern)
+          0: load = 1'b1;
+          1: load = ($urandom_range(2) == 0);
+          2: load = !(c > first && c <= Middle);
+          3: load = 1'b0;
+          default: load = (c == chosen || c > Middle);
+        endcase
+        if (load) begin
+          loaded[window + c] = 1'b1;
+          loads.push_back(8 * (window + c));
+        end
+      end
+      subchs.push_back(subch);
+      lengths.push_back(length);
+      patterns.push_back(pattern);
+      held.push_back(0);
+      out.push_back(1'b0);
+    end
+
+    // the run, loads set ahead of their tap clocks, and the later command's (or the rise's) wait for release
+    sort_script();
+    keep_events = 1'b1;
+    dut_log.delete();
+    last_tap = base + longint'(cases) * Window + 8;
+    while (tap_clock < last_tap) begin
+      if (loaded.exists(tap_clock)) begin
+        load_value = {$urandom, $urandom};
+        load_request = 1;
+      end
+      step();
+      foreach (seconds[k]) begin
+        if (!out[k] && tap_clock - 1 >= seconds[k] / 8) begin
+          if (postpone) out[k] = longint'(released[subchs[k]]) > seconds[k];
+          for (int i = 0; i < NumLanes; i++) begin
+            if (!postpone && lanes[subchs[k]][i].valid && lanes[subchs[k]][i].cmd == CMD_RD &&
+                longint'(lanes[subchs[k]][i].itime) == seconds[k]) begin
+              out[k] = 1'b1;
+            end
+          end
+          if (out[k]) held[k] = int'(tap_clock - 1 - seconds[k] / 8);
+        end
+      end
+    end
+    drain(40);
+    keep_events = 1'b0;
+    if (drop_count != 0) fail($sformatf("%0d commands dropped at the skid buffer", drop_count));
+
+    // the model's events against the rule, and the checker's flag beside them
+    foreach (model_events[e]) begin
+      if (model_events[e].rule == (postpone ? R_REF_POSTPONE : R_RCD)) events.push_back(model_events[e]);
+    end
+    if (events.size() != cases || model_events.size() != cases) begin
+      fail($sformatf("the model gave %0d events, %0d of the rule, %0d expected", model_events.size(),
+                     events.size(), cases));
+    end
+    wrong = '{0, 0};
+    due_count = '{0, 0};
+    held_count = '{0, 0};
+    foreach (events[k]) begin
+      bit due;
+      int between;
+      int found;
+      if (k >= cases) break;
+      between = 0;
+      foreach (loads[i]) if (loads[i] > firsts[k] && loads[i] <= seconds[k]) between++;
+      due = between > 0;
+      due_count[due]++;
+      if (held[k] > 0) held_count[due]++;
+      if (longint'(events[k].first_itime) != firsts[k] || longint'(events[k].second_itime) != seconds[k] ||
+          events[k].subch != subchs[k]) begin
+        fail($sformatf("case %0d: the model's event %s, planned CK %0d and %0d on subchannel %0d", k,
+                       viol_text(events[k]), firsts[k], seconds[k], subchs[k]));
+      end
+      if (events[k].straddle != due) begin
+        fail($sformatf("case %0d: the model's straddle flag %0d, %0d loads after CK %0d and up to CK %0d", k,
+                       events[k].straddle, between, firsts[k], seconds[k]));
+      end
+      found = 0;
+      foreach (dut_log[i]) begin
+        if (dut_log[i].rule == events[k].rule && dut_log[i].subch == events[k].subch &&
+            dut_log[i].second_itime == events[k].second_itime) begin
+          found++;
+          if (dut_log[i].straddle != due) wrong[due]++;
+        end
+      end
+      if (found != 1) fail($sformatf("case %0d: the checker gave %0d events for it", k, found));
+      $display("case %0d: subch %0d, backlog of %0d clocks on the %s subchannel, CK %0d to %0d, held %0d clocks, loads pattern %0d, %0d between, straddle due %0d",
+               k, subchs[k], lengths[k], (k % 4 < 2) ? "same" : "other", firsts[k], seconds[k], held[k],
+               patterns[k], between, due);
+    end
+    $display("straddle due 1 in %0d (%0d held in the skid buffer), due 0 in %0d (%0d held)", due_count[1],
+             held_count[1], due_count[0], held_count[0]);
+    $display("the checker's flag wrong in %0d of %0d where 1 is due and in %0d of %0d where 0 is due", wrong[1],
+             due_count[1], wrong[0], due_count[0]);
+    if (held_count[1] == 0 || held_count[0] == 0) fail("the run did not make both values due under a backlog");
+    compare_totals(postpone ? "straddle of postponement reports" : "straddle of pairs");
+  endtask
+
   task automatic test_skid_drop();
     pd_timing_t values = team_timing();
     values[T_PPD] = 1;
@@ -2607,6 +2824,8 @@ module tb_checker #(
       "reset_mid": test_reset_mid();
       "enable_mid": test_enable_mid();
       "straddle": test_straddle();
+      "straddle_backlog": test_straddle_backlog(0);
+      "straddle_postpone": test_straddle_backlog(1);
       "skid_drop": test_skid_drop();
       "drop_lane": test_held_drops(1, 0);
       "drop_overflow": test_held_drops(9, 1);
