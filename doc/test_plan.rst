@@ -79,6 +79,21 @@ The test names are those of the list files.
    * - APB readout of a frozen buffer decoded from its oldest block
      - top_min_trigger, top_min_ring_wrap; top_trigger, top_ring_wrap
      - CI, simulator; the 256 KiB forms in dv/tests/long
+   * - Block ends in the stop mode on chip. Dense traffic of every record kind fills the 64 KiB ring while records keep coming, raw and coded, with one block end aimed at each of a skid gap, a time load, a violation and a sequencer record. Raw traffic planned before the capture puts the software trigger record at the last block's end, filling it exactly, followed by a time load that does not fit, or opening the block after the last, where it is discarded and TRIG_COUNT and TRIG_LINE keep their values. RECORDS, BLOCK_SEQ, WRITE_LINE and OLDEST_LINE are checked, and the whole buffer against the packer's lines. Every test of these block-end rows logs each block end with the clock of the end and the clocks of the ending block's last record and of the next block's sync and first record
+     - top_blocks_stop, top_blocks_stop_codec
+     - CI, simulator
+   * - Block ends in the trigger mode, with raw traffic planned before each capture. The trigger record fills a block exactly, opens one, or is followed by a time load that does not fit, with PRETRIG_DEPTH zero or beyond the ring, and the pre-trigger record is a block's last record or the next block's first, in reach or just out of it. The record places, TRIG_COUNT, TRIG_LINE, OLDEST_LINE, WRITE_LINE, RECORDS, BLOCK_SEQ and the whole buffer are checked against the plan
+     - top_blocks_trigger_edge, top_blocks_trigger_depth
+     - CI, simulator
+   * - Block ends in the memory ring: the stop mode in rings of one to five blocks with dense traffic of every kind, the planned trigger cases in a ring of three blocks (clamped when the pre-trigger record is out of reach), and the fifo mode in a ring of two blocks with the packer held, raw and coded. Every line in memory is decoded
+     - top_blocks_axi_stop, top_blocks_axi_stop_codec, top_blocks_axi_trigger, top_blocks_axi_fifo, top_blocks_axi_fifo_codec
+     - CI, simulator
+   * - The idle flush near a block end, against the planned layout: the open line padded as a block's last line with 4 and 52 bytes left, before it, as a block's first line and after a block filled exactly, and flushes falling due from 24 clocks before to 4 clocks after the next bundle leaves the tap, whose first record opens the next block
+     - top_blocks_flush
+     - CI, simulator
+   * - Codec on, each coded record size from 1 to 13 bytes and each record kind aimed at a block end, a context for every subchannel in every sync record, and every block decoded from its own sync record alone against the full decode
+     - top_blocks_codec_sync
+     - CI, simulator
    * - Reset in mid-traffic, then an APB access and a command in the first clock
      - top_reset_mid, regs_default_1
      - CI

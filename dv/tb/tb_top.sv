@@ -827,6 +827,7 @@ module tb_top #(
   `include "top/start.svh"
   `include "top/loads_held.svh"
   `include "top/loads_forms.svh"
+  `include "top/blocks.svh"
 
   initial begin
     rst_ni = 1'b1;
@@ -930,6 +931,13 @@ module tb_top #(
       "top_loads_every_clock": run_loads_every_clock();
       "top_forms_held": run_forms_held();
       "top_forms_overload": run_forms_overload();
+      "top_blocks_stop": run_blocks_stop();
+      "top_blocks_trigger": run_blocks_trigger();
+      "top_blocks_axi_stop": run_blocks_axi_stop();
+      "top_blocks_axi_trigger": run_blocks_axi_trigger();
+      "top_blocks_axi_fifo": run_blocks_axi_fifo();
+      "top_blocks_flush": run_blocks_flush();
+      "top_blocks_codec_sync": run_blocks_codec_sync();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 
