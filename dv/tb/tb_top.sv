@@ -829,6 +829,7 @@ module tb_top #(
   `include "top/loads_held.svh"
   `include "top/loads_forms.svh"
   `include "top/straddle.svh"
+  `include "top/blocks.svh"
 
   initial begin
     rst_ni = 1'b1;
@@ -935,6 +936,13 @@ module tb_top #(
       "top_forms_overload": run_forms_overload();
       "top_straddle_backlog": run_straddle_backlog();
       "top_straddle_postpone": run_straddle_postpone();
+      "top_blocks_stop": run_blocks_stop();
+      "top_blocks_trigger": run_blocks_trigger();
+      "top_blocks_axi_stop": run_blocks_axi_stop();
+      "top_blocks_axi_trigger": run_blocks_axi_trigger();
+      "top_blocks_axi_fifo": run_blocks_axi_fifo();
+      "top_blocks_flush": run_blocks_flush();
+      "top_blocks_codec_sync": run_blocks_codec_sync();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 
