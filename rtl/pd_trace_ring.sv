@@ -32,6 +32,7 @@ module pd_trace_ring #(
   output logic        ending_o,
   output logic        write_enable_o,
   output logic        trigger_settled_o,
+  output logic [31:0] limit_block_o,
   output logic        triggered_o,
   output logic        done_o,
   output logic        wrapped_o,
@@ -175,9 +176,14 @@ module pd_trace_ring #(
   seq_t reach_blocks_q;
   logic memory_ring;
   logic memory_short;
+  seq_t start_limit;
 
   assign memory_ring  = axi_mode_i && ring_blocks_i != '0;
   assign memory_short = memory_ring && 32'(ring_blocks_i) < NumBlocks;
+
+  // the first block that capture may not open, zero while none is known
+  assign start_limit = (trigger_mode_i || (axi_mode_i && fifo_mode_i)) ? '0 :
+      memory_ring ? seq_t'(ring_blocks_i) : seq_t'(NumBlocks);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -280,6 +286,7 @@ module pd_trace_ring #(
   count_t protect_count_q;
   logic   short_q;
   logic   clamped_q;
+  seq_t   limit_block_q;
 
   assign protect_next = protect_q + 1'b1;
   assign round_clean  = !advance_q && !behind_q;
@@ -308,6 +315,7 @@ module pd_trace_ring #(
       protect_count_q  <= '0;
       short_q          <= 1'b0;
       clamped_q        <= 1'b0;
+      limit_block_q    <= '0;
     end else if (start) begin
       triggered_q      <= 1'b0;
       trig_count_q     <= '0;
@@ -326,6 +334,7 @@ module pd_trace_ring #(
       behind_q         <= 1'b0;
       short_q          <= 1'b0;
       clamped_q        <= 1'b0;
+      limit_block_q    <= start_limit;
     end else begin
       trigger_event_q  <= commit_trigger;
       // A clock late, so it never counts records packed behind the trigger
@@ -370,6 +379,8 @@ module pd_trace_ring #(
             armed_q      <= 1'b1;
             stop_block_q <= protect_q + end_blocks_q;
             clamped_q    <= short_q;
+            // published with settled, which the packer reads a clock later
+            limit_block_q <= protect_q + end_blocks_q;
           end
         end
       endcase
@@ -505,6 +516,7 @@ module pd_trace_ring #(
   assign ending_o          = ending_q;
   assign write_enable_o    = write_enable;
   assign trigger_settled_o = settled_q;
+  assign limit_block_o     = limit_block_q;
   assign triggered_o       = triggered_q;
   assign done_o            = done_q;
   assign wrapped_o         = wrapped_q;
@@ -527,10 +539,18 @@ module pd_trace_ring #(
     commit_start && started_q |-> block_seq_i == newest_q + 1'b1)
   else $error("pd_trace_ring: block %0d started after block %0d", block_seq_i, newest_q);
 
+  // in a clock that also starts a block, the block that ends is the one before
   ap_full_stop_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    capturing_q && block_end_i |-> last_block_q == (block_seq_i == end_last_q))
+    capturing_q && block_end_i |-> last_block_q == (block_seq_i - 32'(block_start_i) == end_last_q))
   else $error("pd_trace_ring: last block of the buffer misjudged at block %0d", block_seq_i);
+
+  // a clock that ends one block and starts the next is never dropped whole
+  ap_block_end_and_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    capturing_q && block_end_i && block_start_i |-> !freeze && !full_stop &&
+      block_seq_i != limit_block_q)
+  else $error("pd_trace_ring: block %0d started behind a block end at the limit", block_seq_i);
 
   ap_freeze_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
