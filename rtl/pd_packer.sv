@@ -21,6 +21,7 @@ module pd_packer #(
   input  pd_pkg::pd_itime_t                            in_bound_i,
   input  logic                                         codec_i,
   input  logic                                         trigger_settled_i,
+  input  logic             [                     31:0] limit_block_i,
   input  logic                                         hold_i,
   input  logic                                         flush_i,
   output pd_pkg::pd_line_t [     LinesPerClock-1:0] lines_o,
@@ -54,13 +55,13 @@ module pd_packer #(
   localparam int unsigned SyncBits = (SyncBytes + CtxBytes) * 8;
   localparam int unsigned OffsetWidth = $clog2(NumRecs * MaxRecBytes + ChunkBytes + 1);
   localparam int unsigned LimitWidth = $clog2(BlockBytes + NumRecs * MaxRecBytes + 1);
+  localparam int unsigned RoomWidth = LimitWidth + 1;
   localparam int unsigned PlaceWidth = $clog2(ChunkBytes);
   localparam int unsigned BytesWidth = $clog2(ChunkBytes + 1);
   localparam int unsigned FillWidth = $clog2(LineBytes);
   localparam int unsigned TotalWidth = $clog2(ChunkBytes + LineBytes);
   localparam int unsigned ClosedWidth = TotalWidth - FillWidth;
   localparam int unsigned LinePosWidth = $clog2(LinesPerBlock);
-  localparam int unsigned BlockIndexWidth = LineIndexWidth - LinePosWidth;
   localparam int unsigned BankWidth = $clog2(BufferBanks);
   localparam int unsigned IndexWidth = $clog2(NumRecs + 1);
   localparam int unsigned LenWidth = 6;
@@ -75,6 +76,7 @@ module pd_packer #(
 
   typedef logic [OffsetWidth-1:0] offset_t;
   typedef logic [LimitWidth-1:0] limit_t;
+  typedef logic [RoomWidth-1:0] room_t;
   typedef logic [PlaceWidth-1:0] place_t;
   typedef logic [NumRecs-1:0] mask_t;
   typedef logic [CtxBits-1:0] ctx_t;
@@ -160,6 +162,20 @@ module pd_packer #(
     end
   end
 
+  // bytes of every run of records, for the records behind a block end
+  offset_t [NumRecs-1:0][NumRecs-1:0] in_run;
+
+  always_comb begin
+    in_run = '0;
+    for (int unsigned first = 0; first < NumRecs; first++) begin
+      for (int unsigned rec = first; rec < NumRecs; rec++) begin
+        for (int unsigned member = first; member <= rec; member++) begin
+          in_run[first][rec] += offset_t'(in_len[member]);
+        end
+      end
+    end
+  end
+
   always_comb begin
     in_first_trigger = in_trigger & ~(in_trigger - 1'b1);
     in_count = '0;
@@ -229,13 +245,15 @@ module pd_packer #(
   logic [NumRecs-1:0][RecBits-1:0] data_q;
   pd_ts_t [NumRecs-1:0] ts_q;
   offset_t [NumRecs-1:0] end_q;
-  logic [NumRecs-1:0][LenWidth-1:0] len_q;
+  offset_t [NumRecs-1:0] start_q;
   offset_t total_q;
   logic [IndexWidth-1:0] count_q;
   offset_t base_q;
   offset_t chunk_limit_q;
   limit_t block_limit_q;
+  room_t cross_room_q;
   logic sync_due_q;
+  logic limit_next_q;
   logic [63:0] bundle_records_q;
   pd_ts_t last_ts_q;
   logic [31:0] sync_seq_q;
@@ -243,24 +261,42 @@ module pd_packer #(
 
   // the bundle that the loop works on in this clock
   mask_t cur_pending;
+  mask_t cur_last;
   mask_t cur_first_trigger;
   offset_t [NumRecs-1:0] cur_end;
-  logic [NumRecs-1:0][LenWidth-1:0] cur_len;
+  offset_t [NumRecs-1:0] cur_start;
   offset_t cur_total;
   logic [IndexWidth-1:0] cur_count;
   logic [NumRecs-1:0][RecBits-1:0] cur_data;
   pd_ts_t [NumRecs-1:0] cur_ts;
+  offset_t [NumRecs-1:0] in_start;
 
   always_comb begin
     for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-      cur_ts[rec] = ready_q ? in_slots[rec].ts : ts_q[rec];
+      in_start[rec] = (rec == 0) ? '0 : in_end[rec-1];
+      cur_ts[rec]   = ready_q ? in_slots[rec].ts : ts_q[rec];
+    end
+  end
+
+  // The last time stamp leaves out the bundle last taken into the loop, which
+  // is folded in at the next clock of a high ready, so that no enable waits
+  // for the bundle's finish. The bundle's records stay in ts_q until then.
+  pd_ts_t folded_ts;
+
+  always_comb begin
+    folded_ts = last_ts_q;
+    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+      if (count_q == IndexWidth'(rec + 1)) begin
+        folded_ts = ts_q[rec];
+      end
     end
   end
 
   assign cur_pending       = ready_q ? in_mask : pending_q;
+  assign cur_last          = cur_pending & ~(cur_pending >> 1);
   assign cur_first_trigger = ready_q ? in_first_trigger : first_trigger_q;
   assign cur_end           = ready_q ? in_end : end_q;
-  assign cur_len           = ready_q ? in_len : len_q;
+  assign cur_start         = ready_q ? in_start : start_q;
   assign cur_total         = ready_q ? (bundle_load ? in_end[NumRecs-1] : '0) : total_q;
   assign cur_count         = ready_q ? in_count : count_q;
   assign cur_data          = ready_q ? in_data : data_q;
@@ -271,21 +307,33 @@ module pd_packer #(
   logic line_pad;
   logic line_pad_end;
   mask_t fits;
+  mask_t block_fits;
   mask_t ends_block;
+  mask_t rest;
+  mask_t cross_first;
+  mask_t behind_fits;
   mask_t take;
   mask_t left;
   mask_t last;
   logic any_take;
   logic block_within_chunk;
+  logic cross_trigger_ok;
+  logic crossing;
   logic finish;
   logic pad;
   logic fill;
   logic block_end;
   logic sync_now;
+  logic sync_place;
   logic sync_due_next;
+  logic sync_due_finish;
+  logic sync_due_held;
+  logic fill_last;
   offset_t end_last;
   offset_t base_after;
-  offset_t room_next;
+  offset_t cross_start;
+  offset_t room_finish;
+  room_t cross_room_base;
 
   // A trigger record holds back the next block start until the buffer has
   // placed its freeze point, because that point decides whether the new
@@ -316,33 +364,92 @@ module pd_packer #(
   // apart, so the choice between them comes after the compares.
   mask_t in_fits;
   mask_t held_fits;
+  mask_t in_block_fits;
+  mask_t held_block_fits;
   mask_t in_ends_block;
   mask_t held_ends_block;
 
   always_comb begin
     for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-      in_fits[rec] = (in_end[rec] <= chunk_limit_q) && (limit_t'(in_end[rec]) <= block_limit_q);
-      held_fits[rec] = (end_q[rec] <= chunk_limit_q) && (limit_t'(end_q[rec]) <= block_limit_q);
+      in_block_fits[rec] = limit_t'(in_end[rec]) <= block_limit_q;
+      held_block_fits[rec] = limit_t'(end_q[rec]) <= block_limit_q;
+      in_fits[rec] = (in_end[rec] <= chunk_limit_q) && in_block_fits[rec];
+      held_fits[rec] = (end_q[rec] <= chunk_limit_q) && held_block_fits[rec];
       in_ends_block[rec] = limit_t'(in_end[rec]) == block_limit_q;
       held_ends_block[rec] = limit_t'(end_q[rec]) == block_limit_q;
     end
   end
 
   assign fits       = ready_q ? in_fits : held_fits;
+  assign block_fits = ready_q ? in_block_fits : held_block_fits;
   assign ends_block = ready_q ? in_ends_block : held_ends_block;
 
+  // Records past a block end that ends within the chunk go behind the next
+  // block's sync record in the same clock. A run from the first of them fits
+  // when its bytes fit the room of the chunk behind that sync record, which
+  // cross_room_q holds from the clock before.
+  logic [NumRecs-1:0][NumRecs-1:0] in_run_fits;
+  logic [NumRecs-1:0][NumRecs-1:0] held_run_fits;
+  logic [NumRecs-1:0][NumRecs-1:0] run_fits;
+  offset_t cross_room;
+
+  assign cross_room = offset_t'(cross_room_q);
+
+  always_comb begin
+    in_run_fits   = '0;
+    held_run_fits = '0;
+    for (int unsigned first = 0; first < NumRecs; first++) begin
+      for (int unsigned rec = first; rec < NumRecs; rec++) begin
+        in_run_fits[first][rec]   = in_run[first][rec] <= cross_room;
+        held_run_fits[first][rec] = end_q[rec] - start_q[first] <= cross_room;
+      end
+    end
+  end
+
+  assign run_fits = ready_q ? in_run_fits : held_run_fits;
+
   assign block_within_chunk = block_limit_q <= limit_t'(chunk_limit_q);
-  assign take = cur_pending & fits & {NumRecs{!hold && !skip}};
+  assign rest        = cur_pending & ~block_fits;
+  assign cross_first = rest & ~(rest << 1);
+
+  always_comb begin
+    behind_fits = '0;
+    cross_start = '0;
+    for (int unsigned first = 0; first < NumRecs; first++) begin
+      behind_fits |= cross_first[first] ? run_fits[first] : '0;
+      cross_start |= cross_first[first] ? cur_start[first] : '0;
+    end
+  end
+
+  // A clock may end a block and start the next unless the ring ends capture
+  // at that start, or the freeze point is still open after a trigger record,
+  // or the first trigger record lies ahead of the block end, because the
+  // ring takes the trigger's line in the block of the clock.
+  assign cross_trigger_ok = trigger_seen_q ? settled_q :
+      (cur_first_trigger & cur_pending & block_fits) == '0;
+  assign crossing = pad && !limit_next_q && cross_trigger_ok && !cross_room_q[RoomWidth-1];
+
+  assign take = cur_pending & fits & {NumRecs{!hold && !skip}} |
+      rest & behind_fits & {NumRecs{crossing}};
   assign left = cur_pending & ~take;
   assign last = take & ~(take >> 1);
   assign any_take = |take;
-  assign finish = left == '0;
-  assign pad = |left && !hold && !skip && block_within_chunk;
+  // the bundle is done when its last record is taken
+  assign finish = cur_pending == '0 || !hold && !skip && |(cur_last & fits) ||
+      crossing && |(cur_last & behind_fits);
+  assign pad = |rest && !hold && !skip && block_within_chunk;
   assign fill = |(last & ends_block);
   assign block_end = pad || fill || line_pad_end;
   assign sync_now = sync_due_q && !hold && !skip && |cur_pending;
-  assign sync_due_next = block_end || (sync_due_q && !sync_now);
-  assign room_next = sync_due_next ? sync_chunk_room : ChunkRoom;
+  assign sync_place = sync_now || crossing;
+  // A finished bundle's last record is its last pending one, and a block
+  // that ends with records left over is padded, so neither case of the next
+  // sync flag waits for the take.
+  assign fill_last = |(cur_last & ends_block);
+  assign sync_due_finish = (pad || fill_last || line_pad_end) && !crossing || (sync_due_q && !sync_now);
+  assign sync_due_held = pad && !crossing || (sync_due_q && !sync_now);
+  assign sync_due_next = finish ? sync_due_finish : sync_due_held;
+  assign room_finish = sync_due_finish ? sync_chunk_room : ChunkRoom;
 
   always_comb begin
     end_last = '0;
@@ -353,19 +460,60 @@ module pd_packer #(
 
   assign base_after = any_take ? end_last : base_q;
 
+  // The limits that follow from each record ending the clock are summed
+  // beside the compares, so the take only picks one of them.
+  offset_t chunk_after;
+  room_t cross_room_after;
+
+  always_comb begin
+    offset_t chunk_end;
+    offset_t chunk_end_sync;
+    room_t   room_end;
+    chunk_end      = '0;
+    chunk_end_sync = '0;
+    room_end       = '0;
+    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+      chunk_end      |= last[rec] ? cur_end[rec] + ChunkRoom : '0;
+      chunk_end_sync |= last[rec] ? cur_end[rec] + sync_chunk_room : '0;
+      room_end       |= last[rec] ? cross_room_base + room_t'(cur_end[rec]) : '0;
+    end
+    if (any_take) begin
+      chunk_after      = sync_due_held ? chunk_end_sync : chunk_end;
+      cross_room_after = room_end;
+    end else begin
+      chunk_after      = sync_due_held ? base_q + sync_chunk_room : base_q + ChunkRoom;
+      cross_room_after = cross_room_base + room_t'(base_q);
+    end
+  end
+
+  // the record count after the clock, summed both ways before the choice
+  logic [63:0] records_finished;
+  logic [63:0] records_skipped;
+
+  assign records_finished = bundle_records_q + 64'(cur_count);
+  assign records_skipped  = bundle_records_q - 64'(old_count);
+
+  // The room behind a sync record placed at the block end is formed a clock
+  // ahead from the next base and block limit, as the chunk limit less the
+  // block limit and the sync record. It is exact whenever the block ends
+  // within the chunk, which never happens in the clock after a block end.
+  assign cross_room_base = room_t'(ChunkBytes) - room_t'(sync_bytes) - room_t'(block_limit_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q          <= 1'b0;
       pending_q        <= '0;
       first_trigger_q  <= '0;
       end_q            <= '0;
-      len_q            <= '0;
+      start_q          <= '0;
       total_q          <= '0;
       count_q          <= '0;
       base_q           <= '0;
       chunk_limit_q    <= SyncChunkRoom;
       block_limit_q    <= BlockRoom;
+      cross_room_q     <= room_t'(ChunkBytes) - room_t'(BlockBytes);
       sync_due_q       <= 1'b1;
+      limit_next_q     <= 1'b1;
       bundle_records_q <= '0;
       last_ts_q        <= '0;
       sync_seq_q       <= '0;
@@ -379,15 +527,21 @@ module pd_packer #(
       base_q           <= '0;
       chunk_limit_q    <= sync_chunk_room;
       block_limit_q    <= block_room;
+      cross_room_q     <= room_t'(ChunkBytes) - room_t'(BlockBytes);
       sync_due_q       <= 1'b1;
+      limit_next_q     <= 1'b1;
       bundle_records_q <= '0;
       last_ts_q        <= '0;
       sync_seq_q       <= '0;
       trigger_seen_q   <= 1'b0;
     end else begin
-      ready_q    <= finish;
-      sync_due_q <= sync_due_next;
-      if (sync_now) begin
+      ready_q      <= finish;
+      sync_due_q   <= sync_due_next;
+      if (ready_q) begin
+        last_ts_q <= folded_ts;
+      end
+      limit_next_q <= sync_place ? limit_block_i == sync_seq_q + 1'b1 : limit_block_i == sync_seq_q;
+      if (sync_place) begin
         sync_seq_q <= sync_seq_q + 1'b1;
       end
       if (|(take & cur_first_trigger)) begin
@@ -398,22 +552,24 @@ module pd_packer #(
       if (ready_q) begin
         first_trigger_q <= in_first_trigger;
         end_q           <= in_end;
-        len_q           <= in_len;
+        start_q         <= in_start;
         total_q         <= in_end[NumRecs-1];
         count_q         <= in_count;
       end
 
       if (finish) begin
         pending_q        <= '0;
-        bundle_records_q <= bundle_records_q + 64'(cur_count);
-        for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-          if (cur_count == IndexWidth'(rec + 1)) begin
-            last_ts_q <= cur_ts[rec];
-          end
-        end
+        bundle_records_q <= records_finished;
         base_q        <= '0;
-        chunk_limit_q <= room_next;
-        if (fill || line_pad_end) begin
+        chunk_limit_q <= room_finish;
+        if (line_pad) begin
+          cross_room_q <= cross_room_base + room_t'(block_limit_q[FillWidth-1:0]);
+        end else begin
+          cross_room_q <= cross_room_base + room_t'(cur_total);
+        end
+        if (crossing) begin
+          block_limit_q <= limit_t'(cross_start) + block_room - limit_t'(cur_total);
+        end else if (fill_last || line_pad_end) begin
           block_limit_q <= block_room;
         end else if (line_pad) begin
           block_limit_q <= block_limit_q - limit_t'(block_limit_q[FillWidth-1:0]);
@@ -423,9 +579,10 @@ module pd_packer #(
       end else begin
         pending_q     <= left;
         base_q        <= base_after;
-        chunk_limit_q <= base_after + room_next;
+        chunk_limit_q <= chunk_after;
+        cross_room_q  <= cross_room_after;
         if (block_end) begin
-          block_limit_q <= limit_t'(base_after) + block_room;
+          block_limit_q <= limit_t'(cross_start) + block_room;
         end
       end
 
@@ -437,9 +594,10 @@ module pd_packer #(
         pending_q        <= in_mask & ~in_old;
         first_trigger_q  <= in_new_trigger & ~(in_new_trigger - 1'b1);
         base_q           <= old_end;
-        chunk_limit_q    <= old_end + room_next;
+        chunk_limit_q    <= sync_due_held ? old_end + sync_chunk_room : old_end + ChunkRoom;
         block_limit_q    <= block_limit_q + limit_t'(old_end);
-        bundle_records_q <= bundle_records_q - 64'(old_count);
+        cross_room_q     <= cross_room_base;
+        bundle_records_q <= records_skipped;
       end
     end
   end
@@ -451,7 +609,7 @@ module pd_packer #(
     if (ready_q) begin
       data_q <= in_data;
       for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-        ts_q[rec] <= in_old[rec] ? last_ts_q : in_slots[rec].ts;
+        ts_q[rec] <= in_old[rec] ? folded_ts : in_slots[rec].ts;
       end
     end
   end
@@ -478,23 +636,30 @@ module pd_packer #(
   // sync record and per-record offsets in the chunk
 
   logic [IndexWidth-1:0] head;
+  logic [IndexWidth-1:0] cross_index;
+  logic [IndexWidth-1:0] sync_index;
   logic [IndexWidth-1:0] consumed;
   logic [IndexWidth-1:0] trigger_index;
   pd_ts_t sync_ts;
   logic [63:0] sync_count;
   logic [SyncBits-1:0] sync_record;
   offset_t place_base;
+  offset_t cross_base;
   place_t [NumRecs-1:0] place_offset;
-  place_t trigger_offset;
   logic [BytesWidth-1:0] pad_bytes;
+  logic [ClosedWidth-1:0] sync_line_next;
 
   always_comb begin
     head = IndexWidth'(NumRecs);
+    cross_index = '0;
     consumed = cur_count;
     trigger_index = '0;
     for (int rec = NumRecs - 1; rec >= 0; rec--) begin
       if (cur_pending[rec]) begin
         head = IndexWidth'(rec);
+      end
+      if (cross_first[rec]) begin
+        cross_index = IndexWidth'(rec);
       end
       if (left[rec]) begin
         consumed = IndexWidth'(rec);
@@ -505,10 +670,15 @@ module pd_packer #(
     end
   end
 
+  // The sync record of a block that starts behind a block end in the clock
+  // is taken at the first record past that end. A sync record due at the
+  // chunk start rules out a block end in the chunk, so the due flag picks.
+  assign sync_index = sync_due_q ? head : cross_index;
+
   always_comb begin
-    sync_ts = last_ts_q;
+    sync_ts = ready_q ? folded_ts : last_ts_q;
     for (int unsigned rec = 1; rec < NumRecs; rec++) begin
-      if (head == IndexWidth'(rec)) begin
+      if (sync_index == IndexWidth'(rec)) begin
         sync_ts = cur_ts[rec-1];
       end
     end
@@ -529,6 +699,8 @@ module pd_packer #(
     ctx_t      [    NumRecs-1:0] cur_ctx;
     mask_t                       cur_coded;
     pd_subch_t [    NumRecs-1:0] cur_subch;
+    ctx_t      [Cfg.NumSubch-1:0] folded_ctx;
+    ctx_t      [Cfg.NumSubch-1:0] base_ctx;
 
     always_comb begin
       for (int unsigned rec = 0; rec < NumRecs; rec++) begin
@@ -539,7 +711,9 @@ module pd_packer #(
     end
 
     assign cur_ctx   = ready_q ? in_ctx : rec_ctx_q;
-    assign cur_coded = ready_q ? in_mask & in_coded : rec_coded_q;
+    // the sync record of a crossing clock can take the context of records of
+    // a new bundle, which holds none with the codec off
+    assign cur_coded = ready_q ? in_mask & in_coded & {NumRecs{codec_i}} : rec_coded_q;
     assign cur_subch = ready_q ? in_subch : rec_subch_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -550,15 +724,9 @@ module pd_packer #(
         rec_coded_q  <= '0;
         packed_ctx_q <= '0;
       end else begin
-        if (finish) begin
-          for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-            if (cur_coded[rec] && 32'(cur_subch[rec]) < Cfg.NumSubch) begin
-              packed_ctx_q[cur_subch[rec]] <= cur_ctx[rec];
-            end
-          end
-        end
         if (ready_q) begin
-          rec_coded_q <= in_mask & in_coded & ~in_old;
+          packed_ctx_q <= folded_ctx;
+          rec_coded_q  <= in_mask & in_coded & ~in_old;
         end
       end
     end
@@ -570,10 +738,24 @@ module pd_packer #(
       end
     end
 
+    // The packed context leaves out the bundle last taken into the loop, which
+    // is folded in at the next clock of a high ready, once the loop is done
+    // with it. Its enable is then a register and not the bundle's finish.
     always_comb begin
-      sync_context = packed_ctx_q;
+      folded_ctx = packed_ctx_q;
       for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-        if (IndexWidth'(rec) < head && cur_coded[rec] && 32'(cur_subch[rec]) < Cfg.NumSubch) begin
+        if (rec_coded_q[rec] && 32'(rec_subch_q[rec]) < Cfg.NumSubch) begin
+          folded_ctx[rec_subch_q[rec]] = rec_ctx_q[rec];
+        end
+      end
+    end
+
+    assign base_ctx = ready_q ? folded_ctx : packed_ctx_q;
+
+    always_comb begin
+      sync_context = base_ctx;
+      for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+        if (IndexWidth'(rec) < sync_index && cur_coded[rec] && 32'(cur_subch[rec]) < Cfg.NumSubch) begin
           sync_context[cur_subch[rec]] = cur_ctx[rec];
         end
       end
@@ -582,7 +764,7 @@ module pd_packer #(
     assign sync_context = '0;
   end
 
-  assign sync_count = bundle_records_q + 64'(head);
+  assign sync_count = bundle_records_q + 64'(sync_index);
   assign sync_record = SyncBits'({
     sync_context,
     sync_count,
@@ -592,19 +774,40 @@ module pd_packer #(
     SyncFlags | 8'(codec_i),
     KIND_SYNC
   });
+  // Records past the block end follow the pad and the next sync record, so
+  // they take a base of their own.
   assign place_base = (sync_now ? sync_bytes : '0) - base_q;
+  assign cross_base = offset_t'(block_limit_q - limit_t'(base_q)) + sync_bytes - cross_start;
+
+  // A record past the block end goes behind the sync record by the bytes of
+  // the records from the first past the end up to it. The run sums give these
+  // for every first record, so no adder waits for the choice of the first.
+  place_t cross_lead;
+  place_t [NumRecs-1:0] cross_offset;
+
+  assign cross_lead = place_t'(pad_bytes) + place_t'(sync_bytes);
 
   always_comb begin
-    trigger_offset = '0;
     for (int unsigned rec = 0; rec < NumRecs; rec++) begin
-      place_offset[rec] = place_t'(cur_end[rec] - offset_t'(cur_len[rec]) + place_base);
-      trigger_offset |= cur_first_trigger[rec] ? place_offset[rec] : '0;
+      place_t ahead;
+      ahead = '0;
+      for (int unsigned first = 0; first < rec; first++) begin
+        if (cross_first[first]) begin
+          ahead = place_t'(ready_q ? in_run[first][rec-1] : start_q[rec] - start_q[first]);
+        end
+      end
+      cross_offset[rec] = cross_lead + ahead;
+      place_offset[rec] = block_fits[rec] ? place_t'(cur_start[rec] + place_base) : cross_offset[rec];
     end
   end
 
-  // a pad clock ends exactly at the block end
+  // A pad clock ends exactly at the block end, where a crossing clock places
+  // the sync record. The block end is at a line start, so the line of the
+  // window that it opens is the pad's bytes rounded up to lines, whatever
+  // the open line's fill.
   assign pad_bytes = line_pad ? BytesWidth'(block_limit_q[FillWidth-1:0]) :
       BytesWidth'(block_limit_q - limit_t'(base_q));
+  assign sync_line_next = ClosedWidth'((TotalWidth'(pad_bytes) + TotalWidth'(LineBytes - 1)) >> FillWidth);
 
   // placement register
 
@@ -616,6 +819,7 @@ module pd_packer #(
   logic [SyncBits-1:0] place_sync_record_q;
   logic place_pad_q;
   logic [BytesWidth-1:0] place_pad_bytes_q;
+  logic [ClosedWidth-1:0] place_sync_line_q;
   offset_t place_end_q;
   offset_t place_base_q;
   logic [BytesWidth-1:0] place_bytes;
@@ -624,7 +828,7 @@ module pd_packer #(
   logic [IndexWidth-1:0] place_consumed_q;
   logic place_trigger_q;
   logic [31:0] place_trigger_count_q;
-  place_t place_trigger_offset_q;
+  mask_t place_first_trigger_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -636,49 +840,61 @@ module pd_packer #(
     end else begin
       place_valid_q     <= capturing_i && (any_take || pad || line_pad);
       place_take_q      <= capturing_i ? take : '0;
-      place_sync_q      <= capturing_i && sync_now;
+      place_sync_q      <= capturing_i && sync_place;
       place_block_end_q <= capturing_i && block_end;
       place_trigger_q   <= capturing_i && |(take & cur_first_trigger) && !trigger_seen_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (any_take) begin
+    // loads for any pending record, which settles long before the take
+    if (cur_pending != '0) begin
       place_data_q <= cur_data;
     end
     place_offset_q         <= place_offset;
     place_sync_record_q    <= sync_record;
-    place_pad_q            <= pad || line_pad;
+    place_pad_q            <= pad && !crossing || line_pad;
     place_pad_bytes_q      <= pad_bytes;
-    place_end_q            <= end_last;
-    place_base_q           <= place_base;
+    place_sync_line_q      <= crossing ? sync_line_next : '0;
+    place_end_q            <= base_after;
+    place_base_q           <= crossing ? cross_base : place_base;
     place_records_base_q   <= bundle_records_q[31:0];
     place_consumed_q       <= consumed;
     place_trigger_count_q  <= bundle_records_q[31:0] + 32'(trigger_index);
-    place_trigger_offset_q <= trigger_offset;
+    place_first_trigger_q  <= cur_first_trigger;
   end
 
   assign place_bytes = place_pad_q ? place_pad_bytes_q : BytesWidth'(place_end_q + place_base_q);
 
   // Records are placed straight into the window behind the open line, so no
   // register sits between the placement and the line outputs. A sync record
-  // always opens a line, so it goes in at byte 0.
+  // always opens a line, so it goes in at the first byte of a line: byte 0
+  // at the start of a chunk, or the line of the block end.
   logic [FillWidth-1:0] fill_q;
-  logic [LinePosWidth-1:0] line_pos_q;
+  logic [LineIndexWidth-1:0] line_q;
+  logic [LinePosWidth-1:0] line_pos;
   logic [LineBits-1:0] open_q;
   logic [TotalWidth-1:0] total;
   logic [ClosedWidth-1:0] closed;
+  logic [ClosedWidth-1:0] sync_line;
   logic [WindowBits-1:0] window;
   logic [LineBits-1:0] open_next;
   logic [ClosedWidth-1:0] trigger_step;
   logic capture_start;
   logic capturing_q;
 
-  assign total  = TotalWidth'(fill_q) + place_bytes;
-  assign closed = total[TotalWidth-1:FillWidth];
+  assign line_pos  = line_q[LinePosWidth-1:0];
+  assign total     = TotalWidth'(fill_q) + place_bytes;
+  assign closed    = total[TotalWidth-1:FillWidth];
+  assign sync_line = place_sync_line_q;
 
   always_comb begin
-    window = WindowBits'(open_q) | WindowBits'(place_sync_q ? place_sync_record_q : '0);
+    window = WindowBits'(open_q);
+    for (int unsigned line = 0; line <= LinesPerClock; line++) begin
+      if (place_sync_q && sync_line == ClosedWidth'(line)) begin
+        window |= WindowBits'(place_sync_record_q) << (line * LineBits);
+      end
+    end
     for (int unsigned rec = 0; rec < NumRecs; rec++) begin
       if (place_take_q[rec]) begin
         window |= WindowBits'(place_data_q[rec]) << (8 * (TotalWidth'(fill_q) + TotalWidth'(place_offset_q[rec])));
@@ -695,8 +911,15 @@ module pd_packer #(
     end
   end
 
-  assign trigger_step =
-      ClosedWidth'((TotalWidth'(fill_q) + TotalWidth'(place_trigger_offset_q)) >> FillWidth);
+  always_comb begin
+    place_t trigger_offset;
+    trigger_offset = '0;
+    for (int unsigned rec = 0; rec < NumRecs; rec++) begin
+      trigger_offset |= place_first_trigger_q[rec] ? place_offset_q[rec] : '0;
+    end
+    trigger_step = ClosedWidth'((TotalWidth'(fill_q) + TotalWidth'(trigger_offset)) >> FillWidth);
+  end
+
   assign capture_start = capturing_i && !capturing_q;
 
   // output register
@@ -719,10 +942,10 @@ module pd_packer #(
   assign update = capturing_i && place_valid_q;
 
   // SRAM bank, line within the bank and write enable of every line written
-  // in this clock, so that the buffer only steers them onto its banks
-  logic [BlockIndexWidth-1:0] block_index;
+  // in this clock, so that the buffer only steers them onto its banks. The
+  // line index runs on across a block end, into the next block of the SRAM.
   logic [NumWrites-1:0] write_valid;
-  logic [NumWrites-1:0][LinePosWidth-1:0] write_pos;
+  logic [NumWrites-1:0][LineIndexWidth-1:0] write_line;
   logic [BufferBanks-1:0] bank_write;
   logic [BufferBanks-1:0][NumWrites-1:0] bank_select;
   logic [BufferBanks-1:0][BankAddrWidth-1:0] bank_addr;
@@ -731,16 +954,13 @@ module pd_packer #(
   logic [BufferBanks-1:0][BankAddrWidth-1:0] bank_addr_q;
   logic [LineIndexWidth-1:0] fill_line_q;
 
-  assign block_index = place_sync_q ? place_sync_record_q[32+:BlockIndexWidth] :
-      block_seq_q[BlockIndexWidth-1:0];
-
   always_comb begin
     for (int unsigned line = 0; line < LinesPerClock; line++) begin
       write_valid[line] = update && closed > ClosedWidth'(line);
-      write_pos[line]   = line_pos_q + LinePosWidth'(line);
+      write_line[line]  = line_q + LineIndexWidth'(line);
     end
     write_valid[LinesPerClock] = update && total[FillWidth-1:0] != '0;
-    write_pos[LinesPerClock]   = line_pos_q + LinePosWidth'(closed);
+    write_line[LinesPerClock]  = line_q + LineIndexWidth'(closed);
   end
 
   always_comb begin
@@ -748,9 +968,9 @@ module pd_packer #(
       bank_addr[bank] = '0;
       for (int unsigned write = 0; write < NumWrites; write++) begin
         bank_select[bank][write] = write_valid[write] &&
-            write_pos[write][BankWidth-1:0] == BankWidth'(bank);
+            write_line[write][BankWidth-1:0] == BankWidth'(bank);
         if (bank_select[bank][write]) begin
-          bank_addr[bank] = {block_index, write_pos[write][LinePosWidth-1:BankWidth]};
+          bank_addr[bank] = write_line[write][LineIndexWidth-1:BankWidth];
         end
       end
       bank_write[bank] = |bank_select[bank];
@@ -768,7 +988,7 @@ module pd_packer #(
       bank_select_q <= bank_select;
       bank_addr_q   <= bank_addr;
       if (update) begin
-        fill_line_q <= {block_index, line_pos_q} + LineIndexWidth'(closed);
+        fill_line_q <= line_q + LineIndexWidth'(closed);
       end
     end
   end
@@ -779,7 +999,7 @@ module pd_packer #(
       line_valid_q     <= '0;
       open_valid_q     <= 1'b0;
       fill_q           <= '0;
-      line_pos_q       <= '0;
+      line_q           <= '0;
       line_pos_out_q   <= '0;
       block_seq_q      <= '0;
       records_q        <= '0;
@@ -800,7 +1020,7 @@ module pd_packer #(
       trigger_q     <= update && place_trigger_q;
       if (capture_start) begin
         fill_q           <= '0;
-        line_pos_q       <= '0;
+        line_q           <= '0;
         line_pos_out_q   <= '0;
         block_seq_q      <= '0;
         records_q        <= '0;
@@ -809,8 +1029,8 @@ module pd_packer #(
         trigger_pos_q    <= '0;
       end else if (update) begin
         fill_q           <= total[FillWidth-1:0];
-        line_pos_out_q   <= line_pos_q;
-        line_pos_q       <= line_pos_q + LinePosWidth'(closed);
+        line_pos_out_q   <= line_pos;
+        line_q           <= line_q + LineIndexWidth'(closed);
         records_q        <= place_records_base_q + 32'(place_consumed_q);
         if (place_sync_q) begin
           block_seq_q   <= place_sync_record_q[63:32];
@@ -818,7 +1038,7 @@ module pd_packer #(
         end
         if (place_trigger_q) begin
           trigger_count_q <= place_trigger_count_q;
-          trigger_pos_q   <= line_pos_q + LinePosWidth'(trigger_step);
+          trigger_pos_q   <= line_pos + LinePosWidth'(trigger_step);
         end
       end
     end
@@ -919,6 +1139,34 @@ module pd_packer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_start |-> take == '0 && !pad)
   else $error("pd_packer: block started before the trigger settled");
 
+  ap_finish_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) finish == (left == '0))
+  else $error("pd_packer: bundle finished with records %b left over", left);
+
+  ap_sync_due_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sync_due_next == (block_end && !crossing || (sync_due_q && !sync_now)) &&
+      (finish -> fill == fill_last))
+  else $error("pd_packer: next sync flag misjudged");
+
+  // A clock that ends a block and starts the next never starts the block at
+  // which the ring ends capture, never while the freeze point is open after
+  // a trigger record, and never takes the first trigger record ahead of the
+  // block end.
+  ap_cross_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    capturing_i && crossing |-> sync_seq_q != limit_block_i && !(trigger_seen_q && !settled_q) &&
+      (trigger_seen_q || (take & ~rest & cur_first_trigger) == '0))
+  else $error("pd_packer: block %0d started behind a block end in the clock (limit %0d)",
+              sync_seq_q, limit_block_i);
+
+  ap_cross_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    capturing_i && !sync_due_q && block_within_chunk |->
+      cross_room_q == room_t'(chunk_limit_q) - room_t'(block_limit_q) - room_t'(sync_bytes))
+  else $error("pd_packer: room behind the block end %0d, expected %0d", $signed(cross_room_q),
+              $signed(room_t'(chunk_limit_q) - room_t'(block_limit_q) - room_t'(sync_bytes)));
+
   ap_chunk_size :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     place_valid_q |-> place_bytes <= BytesWidth'(ChunkBytes) && place_bytes != '0)
@@ -975,26 +1223,43 @@ module pd_packer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) sync_now |-> any_take && !block_end)
   else $error("pd_packer: sync record without a record behind it");
 
+  ap_cross_at_block_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) crossing |-> !sync_due_q && block_end)
+  else $error("pd_packer: sync record placed behind no block end");
+
   // lines
   ap_open_zero_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     capturing_q |-> (open_q >> (8 * fill_q)) == '0)
   else $error("pd_packer: open line holds bytes past its fill");
 
+  // the sync record goes in right after the open line's bytes and the pad
+  logic [BytesWidth-1:0] sync_pad_q;
+
+  always_ff @(posedge clk_i) begin
+    sync_pad_q <= crossing ? pad_bytes : '0;
+  end
+
   ap_sync_at_block_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    place_valid_q && place_sync_q |-> fill_q == '0 && line_pos_q == '0)
+    place_valid_q && place_sync_q |->
+      TotalWidth'(fill_q) + TotalWidth'(sync_pad_q) == TotalWidth'(sync_line) << FillWidth &&
+      line_pos + LinePosWidth'(sync_line) == '0)
   else $error("pd_packer: sync record not at the start of a block");
 
+  // the lines of one clock reach past one block end at most, the one that
+  // the sync record of a crossing clock follows
   ap_lines_in_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    place_valid_q |-> 7'(line_pos_q) + 7'(closed) <= 7'(LinesPerBlock) &&
-      ((7'(line_pos_q) + 7'(closed) == 7'(LinesPerBlock)) == place_block_end_q))
-  else $error("pd_packer: lines of one clock cross a block end");
+    place_valid_q |-> (place_sync_q && place_block_end_q) ?
+      7'(line_pos) + 7'(sync_line) == 7'(LinesPerBlock) && closed >= sync_line :
+      7'(line_pos) + 7'(closed) <= 7'(LinesPerBlock) &&
+      ((7'(line_pos) + 7'(closed) == 7'(LinesPerBlock)) == place_block_end_q))
+  else $error("pd_packer: lines of one clock cross a block end away from its sync record");
 
   ap_block_end_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    place_valid_q && place_block_end_q |-> total[FillWidth-1:0] == '0)
+    place_valid_q && place_block_end_q && !place_sync_q |-> total[FillWidth-1:0] == '0)
   else $error("pd_packer: block ends inside a line");
 
   for (genvar line = 1; line < LinesPerClock; line++) begin : g_line_checks

@@ -88,6 +88,7 @@ module pd_top #(
   logic [31:0]                  packer_trigger_count;
   logic [5:0]                   packer_trigger_pos;
   logic                         trigger_settled;
+  logic [31:0]                  limit_block;
   logic                         capturing;
   logic                         intake;
   pd_itime_t                    merged_bound;
@@ -311,6 +312,7 @@ module pd_top #(
     .in_bound_i       (merged_bound),
     .codec_i          (ctrl.codec),
     .trigger_settled_i(trigger_settled),
+    .limit_block_i    (limit_block),
     .hold_i           (packer_hold),
     .flush_i          (packer_flush),
     .lines_o          (packer_lines),
@@ -365,6 +367,7 @@ module pd_top #(
     .intake_o       (intake),
     .ending_o       (ending),
     .trigger_settled_o(trigger_settled),
+    .limit_block_o  (limit_block),
     .rd_req_i       (rd_req),
     .rd_line_i      (rd_line),
     .rd_ack_o       (rd_ack),
