@@ -19,6 +19,7 @@ module tb_buffer #(
   localparam longint unsigned TsMask = (64'd1 << Cfg.TsWidth) - 1;
   localparam int unsigned SyncBytes = 24;
   localparam int unsigned ContextBytes = Cfg.HasCodec ? CodecCtxBytes * Cfg.NumSubch : 0;
+  localparam int unsigned ChunkBytes = LinesPerClock * LineBytes;
   localparam longint unsigned WatchdogCycles = 200000;
 
   // clock and reset
@@ -64,6 +65,7 @@ module tb_buffer #(
   logic     [              5:0] trigger_pos;
   logic                         capturing;
   logic                         trigger_settled;
+  logic     [             31:0] limit_block;
   logic     [  BufferBanks-1:0] bank_write;
   logic     [  BufferBanks-1:0][LinesPerClock:0] bank_select;
   logic     [  BufferBanks-1:0][$clog2(Cfg.BufferKiB)-1:0] bank_addr;
@@ -102,6 +104,7 @@ module tb_buffer #(
     .in_bound_i       (bound_itime),
     .codec_i          (ctrl.codec),
     .trigger_settled_i(trigger_settled),
+    .limit_block_i    (limit_block),
     .hold_i           (1'b0),
     .flush_i          (1'b0),
     .lines_o          (lines),
@@ -153,6 +156,7 @@ module tb_buffer #(
     .intake_o         (intake),
     .ending_o         (),
     .trigger_settled_o(trigger_settled),
+    .limit_block_o    (limit_block),
     .rd_req_i         (rd_req),
     .rd_line_i        (rd_line),
     .rd_ack_o         (rd_ack),
@@ -216,6 +220,8 @@ module tb_buffer #(
     longint unsigned rec_end[$];
     longint unsigned rec_cycle[$];
     longint unsigned block_count[$];
+    // ends of the records, paddings and sync records of the bundle being added
+    longint unsigned cuts[$];
     longint          trigger_index;
     longint unsigned keep_block;
     end_e            ended;
@@ -297,7 +303,9 @@ module tb_buffer #(
           bytes.push_back(8'h00);
           fill++;
         end
+        cuts.push_back(bytes.size());
         open_block();
+        cuts.push_back(bytes.size());
       end
       rec_block.push_back(blocks - 1);
       rec_line.push_back(bytes.size() / LineBytes);
@@ -305,6 +313,7 @@ module tb_buffer #(
       for (int unsigned index = 0; index < length; index++) bytes.push_back(rec.data[8*index+:8]);
       fill += length;
       rec_end.push_back(bytes.size());
+      cuts.push_back(bytes.size());
       if (codec && rec.cls == CLS_COMMAND && rec.subch < Cfg.NumSubch) begin
         codec_state[rec.subch] = rec.data[CmdRecBytes*8+:CodecCtxBytes*8];
       end
@@ -321,6 +330,29 @@ module tb_buffer #(
           ended_at = now;
         end
       end
+    endfunction
+
+    // Clocks that the packer takes for the bundle whose bytes start at
+    // start: three lines a clock, each clock ending at the last record,
+    // padding or sync record that ends within its three lines
+    // (doc/design.rst, pd_packer). A block end costs no clock of its own.
+    function automatic int unsigned chunk_clocks(longint unsigned start);
+      longint unsigned at = start;
+      int unsigned clocks = 0;
+      int unsigned index = 0;
+      while (index < cuts.size()) begin
+        int unsigned first;
+        longint unsigned reach;
+        first = index;
+        reach = at + ChunkBytes;
+        clocks++;
+        while (index < cuts.size() && cuts[index] <= reach) begin
+          at = cuts[index];
+          index++;
+        end
+        if (index == first) return '1;
+      end
+      return clocks;
     endfunction
 
     // The ring keeps the block of the record depth records before the
@@ -621,6 +653,20 @@ module tb_buffer #(
   bit strict_records = $test$plusargs("records_strict");
   bit settled;
 
+  // clock check of the bundle last accepted, and the clocks that end a block
+  // and start the next
+  bit clock_check_on;
+  bit clock_check_loose;
+  bit clock_check_ends;
+  longint unsigned clock_check_due;
+  longint unsigned clock_check_cycle;
+  int unsigned clock_check_need;
+  int unsigned clock_checks;
+  int unsigned clock_checks_ends;
+  int unsigned crossings;
+  bit settled_before;
+  bit codec_always;
+
   // read checks
   bit read_waiting;
   longint unsigned read_cycle;
@@ -680,6 +726,26 @@ module tb_buffer #(
       read_waiting = 1'b0;
       read_compare = 1'b0;
     end else begin
+      // A bundle leaves the packer's loop within the clocks that its bytes
+      // need, and one with records from before the start a clock later. A
+      // trigger record holds the next block start until the freeze point is
+      // settled, so a bundle packed while it may be open is not checked.
+      if (clock_check_on && model.trigger_index >= 0 && !(trigger_settled && settled_before)) begin
+        clock_check_loose = 1'b1;
+      end
+      if (clock_check_on && cycle == clock_check_due) begin
+        clock_check_on = 1'b0;
+        if (!clock_check_loose && capturing && model.running()) begin
+          clock_checks++;
+          clock_checks_ends += clock_check_ends;
+          if (!in_ready) begin
+            fail($sformatf("bundle accepted at clock %0d still held after %0d clocks, its bytes need %0d%s",
+                           clock_check_cycle, cycle - clock_check_cycle, clock_check_need,
+                           clock_check_ends ? " (a block end among them)" : ""));
+          end
+        end
+      end
+
       // accepted records
       if (capturing) begin
         offered_clocks += in_valid;
@@ -689,8 +755,13 @@ module tb_buffer #(
       if (in_valid && in_ready && capturing) begin
         bit has_old;
         bit has_new;
+        longint unsigned start_byte;
+        longint unsigned blocks_before;
         has_old = 1'b0;
         has_new = 1'b0;
+        start_byte = model.bytes.size();
+        blocks_before = model.blocks;
+        model.cuts.delete();
         for (int unsigned rec = 0; rec < NumRecs; rec++) begin
           if (in_recs[rec].valid && old_mode && in_recs[rec].itime < start_mark) begin
             old_dropped++;
@@ -701,14 +772,25 @@ module tb_buffer #(
           end
         end
         mixed_taken += has_old && has_new;
+        if (has_new && model.running()) begin
+          clock_check_on    = 1'b1;
+          clock_check_cycle = cycle;
+          clock_check_need  = model.chunk_clocks(start_byte) + 32'(has_old);
+          clock_check_due   = cycle + clock_check_need;
+          clock_check_ends  = blocks_before != 0 && model.blocks != blocks_before;
+          clock_check_loose = model.trigger_index >= 0 && !(trigger_settled && settled_before);
+        end
       end
+      settled_before = trigger_settled;
+      crossings += capturing && block_start && block_end;
       if (watch_end && !capturing && model.running()) begin
         fail($sformatf("capture ended after %0d records, with room for more", model.count));
         watch_end = 1'b0;
       end
 
-      // closed lines and the open line
-      line_index = longint'(block_seq) * LinesPerBlock + line_pos;
+      // closed lines and the open line; a clock that ends a block and starts
+      // the next gives the new block, and its first line lies in the one before
+      line_index = (longint'(block_seq) - longint'(block_start && block_end)) * LinesPerBlock + line_pos;
       if ((lines[0].valid || open_line.valid) && line_index != closed_lines &&
           model.writes(closed_lines)) begin
         fail($sformatf(
@@ -909,7 +991,7 @@ module tb_buffer #(
 
   task automatic start_capture(bit mode, int unsigned pretrig, profile_e stimulus,
                                bit immediate = 1'b0);
-    bit codec_on = $urandom_range(0, 1);
+    bit codec_on = codec_always || $urandom_range(0, 1);
     if (!immediate) begin
       @(negedge clk);
       ctrl.capture = 1'b0;
@@ -927,6 +1009,7 @@ module tb_buffer #(
     trigger_events    = 0;
     done_events       = 0;
     block_starts_seen = 0;
+    clock_check_on    = 1'b0;
     pretrig_depth     = 24'(pretrig);
     if (old_mode) begin
       while (capturing) @(negedge clk);
@@ -1170,6 +1253,12 @@ module tb_buffer #(
     second_trigger_plan = '1;
     trigger_aim         = AimIndex;
     trigger_in_bundle   = 1'b0;
+    clock_check_on      = 1'b0;
+    clock_checks        = 0;
+    clock_checks_ends   = 0;
+    crossings           = 0;
+    settled_before      = 1'b0;
+    codec_always        = 1'b0;
     model = new(1'b0, 0, 1'b0);
     if (!$value$plusargs("scenario=%s", scenario)) begin
       scenario = "mixed";
@@ -1186,12 +1275,12 @@ module tb_buffer #(
       "full": begin
         valid_percent = 100;
         run_stop(ProfileFull, 1'b0);
-        // Bundles of ten raw records (120 bytes) fit a clock except where a
-        // block ends or starts: the bundle that meets the block end waits
-        // once for its pad and once more if the rest and the sync record
-        // exceed the 104 bytes left beside the sync.
-        if (offered_clocks - accepted_clocks > 2 * block_starts_seen) begin
-          fail($sformatf("full rate: %0d stalled clocks in %0d blocks, over two a block",
+        // A bundle of twelve raw records (144 bytes) fits a clock also where
+        // a block ends, with its padding and the next sync record, so only
+        // the block start held for the freeze point after a trigger record
+        // stalls.
+        if (offered_clocks - accepted_clocks > block_starts_seen) begin
+          fail($sformatf("full rate: %0d stalled clocks in %0d blocks, over one a block",
                          offered_clocks - accepted_clocks, block_starts_seen));
         end
       end
@@ -1223,6 +1312,30 @@ module tb_buffer #(
                       ProfileHeavy, 1'b0, AimDepthStart);
           run_trigger($urandom_range(1, NumRecs / 2), $urandom_range(NumBlocks * 100, NumBlocks * 600),
                       ProfileMixed, 1'b0, AimDepthStart);
+        end
+      end
+      "cross": begin
+        // Sparse bundles of mixed lengths end a block every few hundred
+        // clocks, mostly inside a bundle, with the codec context in every
+        // sync record. Triggers fall near block ends and on the edge of the
+        // pre-trigger depth, and every capture ends at its last block.
+        codec_always  = 1'b1;
+        valid_percent = 15;
+        run_stop(ProfileMixed, 1'b0);
+        run_stop(ProfileHeavy, 1'b0);
+        repeat (3) begin
+          run_trigger(NumBlocks * 2000, $urandom_range(NumBlocks * 40, NumBlocks * 200),
+                      ProfileMixed, 1'b0, AimBlockEnd);
+          run_trigger($urandom_range(20, 400), $urandom_range(NumBlocks * 40, NumBlocks * 200),
+                      ProfileMixed, 1'b0, AimDepthEdge);
+          run_trigger(NumBlocks * 2000, $urandom_range(NumBlocks * 40, NumBlocks * 200),
+                      ProfileHeavy, 1'b0, AimBlockEnd);
+        end
+        $display("cross: %0d clocks ended a block and started the next, %0d bundles checked for their clocks, %0d of them with a block end",
+                 crossings, clock_checks, clock_checks_ends);
+        if (crossings < 100 || clock_checks_ends < 100) begin
+          fail($sformatf("cross: %0d clocks across a block end and %0d checked bundles with one, expected 100 of each",
+                         crossings, clock_checks_ends));
         end
       end
       "soft": begin
