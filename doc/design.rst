@@ -47,7 +47,7 @@ Edge Step
 12   root selection of both records
 13   the merger's output register
 14   packer placement register, the bundle taken by the loop in its
-     arrival clock
+     arrival clock, also where it or the bundle ahead ends a block
 15   closed and open lines at the packer's outputs, with their banks,
      line addresses and write enables
 16   line written into the trace buffer
@@ -111,6 +111,17 @@ subchannel in the tap clock and for the members of a refresh run
 (``top_codec_run_viol``), and 16 in the maximum build with the codec on and
 off. The packer's steps were read from a trace of the
 two-stage packer and were not traced on this revision.
+
+A block end costs the violation record none of these clocks. The packer
+places the padding, the next block's sync record and the records behind it
+in the clock of the bundle that meets the block end, so its loop takes the
+next bundle in the next clock (pd_packer). In one pair of
+``top_codec_viol_latency_load_traffic`` the bundle ahead of the violation
+record ends a block with a time-load record that does not fit the bytes left,
+and ``make latency`` measures 16 clocks there, and 15 with the codec off
+(``top_viol_latency_load_traffic``). When the packer placed the sync record and the rest of such a
+bundle in a clock of its own, that pair took 17 clocks. These edges were
+worked out from the RTL and the measured figures, not read from a trace.
 
 The sequencer publishes its trigger-record bound from its loop at clock 9
 (Trigger unit), and the side leaf takes that bound straight from the
@@ -212,10 +223,10 @@ receiver holds while its ready or its credits travel. Configuration reaches
 the units from registers of ``pd_regs``, and a unit that must see a write in
 the next clock keeps its own copy.
 
-The merger's output is its root's selected records in flip-flops. The packer
-has a second bundle register, which a bundle passes when the first is
-empty, and its ready is set from the two registers' occupancy, so a bundle
-that arrives in the clock in which the drain's hold lands is kept. The drain
+The merger's output is its root's selected records in flip-flops. The
+packer's ready is a register that is high only while its loop holds no
+records, and a bundle that arrives in the clock in which the drain's hold
+lands is kept in the loop's registers. The drain
 forms its hold of the trace buffer in a register of its own, beside the
 packer's hold.
 
@@ -250,7 +261,7 @@ pd_packer                trace buffer           lines with bank, line address an
                                                 enables, open line, counts, block and trigger
                                                 events, ``stop_passed``
 trace buffer             packer, trace path,    capturing, intake, ending, discard, trigger    registered event 1
-                         drain, regs            settled, status and pointers
+                         drain, regs            settled, limit block, status and pointers
 pd_axi_drain             packer, trace buffer   hold, drain hold, flush                        registered event 1
 pd_axi_drain             trace buffer           staged-line read, ``ready`` back               registered ready 1
 trace buffer             pd_axi_drain           staged line                                    registered event 1
@@ -1140,9 +1151,8 @@ pd_packer
   twelve and the sync record in one clock, and every block start would cost
   a clock. Three lines (192 bytes) take a full bundle of twelve raw records
   with the sync record. Two lines take a bundle of eight with the sync
-  record. A bundle that crosses a block end still takes two clocks, which the
-  merger's spare places make up. The sync record is formed in one place in
-  the packer, where the codec context is appended.
+  record. The sync record is formed in one place in the packer, where the
+  codec context is appended.
 
   The packer takes from a bundle only the records whose ends fit the clock's
   chunk (three lines, two with one subchannel, less the sync record at a
@@ -1157,32 +1167,112 @@ pd_packer
   chunk and the block, and keeps whatever does not fit in its own registers,
   where the loop takes it up in the following clocks while ``ready`` stays
   low. The fits of a new bundle and of the records left over are compared
-  apart and chosen after the compares. The loop's data registers load in
-  every clock of a high ``ready``, whether or not a bundle is offered, so
-  that the merger's valid drives no enable of theirs. Each record is shifted
-  straight into the window behind the open line, by the open line's fill
-  plus its place in the clock's bytes.
+  apart and chosen after the compares, and the limits of the next clock are
+  summed for every record that can end the clock, so the take only picks
+  among them. The loop's data registers load in every clock of a high
+  ``ready``, whether or not a bundle is offered, so that the merger's valid
+  drives no enable of theirs. The packed codec context and the last
+  timestamp leave out the bundle last taken into the loop, which is folded
+  into them in the next clock of a high ``ready``, so their enables are
+  registers rather than the bundle's finish. Each record is shifted straight
+  into the window behind the open line, by the open line's fill plus its
+  place in the clock's bytes.
+
+  A block end costs no clock of its own. When the block ends within the
+  clock's chunk and records of the bundle do not fit in the bytes left in
+  it, the loop places the records that fit, pads the block to its end, which
+  is a line start, places the next block's sync record at that line and
+  behind it as many of the remaining records as fit in the chunk, all in
+  the same clock. A clock therefore ends one block at most. The sync record
+  takes its count, time and codec context at the first record past the
+  block end, and it is placed alone when no record fits behind it.
+
+  A run of records from the first one past the block end fits when its
+  bytes fit the room of the chunk behind the sync record. The loop sums the
+  bytes of every run of the bundle from the registered lengths (from the
+  kept start and end offsets for the records left over) and compares each
+  with that room, which it forms a clock ahead (``cross_room_q``) as the
+  chunk limit less the block limit and the sync record. The room is exact
+  whenever the block ends within the chunk, which never happens in the clock
+  after a block end, and ``ap_cross_room`` checks it. A record past the
+  block end is placed at the pad's bytes plus the sync record plus the run
+  from the first such record up to it, taken from the same sums, so no
+  adder waits for the choice of the first record.
+
+  The loop pads the block and places the sync record at the start of the
+  next clock instead, as it does for a block that ends at the chunk's end,
+  when
+
+  * the sync record does not fit the chunk behind the block end,
+  * the next block is the ring's limit block, described below,
+  * a trigger record has been packed and the freeze point is not yet
+    settled (the hold of a block start below), or
+  * the clock takes the capture's first trigger record ahead of the block
+    end, because the ring takes ``TRIG_LINE`` in the block of the clock.
+
+  The ring ends capture at the end of the buffer's last block in the stop
+  mode and at the start of the freeze block in the trigger mode, with one
+  write enable per clock, so a clock that ends one block and starts the
+  next must not start the block after the last nor the freeze block. The
+  ring publishes that block from a register (``limit_block``): the block
+  after the buffer's last in the on-chip and memory stop modes, set when
+  capture starts, the freeze block from the clock in which the freeze point
+  is settled in the trigger mode, and zero while there is none (the fifo
+  mode, and the trigger mode before the freeze point is settled). Block 0
+  opens capture, so zero holds back no clock until the 32-bit sequence
+  number wraps, and then only one block end. The packer compares
+  the published block with the next block's sequence number a clock ahead
+  (``limit_next_q``).
+
+  The published block is valid in every clock in which the packer reads
+  it. The ring can be armed only after it has taken the capture's first
+  trigger record, and from the clock in which the packer takes that record
+  until the clock after the freeze point is settled, no block starts behind
+  a block end. The ring sets the freeze block in the clock in which it
+  raises its settled flag and arms the freeze, and the packer reads the
+  flag through a register of its own, so when the packer sees the freeze
+  point settled the published block and the compare of the clock before
+  already hold the freeze block. A first trigger record placed behind the
+  block end reaches the ring in the output of that same clock, clocks
+  before the freeze point can settle. In the stop modes the block is fixed
+  for the whole capture. ``ap_cross_allowed`` in the packer and
+  ``ap_block_end_and_start`` in the ring check that no such clock starts
+  the limit block or is dropped.
+
+  The flush's pad of the open line is placed between bundles, and a bundle
+  with records from before the start takes nothing in its arrival clock, so
+  neither ends a block in a clock with records behind it.
 
   The line stage also forms, for each of the 16 banks, its write enable, its
   line address within the bank and the one of the clock's lines that it
   takes, all in registers beside the lines. The closed lines and the open
-  line of a clock are consecutive lines of one block, so no two share a
-  bank. The block of a line is the low bits of its block sequence number.
-  The line after the closed ones is registered too, as the ring's write
-  pointer.
+  line of a clock are consecutive lines of the SRAM, which run into the next
+  block in a clock that ends a block, so no two share a bank. The line
+  stage keeps the SRAM line index of the open line in a register, so a line
+  past a block end takes the next block's index. The line after the closed
+  ones is registered too, as the ring's write pointer. A sync record goes
+  in at the first byte of a line of the window: byte 0 at the start of a
+  chunk, or the line that the block end opens, which the loop registers as
+  the pad's bytes rounded up to whole lines.
+
+  ``block_start`` and ``block_end`` are both high in a clock that ends one
+  block and starts the next. ``block_seq`` and ``block_count`` then give the
+  new block, ``line_pos`` gives the first line's place in the old block,
+  and a trigger record in such a clock lies in the new block, whose number
+  and line positions ``TRIG_LINE`` takes.
 
   ``make synth-unit UNIT_TOP=pd_packer_default``, whose wrapper leaves the
-  ports under the port delays of ``syn/pd_top.sdc``, gives 108,197 cells and
-  12,399 registers with the start and stop compares, and misses 1,818 ps by
-  292.2 ps with ideal clocks before repair, from a record length at the input
-  port through the end-offset sums, the fit and the finish into the enable of
-  the packed codec context. The synthesis estimate of the layout meets with
-  23 ps. The same run without the compares gave 107,845 cells and 11,982
-  registers and missed by 318.6 ps on the same sums into the chunk limit,
-  with 3 ps by the estimate of the layout. The loop therefore does not fit
-  the clock under the full port delay by ideal clocks. The three-stage packer, whose bundle register took the
-  merger's output, met with 14.1 ps behind a wrapper that registered its
-  inputs.
+  ports under the port delays and clock margins of ``syn/pd_top.sdc``,
+  gives 120,257 cells and 12,365 registers. It misses 1,818 ps by 303.4 ps
+  with ideal clocks before repair, from a record's valid bit at the input
+  port through the end-offset sums and the block fit into the sync record's
+  codec context in the placement register, and the synthesis estimate of the
+  layout meets with 51.5 ps, from a record's valid bit into the place of a
+  record past the block end. The revision before, whose packer held a block
+  start to the next clock, gave -328.3 ps and +49.6 ps in the same run. The loop therefore does not
+  fit the clock under the full port delay by ideal clocks. The three-stage
+  packer, whose bundle register took the merger's output, met with 14.1 ps
+  behind a wrapper that registered its inputs.
 
   The packer registers the capture's start time (the current time while
   capture is off, two clocks before it rises) and the stop time (the current
@@ -1215,8 +1305,8 @@ pd_packer
 pd_trace_buffer
   Sixteen banks of ``pd_sram_1p``, ring pointers, block table, capture modes,
   trigger and pre-trigger handling, and the APB line readout. The closed
-  lines and the open line of a clock are consecutive lines of one block, so
-  they fall in different banks. The packer gives each bank its write
+  lines and the open line of a clock are consecutive lines, so they fall in
+  different banks. The packer gives each bank its write
   enable, line address and line from registers, so the buffer only gates the
   enables with the ring's write enable and steers the lines onto the macros.
   In AXI mode the same banks stage closed lines for the drain. The ring

@@ -623,9 +623,12 @@ drain instead (section AXI drain).
 The trace path passes up to twelve records per clock to the packer, which
 closes up to three lines per clock. Five raw command records per clock on each
 of two subchannels therefore fit with the sync record of a new block in the
-same clock, and the two spare records per clock make up the clock that a block
-end costs. A build with one subchannel passes up to eight records and closes
-up to two lines per clock. Three or more subchannels at minimum spacing can
+same clock. A block end costs no clock of its own: the packer writes the
+padding and the next block's sync record in the clock of the records around
+them as far as its lines allow, and the two spare records per clock make up
+their bytes. Only a block start that follows the capture's trigger can wait,
+until the buffer has settled which block it keeps. A build with one subchannel
+passes up to eight records and closes up to two lines per clock. Three or more subchannels at minimum spacing can
 offer more records per clock than that, and the excess is lost at the trace
 FIFOs and reported by gap records, as under AXI backpressure.
 
