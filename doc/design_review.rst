@@ -619,5 +619,5 @@ issues named in the table.
    * - 92
      - Codec on, rank 1 of both subchannels busy, a load that keeps the offset in the RD's tap clock. The violation record took 17 clocks because the bundle ahead of it ended a trace block in the packer, which then took nothing new for a clock.
      - Medium
-     - Open (known issue top_codec_viol_latency_load_traffic). The packer's block end is not changed in this revision.
-     - top_codec_viol_latency_load_traffic (``make latency``)
+     - Fixed. A clock's chunk may reach past a block end: the packer places the records that fit, the padding, the next block's sync record and the records behind it in the same clock, unless the ring ends capture at that block start or a trigger's freeze point is open, so the loop is free for the next bundle in the next clock. ``make latency`` measures 16 clocks.
+     - top_codec_viol_latency_load_traffic (``make latency``), buffer_cross_1 and _2 and the clock check of every tb_buffer test

@@ -73,6 +73,9 @@ The test names are those of the list files.
      - top_min_ring_wrap, top_min_stop_full, top_min_trigger, top_buf64_codec_*, buffer_trigger_1, buffer_settle_1;
        top_ring_wrap, top_stop_full, top_trigger on the 256 KiB buffer
      - CI, simulator for the top-level tests; the 256 KiB forms in dv/tests/long
+   * - Block ends inside a bundle: sparse bundles of mixed lengths end a block every few hundred clocks with the codec context in every sync record, triggers fall near block ends and on the pre-trigger edge, and every capture ends at its last block or freezes. Every bundle must leave the packer within the clocks that three lines a clock give its bytes, padding and sync records included, except while the freeze point is open after the trigger record
+     - buffer_cross_1, buffer_cross_2; the same clock check in every tb_buffer test
+     - CI, simulator
    * - Software trigger on the last phase slot of a clock while the ring wraps
      - top_min_trigger, top_buf64_codec_trigger; top_trigger
      - CI, simulator; top_trigger in dv/tests/long
@@ -271,7 +274,7 @@ The test names are those of the list files.
      - CI. make latency measures 15 clocks with the codec off and 16 with it on
    * - One load swept from six clocks before to four clocks after the RD's tap clock, keeping and moving the offset, while rank 1 of both subchannels reads and writes in every clock of the pair's window, the pair's own clocks and subchannel included, codec off and on. The filler's banks are opened long before its first access and every timing register but tRCD is zero, so the filler breaks no rule and every violation record must be the pair's. Two pairs without a load come first and give the traffic's own figure
      - top_viol_latency_load_traffic, top_codec_viol_latency_load_traffic, make latency
-     - CI. make latency measures 15 clocks with the codec off and 17 with it on, in one pair whose record waits for a block end in the packer (known issue top_codec_viol_latency_load_traffic)
+     - CI. make latency measures 15 clocks with the codec off and 16 with it on, also in the pair whose bundle ahead ends a trace block in the packer
    * - Refresh runs of three REFab 64 CK apart on subchannel 0, each member after the first breaking tRFC against the one before, while subchannel 1 issues ACTs, codec on. Each run is followed by a load in its last member's tap clock or 1 to 6 clocks after it, keeping and moving the offset. Every violation record must reach the buffer within 16 clocks with the right straddle flag, and the runs must be split at the loads
      - top_codec_run_load, make latency
      - CI. make latency measures 16 clocks
@@ -504,15 +507,25 @@ them, as the merger still holds them from an earlier capture, and the model
 drops them uncounted. In ``buffer_stage_1`` the testbench reads staged lines
 as the AXI drain does, beside the packer's writes and the line copies, and
 each request must return the line written, once and in request order. The
-other tests leave the staging port idle.
+other tests leave the staging port idle. Every test also checks that a
+bundle leaves the packer's loop within the clocks that its bytes need at
+three lines a clock, cut at record, padding and sync record ends, a clock
+more for a bundle with records from before the start, and not while the
+freeze point may be open after the trigger record. This clocking is the
+design's (``doc/design.rst``, pd_packer), not the specification's. On the
+revision before, whose packer held the rest of a bundle to the next clock at
+a block end, it failed ``buffer_stop_1``, ``buffer_full_1``,
+``buffer_trigger_1``, ``buffer_cross_1`` and ``buffer_cross_2``, each only on
+bundles with a block end.
 
 Both testbenches stay, because each catches what no top-level test has been
 shown to catch. The buffer tests are the only runs with the SRAM macro models.
 ``make mutants MUTANT_UNITS='buffer regs'`` kills all sixteen mutants that
 name these tests (m002, m003, m014 and m027 of the register block, m004, m010
 and m015 of the trace ring, m016 and m075 to m080 of the packer, m081 and m082
-of the trace buffer's staging port). m010, m015, m078 and m079 are caught by
-the units' own assertions, and m016 by the testbench's cycle watchdog. m075
+of the trace buffer's staging port). m010, m015, m016, m078 and m079 are caught
+by the units' own assertions, and m004 by the testbench's check of the
+packer's clocks. m075
 to m077 pass every other buffer test and m081 and m082 every other test of
 ``tb_buffer``. The top-level tests reach the buffer's cover points too
 (cp_freeze_clamped in top_axi_clamped, counted in the simulator), but those
@@ -776,6 +789,18 @@ Rules, of the specification): legality 0 to 6, refresh 7 to 14, bank 15 to
      - pd_packer
      - the sync record of a block after the first, with the codec on
      - buffer_settle_1, top_codec_runs
+   * - cp_crossing_finish
+     - pd_packer
+     - a clock ends a block and takes the rest of its bundle behind the next sync record, with the codec on
+     - buffer_cross_1, buffer_trigger_1 (counted in the simulator)
+   * - cp_crossing_sync_only
+     - pd_packer
+     - a clock ends a block and places the next sync record with no record behind it
+     - buffer_cross_1, buffer_trigger_1 (counted in the simulator)
+   * - cp_limit_pad
+     - pd_packer
+     - a block end held to the next clock because the next block is the ring's limit block
+     - buffer_cross_1, buffer_stop_1, buffer_full_1 (counted in the simulator)
    * - cp_ring_wrap
      - pd_trace_ring
      - the on-chip ring wraps for the first time in a capture

@@ -65,15 +65,15 @@ path is held. The side queue joins the time-load records to the triggers
 ahead of time and moves them into its output register in the clock that the
 skid gaps' bound passes them, so a load near a violating command no longer
 delays its record. The clock of `syn/pd_top.sdc` carries a setup and a hold
-uncertainty and a transition, and thirteen units are laid out under it, all
-but the trigger unit passing. Both latency targets are met in every case
-that `make latency` and `make trig-latency` measure, in the default and the
-maximum build, with the codec on and off, but one: a violation record waits a
-clock more when the bundle ahead of it ends a trace block in the packer (17
-clocks in one pair of a test with loads and busy ranks). That miss and
-several timing targets stand in the known-issues list with their best
-figures: the whole top misses 550 MHz, several units alone miss it by ideal
-clocks and the checker also by the estimate, the maximum build's sequencer
+uncertainty and a transition, and thirteen units are laid out under it (the
+packer as it was before this revision's block ends), all but the trigger unit
+passing. Both latency targets are met in every case that `make latency` and
+`make trig-latency` measure, in the default and the maximum build, with the
+codec on and off, also where the bundle ahead of a violation record ends a
+trace block, because the packer places the padding, the next sync record and
+the records behind it in the same clock. Several timing targets stand in the
+known-issues list with their best figures: the whole top misses 550 MHz,
+several units alone miss it by ideal clocks and the checker also by the estimate, the maximum build's sequencer
 misses the clock by about 4.2 ns, and the trigger unit's layout misses setup
 (Results and Known issues).
 
@@ -161,7 +161,7 @@ miss.
 | Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | 0 lost on this revision's RTL: five commands in every clock on both subchannels (top_stress_peak) lost 0 of 1,010,000 in 101,323 clocks, and legal traffic (top_stress_legal) 0 of 1,001,084 in 896,323 clocks, 46 laps of the buffer each (simulator) | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200 TEST_TOOLS=sim` |
 | Lost records with the codec on, the same streams | none | 0 lost on the same revision: top_codec_stress_peak 0 of 1,010,000 in 109,554 clocks at 2.58:1, and top_codec_stress_legal 0 of 1,001,084 in 904,554 clocks at 2.20:1 (simulator). An earlier revision lost 1,270 of 110,000 in Verilator, which did not come back, and its cause was not found | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200 TEST_TOOLS=sim` |
 | Compression against the 96-bit raw record over every byte written, default build: sequential reads with page hits, uniform random addresses | 3:1 and 1.8:1 | 6.86:1 and 2.38:1 (top_codec_compression_seq and _random). An idle stream of REFab at tREFI 17,160 CK: 22.67:1 on the coded bytes and 12.75:1 on the bytes written for one rank, 2.96:1 and 2.55:1 for two ranks issued in turn (top_codec_compression_refresh1 and _refresh2). Simulator, the same revision as the stress runs | `make compression TEST_TOOLS=sim` |
-| Violation record in the trace after the slot that samples the later command | 16 clocks | Default build: 15 clocks with the codec off and 16 with it on: alone (top_viol_latency), with a command of the other subchannel in the tap clock (_other), with the sequencer armed to fire and record (_armed), on a branch of action word zero (_armed_zero) and on a branch that only records (_armed_record), with a system-time load swept from six clocks before to three or four after the later command (_load), with two such loads (_two_loads) and with one while rank 1 of both subchannels is busy (_load_traffic), and 16 for a refresh-run member's violation with the codec on, alone and with a load after it (top_codec_run_viol, top_codec_run_load). Maximum build: 16 with the codec off and on, alone and with a load swept the same way (top_max_viol_latency, top_max_codec_viol_latency, top_max_viol_latency_load, top_max_codec_viol_latency_load). Missed in one case: 17 clocks with the codec on in one pair of top_codec_viol_latency_load_traffic, whose record waits a clock behind a bundle that ends a trace block in the packer (known issues). Simulator, this revision | `make latency` |
+| Violation record in the trace after the slot that samples the later command | 16 clocks | Default build: 15 clocks with the codec off and 16 with it on: alone (top_viol_latency), with a command of the other subchannel in the tap clock (_other), with the sequencer armed to fire and record (_armed), on a branch of action word zero (_armed_zero) and on a branch that only records (_armed_record), with a system-time load swept from six clocks before to three or four after the later command (_load), with two such loads (_two_loads) and with one while rank 1 of both subchannels is busy (_load_traffic), and 16 for a refresh-run member's violation with the codec on, alone and with a load after it (top_codec_run_viol, top_codec_run_load). Maximum build: 16 with the codec off and on, alone and with a load swept the same way (top_max_viol_latency, top_max_codec_viol_latency, top_max_viol_latency_load, top_max_codec_viol_latency_load). In top_codec_viol_latency_load_traffic the bundle ahead of one pair's record ends a trace block, which the packer now places in the same clock (17 clocks before). Simulator, this revision | `make latency` |
 | Trigger out after the matching command, after the command of a violation-event condition, and after trig_i (skid buffers empty) | 10 clocks | 10, 10 and 10 clocks, and 10 for the third of four violations in one clock (simulator, this revision), and 10 clocks with the sequencer armed in the latency tests | `make trig-latency` |
 | Inexact events, worst-case stream, k = 32, victim banks of 8, one pair per clock | 0 | 0 of 100,000 pairs in the simulator (topk_worst, checked in every clock against the C model of the ordered buffer). The top-k RTL is the same in this revision | `make topk-inexact` |
 | Long checker runs: references at the 2^24 - 1 CK horizon, a postponement report 16.8 million CK after its REFab, 1,000,000 legal commands against the reference model | pass | checker_horizon, checker_ref_horizon and checker_soak_long pass in the simulator on the boundary revision, whose checker is this revision's | `make test TEST_LISTS="dv/tests/long/checker_horizon.list dv/tests/long/checker_soak.list" TEST_TOOLS=sim` |
@@ -177,8 +177,8 @@ Each row is one run of `make synth-unit UNIT_TOP=<unit>` at 550 MHz (1818 ps)
 at the ASAP7 slow corner, the unit's ports under the 30 percent port delay of
 `syn/pd_top.sdc`. Slack is given by ideal clocks before repair and by the
 synthesis estimate of the layout. Units that were laid out are in the layout
-table below. The rows of pd_codec, pd_trace_fifo_qual, pd_side_queue_default
-and pd_side_queue_max are of this revision's RTL and were run under the clock
+table below. The rows of pd_codec, pd_trace_fifo_qual, pd_side_queue_default,
+pd_side_queue_max and pd_packer_default are of this revision's RTL and were run under the clock
 margins of `syn/pd_top.sdc`. The row of pd_regs_default is of the revision
 before, whose register block this revision keeps, and the others are of the
 boundary revision, whose RTL of those units did not change since. Those rows
@@ -199,7 +199,7 @@ estimate, and most miss by ideal clocks (known issues, target:*-timing).
 | pd_trace_fifo_qual (qualifier and trace FIFO of one subchannel) | 24,989 | 114,665 | -213.1 ps / +64.7 ps | the skid-gap send flag into the gap tracker's count (`skid_valid_q` into `u_skid_gap.count_q`) by ideal clocks, the lanes into the output register's marks (`head_marks_q`) by the estimate |
 | pd_side_queue_default | 41,123 | 190,812 | -381.1 ps / +23.7 ps | the capture flag through a net of 42 loads left unbuffered into a violation queue's FIFO by ideal clocks, a violation input (`viol_i`) into the same FIFO by the estimate |
 | pd_side_queue_max | 95,607 | 530,429 | -737.5 ps / +77.0 ps | a violation input (`viol_i`) through a net of 42 loads left unbuffered into a violation queue's FIFO by ideal clocks, the software trigger queue's read bank into the side bound register (`side_bound_q`) by the estimate |
-| pd_packer_default | 12,399 | 108,197 | -292.2 ps / +23 ps | the end-offset sums into the packed context register |
+| pd_packer_default | 12,365 | 120,257 | -303.4 ps / +51.5 ps | a record's valid bit through the end-offset sums and the block fit into the sync record's codec context by ideal clocks, into the place of a record past the block end by the estimate |
 | pd_timebase | 327 | 1,404 | +245.0 ps / +291 ps | the clock counter's carry into its high half |
 | pd_ingress | 13,075 | 64,435 | -149 ps / +11 ps | `stamp_ts_i`, under its port delay, into the phase timestamps (`phase_ts_q`) by ideal clocks, a skid buffer's write pointer into its ring by the estimate |
 | pd_axi_drain_default (inputs no longer registered by the wrapper) | 4,124 | 15,602 | -189.9 ps / +16.7 ps | the B response at the bus port through the burst record into the sent-line count |
@@ -234,7 +234,7 @@ uncertainty.
 | pd_topk_k64 | this revision, SDC with margins | 36,380 | 36,440 | 0 | +188.1 / +857.5 ps | +50.4 / +10.6 ps | proved |
 | pd_ingress (both subchannels) | this revision, SDC with margins | 79,652 | 80,336 | 0 | +176.9 / +717.6 ps | +59.0 / +12.8 ps | proved |
 | pd_regs_default (the register block, its unit-window requests registered once more by the wrapper, on a 200 um die) | this revision, SDC with margins | 28,418 | 34,511 | 0 | +241.5 / +448.0 ps | +44.0 / +8.3 ps | proved |
-| pd_packer_default (inputs not registered by the wrapper, the setup repair aimed 30 ps past zero) | this revision, SDC with margins | 173,737 | 178,901 | 0 | +58.6 / +668.8 ps | +51.4 / +9.5 ps | proved |
+| pd_packer_default (inputs not registered by the wrapper, the setup repair aimed 30 ps past zero) | the revision before the block start in the clock of the block end, SDC with margins | 173,737 | 178,901 | 0 | +58.6 / +668.8 ps | +51.4 / +9.5 ps | proved |
 | pd_merge_viol_default (the merger's node that joins the violations of both subchannels, with the buffer that it writes in the node above, the leaves' batches and that buffer's pops, frees and read offsets registered by the wrapper) | this revision, SDC with margins | 167,892 | 169,651 | 0 | +56.6 / +587.6 ps | +15.4 / +13.1 ps | proved |
 | pd_codec (one subchannel, the setup repair aimed 30 ps past zero) | this revision, SDC with margins | 93,838 | 95,686 | 0 | +86.3 / +688.9 ps | +46.0 / +9.6 ps | proved |
 | pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper) | this revision, SDC with margins | 445,978 | 459,273 | 0 | +53.8 / +624.2 ps | +20.9 / +3.1 ps | proved |
