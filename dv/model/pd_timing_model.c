@@ -9,7 +9,6 @@
 #define MAX_PENDING 64
 #define MAX_EVENTS 1024
 #define MAX_PAIRS 8192
-#define MAX_LOADS 64
 #define MAX_TIES 16
 #define NO_TIME UINT64_MAX
 
@@ -131,8 +130,10 @@ typedef struct {
   uint64_t rule_enable, margin_mask;
   int enable;
   subch_t subch[PDTM_MAX_SUBCH];
-  uint64_t loads[MAX_LOADS];
-  int load_count;
+  /* every load since the reset, oldest first */
+  uint64_t *loads;
+  size_t load_count;
+  size_t load_capacity;
 
   event_t events[MAX_EVENTS];
   int event_count;
@@ -420,15 +421,21 @@ static event_t *new_event(model_t *m)
   return &m->events[m->event_count++];
 }
 
+/* a load took effect after first and at or before second */
 static int straddles(const model_t *m, uint64_t first, uint64_t second)
 {
-  int i;
-  for (i = 0; i < m->load_count; i++) {
-    if (m->loads[i] > first && m->loads[i] <= second) {
-      return 1;
+  size_t low = 0;
+  size_t high = m->load_count;
+  /* the newest load at or before second is loads[low - 1] */
+  while (low < high) {
+    size_t mid = low + (high - low) / 2;
+    if (m->loads[mid] <= second) {
+      low = mid + 1;
+    } else {
+      high = mid;
     }
   }
-  return 0;
+  return low > 0 && m->loads[low - 1] > first;
 }
 
 static void fill_times(const model_t *m, event_t *e, uint64_t first, uint64_t second,
@@ -1073,6 +1080,7 @@ void pdtm_free(int handle)
 {
   model_t *m = get(handle);
   if (m != NULL) {
+    free(m->loads);
     free(m);
     models[handle] = NULL;
   }
@@ -1169,9 +1177,19 @@ void pdtm_load(int handle, long long load_itime)
   if (m == NULL) {
     return;
   }
-  if (m->load_count == MAX_LOADS) {
-    memmove(&m->loads[0], &m->loads[1], sizeof(uint64_t) * (MAX_LOADS - 1));
-    m->load_count--;
+  if (m->load_count > 0 && (uint64_t)load_itime <= m->loads[m->load_count - 1]) {
+    error(m, "time load not after the previous one");
+    return;
+  }
+  if (m->load_count == m->load_capacity) {
+    size_t capacity = m->load_capacity == 0 ? 64 : 2 * m->load_capacity;
+    uint64_t *grown = (uint64_t *)realloc(m->loads, capacity * sizeof(uint64_t));
+    if (grown == NULL) {
+      error(m, "no memory for time loads");
+      return;
+    }
+    m->loads = grown;
+    m->load_capacity = capacity;
   }
   m->loads[m->load_count++] = (uint64_t)load_itime;
 }
