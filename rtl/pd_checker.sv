@@ -59,15 +59,73 @@ module pd_checker #(
     raa_steps_late_q <= raa_steps_q;
   end
 
-  // recent time loads
-  pd_loads_t loads_q;
+  // Time loads, a bit a clock. Bit j is set when a load took effect at phase 0
+  // of the clock j clocks before the anchor, the clock of a load arriving now.
+  // The first load sets the anchor and the tail, which count clocks from then
+  // on. A load that leaves the window is kept as the newest before it, with
+  // its distance to the tail in clocks.
+  localparam int unsigned LoadWindow     = load_window(Cfg, InputStage);
+  localparam int unsigned LoadIndexWidth = $clog2(LoadWindow);
+  localparam int unsigned LoadBack       = LoadWindow - 1;
+  localparam int unsigned TailLowWidth   = ClockWidth / 2;
+  localparam int unsigned TailHighWidth  = ClockWidth - TailLowWidth;
+
+  pd_clock_t                 load_clock;
+  logic                      load_new;
+  logic                      load_known_q;
+  pd_clock_t                 load_last_q;
+  logic [LoadWindow-1:0]     load_window_q;
+  logic [LoadIndexWidth-1:0] load_anchor_q;
+  pd_load_far_t              load_far_q;
+
+  assign load_clock = clock_of(load_itime_i);
+  assign load_new   = load_seen_i && (!load_known_q || load_clock != load_last_q);
+
+  // the tail at the first load, and its step, each in two halves so that no
+  // carry runs the whole clock count
+  logic [TailLowWidth:0]    first_low;
+  logic [TailHighWidth-1:0] first_high;
+  logic [TailLowWidth-1:0]  tail_low;
+  logic [TailHighWidth-1:0] tail_high;
+
+  assign first_low  = {1'b0, load_clock[TailLowWidth-1:0]} - (TailLowWidth + 1)'(LoadBack);
+  assign first_high = load_clock[ClockWidth-1:TailLowWidth] - TailHighWidth'(first_low[TailLowWidth]);
+  assign tail_low   = load_far_q.tail[TailLowWidth-1:0];
+  assign tail_high  = load_far_q.tail[ClockWidth-1:TailLowWidth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      loads_q <= '0;
-    end else if (load_seen_i && (!loads_q.present[0] || load_itime_i != loads_q.itime[0])) begin
-      loads_q.itime   <= {loads_q.itime[LoadDepth-2:0], load_itime_i};
-      loads_q.present <= {loads_q.present[LoadDepth-2:0], 1'b1};
+      load_known_q  <= 1'b0;
+      load_last_q   <= '0;
+      load_window_q <= '0;
+      load_anchor_q <= '0;
+      load_far_q    <= '0;
+    end else begin
+      load_window_q <= {load_window_q[LoadWindow-2:0], load_new};
+      if (load_new) begin
+        load_known_q <= 1'b1;
+        load_last_q  <= load_clock;
+      end
+      if (!load_known_q) begin
+        load_anchor_q      <= LoadIndexWidth'(load_clock);
+        load_far_q.tail    <= {first_high, first_low[TailLowWidth-1:0]};
+        load_far_q.wrapped <= load_clock < pd_clock_t'(LoadBack);
+      end else begin
+        load_anchor_q      <= load_anchor_q + 1'b1;
+        load_far_q.tail    <= {tail_high + TailHighWidth'(&tail_low), tail_low + 1'b1};
+        load_far_q.wrapped <= load_far_q.wrapped && !(&load_far_q.tail);
+      end
+      if (load_window_q[LoadWindow-1]) begin
+        load_far_q.old_valid    <= 1'b1;
+        load_far_q.old          <= load_far_q.tail;
+        load_far_q.old_age      <= pd_load_age_t'(1);
+        load_far_q.old_age_next <= pd_load_age_high_t'(1);
+      end else if (!load_far_q.old_age[LoadAgeWidth-1]) begin
+        load_far_q.old_age <= load_far_q.old_age + 1'b1;
+        if (&load_far_q.old_age[LoadAgeLowWidth-1:0]) begin
+          load_far_q.old_age_next <= load_far_q.old_age_next + 1'b1;
+        end
+      end
     end
   end
 
@@ -144,8 +202,9 @@ module pd_checker #(
     );
 
     pd_timing_checker #(
-      .Cfg  (Cfg),
-      .Subch(s)
+      .Cfg       (Cfg),
+      .Subch     (s),
+      .LoadWindow(LoadWindow)
     ) u_timing (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -153,7 +212,9 @@ module pd_checker #(
       .judged_timing_i(judged_timing_q),
       .rule_enable_i(rule_enable_q),
       .margin_mask_i(margin_mask_q),
-      .loads_i      (loads_q),
+      .load_window_i(load_window_q),
+      .load_anchor_i(load_anchor_q),
+      .load_far_i   (load_far_q),
       .lanes_i      (tracked),
       .rise_i       (rise),
       .offset_i     (offset),
@@ -216,5 +277,20 @@ module pd_checker #(
     .min_margin_o   (min_margin_o),
     .margin_sample_o(margin_sample_o)
   );
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (LoadWindow <= MaxLoadWindow);
+  end
+
+  // loads after the first arrive in the clocks that the anchor counts
+  ap_load_in_step: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_new && load_known_q |-> load_clock == load_far_q.tail + pd_clock_t'(LoadWindow));
+
+  ap_load_age: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_far_q.old_valid && !load_far_q.old_age[LoadAgeWidth-1] |->
+      load_far_q.tail - load_far_q.old == pd_clock_t'(load_far_q.old_age) &&
+      load_far_q.old_age_next == load_far_q.old_age[LoadAgeWidth-1:LoadAgeLowWidth] + 1'b1);
+`endif
 
 endmodule

@@ -5,7 +5,6 @@ package pd_chk_pkg;
   localparam int unsigned RegWidth     = pd_pkg::TimingRegWidth + 1;
   localparam int unsigned MarginWidth  = pd_pkg::SpacingWidth + 1;
   localparam int unsigned CountWidth   = 18;
-  localparam int unsigned LoadDepth    = 4;
 
   // negated RAA decrement of n_ref refreshes and n_rfm RFMs, as [n_ref][n_rfm]
   typedef logic [NumLanes:0][NumLanes:0][CountWidth+2:0] pd_raa_steps_t;
@@ -178,8 +177,8 @@ package pd_chk_pkg;
     logic [HighWidth-1:0]                             itime_high_dec;
     logic [HighWidth-1:0]                             ts_high_dec;
     logic                                             load_valid;
-    pd_pkg::pd_itime_t                                load_itime;
     logic [pd_pkg::SpacingWidth-1:0]                  load_gap;
+    logic                                             load_wide;
     logic signed [CountWidth-1:0]                     ahead;
   } pd_eval_t;
 
@@ -198,23 +197,85 @@ package pd_chk_pkg;
     logic                  straddle;
   } pd_post_eval_t;
 
-  // recent time loads, the newest in entry 0
-  typedef struct packed {
-    pd_pkg::pd_itime_t [LoadDepth-1:0] itime;
-    logic [LoadDepth-1:0]              present;
-  } pd_loads_t;
+  // Time loads are kept by clock, since at most one takes effect in a clock.
+  // A load reaches the checker two clocks before the lanes of its clock, and
+  // the rule evaluation takes a lane one clock after its arrival (two with
+  // InputStage). The window spans that distance and the skid buffer's longest
+  // wait, (SkidDepth * NumSubch - 1) / NumLanes clocks, which no rise exceeds
+  // either.
+  localparam int unsigned PhaseWidth    = $clog2(pd_pkg::PhasesPerClock);
+  localparam int unsigned ClockWidth    = pd_pkg::ITimeWidth - PhaseWidth;
+  localparam int unsigned MaxLoadWindow = 64;
 
-  // the newest load at or before a time, {found, itime}
-  function automatic logic [pd_pkg::ITimeWidth:0] load_before(pd_loads_t loads,
-                                                              pd_pkg::pd_itime_t itime);
-    logic [pd_pkg::ITimeWidth:0] result;
-    result = '0;
-    for (int i = LoadDepth - 1; i >= 0; i--) begin
-      if (loads.present[i] && loads.itime[i] <= itime) begin
-        result = {1'b1, loads.itime[i]};
+  typedef logic [ClockWidth-1:0]            pd_clock_t;
+  typedef logic [MaxLoadWindow-1:0]         pd_load_bits_t;
+  typedef logic [$clog2(MaxLoadWindow)-1:0] pd_load_index_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned load_window(pd_pkg::pd_cfg_t cfg, bit input_stage);
+    return (cfg.SkidDepth * cfg.NumSubch - 1) / NumLanes + 3 + int'(input_stage);
+  endfunction
+
+  // Clocks from a load to a lane, up to the spacing's saturation. The top bit
+  // marks a distance at or past it. The bits above the window's index are
+  // also kept plus one, for the carry of a lane's distance to the tail.
+  localparam int unsigned LoadAgeWidth     = pd_pkg::SpacingWidth - PhaseWidth + 1;
+  localparam int unsigned LoadAgeLowWidth  = $clog2(MaxLoadWindow);
+  localparam int unsigned LoadAgeHighWidth = LoadAgeWidth - LoadAgeLowWidth;
+
+  typedef logic [LoadAgeWidth-1:0]     pd_load_age_t;
+  typedef logic [LoadAgeHighWidth-1:0] pd_load_age_high_t;
+
+  // The clock of the window's oldest bit, which lies below clock 0 (wrapped)
+  // in the first clocks after reset, and the newest load that has left it,
+  // with the clocks from it to the tail.
+  typedef struct packed {
+    logic              wrapped;
+    pd_clock_t         tail;
+    logic              old_valid;
+    pd_clock_t         old;
+    pd_load_age_t      old_age;
+    pd_load_age_high_t old_age_next;
+  } pd_load_far_t;
+
+  function automatic pd_clock_t clock_of(pd_pkg::pd_itime_t itime);
+    return itime[pd_pkg::ITimeWidth-1:PhaseWidth];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // window bits at or past an index, the loads at or before that clock
+  function automatic pd_load_bits_t loads_from(pd_load_index_t index);
+    pd_load_bits_t mask;
+    for (int unsigned j = 0; j < MaxLoadWindow; j++) begin
+      mask[j] = pd_load_index_t'(j) >= index;
+    end
+    return mask;
+  endfunction
+
+  // lowest set bit, the newest of the loads
+  function automatic pd_load_index_t first_load(pd_load_bits_t loads);
+    pd_load_index_t index;
+    index = '0;
+    for (int j = MaxLoadWindow - 1; j >= 0; j--) begin
+      if (loads[j]) begin
+        index = pd_load_index_t'(j);
       end
     end
-    return result;
+    return index;
+  endfunction
+
+  // a clock no later than the anchor lies in the window
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic past_tail(pd_clock_t clock, pd_load_far_t far);
+    return far.wrapped || clock >= far.tail;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // the same for any clock, for assertions
+  function automatic logic in_window(pd_clock_t clock, pd_clock_t tail, int unsigned size);
+    pd_clock_t distance;
+    distance = clock - tail;
+    return distance < pd_clock_t'(size);
   endfunction
 
   // helpers take whole structs and read a few fields

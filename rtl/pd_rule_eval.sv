@@ -1,11 +1,14 @@
 module pd_rule_eval #(
-  parameter pd_pkg::pd_cfg_t Cfg = pd_pkg::PdDefaultCfg
+  parameter pd_pkg::pd_cfg_t Cfg        = pd_pkg::PdDefaultCfg,
+  parameter int unsigned     LoadWindow = pd_chk_pkg::load_window(Cfg, 1'b0)
 ) (
   input  logic                                            clk_i,
   input  logic                                            rst_ni,
   input  pd_pkg::pd_timing_t                              timing_i,
   input  logic [63:0]                                     rule_enable_i,
-  input  pd_chk_pkg::pd_loads_t                           loads_i,
+  input  logic [LoadWindow-1:0]                           load_window_i,
+  input  logic [$clog2(LoadWindow)-1:0]                   load_anchor_i,
+  input  pd_chk_pkg::pd_load_far_t                        load_far_i,
   input  pd_chk_pkg::pd_chk_lane_t [pd_pkg::NumLanes-1:0] lanes_i,
   input  pd_chk_pkg::pd_rise_t [Cfg.NumRanks-1:0]         rise_i,
   input  pd_pkg::pd_ts_t                                  offset_i,
@@ -101,12 +104,31 @@ module pd_rule_eval #(
   assign rp_after_rd = rule_reg(pd_pkg::R_RP_AP, timing_i, pd_pkg::CMD_RD);
   assign rp_after_wr = rule_reg(pd_pkg::R_RP_AP, timing_i, pd_pkg::CMD_WR);
 
+  // Time loads. The newest load at or before a lane is the lowest window bit
+  // at or past the lane's index, and its gap comes from the two indices and
+  // the lane's phase. Without one in the window it is the newest load that
+  // has left it, whose gap adds the lane's distance to the tail. The previous
+  // refresh, kept at full width, is compared by index inside the window and
+  // by clock outside it.
+  localparam int unsigned LoadBack = LoadWindow - 1;
+
+  typedef logic [$clog2(LoadWindow)-1:0] load_index_t;
+  typedef logic [LoadWindow-1:0]         load_bits_t;
+
   pd_eval_t [Lanes-1:0] eval_d;
 
   always_comb begin
     for (int unsigned k = 0; k < Lanes; k++) begin
       pd_chk_lane_t lane;
-      logic [pd_pkg::ITimeWidth:0] load;
+      load_index_t lane_index;
+      load_index_t newest_index;
+      load_index_t prev_index;
+      load_bits_t  loads;
+      load_bits_t  after_prev;
+      pd_clock_t   prev_clock;
+      load_index_t tail_distance;
+      logic [LoadAgeLowWidth:0] far_low;
+      pd_load_age_t far_age;
       logic [LaneSrcWidth:0] legal_pick;
       int unsigned full_slot;
 
@@ -194,10 +216,30 @@ module pd_rule_eval #(
       eval_d[k].offset         = (lane.lane.ts - lane.lane.itime) & TsMask;
       eval_d[k].itime_high_dec = lane.lane.itime[pd_pkg::ITimeWidth-1:SpWidth] - 1'b1;
       eval_d[k].ts_high_dec    = lane.lane.ts[pd_pkg::TsMaxWidth-1:SpWidth] - 1'b1;
-      load = load_before(loads_i, lane.lane.itime);
-      eval_d[k].load_valid = load[pd_pkg::ITimeWidth];
-      eval_d[k].load_itime = load[pd_pkg::ITimeWidth-1:0];
-      eval_d[k].load_gap   = spacing(lane.lane.itime, load[pd_pkg::ITimeWidth-1:0]);
+      lane_index   = load_anchor_i - load_index_t'(clock_of(lane.lane.itime));
+      loads        = load_window_i & load_bits_t'(loads_from(pd_load_index_t'(lane_index)));
+      newest_index = load_index_t'(first_load(pd_load_bits_t'(loads)));
+      eval_d[k].load_valid = |loads || load_far_i.old_valid;
+      tail_distance = load_index_t'(LoadBack) - lane_index;
+      far_low       = {1'b0, load_far_i.old_age[LoadAgeLowWidth-1:0]} +
+                      (LoadAgeLowWidth + 1)'(tail_distance);
+      far_age       = {far_low[LoadAgeLowWidth] ? load_far_i.old_age_next
+                                                : load_far_i.old_age[LoadAgeWidth-1:LoadAgeLowWidth],
+                       far_low[LoadAgeLowWidth-1:0]};
+      if (|loads) begin
+        eval_d[k].load_gap = SpWidth'({load_index_t'(newest_index - lane_index),
+                                       lane.lane.itime[PhaseWidth-1:0]});
+      end else if (far_age[LoadAgeWidth-1]) begin
+        eval_d[k].load_gap = '1;
+      end else begin
+        eval_d[k].load_gap = {far_age[LoadAgeWidth-2:0], lane.lane.itime[PhaseWidth-1:0]};
+      end
+      prev_clock = clock_of(lane.prev_itime);
+      prev_index = load_anchor_i - load_index_t'(prev_clock);
+      after_prev = past_tail(prev_clock, load_far_i) ?
+                   ~load_bits_t'(loads_from(pd_load_index_t'(prev_index))) : '1;
+      eval_d[k].load_wide = |(loads & after_prev) ||
+                            (load_far_i.old_valid && prev_clock < load_far_i.old);
     end
   end
 
@@ -225,5 +267,19 @@ module pd_rule_eval #(
       rise_o <= rise_d;
     end
   end
+
+`ifndef SYNTHESIS
+  // every lane lies in the window of loads once a load has arrived, and its
+  // previous refresh is placed in the window or before it as on the whole count
+  for (genvar k = 0; k < Lanes; k++) begin : g_lane_window
+    ap_lane_in_window: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lanes_i[k].lane.valid && (|load_window_i || load_far_i.old_valid) |->
+        in_window(clock_of(lanes_i[k].lane.itime), load_far_i.tail, LoadWindow));
+    ap_prev_past_tail: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lanes_i[k].lane.valid && (|load_window_i || load_far_i.old_valid) |->
+        past_tail(clock_of(lanes_i[k].prev_itime), load_far_i) ==
+        in_window(clock_of(lanes_i[k].prev_itime), load_far_i.tail, LoadWindow));
+  end
+`endif
 
 endmodule

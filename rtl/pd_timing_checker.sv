@@ -1,6 +1,7 @@
 module pd_timing_checker #(
-  parameter pd_pkg::pd_cfg_t Cfg   = pd_pkg::PdDefaultCfg,
-  parameter int unsigned     Subch = 0
+  parameter pd_pkg::pd_cfg_t Cfg        = pd_pkg::PdDefaultCfg,
+  parameter int unsigned     Subch      = 0,
+  parameter int unsigned     LoadWindow = pd_chk_pkg::load_window(Cfg, 1'b0)
 ) (
   input  logic                                                    clk_i,
   input  logic                                                    rst_ni,
@@ -8,7 +9,9 @@ module pd_timing_checker #(
   input  pd_pkg::pd_timing_t                                      judged_timing_i,
   input  logic [63:0]                                             rule_enable_i,
   input  logic [63:0]                                             margin_mask_i,
-  input  pd_chk_pkg::pd_loads_t                                   loads_i,
+  input  logic [LoadWindow-1:0]                                   load_window_i,
+  input  logic [$clog2(LoadWindow)-1:0]                           load_anchor_i,
+  input  pd_chk_pkg::pd_load_far_t                                load_far_i,
   input  pd_chk_pkg::pd_chk_lane_t [pd_pkg::NumLanes-1:0]         lanes_i,
   input  pd_chk_pkg::pd_rise_t [Cfg.NumRanks-1:0]                 rise_i,
   input  pd_pkg::pd_ts_t                                          offset_i,
@@ -53,13 +56,16 @@ module pd_timing_checker #(
   pd_pkg::pd_itime_t    released_q;
 
   pd_rule_eval #(
-    .Cfg(Cfg)
+    .Cfg       (Cfg),
+    .LoadWindow(LoadWindow)
   ) u_rule_eval (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .timing_i     (timing_i),
     .rule_enable_i(rule_enable_i),
-    .loads_i      (loads_i),
+    .load_window_i(load_window_i),
+    .load_anchor_i(load_anchor_i),
+    .load_far_i   (load_far_i),
     .lanes_i      (lanes_i),
     .rise_i       (rise_i),
     .offset_i     (offset_i),
@@ -81,13 +87,46 @@ module pd_timing_checker #(
   pd_pkg::pd_cmd_e [Ranks-1:0]   ref_cmd_q;
   logic [Ranks-1:0]              ref_straddle_q;
 
+  // A load straddles the report when it lies after the reference's clock and at
+  // or before the rise's, in the window, or when the newest load that has left
+  // the window follows the reference. The window bits after each candidate
+  // reference are formed ahead of the choice: a lane by its index, since the
+  // lanes lie in the window, and the stored refresh also by its whole clock.
+  typedef logic [$clog2(LoadWindow)-1:0] load_index_t;
+  typedef logic [LoadWindow-1:0]         load_bits_t;
+
+  load_bits_t [Lanes-1:0] after_lane;
+  load_bits_t [Ranks-1:0] after_last;
+  logic [Ranks-1:0]       far_last;
+
+  always_comb begin
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      load_index_t lane_index;
+      lane_index    = load_anchor_i - load_index_t'(clock_of(lanes_i[k].lane.itime));
+      after_lane[k] = ~load_bits_t'(loads_from(pd_load_index_t'(lane_index)));
+    end
+    for (int unsigned r = 0; r < Ranks; r++) begin
+      load_index_t last_index;
+      pd_clock_t   last_clock;
+      last_clock    = clock_of(last_itime_q[r]);
+      last_index    = load_anchor_i - load_index_t'(last_clock);
+      after_last[r] = past_tail(last_clock, load_far_i) ?
+                      ~load_bits_t'(loads_from(pd_load_index_t'(last_index))) : '1;
+      far_last[r]   = load_far_i.old_valid && last_clock < load_far_i.old;
+    end
+  end
+
   always_comb begin
     for (int unsigned r = 0; r < Ranks; r++) begin
-      logic [pd_pkg::ITimeWidth:0] load;
+      load_index_t rise_index;
+      load_bits_t  after_ref;
+      logic        far_ref;
       last_itime_d[r] = last_itime_q[r];
       last_cmd_d[r]   = last_cmd_q[r];
       ref_itime_d[r]  = last_itime_q[r];
       ref_cmd_d[r]    = last_cmd_q[r];
+      after_ref       = after_last[r];
+      far_ref         = far_last[r];
       for (int unsigned k = 0; k < Lanes; k++) begin
         logic refresh;
         refresh = lanes_i[k].dec.valid && int'(lanes_i[k].lane.rank) == int'(r) &&
@@ -98,12 +137,15 @@ module pd_timing_checker #(
           if (!after_near(OrderWidth'(lanes_i[k].lane.itime), OrderWidth'(rise_i[r].itime))) begin
             ref_itime_d[r] = lanes_i[k].lane.itime;
             ref_cmd_d[r]   = lanes_i[k].lane.cmd;
+            after_ref      = after_lane[k];
+            far_ref        = 1'b0;
           end
         end
       end
-      load              = load_before(loads_i, rise_i[r].itime);
-      ref_straddle_d[r] = load[pd_pkg::ITimeWidth] &&
-                          ref_itime_d[r] < load[pd_pkg::ITimeWidth-1:0];
+      rise_index = load_anchor_i - load_index_t'(clock_of(rise_i[r].itime));
+      ref_straddle_d[r] =
+          |(load_window_i & load_bits_t'(loads_from(pd_load_index_t'(rise_index))) & after_ref) ||
+          far_ref;
     end
   end
 
@@ -215,7 +257,7 @@ module pd_timing_checker #(
         if (eval[k].full_wide) begin
           viol_d[k].first_itime = eval[k].full_itime;
           viol_d[k].first_ts    = split_sum(eval[k].full_itime, eval[k].offset) & TsMask;
-          viol_d[k].straddle    = eval[k].load_valid && eval[k].full_itime < eval[k].load_itime;
+          viol_d[k].straddle    = eval[k].load_wide;
         end else begin
           viol_d[k].first_itime = minus_spacing(eval[k].lane.itime, eval[k].itime_high_dec,
                                                 eval[k].full_spacing);
@@ -425,6 +467,12 @@ module pd_timing_checker #(
   for (genvar k = 1; k < Lanes; k++) begin : g_order
     ap_lane_time_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
       lanes_o[k].valid |-> lanes_o[k-1].valid && lanes_o[k-1].itime < lanes_o[k].itime);
+  end
+  // every rise that is taken lies in the window of loads once a load has arrived
+  for (genvar r = 0; r < Ranks; r++) begin : g_rise_window
+    ap_rise_in_window: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rise_i[r].valid && (|load_window_i || load_far_i.old_valid) |->
+        in_window(clock_of(rise_i[r].itime), load_far_i.tail, LoadWindow));
   end
   ap_carry_fits: assert property (@(posedge clk_i) disable iff (!rst_ni)
     int'(stream_count) <= Events + Carry);
