@@ -191,6 +191,12 @@ module tb_checker #(
   longint    skip_watch_mask;
   longint    skip_watch_before;
 
+  // tap clocks that carry a load, and how late watched commands and a rise leave
+  bit        load_clocks[longint];
+  longint    lag_watch[longint];
+  longint    rise_watch;
+  longint    rise_lag;
+
   function automatic void fail(string text);
     errors++;
     if (error_prints < max_prints) begin
@@ -311,6 +317,7 @@ module tb_checker #(
     for (int s = 0; s < NumSubch; s++) begin
       for (int i = 0; i < count[s]; i++) begin
         skid_entry_t entry = skid[s].pop_front();
+        if (s == 0 && lag_watch.exists(entry.itime)) lag_watch[entry.itime] = tap_clock - entry.tap_clock;
         if (entry.slot.cmd == CMD_REFAB && tap_clock - entry.tap_clock > refresh_lag) begin
           refresh_lag = tap_clock - entry.tap_clock;
         end
@@ -327,6 +334,9 @@ module tb_checker #(
       lanes_used[count[s]]++;
       released_next[s] = skid[s].size() > 0 ? pd_itime_t'(skid[s][0].itime)
                                             : pd_itime_t'((tap_clock + 1) * PhasesPerClock);
+    end
+    if (rise_watch >= 0 && rise_lag < 0 && longint'(released_next[0]) > rise_watch) begin
+      rise_lag = tap_clock - rise_watch / PhasesPerClock;
     end
   endtask
 
@@ -747,6 +757,10 @@ module tb_checker #(
       tap_slots(slots);
     end
     record = '{default: '0};
+    if (!in_reset && load_clocks.exists(tap_clock)) begin
+      load_value = {$urandom, $urandom};
+      load_request = 1;
+    end
     if (load_request && !in_reset) begin
       offset = load_value - tap_clock * PhasesPerClock;
       load_at = tap_clock * PhasesPerClock;
@@ -1720,6 +1734,106 @@ module tb_checker #(
     compare_totals("straddle");
   endtask
 
+  // Loads in every tap clock while the skid buffer holds lanes back, so that a lane and a
+  // rise reach the rules many loads after their own clock. The rise that passes the limit
+  // waits behind a precharge held `hold` clocks, and so does the REFab that breaks
+  // REF_PULLIN. The RCD pair waits behind seven precharges a clock, of which five leave a
+  // clock, and then `hold` clocks without release. A later pair straddles the last load
+  // after it has left the window, and a pair after that straddles none. Three loads right
+  // after reset fall while the window still starts before clock 0.
+  task automatic test_load_backlog();
+    int hold = 8;
+    longint interval;
+    longint rise;
+    longint pull;
+    longint base;
+    longint act;
+    longint rd;
+    longint load_end;
+    longint far_act;
+    longint far_rd;
+    longint late_act;
+    longint late_rd;
+    pd_timing_t values = '0;
+    void'($value$plusargs("hold=%d", hold));
+    interval = hold + 16 > 32 ? hold + 16 : 32;
+    rise = 20 + 2 * interval * PhasesPerClock;
+    pull = (rise / PhasesPerClock + hold + 8) * PhasesPerClock;
+    base = pull / PhasesPerClock + hold + 4;
+    act = (base + 7) * PhasesPerClock;
+    rd = (base + 9) * PhasesPerClock;
+    load_end = base + 16 + hold;
+    far_act = (load_end - 4) * PhasesPerClock + 3;
+    far_rd = (load_end + 64) * PhasesPerClock;
+    late_act = far_rd + 80;
+    late_rd = late_act + 10;
+    values[T_RCD] = 1000;
+    values[T_RAAMMT] = 16'hFFFF;
+    values[T_REFI] = 16'(interval * PhasesPerClock);
+    values[T_REF_POSTPONE] = 1;
+    set_timing_all(values);
+    apply_reset(4);
+    // three loads while the window starts before clock 0, then one in every clock
+    load_clocks.delete();
+    for (longint c = 1; c < 4; c++) load_clocks[c] = 1;
+    for (longint c = rise / PhasesPerClock - 6; c < load_end; c++) load_clocks[c] = 1;
+
+    // rank 0 passes its limit at its second rise, then refreshes three times ahead
+    put(8, CMD_PREAB);
+    put(12, CMD_PREAB, 1);
+    put(20, CMD_REFAB);
+    put(rise - 4, CMD_PREPB, 1, 3, 0);
+    want(rise, R_REF_POSTPONE, 0, 0, 2, 1);
+    for (longint c = rise / PhasesPerClock; c < rise / PhasesPerClock + hold; c++) script_caps[c] = 0;
+    rise_watch = rise;
+    rise_lag = -1;
+    put(pull - 48, CMD_REFAB);
+    put(pull - 24, CMD_REFAB);
+    put(pull, CMD_REFAB);
+    want(pull, R_REF_PULLIN, 0, 0, 1, 0);
+    for (longint c = pull / PhasesPerClock; c < pull / PhasesPerClock + hold; c++) script_caps[c] = 0;
+    write_at(pull / PhasesPerClock + hold + 2, T_REFI, 0);
+
+    // precharges of rank 1 in phases 1 to 7 of ten clocks around the pair
+    for (longint c = base; c < base + 10; c++) begin
+      for (int p = 1; p < PhasesPerClock; p++) begin
+        put(c * PhasesPerClock + p, CMD_PREPB, 1, int'($urandom_range(7)), int'($urandom_range(3)));
+      end
+    end
+    put(act, CMD_ACT, 0, 0, 0, 0, 'h100);
+    put(rd, CMD_RD, 0, 0, 0);
+    want(rd, R_RCD, 0, 0, rd - act, 1000);
+    for (longint c = base + 10; c < base + 10 + hold; c++) script_caps[c] = 0;
+
+    put(far_act, CMD_ACT, 0, 1, 1, 0, 'h101);
+    put(far_rd, CMD_RD, 0, 1, 1);
+    want(far_rd, R_RCD, 1, 1, far_rd - far_act, 1000);
+    put(late_act, CMD_ACT, 0, 2, 2, 0, 'h102);
+    put(late_rd, CMD_RD, 0, 2, 2);
+    want(late_rd, R_RCD, 2, 2, late_rd - late_act, 1000);
+
+    lag_watch.delete();
+    lag_watch[rd] = -1;
+    lag_watch[pull] = -1;
+    run_script("loads during a backlog");
+    load_clocks.delete();
+    rise_watch = -1;
+
+    foreach (model_events[k]) begin
+      pd_viol_t e = model_events[k];
+      bit expect_straddle = longint'(e.second_itime) != late_rd;
+      if (e.straddle != expect_straddle) begin
+        fail($sformatf("model straddle flag %0d on %s", e.straddle, viol_text(e)));
+      end
+    end
+    $display("the RD left %0d clocks after its tap clock, the REFab %0d, and the rise was taken %0d clocks late",
+             lag_watch[rd], lag_watch[pull], rise_lag);
+    if (lag_watch[rd] < hold + 3 || lag_watch[pull] < hold || rise_lag < hold) begin
+      fail("the lanes or the rise did not wait as planned");
+    end
+    compare_totals("loads during a backlog");
+  endtask
+
   task automatic test_skid_drop();
     pd_timing_t values = team_timing();
     values[T_PPD] = 1;
@@ -2558,6 +2672,8 @@ module tb_checker #(
     skip_watch_itime = -1;
     skip_watch_mask = 0;
     skip_watch_before = -1;
+    rise_watch = -1;
+    rise_lag = -1;
     use_sched = 0;
     in_reset = 1;
     release_reset = 0;
@@ -2607,6 +2723,7 @@ module tb_checker #(
       "reset_mid": test_reset_mid();
       "enable_mid": test_enable_mid();
       "straddle": test_straddle();
+      "load_backlog": test_load_backlog();
       "skid_drop": test_skid_drop();
       "drop_lane": test_held_drops(1, 0);
       "drop_overflow": test_held_drops(9, 1);
