@@ -392,7 +392,7 @@ pd_timebase
   Counts DFI clocks and applies loads. It supplies the ingress with the
   internal time and the trace timestamp of phase 0 of the clock it stamps,
   with any load already applied, so the ingress adds only the phase. It
-  supplies the tracker with the internal time of the most recent load (for
+  supplies the checker with the internal time of the most recent load (for
   the straddle flag). It emits a time-load record per load to its side
   queue.
 
@@ -529,6 +529,49 @@ pd_bank_tracker and pd_timing_checker
   that the carry never overflows. The tracker's single report slot is no longer
   used.
 
+  ``pd_checker`` keeps the time loads by clock, because at most one load
+  takes effect in a clock, at phase 0. A shift register of ``LoadWindow``
+  bits has a bit for each clock back from the anchor, the clock of the load
+  now at the inputs. The first load after reset sets the anchor (in low
+  bits) and the clock of the window's oldest bit (the tail, at full width),
+  and both count clocks from then on. A flag marks a tail that still lies
+  before clock 0. A load that leaves the window is kept at full width as
+  the newest load before it, with its distance to the tail in clocks. The
+  newest load at or before a lane or a rise is the lowest set bit at or past
+  that time's index (the anchor less its clock, in low bits), or else the
+  kept load, so the number of loads is not limited.
+
+  The rule evaluation forms a lane's gap to a load in the window from the
+  two indices and the lane's phase, and to the kept load from the kept
+  distance and the lane's distance to the tail, so it has no wide
+  subtraction. The previous refresh of a REF_PULLIN record, which is kept
+  at full width, is placed by its index when it is not older than the tail
+  and compared with the kept load on the whole clock. For a postponement
+  report the loads after each candidate reference are formed before the
+  last refresh is chosen: a lane's by its index, since the lanes lie in the
+  window, and the stored refresh's also by the compares with the tail and
+  the kept load.
+
+  The window spans the longest time from a load's arrival at the checker to
+  the rule evaluation of a lane or rise of the load's clock or earlier. A
+  load arrives in the clock after its own. A lane reaches the checker three
+  clocks after its own clock plus its wait in the skid buffer, at most
+  ``W = (SkidDepth * NumSubch - 1) / 5`` clocks (Trigger unit), and its rule
+  evaluation follows one clock later, or two with InputStage. A rank takes
+  at most one rise a clock, tREFI is at least 128 CK, and a deadline is
+  passed only by the released time, which never lies below the oldest
+  record still held, so a rise is no older than a lane of the same clock
+  can be. The largest index is then ``W + 2`` (``W + 3`` with InputStage),
+  and ``LoadWindow`` is ``W + 3`` (``W + 4``): 15 in the default build, 54
+  in the maximum and 9 with one subchannel. The bound rests on the skid
+  buffer's wait, which is an argument and not a proof. In every simulation
+  ``ap_lane_in_window`` (pd_rule_eval) and ``ap_rise_in_window``
+  (pd_timing_checker) check that each lane and each rise taken lies in the
+  window once a load has arrived, and ``ap_load_in_step`` (pd_checker) that
+  each later load arrives in the clock that the anchor has counted to. The
+  anchor counts the same clocks as the time base, so a load out of step
+  would be a fault of the time base.
+
   Every output of ``pd_checker`` that another unit reads is a register of
   the checker, with no logic after it:
 
@@ -549,12 +592,17 @@ pd_bank_tracker and pd_timing_checker
 
   Synthesized cut to one subchannel and one rank (``make synth-unit
   UNIT_TOP=pd_checker_reduced``, inputs registered by the wrapper), the
-  checker has 326,547 cells, 52,438 of them registers. With ideal clocks
-  before repair the worst slack is -329.9 ps, from the tracker's lane stage
-  into the RAA counters, and the 20 worst endpoints of the run's report
-  (-274 to -330 ps) all lie in the RAA tracker. By the layout estimate the
-  worst path has +9.8 ps, from the input lanes through the newest lane's
-  time offset into the tracker's offset register.
+  checker with the load window has 333,032 cells, 53,209 of them registers.
+  With ideal clocks before repair the worst slack is -641.0 ps, from the
+  input lanes through the drop queue and the barrier into the stamps of the
+  references in slots 2 and 3 of the tracker's lanes, and the 20 worst
+  endpoints (-604 to -641 ps) all lie in the tracker's lane stage. By the
+  layout estimate the clock is met with 12 ps to spare, on a path inside
+  the margin lanes. Timing reports added to a copy of the synthesis script
+  give the same netlist and, for the load window's own endpoints, +71.5 ps
+  (the full-width straddle), +87.2 ps (the postponement straddle), +292.6
+  ps (the gap) and -83.3 ps (the tail's load at the first time load, from
+  the load input through its subtraction) with ideal clocks.
 
   The figures of the same run moved with these changes:
 
@@ -565,6 +613,8 @@ pd_bank_tracker and pd_timing_checker
   split spacing and carry-save compare           -441.6 ps    +24.9 ps
   bank and bank group of the one-hot choice ORed -364.8 ps    +1.5 ps
   REF_PULLIN timestamp summed in halves          -329.9 ps    +9.8 ps
+  four recent loads (the revision before)        -347.4 ps    +43 ps
+  load window                                    -641.0 ps    +12 ps
   ============================================== ============ ==========
 
   The second row includes the auto-precharge limits summed for both
@@ -575,7 +625,18 @@ pd_bank_tracker and pd_timing_checker
   barrier into the bank of a PRE's WR reference, the third's from a rank's
   refresh deadline through the drop queue's late compare into the stamp of
   an ACT reference, and by the estimate from the rule evaluation through
-  the REF_PULLIN timestamp sum into the violation events.
+  the REF_PULLIN timestamp sum into the violation events. The fifth row's
+  ran into the RAA counters, and by the estimate from the input lanes into
+  the tracker's lanes.
+
+  The worst path by ideal clocks moves far between runs whose changes do
+  not touch it. On copies of the RTL, the revision before with five or
+  three loads kept instead of four gave -337.4 and -214.6 ps (+11 ps by the
+  estimate both), and the load window with a different reset value of the
+  anchor, which no function reads, gave -360.1 ps (+7 ps), each in the
+  tracker. A first form of the window, which placed the full-width
+  references with a 61-bit subtraction from the tail, put the rule
+  evaluation on the estimate's latest path at -12.1 ps.
 
   The whole checker of the default build (``make synth-unit
   UNIT_TOP=pd_checker``, two subchannels, ports under the 30 percent delays)

@@ -145,6 +145,12 @@ The test names are those of the list files.
    * - A violation straddling a system-time load
      - checker_straddle
      - CI
+   * - A load in every clock while an RCD pair, a REFab that breaks REF_PULLIN and a
+       postponement rise wait in the skid buffer, 8 to 11 clocks (40 to 43 in the maximum
+       build), then a pair whose load has left the load window and a pair with no load
+       between: the model's straddle flags as hand-worked and the checker's equal to them
+     - checker_load_backlog, checker_max_load_backlog
+     - CI
    * - A skid-buffer drop with no false report
      - checker_skid_drop
      - CI
