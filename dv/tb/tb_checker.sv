@@ -1949,6 +1949,8 @@ module tb_checker #(
              due_count[1], wrong[0], due_count[0]);
     if (held_count[1] == 0 || held_count[0] == 0) fail("the run did not make both values due under a backlog");
     compare_totals(postpone ? "straddle of postponement reports" : "straddle of pairs");
+  endtask
+
   // Loads in every tap clock while the skid buffer holds lanes back, so that a lane and a
   // rise reach the rules many loads after their own clock. The rise that passes the limit
   // waits behind a precharge held `hold` clocks, and so does the REFab that breaks
