@@ -621,3 +621,37 @@ issues named in the table.
      - Medium
      - Fixed. A clock's chunk may reach past a block end: the packer places the records that fit, the padding, the next block's sync record and the records behind it in the same clock, unless the ring ends capture at that block start or a trigger's freeze point is open, so the loop is free for the next bundle in the next clock. ``make latency`` measures 16 clocks.
      - top_codec_viol_latency_load_traffic (``make latency``), buffer_cross_1 and _2 and the clock check of every tb_buffer test
+
+Block ends and loads behind a backlog
+-------------------------------------
+
+These faults were seen at the ports of ``pd_top`` on legal input. The
+top-level tests were written from the specification alone, without the RTL,
+and the tests of rows 93 and 94 failed on the revision before their fixes.
+They pass in the simulator with ``make test TEST_TOOLS=sim`` but for the
+listed known issues named in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 36 16
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 93
+     - Codec on, tRCD pairs every 6 to 8 clocks on both subchannels, with and without traffic of rank 1. A violation record that opened a trace block, or followed a block end closely, took 17 clocks (2 of 384 pairs alone, 14 to 29 of 1,280 with traffic), because the packer wrote the next sync record and the records left over a clock after the padding and took no new bundle in that clock.
+     - Medium
+     - Fixed in the default build with row 92's change: the padding, the sync record and the records behind it go in one clock. In the maximum build the 152-byte sync record rarely fits behind a block end, and 2 of 384 pairs still take 17 clocks.
+     - top_codec_viol_latency_block_end, top_codec_viol_latency_block_traffic to _3, the controls top_viol_latency_block_end and _block_traffic (``make latency``), top_max_codec_viol_latency_block_end (known issue), and top_blocks_* for every capture mode at block ends
+   * - 94
+     - Codec on or off, a skid backlog of a few clocks and a time load in every clock. The straddle flag of a violation record, and of a REF_POSTPONE report, read 0 where a load took effect after the reference and at or before the later command, because the checker kept only its four newest loads, which newer loads had pushed out by the time the waiting command reached the rules.
+     - Medium
+     - Fixed. The checker keeps a bit a clock for a window that spans the skid buffer's longest wait and the stages after it (15 clocks in the default build, 54 in the maximum), and the newest load that left the window. The window rests on the skid wait bound, which assertions check in every run (check:load-window-bound).
+     - top_straddle_backlog, top_codec_straddle_backlog, top_max_straddle_backlog, top_straddle_postpone, top_codec_straddle_postpone, checker_straddle_backlog, checker_straddle_postpone, checker_load_backlog, checker_max_load_backlog
+   * - 95
+     - A REF_POSTPONE report whose subchannel issued nothing between its last command and the rise, with a load moving the base in between, reads the rise's timestamp in the base of the last command, and the trace decoder finds the record out of internal-time order.
+     - Low
+     - Open. The specification does not say which base a time-driven report takes.
+     - top_postpone_idle_base (known issue)

@@ -64,14 +64,19 @@ the next load, widens its last entry instead of overflowing while the trace
 path is held. The side queue joins the time-load records to the triggers
 ahead of time and moves them into its output register in the clock that the
 skid gaps' bound passes them, so a load near a violating command no longer
-delays its record. The clock of `syn/pd_top.sdc` carries a setup and a hold
+delays its record. The checker keeps the time loads by clock in a window that spans the skid
+buffer's longest wait, so the straddle flag is right however many loads
+arrive while a command waits. A block end costs a record no clock of its
+own: the packer places the padding, the next sync record and the records
+behind it in the same clock, unless the ring ends or freezes capture at that
+block start. The clock of `syn/pd_top.sdc` carries a setup and a hold
 uncertainty and a transition, and thirteen units are laid out under it (the
-packer as it was before this revision's block ends), all but the trigger unit
-passing. Both latency targets are met in every case that `make latency` and
-`make trig-latency` measure, in the default and the maximum build, with the
-codec on and off, also where the bundle ahead of a violation record ends a
-trace block, because the packer places the padding, the next sync record and
-the records behind it in the same clock. Several timing targets stand in the
+checker as it was before this revision's load window), all but the trigger
+unit passing. Both latency targets are met in every case that `make latency`
+and `make trig-latency` measure, in the default and the maximum build, with
+the codec on and off, but for block ends in the maximum build with the codec
+on, whose 152-byte sync record rarely fits behind a block end (17 clocks).
+Several timing targets stand in the
 known-issues list with their best figures: the whole top misses 550 MHz,
 several units alone miss it by ideal clocks and the checker also by the estimate, the maximum build's sequencer
 misses the clock by about 4.2 ns, and the trigger unit's layout misses setup
@@ -161,7 +166,7 @@ miss.
 | Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | 0 lost on this revision's RTL: five commands in every clock on both subchannels (top_stress_peak) lost 0 of 1,010,000 in 101,323 clocks, and legal traffic (top_stress_legal) 0 of 1,001,084 in 896,323 clocks, 46 laps of the buffer each (simulator) | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200 TEST_TOOLS=sim` |
 | Lost records with the codec on, the same streams | none | 0 lost on the same revision: top_codec_stress_peak 0 of 1,010,000 in 109,554 clocks at 2.58:1, and top_codec_stress_legal 0 of 1,001,084 in 904,554 clocks at 2.20:1 (simulator). An earlier revision lost 1,270 of 110,000 in Verilator, which did not come back, and its cause was not found | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200 TEST_TOOLS=sim` |
 | Compression against the 96-bit raw record over every byte written, default build: sequential reads with page hits, uniform random addresses | 3:1 and 1.8:1 | 6.86:1 and 2.38:1 (top_codec_compression_seq and _random). An idle stream of REFab at tREFI 17,160 CK: 22.67:1 on the coded bytes and 12.75:1 on the bytes written for one rank, 2.96:1 and 2.55:1 for two ranks issued in turn (top_codec_compression_refresh1 and _refresh2). Simulator, the same revision as the stress runs | `make compression TEST_TOOLS=sim` |
-| Violation record in the trace after the slot that samples the later command | 16 clocks | Default build: 15 clocks with the codec off and 16 with it on: alone (top_viol_latency), with a command of the other subchannel in the tap clock (_other), with the sequencer armed to fire and record (_armed), on a branch of action word zero (_armed_zero) and on a branch that only records (_armed_record), with a system-time load swept from six clocks before to three or four after the later command (_load), with two such loads (_two_loads) and with one while rank 1 of both subchannels is busy (_load_traffic), and 16 for a refresh-run member's violation with the codec on, alone and with a load after it (top_codec_run_viol, top_codec_run_load). Maximum build: 16 with the codec off and on, alone and with a load swept the same way (top_max_viol_latency, top_max_codec_viol_latency, top_max_viol_latency_load, top_max_codec_viol_latency_load). In top_codec_viol_latency_load_traffic the bundle ahead of one pair's record ends a trace block, which the packer now places in the same clock (17 clocks before). Simulator, this revision | `make latency` |
+| Violation record in the trace after the slot that samples the later command | 16 clocks | Default build: 15 clocks with the codec off and 16 with it on: alone (top_viol_latency), with a command of the other subchannel in the tap clock (_other), with the sequencer armed to fire and record (_armed), on a branch of action word zero (_armed_zero) and on a branch that only records (_armed_record), with a system-time load swept from six clocks before to three or four after the later command (_load), with two such loads (_two_loads) and with one while rank 1 of both subchannels is busy (_load_traffic), and 16 for a refresh-run member's violation with the codec on, alone and with a load after it (top_codec_run_viol, top_codec_run_load). Maximum build: 16 with the codec off and on, alone and with a load swept the same way (top_max_viol_latency, top_max_codec_viol_latency, top_max_viol_latency_load, top_max_codec_viol_latency_load). With the violation records ending and opening trace blocks, 384 pairs with no other traffic and 1,280 pairs three times with rank 1 of both subchannels busy: 16 clocks with the codec on and 15 with it off (top_codec_viol_latency_block_end, _block_traffic to _3, top_viol_latency_block_end, _block_traffic), where the revision before gave 17 for 2 of 384 and 14 to 29 of 1,280 pairs, and in top_codec_viol_latency_load_traffic, 16 (17 before). Maximum build with the codec on and the records at block ends: 17 clocks for 2 of 384 pairs, each the first record of its block, missed (top_max_codec_viol_latency_block_end, known issue). Simulator, this revision | `make latency` |
 | Trigger out after the matching command, after the command of a violation-event condition, and after trig_i (skid buffers empty) | 10 clocks | 10, 10 and 10 clocks, and 10 for the third of four violations in one clock (simulator, this revision), and 10 clocks with the sequencer armed in the latency tests | `make trig-latency` |
 | Inexact events, worst-case stream, k = 32, victim banks of 8, one pair per clock | 0 | 0 of 100,000 pairs in the simulator (topk_worst, checked in every clock against the C model of the ordered buffer). The top-k RTL is the same in this revision | `make topk-inexact` |
 | Long checker runs: references at the 2^24 - 1 CK horizon, a postponement report 16.8 million CK after its REFab, 1,000,000 legal commands against the reference model | pass | checker_horizon, checker_ref_horizon and checker_soak_long pass in the simulator on the boundary revision, whose checker is this revision's | `make test TEST_LISTS="dv/tests/long/checker_horizon.list dv/tests/long/checker_soak.list" TEST_TOOLS=sim` |
@@ -178,7 +183,7 @@ at the ASAP7 slow corner, the unit's ports under the 30 percent port delay of
 `syn/pd_top.sdc`. Slack is given by ideal clocks before repair and by the
 synthesis estimate of the layout. Units that were laid out are in the layout
 table below. The rows of pd_codec, pd_trace_fifo_qual, pd_side_queue_default,
-pd_side_queue_max and pd_packer_default are of this revision's RTL and were run under the clock
+pd_side_queue_max, pd_packer_default and pd_checker_reduced are of this revision's RTL and were run under the clock
 margins of `syn/pd_top.sdc`. The row of pd_regs_default is of the revision
 before, whose register block this revision keeps, and the others are of the
 boundary revision, whose RTL of those units did not change since. Those rows
@@ -234,7 +239,7 @@ uncertainty.
 | pd_topk_k64 | this revision, SDC with margins | 36,380 | 36,440 | 0 | +188.1 / +857.5 ps | +50.4 / +10.6 ps | proved |
 | pd_ingress (both subchannels) | this revision, SDC with margins | 79,652 | 80,336 | 0 | +176.9 / +717.6 ps | +59.0 / +12.8 ps | proved |
 | pd_regs_default (the register block, its unit-window requests registered once more by the wrapper, on a 200 um die) | this revision, SDC with margins | 28,418 | 34,511 | 0 | +241.5 / +448.0 ps | +44.0 / +8.3 ps | proved |
-| pd_packer_default (inputs not registered by the wrapper, the setup repair aimed 30 ps past zero) | the revision before the block start in the clock of the block end, SDC with margins | 173,737 | 178,901 | 0 | +58.6 / +668.8 ps | +51.4 / +9.5 ps | proved |
+| pd_packer_default (inputs not registered by the wrapper, the setup repair aimed 30 ps past zero) | this revision, SDC with margins | 190,535 | 196,992 | 0 | +54.3 / +670.0 ps | +50.0 / +6.6 ps | proved |
 | pd_merge_viol_default (the merger's node that joins the violations of both subchannels, with the buffer that it writes in the node above, the leaves' batches and that buffer's pops, frees and read offsets registered by the wrapper) | this revision, SDC with margins | 167,892 | 169,651 | 0 | +56.6 / +587.6 ps | +15.4 / +13.1 ps | proved |
 | pd_codec (one subchannel, the setup repair aimed 30 ps past zero) | this revision, SDC with margins | 93,838 | 95,686 | 0 | +86.3 / +688.9 ps | +46.0 / +9.6 ps | proved |
 | pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper) | the revision before the load window, SDC with margins | 445,978 | 459,273 | 0 | +53.8 / +624.2 ps | +20.9 / +3.1 ps | proved |
@@ -243,12 +248,13 @@ uncertainty.
 | pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | this revision, SDC with margins | 140,470 | 141,818 | 0 | +90.9 / +676.0 ps | +48.1 / +8.2 ps | proved |
 | pd_trigger (the setup repair aimed 20 ps and the hold repair 10 ps past zero), fails setup at WC | this revision, SDC with margins | 549,279 | 554,245 | 0 | -391.7 / +567.1 ps | +31.2 / +7.1 ps | proved |
 
-The packer's first layout under the margins, on the stock repair settings,
+On the revision before, the packer's first layout under the margins, on the
+stock repair settings,
 missed setup at WC by 23.7 ps (-129.0 ps in total) from a record input, on a
 path that hold repair had padded with twelve buffers for the early side of
-the same inputs. It routed with no DRC and was proved equal. Its second
-layout, in the table, aims the setup repair 30 ps past zero
-(`syn/pnr/config.mk`). The side queue's inputs are padded for hold the same
+the same inputs. It routed with no DRC and was proved equal. Its second layout aimed the setup repair 30 ps past zero (`syn/pnr/config.mk`) and
+passed. The packer of this revision, in the table, passed on its first
+layout with that setting. The side queue's inputs are padded for hold the same
 way. Its layout with the repair aimed 30 ps past zero missed setup at WC by
 7.5 ps (-28.2 ps in total), from `viol_i` into a violation queue's bank FIFO
 through 15 hold buffers, and its second, in the table, aims 60 ps past zero.
