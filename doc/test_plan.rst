@@ -286,7 +286,7 @@ The test names are those of the list files.
      - CI
    * - The violation-latency pairs with one system-time load each, swept from six clocks before to three clocks after the later command's tap clock, keeping and moving the offset, codec off and on. Each load must land in its clock and each record must carry the right straddle flag and time base, and the worst latency must be at most 16 clocks
      - top_viol_latency_load, top_codec_viol_latency_load, make latency
-     - CI, listed as known issues: 19 clocks with the load in the later command's tap clock
+     - CI. make latency measures 15 clocks with the codec off and 16 with it on
    * - The same sweep in the maximum build, 20 pairs over the eight subchannels, codec off and on
      - top_max_viol_latency_load, top_max_codec_viol_latency_load, make latency
      - CI, in the simulator. make latency measures 16 clocks, codec off and on
