@@ -242,7 +242,8 @@ uncertainty.
 | pd_packer_default (inputs not registered by the wrapper, the setup repair aimed 30 ps past zero) | this revision, SDC with margins | 190,535 | 196,992 | 0 | +54.3 / +670.0 ps | +50.0 / +6.6 ps | proved |
 | pd_merge_viol_default (the merger's node that joins the violations of both subchannels, with the buffer that it writes in the node above, the leaves' batches and that buffer's pops, frees and read offsets registered by the wrapper) | this revision, SDC with margins | 167,892 | 169,651 | 0 | +56.6 / +587.6 ps | +15.4 / +13.1 ps | proved |
 | pd_codec (one subchannel, the setup repair aimed 30 ps past zero) | this revision, SDC with margins | 93,838 | 95,686 | 0 | +86.3 / +688.9 ps | +46.0 / +9.6 ps | proved |
-| pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper) | the revision before the load window, SDC with margins | 445,978 | 459,273 | 0 | +53.8 / +624.2 ps | +20.9 / +3.1 ps | proved |
+| pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper), fails setup at WC on the reset's recovery check | this revision, SDC with margins | 452,172 | 465,586 | 0 | -19.9 / +640.0 ps (+15.8 ps at WC between clocked registers) | +34.2 / +4.3 ps | not run |
+| pd_checker_reduced, as above | the revision before the load window, SDC with margins | 445,978 | 459,273 | 0 | +53.8 / +624.2 ps | +20.9 / +3.1 ps | proved |
 | pd_side_queue_default (ports not registered by the wrapper, the setup repair aimed 60 ps past zero) | this revision, SDC with margins | 287,925 | 294,261 | 0 | +35.6 / +679.1 ps | +29.3 / +1.1 ps | proved |
 | pd_stats (hot-row tables and both top-k units) | this revision, SDC with margins | 141,685 | 142,237 | 0 | +103.8 / +517.0 ps | +46.3 / +7.5 ps | proved |
 | pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | this revision, SDC with margins | 140,470 | 141,818 | 0 | +90.9 / +676.0 ps | +48.1 / +8.2 ps | proved |
