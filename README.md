@@ -70,9 +70,10 @@ arrive while a command waits. A block end costs a record no clock of its
 own: the packer places the padding, the next sync record and the records
 behind it in the same clock, unless the ring ends or freezes capture at that
 block start. The clock of `syn/pd_top.sdc` carries a setup and a hold
-uncertainty and a transition, and thirteen units are laid out under it (the
-checker as it was before this revision's load window), all but the trigger
-unit passing. Both latency targets are met in every case that `make latency`
+uncertainty and a transition, and thirteen units are laid out under it, all
+but the trigger unit and this revision's reduced checker passing (the
+checker misses the reset's recovery check by 19.9 ps and has no equivalence
+result). Both latency targets are met in every case that `make latency`
 and `make trig-latency` measure, in the default and the maximum build, with
 the codec on and off, but for block ends in the maximum build with the codec
 on, whose 152-byte sync record rarely fits behind a block end (17 clocks).
