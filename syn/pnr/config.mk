@@ -61,6 +61,11 @@ PNR_SETUP_SLACK_MARGIN_pd_packer_default = 30
 # zero by 7.5 ps, so they aim 60 ps past zero.
 PNR_SETUP_SLACK_MARGIN_pd_side_queue_default = 60
 
+# The reduced checker's layout under the clock margins missed the recovery
+# check of rst_ni into the margin minima by 19.9 ps at WC, with every path
+# between registers met, so its repairs aim 30 ps past zero.
+PNR_SETUP_SLACK_MARGIN_pd_checker_reduced = 30
+
 ifneq ($(PNR_DIE_AREA_$(PNR_UNIT)),)
 export DIE_AREA  = $(PNR_DIE_AREA_$(PNR_UNIT))
 export CORE_AREA = $(PNR_CORE_AREA_$(PNR_UNIT))
