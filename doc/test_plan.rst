@@ -537,16 +537,20 @@ them, as the merger still holds them from an earlier capture, and the model
 drops them uncounted. In ``buffer_stage_1`` the testbench reads staged lines
 as the AXI drain does, beside the packer's writes and the line copies, and
 each request must return the line written, once and in request order. The
-other tests leave the staging port idle. Every test also checks that a
-bundle leaves the packer's loop within the clocks that its bytes need at
-three lines a clock, cut at record, padding and sync record ends, a clock
-more for a bundle with records from before the start, and not while the
-freeze point may be open after the trigger record. This clocking is the
-design's (``doc/design.rst``, pd_packer), not the specification's. On the
-revision before, whose packer held the rest of a bundle to the next clock at
-a block end, it failed ``buffer_stop_1``, ``buffer_full_1``,
-``buffer_trigger_1``, ``buffer_cross_1`` and ``buffer_cross_2``, each only on
-bundles with a block end.
+other tests leave the staging port idle. In ``buffer_edge_1`` full bundles
+with the codec on fill every block with exactly 28 bundles, and the
+pre-trigger depths are whole bundles, so the trigger record aimed at the
+pre-trigger edge is the last of its bundle. Every capture aimed at that edge
+checks that the record ``PRETRIG_DEPTH`` before the trigger record is the last
+of its block. Every test also checks that a bundle leaves the packer's loop
+within the clocks that its bytes need at three lines a clock, cut at record,
+padding and sync record ends, a clock more for a bundle with records from
+before the start, and not while the freeze point may be open after the trigger
+record. This clocking is the design's (``doc/design.rst``, pd_packer), not the
+specification's. On the revision before, whose packer held the rest of a
+bundle to the next clock at a block end, it failed ``buffer_stop_1``,
+``buffer_full_1``, ``buffer_trigger_1``, ``buffer_cross_1`` and
+``buffer_cross_2``, each only on bundles with a block end.
 
 Both testbenches stay, because each catches what no top-level test has been
 shown to catch. The buffer tests are the only runs with the SRAM macro models.

@@ -449,15 +449,14 @@ module tb_buffer #(
   int unsigned old_dropped;
   int unsigned mixed_taken;
 
-  function automatic bit trigger_here(longint unsigned index, int unsigned fill,
-                                      bit last_in_bundle);
+  function automatic bit trigger_here(longint unsigned index, int unsigned fill);
     if (model.trigger_index >= 0 || trigger_in_bundle || index < trigger_plan) begin
       return index == second_trigger_plan;
     end
     unique case (trigger_aim)
       AimBlockEnd: return fill > BlockBytes - 160;
       AimDepthEdge: begin
-        if (last_in_bundle || index < model.depth + 1 || index - model.depth + 1 >= model.count) begin
+        if (index < model.depth + 1 || index - model.depth + 1 >= model.count) begin
           return 1'b0;
         end
         return model.rec_block[index-model.depth+1] != model.rec_block[index-model.depth];
@@ -476,8 +475,7 @@ module tb_buffer #(
     endcase
   endfunction
 
-  function automatic pd_rec_t make_record(longint unsigned index, int unsigned fill,
-                                          bit last_in_bundle);
+  function automatic pd_rec_t make_record(longint unsigned index, int unsigned fill);
     pd_rec_t rec;
     int unsigned pick = $urandom_range(0, 99);
     int unsigned length;
@@ -519,7 +517,7 @@ module tb_buffer #(
         end
       end
     endcase
-    if (trigger_here(index, fill, last_in_bundle)) begin
+    if (trigger_here(index, fill)) begin
       length            = 16;
       kind              = 8'h15;
       rec.cls           = CLS_TRIGGER;
@@ -596,7 +594,7 @@ module tb_buffer #(
       bundle[rec] = make_old_record();
     end
     for (int unsigned rec = 0; rec < count; rec++) begin
-      bundle[old_here+rec] = make_record(model.count + rec, fill, rec == count - 1);
+      bundle[old_here+rec] = make_record(model.count + rec, fill);
       fill += bundle[old_here+rec].len;
       if (plan_fill != 0 && plan_fill + bundle[old_here+rec].len > BlockBytes) begin
         plan_fill = 0;
@@ -1166,6 +1164,10 @@ module tb_buffer #(
     end
     check_end(name, EndFreeze);
     if (trigger_outputs != 1) fail($sformatf("%s: %0d trigger outputs", name, trigger_outputs));
+    // the pre-trigger record is the last of its block
+    if (aim == AimDepthEdge && model.rec_block[index-pretrig] == model.rec_block[index-pretrig+1]) begin
+      fail($sformatf("%s: record %0d does not end a block", name, index - pretrig));
+    end
     // the pre-trigger record opens its block, accepted just before the trigger
     if (aim == AimDepthStart) begin
       if (index <= pretrig || pretrig == 0) begin
@@ -1312,6 +1314,19 @@ module tb_buffer #(
                       ProfileHeavy, 1'b0, AimDepthStart);
           run_trigger($urandom_range(1, NumRecs / 2), $urandom_range(NumBlocks * 100, NumBlocks * 600),
                       ProfileMixed, 1'b0, AimDepthStart);
+        end
+      end
+      "edge": begin
+        // With the codec on, a block of full bundles holds 336 raw records
+        // behind its 56-byte sync record, exactly 28 bundles, so the last
+        // record of every block ends a bundle. A pre-trigger depth that is a
+        // multiple of the bundle then puts the trigger on a bundle's last
+        // record.
+        codec_always  = 1'b1;
+        valid_percent = 85;
+        repeat (4) begin
+          run_trigger(NumRecs * $urandom_range(2, 33), $urandom_range(NumBlocks * 100, NumBlocks * 600),
+                      ProfileFull, 1'b0, AimDepthEdge);
         end
       end
       "cross": begin
