@@ -542,15 +542,20 @@ with the codec on fill every block with exactly 28 bundles, and the
 pre-trigger depths are whole bundles, so the trigger record aimed at the
 pre-trigger edge is the last of its bundle. Every capture aimed at that edge
 checks that the record ``PRETRIG_DEPTH`` before the trigger record is the last
-of its block. Every test also checks that a bundle leaves the packer's loop
-within the clocks that its bytes need at three lines a clock, cut at record,
-padding and sync record ends, a clock more for a bundle with records from
-before the start, and not while the freeze point may be open after the trigger
-record. This clocking is the design's (``doc/design.rst``, pd_packer), not the
-specification's. On the revision before, whose packer held the rest of a
-bundle to the next clock at a block end, it failed ``buffer_stop_1``,
-``buffer_full_1``, ``buffer_trigger_1``, ``buffer_cross_1`` and
-``buffer_cross_2``, each only on bundles with a block end.
+of its block. ``buffer_full_1`` offers a bundle in every clock. Up to the end
+of capture and outside the clocks in which the freeze point may be open, no
+bundle may stall with the codec off, and no more than one clock in a block
+with the codec on, because the 56-byte sync record then leaves 136 bytes of
+the chunk to the 144-byte bundle that opens the block. Every test also checks
+that a bundle leaves the packer's loop within the clocks that its bytes need
+at three lines a clock, cut at record, padding and sync record ends, a clock
+more for a bundle with records from before the start, and not while the freeze
+point may be open after the trigger record. This clocking is the design's
+(``doc/design.rst``, pd_packer), not the specification's. On the revision
+before, whose packer held the rest of a bundle to the next clock at a block
+end, it failed ``buffer_stop_1``, ``buffer_full_1``, ``buffer_trigger_1``,
+``buffer_cross_1`` and ``buffer_cross_2``, each only on bundles with a block
+end.
 
 Both testbenches stay, because each catches what no top-level test has been
 shown to catch. The buffer tests are the only runs with the SRAM macro models.

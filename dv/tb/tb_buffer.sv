@@ -640,6 +640,8 @@ module tb_buffer #(
   longint unsigned line_writes;
   longint unsigned offered_clocks;
   longint unsigned accepted_clocks;
+  longint unsigned stalled_clocks;
+  bit stall_loose;
   int unsigned trigger_outputs;
   int unsigned trigger_events;
   int unsigned done_events;
@@ -748,6 +750,16 @@ module tb_buffer #(
       if (capturing) begin
         offered_clocks += in_valid;
         accepted_clocks += in_valid && in_ready;
+      end
+      // Stalls of the kept trace. A bundle held while the freeze point may
+      // be open is not counted, in that clock or in the clocks it still takes.
+      if (model.trigger_index >= 0 && !(trigger_settled && settled_before)) begin
+        stall_loose = 1'b1;
+      end else if (in_valid && in_ready) begin
+        stall_loose = 1'b0;
+      end
+      if (capturing && model.running() && in_valid && !in_ready && !stall_loose) begin
+        stalled_clocks++;
       end
       bundle_taken = in_valid && in_ready;
       if (in_valid && in_ready && capturing) begin
@@ -1003,6 +1015,8 @@ module tb_buffer #(
     line_writes       = 0;
     offered_clocks    = 0;
     accepted_clocks   = 0;
+    stalled_clocks    = 0;
+    stall_loose       = 1'b0;
     trigger_outputs   = 0;
     trigger_events    = 0;
     done_events       = 0;
@@ -1277,13 +1291,16 @@ module tb_buffer #(
       "full": begin
         valid_percent = 100;
         run_stop(ProfileFull, 1'b0);
-        // A bundle of twelve raw records (144 bytes) fits a clock also where
-        // a block ends, with its padding and the next sync record, so only
-        // the block start held for the freeze point after a trigger record
-        // stalls.
-        if (offered_clocks - accepted_clocks > block_starts_seen) begin
-          fail($sformatf("full rate: %0d stalled clocks in %0d blocks, over one a block",
-                         offered_clocks - accepted_clocks, block_starts_seen));
+        // With the codec off, a bundle of twelve raw records (144 bytes) fits
+        // a clock also where a block ends, with its padding and the 24-byte
+        // sync record. With the codec on, the 56-byte sync record leaves 136
+        // bytes of the chunk, so a block start may take a second clock.
+        $display("full rate: codec %0d, %0d stalled clocks in %0d blocks", model.codec, stalled_clocks,
+                 block_starts_seen);
+        if (stalled_clocks > (model.codec ? block_starts_seen : 0)) begin
+          fail($sformatf("full rate: %0d stalled clocks in %0d blocks with the codec %s, over %s",
+                         stalled_clocks, block_starts_seen, model.codec ? "on" : "off",
+                         model.codec ? "one a block" : "none"));
         end
       end
       "trigger": begin
