@@ -449,15 +449,14 @@ module tb_buffer #(
   int unsigned old_dropped;
   int unsigned mixed_taken;
 
-  function automatic bit trigger_here(longint unsigned index, int unsigned fill,
-                                      bit last_in_bundle);
+  function automatic bit trigger_here(longint unsigned index, int unsigned fill);
     if (model.trigger_index >= 0 || trigger_in_bundle || index < trigger_plan) begin
       return index == second_trigger_plan;
     end
     unique case (trigger_aim)
       AimBlockEnd: return fill > BlockBytes - 160;
       AimDepthEdge: begin
-        if (last_in_bundle || index < model.depth + 1 || index - model.depth + 1 >= model.count) begin
+        if (index < model.depth + 1 || index - model.depth + 1 >= model.count) begin
           return 1'b0;
         end
         return model.rec_block[index-model.depth+1] != model.rec_block[index-model.depth];
@@ -476,8 +475,7 @@ module tb_buffer #(
     endcase
   endfunction
 
-  function automatic pd_rec_t make_record(longint unsigned index, int unsigned fill,
-                                          bit last_in_bundle);
+  function automatic pd_rec_t make_record(longint unsigned index, int unsigned fill);
     pd_rec_t rec;
     int unsigned pick = $urandom_range(0, 99);
     int unsigned length;
@@ -519,7 +517,7 @@ module tb_buffer #(
         end
       end
     endcase
-    if (trigger_here(index, fill, last_in_bundle)) begin
+    if (trigger_here(index, fill)) begin
       length            = 16;
       kind              = 8'h15;
       rec.cls           = CLS_TRIGGER;
@@ -596,7 +594,7 @@ module tb_buffer #(
       bundle[rec] = make_old_record();
     end
     for (int unsigned rec = 0; rec < count; rec++) begin
-      bundle[old_here+rec] = make_record(model.count + rec, fill, rec == count - 1);
+      bundle[old_here+rec] = make_record(model.count + rec, fill);
       fill += bundle[old_here+rec].len;
       if (plan_fill != 0 && plan_fill + bundle[old_here+rec].len > BlockBytes) begin
         plan_fill = 0;
@@ -642,6 +640,8 @@ module tb_buffer #(
   longint unsigned line_writes;
   longint unsigned offered_clocks;
   longint unsigned accepted_clocks;
+  longint unsigned stalled_clocks;
+  bit stall_loose;
   int unsigned trigger_outputs;
   int unsigned trigger_events;
   int unsigned done_events;
@@ -750,6 +750,16 @@ module tb_buffer #(
       if (capturing) begin
         offered_clocks += in_valid;
         accepted_clocks += in_valid && in_ready;
+      end
+      // Stalls of the kept trace. A bundle held while the freeze point may
+      // be open is not counted, in that clock or in the clocks it still takes.
+      if (model.trigger_index >= 0 && !(trigger_settled && settled_before)) begin
+        stall_loose = 1'b1;
+      end else if (in_valid && in_ready) begin
+        stall_loose = 1'b0;
+      end
+      if (capturing && model.running() && in_valid && !in_ready && !stall_loose) begin
+        stalled_clocks++;
       end
       bundle_taken = in_valid && in_ready;
       if (in_valid && in_ready && capturing) begin
@@ -1005,6 +1015,8 @@ module tb_buffer #(
     line_writes       = 0;
     offered_clocks    = 0;
     accepted_clocks   = 0;
+    stalled_clocks    = 0;
+    stall_loose       = 1'b0;
     trigger_outputs   = 0;
     trigger_events    = 0;
     done_events       = 0;
@@ -1166,6 +1178,10 @@ module tb_buffer #(
     end
     check_end(name, EndFreeze);
     if (trigger_outputs != 1) fail($sformatf("%s: %0d trigger outputs", name, trigger_outputs));
+    // the pre-trigger record is the last of its block
+    if (aim == AimDepthEdge && model.rec_block[index-pretrig] == model.rec_block[index-pretrig+1]) begin
+      fail($sformatf("%s: record %0d does not end a block", name, index - pretrig));
+    end
     // the pre-trigger record opens its block, accepted just before the trigger
     if (aim == AimDepthStart) begin
       if (index <= pretrig || pretrig == 0) begin
@@ -1275,13 +1291,16 @@ module tb_buffer #(
       "full": begin
         valid_percent = 100;
         run_stop(ProfileFull, 1'b0);
-        // A bundle of twelve raw records (144 bytes) fits a clock also where
-        // a block ends, with its padding and the next sync record, so only
-        // the block start held for the freeze point after a trigger record
-        // stalls.
-        if (offered_clocks - accepted_clocks > block_starts_seen) begin
-          fail($sformatf("full rate: %0d stalled clocks in %0d blocks, over one a block",
-                         offered_clocks - accepted_clocks, block_starts_seen));
+        // With the codec off, a bundle of twelve raw records (144 bytes) fits
+        // a clock also where a block ends, with its padding and the 24-byte
+        // sync record. With the codec on, the 56-byte sync record leaves 136
+        // bytes of the chunk, so a block start may take a second clock.
+        $display("full rate: codec %0d, %0d stalled clocks in %0d blocks", model.codec, stalled_clocks,
+                 block_starts_seen);
+        if (stalled_clocks > (model.codec ? block_starts_seen : 0)) begin
+          fail($sformatf("full rate: %0d stalled clocks in %0d blocks with the codec %s, over %s",
+                         stalled_clocks, block_starts_seen, model.codec ? "on" : "off",
+                         model.codec ? "one a block" : "none"));
         end
       end
       "trigger": begin
@@ -1312,6 +1331,19 @@ module tb_buffer #(
                       ProfileHeavy, 1'b0, AimDepthStart);
           run_trigger($urandom_range(1, NumRecs / 2), $urandom_range(NumBlocks * 100, NumBlocks * 600),
                       ProfileMixed, 1'b0, AimDepthStart);
+        end
+      end
+      "edge": begin
+        // With the codec on, a block of full bundles holds 336 raw records
+        // behind its 56-byte sync record, exactly 28 bundles, so the last
+        // record of every block ends a bundle. A pre-trigger depth that is a
+        // multiple of the bundle then puts the trigger on a bundle's last
+        // record.
+        codec_always  = 1'b1;
+        valid_percent = 85;
+        repeat (4) begin
+          run_trigger(NumRecs * $urandom_range(2, 33), $urandom_range(NumBlocks * 100, NumBlocks * 600),
+                      ProfileFull, 1'b0, AimDepthEdge);
         end
       end
       "cross": begin
