@@ -52,7 +52,7 @@ Plan review
      - An AXI capture ended with three lines staged at 256 bits, so no full burst formed and the tail stayed on chip.
      - High
      - Idle timeout, freeze and stop pad the open line and send the tail in shorter bursts.
-     - top_axi_tail, top_axi_page, top_axi_freeze, top_axi_stop_full (every closed line sent, the memory ring decoded to its last record)
+     - top_axi_tail, top_axi_page, top_axi_stop_full (every closed line sent, the memory ring decoded to its last record), top_axi_freeze (every line of the kept blocks sent and decoded)
    * - 8
      - A one-transition-per-clock sequencer missed a two-step sequence within one clock.
      - High

@@ -725,6 +725,11 @@
     logic [31:0] value;
     longint unsigned depth;
     longint unsigned trig_index;
+    longint unsigned trig_line;
+    longint unsigned ring_blocks;
+    longint unsigned reach;
+    longint unsigned oldest;
+    longint unsigned kept;
     longint unsigned total;
     longint unsigned first;
     longint unsigned trigger_cycle;
@@ -774,6 +779,7 @@
       if (kind == KindTrigger && found == 0) begin
         found = 1;
         trig_index = index;
+        trig_line = line;
       end
     end
     check(found == 1, "no trigger record in the monitored trace");
@@ -782,9 +788,25 @@
           $sformatf("STATUS 0x%08h after the freeze", value));
     expect_reg(RegTrigCount, 32'(trig_index), '1, "TRIG_COUNT");
     axi_check_pointers();
+    ring_blocks = axi_size / 4096;
+    reach = (ring_blocks < BufferBlocks) ? ring_blocks : BufferBlocks;
+    oldest = (trig_line / LinesPerBlock >= reach) ? trig_line / LinesPerBlock - reach + 1 : 0;
+    if (trig_index >= depth && trig_index - depth >= longint'(pd_dpi_dec_block_count(mon_dec, oldest))) begin
+      kept = longint'(pd_dpi_dec_block_of(mon_dec, trig_index - depth));
+    end else begin
+      kept = oldest;
+    end
+
+    // The packer's output in the freeze clock already belongs to the block
+    // after the last one and is dropped, so the monitor can count a closed
+    // line there that never reaches the bus. Only the kept blocks are sent.
     total = axi_mem.acked_bytes / 64;
-    check(total == monitor_lines || (open_pending && total == monitor_lines + 1),
-          $sformatf("%0d lines acknowledged at the freeze, the packer closed %0d", total, monitor_lines));
+    check(total == LinesPerBlock * (kept + ring_blocks),
+          $sformatf("%0d lines acknowledged at the freeze, expected blocks %0d to %0d (trigger in line %0d, record %0d)",
+                    total, kept, kept + ring_blocks - 1, trig_line, trig_index));
+    check(monitor_lines >= total && monitor_lines + (open_pending ? 1 : 0) > total,
+          $sformatf("%0d lines acknowledged at the freeze, the packer closed %0d (open line %s)", total,
+                    monitor_lines, open_pending ? "pending" : "none"));
     first = (total > axi_size / 64) ? (total - axi_size / 64 + LinesPerBlock - 1) / LinesPerBlock * LinesPerBlock : 0;
     axi_read_ring(first, total - first, first != 0, 1'b1);
     check(pd_dpi_dec_count(axi_dec, CountTriggers) == 1, "the frozen memory ring lacks the trigger record");
