@@ -563,6 +563,19 @@ pd_bank_tracker and pd_timing_checker
   window, and the stored refresh's also by the compares with the tail and
   the kept load.
 
+  Beside each bit the window keeps the time base's stamp of that clock,
+  the timestamp of its phase 0. The stamp reaches the checker in step with
+  a load of the same clock, so it shifts into the window with the load's bit
+  and needs no arithmetic. A postponement report is stamped from the entry
+  at its rise's index, plus the rise's phase, which puts the rise in the
+  base of its own clock even when the subchannel issued nothing since a
+  load moved the base. Until the first load the window does not count
+  clocks and the offset is still zero, so a rise then reads its internal
+  time. The stamps take ``LoadWindow * TsWidth`` registers (720 in the
+  default build, 3,456 in the maximum) and a choice among ``LoadWindow``
+  entries for each rank of each subchannel, in the rule evaluation's clock.
+  The tracker keeps no offset of its own.
+
   The window spans the longest time from a load's arrival at the checker to
   the rule evaluation of a lane or rise of the load's clock or earlier. A
   load arrives in the clock after its own. A lane reaches the checker three

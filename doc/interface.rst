@@ -308,7 +308,11 @@ Bytes  Field      Meaning
 ====== ========== ==================================================================
 
 Both timestamps are in the time base of the later command, so ``second_ts -
-first_ts`` equals the measured spacing of a timing rule.
+first_ts`` equals the measured spacing of a timing rule. A time-driven report
+has no later command, and both its timestamps are in the time base that stamps
+the clock of its rise. A rise at CK ``t`` reads the timestamp that a command
+sampled at phase ``t mod 8`` of clock ``floor(t / 8)`` would carry, so a load
+in that clock or an earlier one applies to it and a later load does not.
 
 A trigger record marks a trigger.
 

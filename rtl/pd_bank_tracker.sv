@@ -18,7 +18,6 @@ module pd_bank_tracker #(
   input  pd_pkg::pd_itime_t                                       released_i,
   output pd_chk_pkg::pd_chk_lane_t [pd_pkg::NumLanes-1:0]         lanes_o,
   output pd_chk_pkg::pd_rise_t [Cfg.NumRanks-1:0]                 rise_o,
-  output pd_pkg::pd_ts_t                                          offset_o,
   output pd_pkg::pd_itime_t                                       wm_o,
   output pd_pkg::pd_drop_t                                        drop_o,
   output pd_pkg::pd_itime_t                                       released_o,
@@ -39,8 +38,6 @@ module pd_bank_tracker #(
   logic                          check;
   pd_pkg::pd_drop_t              drop;
   pd_pkg::pd_itime_t             released;
-  logic                          offset_valid;
-  pd_pkg::pd_ts_t                offset;
   pd_pkg::pd_itime_t [Lanes-1:0] restart;
   logic [Cfg.NumRanks-1:0]       due;
   logic [Cfg.NumRanks-1:0][Lanes-1:0] after;
@@ -68,8 +65,6 @@ module pd_bank_tracker #(
     .check_q       (check),
     .drop_q        (drop),
     .released_q    (released),
-    .offset_valid_q(offset_valid),
-    .offset_q      (offset),
     .restart_q     (restart),
     .due_q         (due),
     .after_q       (after)
@@ -257,7 +252,6 @@ module pd_bank_tracker #(
     if (!rst_ni) begin
       lanes_o    <= '0;
       rise_o     <= '0;
-      offset_o   <= '0;
       wm_o       <= '0;
       drop_o     <= '0;
       released_o <= '0;
@@ -266,9 +260,6 @@ module pd_bank_tracker #(
       for (int unsigned r = 0; r < Cfg.NumRanks; r++) begin
         rise_o[r]       <= rise[r];
         rise_o[r].valid <= rise[r].valid && check;
-      end
-      if (offset_valid) begin
-        offset_o <= offset;
       end
       drop_o     <= drop;
       released_o <= released;

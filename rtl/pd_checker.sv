@@ -18,6 +18,7 @@ module pd_checker #(
   input  pd_pkg::pd_itime_t [Cfg.NumSubch-1:0]                released_i,
   input  logic                                                load_seen_i,
   input  pd_pkg::pd_itime_t                                   load_itime_i,
+  input  pd_pkg::pd_ts_t                                      stamp_ts_i,
   output pd_pkg::pd_lanes_t [Cfg.NumSubch-1:0]                lanes_o,
   output pd_pkg::pd_drop_t [Cfg.NumSubch-1:0]                 drop_o,
   output pd_pkg::pd_itime_t [Cfg.NumSubch-1:0]                released_o,
@@ -129,6 +130,22 @@ module pd_checker #(
     end
   end
 
+  // Stamp of phase 0 of each window clock, shifted with the bits. The time
+  // base's stamp arrives in step with a load of its clock, so entry j is the
+  // stamp of the clock j clocks before the anchor.
+  localparam pd_pkg::pd_ts_t TsMask = Cfg.TsWidth >= 64 ? '1 :
+                                      (pd_pkg::pd_ts_t'(1) << Cfg.TsWidth) - 1'b1;
+
+  pd_pkg::pd_ts_t [LoadWindow-1:0] stamp_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_line_q <= '0;
+    end else begin
+      stamp_line_q <= {stamp_line_q[LoadWindow-2:0], stamp_ts_i & TsMask};
+    end
+  end
+
   // The tracker takes at most one rise per rank in a clock, and the released
   // time can jump by several clocks after a skid backlog, so a tREFI below
   // MinRefi is taken as MinRefi.
@@ -166,7 +183,6 @@ module pd_checker #(
     // verilator lint_off UNUSEDSIGNAL
     // verilator lint_on UNUSEDSIGNAL
     pd_rise_t [Cfg.NumRanks-1:0]     rise;
-    pd_pkg::pd_ts_t                  offset;
     pd_pkg::pd_itime_t               wm;
     pd_pkg::pd_drop_t                drop;
     pd_pkg::pd_itime_t               released;
@@ -193,7 +209,6 @@ module pd_checker #(
       .released_i     (released_i[s]),
       .lanes_o        (tracked),
       .rise_o         (rise),
-      .offset_o       (offset),
       .wm_o           (wm),
       .drop_o         (drop),
       .released_o     (released),
@@ -215,9 +230,9 @@ module pd_checker #(
       .load_window_i(load_window_q),
       .load_anchor_i(load_anchor_q),
       .load_far_i   (load_far_q),
+      .stamp_line_i (stamp_line_q),
       .lanes_i      (tracked),
       .rise_i       (rise),
-      .offset_i     (offset),
       .wm_i         (wm),
       .drop_i       (drop),
       .released_i   (released),

@@ -19,8 +19,6 @@ module pd_lane_prep #(
   output logic                                             check_q,
   output pd_pkg::pd_drop_t                                 drop_q,
   output pd_pkg::pd_itime_t                                released_q,
-  output logic                                             offset_valid_q,
-  output pd_pkg::pd_ts_t                                   offset_q,
   output pd_pkg::pd_itime_t [pd_pkg::NumLanes-1:0]         restart_q,
   output logic [Cfg.NumRanks-1:0]                          due_q,
   output logic [Cfg.NumRanks-1:0][pd_pkg::NumLanes-1:0]    after_q
@@ -30,8 +28,6 @@ module pd_lane_prep #(
 
   localparam int unsigned Lanes      = pd_pkg::NumLanes;
   localparam int unsigned Ranks      = Cfg.NumRanks;
-  localparam pd_pkg::pd_ts_t TsMask = Cfg.TsWidth >= 64 ? '1 :
-                                      (pd_pkg::pd_ts_t'(1) << Cfg.TsWidth) - 1'b1;
 
   // decode
   always_comb begin
@@ -80,24 +76,6 @@ module pd_lane_prep #(
     end
   end
 
-  // time base of the newest lane
-  logic           newest_valid;
-  pd_pkg::pd_ts_t newest_ts;
-  pd_pkg::pd_ts_t newest_itime;
-
-  always_comb begin
-    newest_valid = 1'b0;
-    newest_ts    = '0;
-    newest_itime = '0;
-    for (int unsigned j = 0; j < Lanes; j++) begin
-      if (lanes_i[j].valid) begin
-        newest_valid = 1'b1;
-        newest_ts    = lanes_i[j].ts;
-        newest_itime = lanes_i[j].itime;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= 1'b0;
@@ -109,11 +87,9 @@ module pd_lane_prep #(
   // With InputStage the lanes and what was worked out for them are registered,
   // which costs a clock of latency and takes the compares out of the tables'
   // clock. Without it they pass straight through.
-  pd_pkg::pd_ts_t                offset_d;
   pd_pkg::pd_itime_t [Lanes-1:0] restart_d;
 
   always_comb begin
-    offset_d = (newest_ts - newest_itime) & TsMask;
     for (int unsigned j = 0; j < Lanes; j++) begin
       restart_d[j] = lanes_i[j].itime + pd_pkg::pd_itime_t'(refi_i);
     end
@@ -128,8 +104,6 @@ module pd_lane_prep #(
         check_q        <= 1'b0;
         drop_q         <= '0;
         released_q     <= '0;
-        offset_valid_q <= 1'b0;
-        offset_q       <= '0;
         restart_q      <= '0;
         due_q          <= '0;
         after_q        <= '0;
@@ -140,8 +114,6 @@ module pd_lane_prep #(
         check_q        <= enable_i;
         drop_q         <= drop_i;
         released_q     <= released_i;
-        offset_valid_q <= newest_valid;
-        offset_q       <= offset_d;
         restart_q      <= restart_d;
         due_q          <= due_d;
         after_q        <= after_d;
@@ -154,8 +126,6 @@ module pd_lane_prep #(
     assign check_q        = enable_i;
     assign drop_q         = drop_i;
     assign released_q     = released_i;
-    assign offset_valid_q = newest_valid;
-    assign offset_q       = offset_d;
     assign restart_q      = restart_d;
     assign due_q          = due_d;
     assign after_q        = after_d;

@@ -9,9 +9,9 @@ module pd_rule_eval #(
   input  logic [LoadWindow-1:0]                           load_window_i,
   input  logic [$clog2(LoadWindow)-1:0]                   load_anchor_i,
   input  pd_chk_pkg::pd_load_far_t                        load_far_i,
+  input  pd_pkg::pd_ts_t [LoadWindow-1:0]                 stamp_line_i,
   input  pd_chk_pkg::pd_chk_lane_t [pd_pkg::NumLanes-1:0] lanes_i,
   input  pd_chk_pkg::pd_rise_t [Cfg.NumRanks-1:0]         rise_i,
-  input  pd_pkg::pd_ts_t                                  offset_i,
   output pd_chk_pkg::pd_eval_t [pd_pkg::NumLanes-1:0]     eval_o,
   output pd_chk_pkg::pd_rise_eval_t [Cfg.NumRanks-1:0]    rise_o
 );
@@ -243,18 +243,36 @@ module pd_rule_eval #(
     end
   end
 
-  // every rise of the clock, for counts and margins
+  // Every rise of the clock, for counts and margins. A rise is stamped as a
+  // command sampled at its CK would be, from the stamp of its clock in the
+  // window. Until the first load the window does not count clocks, and the
+  // offset is still zero.
   pd_rise_eval_t [Cfg.NumRanks-1:0] rise_d;
+  logic                             loads_seen;
+
+  assign loads_seen = |load_window_i || load_far_i.old_valid;
 
   always_comb begin
     for (int unsigned r = 0; r < Cfg.NumRanks; r++) begin
-      count_t debt;
+      count_t         debt;
+      load_index_t    rise_index;
+      pd_pkg::pd_ts_t stamp;
       debt             = $signed(rise_i[r].debt) - pullin;
       rise_d[r].valid  = rise_i[r].valid && rule_enable_i[pd_pkg::R_REF_POSTPONE];
       rise_d[r].broken = rise_d[r].valid && debt == postpone + count_t'(1);
       rise_d[r].debt   = debt;
       rise_d[r].itime  = rise_i[r].itime;
-      rise_d[r].ts     = (rise_i[r].itime + offset_i) & TsMask;
+      rise_index       = load_anchor_i - load_index_t'(clock_of(rise_i[r].itime));
+      stamp            = '0;
+      for (int unsigned j = 0; j < LoadWindow; j++) begin
+        if (rise_index == load_index_t'(j)) begin
+          stamp = stamp_line_i[j];
+        end
+      end
+      if (!loads_seen) begin
+        stamp = {rise_i[r].itime[pd_pkg::ITimeWidth-1:PhaseWidth], PhaseWidth'(0)};
+      end
+      rise_d[r].ts = (stamp + pd_pkg::pd_ts_t'(rise_i[r].itime[PhaseWidth-1:0])) & TsMask;
     end
   end
 

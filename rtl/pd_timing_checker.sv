@@ -12,9 +12,9 @@ module pd_timing_checker #(
   input  logic [LoadWindow-1:0]                                   load_window_i,
   input  logic [$clog2(LoadWindow)-1:0]                           load_anchor_i,
   input  pd_chk_pkg::pd_load_far_t                                load_far_i,
+  input  pd_pkg::pd_ts_t [LoadWindow-1:0]                         stamp_line_i,
   input  pd_chk_pkg::pd_chk_lane_t [pd_pkg::NumLanes-1:0]         lanes_i,
   input  pd_chk_pkg::pd_rise_t [Cfg.NumRanks-1:0]                 rise_i,
-  input  pd_pkg::pd_ts_t                                          offset_i,
   input  pd_pkg::pd_itime_t                                       wm_i,
   input  pd_pkg::pd_drop_t                                        drop_i,
   input  pd_pkg::pd_itime_t                                       released_i,
@@ -66,9 +66,9 @@ module pd_timing_checker #(
     .load_window_i(load_window_i),
     .load_anchor_i(load_anchor_i),
     .load_far_i   (load_far_i),
+    .stamp_line_i (stamp_line_i),
     .lanes_i      (lanes_i),
     .rise_i       (rise_i),
-    .offset_i     (offset_i),
     .eval_o       (eval),
     .rise_o       (rise)
   );

@@ -203,6 +203,7 @@ module pd_top #(
       .released_i     (ingress_released),
       .load_seen_i    (load_seen),
       .load_itime_i   (load_itime),
+      .stamp_ts_i     (stamp_ts),
       .lanes_o        (trace_lanes),
       .drop_o         (trace_drop),
       .released_o     (trace_released),

@@ -38,6 +38,7 @@ module pd_checker_reduced
   input  pd_itime_t                      released_i,
   input  logic                           load_seen_i,
   input  pd_itime_t                      load_itime_i,
+  input  pd_ts_t                         stamp_ts_i,
   output pd_lanes_t                      lanes_o,
   output pd_drop_t                       drop_o,
   output pd_itime_t                      released_o,
@@ -59,6 +60,7 @@ module pd_checker_reduced
   pd_itime_t                 released_q;
   logic                      load_seen_q;
   pd_itime_t                 load_itime_q;
+  pd_ts_t                    stamp_ts_q;
   logic       [NumRules-1:0] min_clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -72,6 +74,7 @@ module pd_checker_reduced
       released_q    <= '0;
       load_seen_q   <= 1'b0;
       load_itime_q  <= '0;
+      stamp_ts_q    <= '0;
       min_clear_q   <= '0;
     end else begin
       enable_q      <= enable_i;
@@ -83,6 +86,7 @@ module pd_checker_reduced
       released_q    <= released_i;
       load_seen_q   <= load_seen_i;
       load_itime_q  <= load_itime_i;
+      stamp_ts_q    <= stamp_ts_i;
       min_clear_q   <= min_clear_i;
     end
   end
@@ -101,6 +105,7 @@ module pd_checker_reduced
     .released_i     (released_q),
     .load_seen_i    (load_seen_q),
     .load_itime_i   (load_itime_q),
+    .stamp_ts_i     (stamp_ts_q),
     .lanes_o        (lanes_o),
     .drop_o         (drop_o),
     .released_o     (released_o),

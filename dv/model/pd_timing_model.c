@@ -72,6 +72,11 @@ typedef struct {
 } drop_t;
 
 typedef struct {
+  uint64_t itime;
+  uint64_t offset;
+} load_t;
+
+typedef struct {
   rank_t rank[PDTM_MAX_RANKS];
   drop_t pending[MAX_PENDING];
   int pending_count;
@@ -80,7 +85,6 @@ typedef struct {
   int paused;
   int64_t last_seen;
   int64_t last_lane;
-  uint64_t offset;
 } subch_t;
 
 typedef struct {
@@ -130,8 +134,8 @@ typedef struct {
   uint64_t rule_enable, margin_mask;
   int enable;
   subch_t subch[PDTM_MAX_SUBCH];
-  /* every load since the reset, oldest first */
-  uint64_t *loads;
+  /* every load since the reset, oldest first, with the offset that it sets */
+  load_t *loads;
   size_t load_count;
   size_t load_capacity;
 
@@ -421,21 +425,35 @@ static event_t *new_event(model_t *m)
   return &m->events[m->event_count++];
 }
 
-/* a load took effect after first and at or before second */
-static int straddles(const model_t *m, uint64_t first, uint64_t second)
+/* the number of loads at or before t, so the newest of them is loads[n - 1] */
+static size_t loads_up_to(const model_t *m, uint64_t t)
 {
   size_t low = 0;
   size_t high = m->load_count;
-  /* the newest load at or before second is loads[low - 1] */
   while (low < high) {
     size_t mid = low + (high - low) / 2;
-    if (m->loads[mid] <= second) {
+    if (m->loads[mid].itime <= t) {
       low = mid + 1;
     } else {
       high = mid;
     }
   }
-  return low > 0 && m->loads[low - 1] > first;
+  return low;
+}
+
+/* a load took effect after first and at or before second */
+static int straddles(const model_t *m, uint64_t first, uint64_t second)
+{
+  size_t n = loads_up_to(m, second);
+  return n > 0 && m->loads[n - 1].itime > first;
+}
+
+/* A loaded time takes effect at phase 0 of its clock, so the offset at t is
+   that of the newest load at or before t, and zero before the first. */
+static uint64_t offset_at(const model_t *m, uint64_t t)
+{
+  size_t n = loads_up_to(m, t);
+  return n > 0 ? m->loads[n - 1].offset : 0;
 }
 
 static void fill_times(const model_t *m, event_t *e, uint64_t first, uint64_t second,
@@ -490,7 +508,8 @@ static void debt_rise(model_t *m, int s, int r)
   rank_t *rk = &sc->rank[r];
   uint64_t t = rk->next_rise;
   int64_t limit = m->reg[PDTM_T_REF_POSTPONE];
-  uint64_t ts = (t + sc->offset) & m->ts_mask;
+  /* a time-driven report is stamped as a command at its CK would be */
+  uint64_t ts = (t + offset_at(m, t)) & m->ts_mask;
 
   rk->next_rise = refresh_interval(m) > 0 ? t + (uint64_t)refresh_interval(m) : NO_TIME;
 
@@ -1171,19 +1190,19 @@ void pdtm_clock_begin(int handle)
   memset(m->viol_inc, 0, sizeof(m->viol_inc));
 }
 
-void pdtm_load(int handle, long long load_itime)
+void pdtm_load(int handle, long long load_itime, long long load_ts)
 {
   model_t *m = get(handle);
   if (m == NULL) {
     return;
   }
-  if (m->load_count > 0 && (uint64_t)load_itime <= m->loads[m->load_count - 1]) {
+  if (m->load_count > 0 && (uint64_t)load_itime <= m->loads[m->load_count - 1].itime) {
     error(m, "time load not after the previous one");
     return;
   }
   if (m->load_count == m->load_capacity) {
     size_t capacity = m->load_capacity == 0 ? 64 : 2 * m->load_capacity;
-    uint64_t *grown = (uint64_t *)realloc(m->loads, capacity * sizeof(uint64_t));
+    load_t *grown = (load_t *)realloc(m->loads, capacity * sizeof(load_t));
     if (grown == NULL) {
       error(m, "no memory for time loads");
       return;
@@ -1191,7 +1210,9 @@ void pdtm_load(int handle, long long load_itime)
     m->loads = grown;
     m->load_capacity = capacity;
   }
-  m->loads[m->load_count++] = (uint64_t)load_itime;
+  m->loads[m->load_count].itime = (uint64_t)load_itime;
+  m->loads[m->load_count].offset = ((uint64_t)load_ts - (uint64_t)load_itime) & m->ts_mask;
+  m->load_count++;
 }
 
 void pdtm_drop(int handle, int subch, int ranks, long long first_itime, long long last_itime)
@@ -1281,7 +1302,6 @@ int pdtm_command(int handle, int subch, int lane, int cmd, int ap, int rank, int
   if (itime > sc->last_seen) {
     sc->last_seen = itime;
   }
-  sc->offset = ((uint64_t)ts - now) & m->ts_mask;
   memset(m->last, 0, sizeof(m->last));
   if (!m->enable) {
     return 0;

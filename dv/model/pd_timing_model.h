@@ -140,7 +140,7 @@ void pdtm_set_enable(int handle, int enable);
 
 /* one clock of stimulus: begin, loads, drops, lanes in time order, released, end */
 void pdtm_clock_begin(int handle);
-void pdtm_load(int handle, long long load_itime);
+void pdtm_load(int handle, long long load_itime, long long load_ts);
 /* a drop of several ranks is given one call per rank, each with that rank's own times */
 void pdtm_drop(int handle, int subch, int ranks, long long first_itime, long long last_itime);
 int pdtm_command(int handle, int subch, int lane, int cmd, int ap, int rank, int group, int bank,

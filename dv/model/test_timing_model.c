@@ -501,8 +501,8 @@ static void test_horizon(void)
 
   /* a legality report beyond it: time, timestamp and straddle from the replaced time */
   t = act + 2 * horizon + 1000;
-  pdtm_load(h, act + 10);
-  pdtm_load(h, t - horizon + 1);
+  pdtm_load(h, act + 10, act + 10);
+  pdtm_load(h, t - horizon + 1, t - horizon + 1);
   command(h, PDTM_CMD_ACT, 0, 0, 0, t);
   CHECK(seen_count == 1 && seen[0].rule == PDTM_R_ILL_ACT_OPEN &&
             seen[0].first_cmd == PDTM_CMD_ACT && seen[0].first_itime == t - horizon &&
@@ -517,7 +517,7 @@ static void test_horizon(void)
   pdtm_set_timing(h, PDTM_T_REFI, 0);
   command(h, PDTM_CMD_PREAB, 0, 0, 0, 50);
   command(h, PDTM_CMD_ACT, 0, 0, 0, act);
-  pdtm_load(h, act + 10);
+  pdtm_load(h, act + 10, act + 10);
   command(h, PDTM_CMD_ACT, 0, 0, 0, act + horizon + 20);
   CHECK(seen_count == 1 && seen[0].first_itime == act + 20 && seen[0].measured == horizon &&
             seen[0].straddle == 0,

@@ -10,7 +10,8 @@ package pd_checker_model_pkg;
   import "DPI-C" function void pdtm_set_margin_mask(input int handle, input longint mask);
   import "DPI-C" function void pdtm_set_enable(input int handle, input int enable);
   import "DPI-C" function void pdtm_clock_begin(input int handle);
-  import "DPI-C" function void pdtm_load(input int handle, input longint load_itime);
+  import "DPI-C" function void pdtm_load(input int handle, input longint load_itime,
+                                         input longint load_ts);
   import "DPI-C" function void pdtm_drop(input int handle, input int subch, input int ranks,
                                          input longint first_itime, input longint last_itime);
   import "DPI-C" function int pdtm_command(input int handle, input int subch, input int lane,

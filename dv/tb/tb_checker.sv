@@ -27,6 +27,7 @@ module tb_checker #(
   pd_itime_t   [NumSubch-1:0]           released;
   logic                                 load_seen;
   pd_itime_t                            load_itime;
+  pd_ts_t                               stamp_ts;
   pd_lanes_t   [NumSubch-1:0]           lanes_out;
   pd_drop_t    [NumSubch-1:0]           drop_out;
   pd_itime_t   [NumSubch-1:0]           released_out;
@@ -52,6 +53,7 @@ module tb_checker #(
     .released_i     (released),
     .load_seen_i    (load_seen),
     .load_itime_i   (load_itime),
+    .stamp_ts_i     (stamp_ts),
     .lanes_o        (lanes_out),
     .drop_o         (drop_out),
     .released_o     (released_out),
@@ -153,6 +155,7 @@ module tb_checker #(
   longint    load_value;
   bit        load_held;
   longint    load_at;
+  longint    stamp_at;
   int        release_cap;
   int        errors;
   int        error_prints;
@@ -354,7 +357,7 @@ module tb_checker #(
     longint ts;
     pdtm_clock_begin(model);
     skipped_detail[cycle % HistoryDepth] = "";
-    if (load_request) pdtm_load(model, load_at);
+    if (load_request) pdtm_load(model, load_at, load_value & TsMask);
     for (int s = 0; s < NumSubch; s++) begin
       // each rank's drop sits at its own first dropped command, which drop_i does not carry
       for (int r = 0; r < Cfg.NumRanks; r++) begin
@@ -780,6 +783,8 @@ module tb_checker #(
     end else begin
       ingress(slots, lanes_next, drop_next, released_next);
       model_clock(lanes_next, drop_next, released_next, record);
+      // the time base's stamp of the tap clock, which a load of that clock arrives with
+      stamp_at = (tap_clock * PhasesPerClock + offset) & TsMask;
       tap_clock++;
     end
     load_request = 0;
@@ -794,6 +799,7 @@ module tb_checker #(
     enable = enable_now;
     load_seen = load_held;
     load_itime = pd_itime_t'(load_at);
+    stamp_ts = pd_ts_t'(stamp_at);
     min_clear = clear_request;
     for (int r = 0; r < NumRules; r++) if (clear_request[r]) pdtm_min_clear(model, r);
     clear_request = '0;
@@ -847,6 +853,7 @@ module tb_checker #(
     offset = 0;
     load_held = 0;
     load_at = 0;
+    stamp_at = 0;
     wm_valid = 0;
     run(clocks);
     // the first clock out of reset carries traffic
@@ -1766,6 +1773,7 @@ module tb_checker #(
     longint base;
     longint last_tap;
     longint first_refresh;
+    longint offsets [longint];
     pd_viol_t events [$];
     if (!$value$plusargs("cases=%d", cases)) cases = 40;
     values = '0;
@@ -1883,6 +1891,7 @@ module tb_checker #(
         load_request = 1;
       end
       step();
+      offsets[tap_clock - 1] = offset;
       foreach (seconds[k]) begin
         if (!out[k] && tap_clock - 1 >= seconds[k] / 8) begin
           if (postpone) out[k] = longint'(released[subchs[k]]) > seconds[k];
@@ -1915,7 +1924,12 @@ module tb_checker #(
       bit due;
       int between;
       int found;
+      longint first_ts;
+      longint second_ts;
       if (k >= cases) break;
+      // both timestamps in the base that stamps the clock of the later command or the rise
+      second_ts = (seconds[k] + offsets[seconds[k] / 8]) & TsMask;
+      first_ts = (firsts[k] + offsets[seconds[k] / 8]) & TsMask;
       between = 0;
       foreach (loads[i]) if (loads[i] > firsts[k] && loads[i] <= seconds[k]) between++;
       due = between > 0;
@@ -1930,12 +1944,20 @@ module tb_checker #(
         fail($sformatf("case %0d: the model's straddle flag %0d, %0d loads after CK %0d and up to CK %0d", k,
                        events[k].straddle, between, firsts[k], seconds[k]));
       end
+      if (longint'(events[k].first_ts) != first_ts || longint'(events[k].second_ts) != second_ts) begin
+        fail($sformatf("case %0d: the model's timestamps %0h and %0h, %0h and %0h in the base of clock %0d", k,
+                       events[k].first_ts, events[k].second_ts, first_ts, second_ts, seconds[k] / 8));
+      end
       found = 0;
       foreach (dut_log[i]) begin
         if (dut_log[i].rule == events[k].rule && dut_log[i].subch == events[k].subch &&
             dut_log[i].second_itime == events[k].second_itime) begin
           found++;
           if (dut_log[i].straddle != due) wrong[due]++;
+          if (longint'(dut_log[i].first_ts) != first_ts || longint'(dut_log[i].second_ts) != second_ts) begin
+            fail($sformatf("case %0d: the checker's timestamps %0h and %0h, %0h and %0h in the base of clock %0d",
+                           k, dut_log[i].first_ts, dut_log[i].second_ts, first_ts, second_ts, seconds[k] / 8));
+          end
         end
       end
       if (found != 1) fail($sformatf("case %0d: the checker gave %0d events for it", k, found));
@@ -2898,11 +2920,13 @@ module tb_checker #(
     load_request = 0;
     load_held = 0;
     load_at = 0;
+    stamp_at = 0;
     lanes = '0;
     drop = '0;
     released = '0;
     load_seen = 0;
     load_itime = '0;
+    stamp_ts = '0;
     min_clear = '0;
     set_enable(1);
     enable = 1'b1;

@@ -115,6 +115,7 @@ module tb_checker_smoke;
     .released_i     (released_in),
     .load_seen_i    (1'b0),
     .load_itime_i   ('0),
+    .stamp_ts_i     ('0),
     .lanes_o        (lanes_out),
     .drop_o         (drop_out),
     .released_o     (released_out),

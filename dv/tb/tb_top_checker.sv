@@ -97,7 +97,7 @@ module tb_top_checker #(
     pdtm_clock_begin(model);
     if (systime_load) begin
       offset = (systime - base) & TsMask;
-      pdtm_load(model, longint'(base));
+      pdtm_load(model, longint'(base), longint'(systime & TsMask));
     end
     for (int s = 0; s < NumSubch; s++) begin
       int lane = 0;
