@@ -90,6 +90,8 @@ module tb_checker_smoke;
   pd_lanes_t [Subchs-1:0]             lanes_in;
   pd_drop_t [Subchs-1:0]              drop_in;
   pd_itime_t [Subchs-1:0]             released_in;
+  logic                               load_seen;
+  pd_ts_t                             stamp_ts;
   pd_lanes_t [Subchs-1:0]             lanes_out;
   pd_drop_t [Subchs-1:0]              drop_out;
   pd_itime_t [Subchs-1:0]             released_out;
@@ -113,9 +115,9 @@ module tb_checker_smoke;
     .lanes_i        (lanes_in),
     .drop_i         (drop_in),
     .released_i     (released_in),
-    .load_seen_i    (1'b0),
+    .load_seen_i    (load_seen),
     .load_itime_i   ('0),
-    .stamp_ts_i     ('0),
+    .stamp_ts_i     (stamp_ts),
     .lanes_o        (lanes_out),
     .drop_o         (drop_out),
     .released_o     (released_out),
@@ -189,6 +191,9 @@ module tb_checker_smoke;
       lanes_in    = '0;
       drop_in     = '0;
       lane        = 0;
+      // a load at clock 0 sets the offset that the lanes carry
+      load_seen   = 1'b1;
+      stamp_ts    = pd_ts_t'(8 * c + TsOffset);
       while (next < commands.size() && commands[next].itime < 8 * (c + 1)) begin
         lanes_in[0][lane].valid = 1'b1;
         lanes_in[0][lane].cmd   = commands[next].cmd;
@@ -297,6 +302,8 @@ module tb_checker_smoke;
     lanes_in    = '0;
     drop_in     = '0;
     released_in = '0;
+    load_seen   = 1'b0;
+    stamp_ts    = '0;
     rst_n       = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
