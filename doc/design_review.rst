@@ -653,5 +653,5 @@ listed known issues named in the table.
    * - 95
      - A REF_POSTPONE report whose subchannel issued nothing between its last command and the rise, with a load moving the base in between, reads the rise's timestamp in the base of the last command, and the trace decoder finds the record out of internal-time order.
      - Low
-     - Open. The specification does not say which base a time-driven report takes.
-     - top_postpone_idle_base (known issue)
+     - Fixed. The specification places both timestamps of a time-driven report in the base that stamps the rise's clock. The checker keeps the time base's stamp of each clock of the load window and stamps a rise from its own clock's entry. The timing model stamps it the same way and had used the base of the first command after the rise, which also differed from the checker behind a backlog with loads (checker_straddle_postpone in Verilator).
+     - top_postpone_idle_base, top_straddle_postpone, checker_straddle_postpone (timestamps checked against the base of the rise's clock)
