@@ -271,6 +271,30 @@ package pd_chk_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Window index of a clock, the anchor less the clock's low bits. Only the
+  // bits of the caller's index width are meaningful.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic pd_load_index_t window_index(pd_load_index_t anchor, pd_clock_t clock);
+    return anchor - pd_load_index_t'(clock);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Loads after a reference kept at full width: the window bits past its
+  // index, or every bit when it lies before the tail, and whether the newest
+  // load that has left the window follows it.
+  typedef struct packed {
+    pd_load_bits_t after;
+    logic          kept;
+  } pd_loads_after_t;
+
+  function automatic pd_loads_after_t loads_after(pd_clock_t clock, pd_load_index_t index,
+                                                  pd_load_far_t far);
+    pd_loads_after_t loads;
+    loads.after = past_tail(clock, far) ? ~loads_from(index) : '1;
+    loads.kept  = far.old_valid && clock < far.old;
+    return loads;
+  endfunction
+
   // the same for any clock, for assertions
   function automatic logic in_window(pd_clock_t clock, pd_clock_t tail, int unsigned size);
     pd_clock_t distance;

@@ -115,6 +115,10 @@ module pd_rule_eval #(
   typedef logic [$clog2(LoadWindow)-1:0] load_index_t;
   typedef logic [LoadWindow-1:0]         load_bits_t;
 
+  pd_load_index_t anchor;
+
+  assign anchor = pd_load_index_t'(load_anchor_i);
+
   pd_eval_t [Lanes-1:0] eval_d;
 
   always_comb begin
@@ -124,7 +128,7 @@ module pd_rule_eval #(
       load_index_t newest_index;
       load_index_t prev_index;
       load_bits_t  loads;
-      load_bits_t  after_prev;
+      pd_loads_after_t after_prev;
       pd_clock_t   prev_clock;
       load_index_t tail_distance;
       logic [LoadAgeLowWidth:0] far_low;
@@ -216,7 +220,7 @@ module pd_rule_eval #(
       eval_d[k].offset         = (lane.lane.ts - lane.lane.itime) & TsMask;
       eval_d[k].itime_high_dec = lane.lane.itime[pd_pkg::ITimeWidth-1:SpWidth] - 1'b1;
       eval_d[k].ts_high_dec    = lane.lane.ts[pd_pkg::TsMaxWidth-1:SpWidth] - 1'b1;
-      lane_index   = load_anchor_i - load_index_t'(clock_of(lane.lane.itime));
+      lane_index   = load_index_t'(window_index(anchor, clock_of(lane.lane.itime)));
       loads        = load_window_i & load_bits_t'(loads_from(pd_load_index_t'(lane_index)));
       newest_index = load_index_t'(first_load(pd_load_bits_t'(loads)));
       eval_d[k].load_valid = |loads || load_far_i.old_valid;
@@ -235,11 +239,9 @@ module pd_rule_eval #(
         eval_d[k].load_gap = {far_age[LoadAgeWidth-2:0], lane.lane.itime[PhaseWidth-1:0]};
       end
       prev_clock = clock_of(lane.prev_itime);
-      prev_index = load_anchor_i - load_index_t'(prev_clock);
-      after_prev = past_tail(prev_clock, load_far_i) ?
-                   ~load_bits_t'(loads_from(pd_load_index_t'(prev_index))) : '1;
-      eval_d[k].load_wide = |(loads & after_prev) ||
-                            (load_far_i.old_valid && prev_clock < load_far_i.old);
+      prev_index = load_index_t'(window_index(anchor, prev_clock));
+      after_prev = loads_after(prev_clock, pd_load_index_t'(prev_index), load_far_i);
+      eval_d[k].load_wide = |(loads & load_bits_t'(after_prev.after)) || after_prev.kept;
     end
   end
 
@@ -262,7 +264,7 @@ module pd_rule_eval #(
       rise_d[r].broken = rise_d[r].valid && debt == postpone + count_t'(1);
       rise_d[r].debt   = debt;
       rise_d[r].itime  = rise_i[r].itime;
-      rise_index       = load_anchor_i - load_index_t'(clock_of(rise_i[r].itime));
+      rise_index       = load_index_t'(window_index(anchor, clock_of(rise_i[r].itime)));
       stamp            = '0;
       for (int unsigned j = 0; j < LoadWindow; j++) begin
         if (rise_index == load_index_t'(j)) begin

@@ -95,6 +95,10 @@ module pd_timing_checker #(
   typedef logic [$clog2(LoadWindow)-1:0] load_index_t;
   typedef logic [LoadWindow-1:0]         load_bits_t;
 
+  pd_load_index_t anchor;
+
+  assign anchor = pd_load_index_t'(load_anchor_i);
+
   load_bits_t [Lanes-1:0] after_lane;
   load_bits_t [Ranks-1:0] after_last;
   logic [Ranks-1:0]       far_last;
@@ -102,17 +106,18 @@ module pd_timing_checker #(
   always_comb begin
     for (int unsigned k = 0; k < Lanes; k++) begin
       load_index_t lane_index;
-      lane_index    = load_anchor_i - load_index_t'(clock_of(lanes_i[k].lane.itime));
+      lane_index    = load_index_t'(window_index(anchor, clock_of(lanes_i[k].lane.itime)));
       after_lane[k] = ~load_bits_t'(loads_from(pd_load_index_t'(lane_index)));
     end
     for (int unsigned r = 0; r < Ranks; r++) begin
-      load_index_t last_index;
-      pd_clock_t   last_clock;
+      load_index_t     last_index;
+      pd_clock_t       last_clock;
+      pd_loads_after_t loads;
       last_clock    = clock_of(last_itime_q[r]);
-      last_index    = load_anchor_i - load_index_t'(last_clock);
-      after_last[r] = past_tail(last_clock, load_far_i) ?
-                      ~load_bits_t'(loads_from(pd_load_index_t'(last_index))) : '1;
-      far_last[r]   = load_far_i.old_valid && last_clock < load_far_i.old;
+      last_index    = load_index_t'(window_index(anchor, last_clock));
+      loads         = loads_after(last_clock, pd_load_index_t'(last_index), load_far_i);
+      after_last[r] = load_bits_t'(loads.after);
+      far_last[r]   = loads.kept;
     end
   end
 
@@ -142,7 +147,7 @@ module pd_timing_checker #(
           end
         end
       end
-      rise_index = load_anchor_i - load_index_t'(clock_of(rise_i[r].itime));
+      rise_index = load_index_t'(window_index(anchor, clock_of(rise_i[r].itime)));
       ref_straddle_d[r] =
           |(load_window_i & load_bits_t'(loads_from(pd_load_index_t'(rise_index))) & after_ref) ||
           far_ref;
