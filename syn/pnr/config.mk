@@ -66,6 +66,11 @@ PNR_SETUP_SLACK_MARGIN_pd_side_queue_default = 60
 # between registers met, so its repairs aim 30 ps past zero.
 PNR_SETUP_SLACK_MARGIN_pd_checker_reduced = 30
 
+# With the stamp line for postponement reports, that layout missed hold at BC
+# by 5.1 ps between two registers of the timing settings, with a clock skew of
+# 17 ps between them, so its hold repair aims 10 ps past zero.
+PNR_HOLD_SLACK_MARGIN_pd_checker_reduced = 10
+
 ifneq ($(PNR_DIE_AREA_$(PNR_UNIT)),)
 export DIE_AREA  = $(PNR_DIE_AREA_$(PNR_UNIT))
 export CORE_AREA = $(PNR_CORE_AREA_$(PNR_UNIT))
