@@ -49,6 +49,7 @@ module pd_packer #(
   localparam int unsigned ChunkBytes = LinesPerClock * LineBytes;
   localparam int unsigned ChunkBits = ChunkBytes * 8;
   localparam int unsigned WindowBits = ChunkBits + LineBits;
+  localparam int unsigned WindowBytes = ChunkBytes + LineBytes;
   localparam int unsigned SyncBytes = 24;
   localparam int unsigned CtxBytes = Cfg.HasCodec ? CodecCtxBytes * Cfg.NumSubch : 0;
   localparam int unsigned CtxBits = CodecCtxBytes * 8;
@@ -67,9 +68,16 @@ module pd_packer #(
   localparam int unsigned LenWidth = 6;
   localparam pd_ts_t TsMask = (Cfg.TsWidth >= TsMaxWidth) ? '1 : ((pd_ts_t'(1) << Cfg.TsWidth) - 1);
 
+  // Where a sync record and a record of the largest size do not fit behind a
+  // block end at the open line's end in every chunk, a clock that starts a
+  // block may fill the window (the open line and the chunk's lines) up to its
+  // last byte, which closes no more lines than a chunk does.
+  localparam bit WindowSync = LineBytes + SyncBytes + CtxBytes + MaxRecBytes > ChunkBytes;
+  localparam int unsigned SyncRoomBytes = WindowSync ? WindowBytes - 1 : ChunkBytes;
+
   // room for records in a chunk, and in a block behind its sync record
   localparam logic [OffsetWidth-1:0] ChunkRoom = OffsetWidth'(ChunkBytes);
-  localparam logic [OffsetWidth-1:0] SyncChunkRoom = OffsetWidth'(ChunkBytes - SyncBytes);
+  localparam logic [OffsetWidth-1:0] SyncChunkRoom = OffsetWidth'(SyncRoomBytes - SyncBytes);
   localparam logic [LimitWidth-1:0] BlockRoom = LimitWidth'(BlockBytes - SyncBytes);
 
   localparam logic [7:0] SyncFlags = {3'b000, Cfg.TsWidth > RawTsWidth, 3'(Cfg.NumSubch - 1), 1'b0};
@@ -87,7 +95,7 @@ module pd_packer #(
   limit_t  block_room;
 
   assign sync_bytes      = offset_t'(SyncBytes) + (codec_i ? offset_t'(CtxBytes) : '0);
-  assign sync_chunk_room = offset_t'(ChunkBytes) - sync_bytes;
+  assign sync_chunk_room = offset_t'(SyncRoomBytes) - sync_bytes;
   assign block_room      = limit_t'(BlockBytes) - limit_t'(sync_bytes);
 
   typedef struct packed {
@@ -392,8 +400,21 @@ module pd_packer #(
   logic [NumRecs-1:0][NumRecs-1:0] held_run_fits;
   logic [NumRecs-1:0][NumRecs-1:0] run_fits;
   offset_t cross_room;
+  room_t cross_room_full;
 
-  assign cross_room = offset_t'(cross_room_q);
+  // The fill of the open line is the block end's distance short of a whole
+  // line, so the window's bytes past the chunk come from the loop's own
+  // registers, ahead of the run sums.
+  if (WindowSync) begin : g_window_room
+    room_t window_slack;
+
+    assign window_slack    = room_t'(FillWidth'(block_limit_q[FillWidth-1:0] + ~base_q[FillWidth-1:0]));
+    assign cross_room_full = cross_room_q + window_slack;
+  end else begin : g_chunk_room
+    assign cross_room_full = cross_room_q;
+  end
+
+  assign cross_room = offset_t'(cross_room_full);
 
   always_comb begin
     in_run_fits   = '0;
@@ -427,7 +448,7 @@ module pd_packer #(
   // ring takes the trigger's line in the block of the clock.
   assign cross_trigger_ok = trigger_seen_q ? settled_q :
       (cur_first_trigger & cur_pending & block_fits) == '0;
-  assign crossing = pad && !limit_next_q && cross_trigger_ok && !cross_room_q[RoomWidth-1];
+  assign crossing = pad && !limit_next_q && cross_trigger_ok && !cross_room_full[RoomWidth-1];
 
   assign take = cur_pending & fits & {NumRecs{!hold && !skip}} |
       rest & behind_fits & {NumRecs{crossing}};
@@ -1084,6 +1105,7 @@ module pd_packer #(
     assert (Cfg.TsWidth >= RawTsWidth && Cfg.TsWidth <= TsMaxWidth);
     assert (LinesPerClock >= 2 && LinesPerClock < (1 << ClosedWidth));
     assert (ChunkBytes >= NumRecs * RawRecBytes + SyncBytes);
+    assert (!WindowSync || WindowBytes - 1 >= LineBytes + SyncBytes + CtxBytes + MaxRecBytes);
   end
 
   // the sync record and a coded record of the largest size share the first chunk
@@ -1167,10 +1189,44 @@ module pd_packer #(
   else $error("pd_packer: room behind the block end %0d, expected %0d", $signed(cross_room_q),
               $signed(room_t'(chunk_limit_q) - room_t'(block_limit_q) - room_t'(sync_bytes)));
 
+  // a clock that starts a block may reach the window's last byte where the
+  // sync record is long, and every other clock stays within the chunk
+  logic place_window_q;
+
+  always_ff @(posedge clk_i) begin
+    place_window_q <= WindowSync && sync_place;
+  end
+
   ap_chunk_size :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    place_valid_q |-> place_bytes <= BytesWidth'(ChunkBytes) && place_bytes != '0)
-  else $error("pd_packer: chunk of %0d bytes", place_bytes);
+    place_valid_q |-> place_bytes != '0 && (place_window_q ?
+      32'(fill_q) + 32'(place_bytes) < WindowBytes : place_bytes <= BytesWidth'(ChunkBytes)))
+  else $error("pd_packer: chunk of %0d bytes from fill %0d", place_bytes, fill_q);
+
+  // the window's bytes past the chunk follow the open line's fill
+  if (WindowSync) begin : g_window_checks
+    room_t window_slack_q;
+
+    always_ff @(posedge clk_i) begin
+      window_slack_q <= g_window_room.window_slack;
+    end
+
+    ap_window_slack :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      place_valid_q && place_sync_q && place_block_end_q |->
+        window_slack_q == room_t'(LineBytes - 1) - room_t'(fill_q))
+    else $error("pd_packer: %0d bytes of the window past the chunk, fill %0d", window_slack_q, fill_q);
+
+    // a block end at the open line's end leaves room for the sync record and
+    // a record of the largest size behind it
+    ap_window_cross_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      capturing_i && !sync_due_q && block_within_chunk &&
+        block_limit_q - limit_t'(base_q) <= limit_t'(LineBytes) |->
+        !cross_room_full[RoomWidth-1] && cross_room_full >= room_t'(MaxRecBytes))
+    else $error("pd_packer: room of %0d bytes behind a block end at the open line's end",
+                $signed(cross_room_full));
+  end
 
   // no record stamped before the start is taken, and no old trigger counts
   pd_itime_t [NumRecs-1:0] itime_q;
