@@ -200,7 +200,7 @@ LATENCY_TESTS      := top_viol_latency top_codec_viol_latency top_max_viol_laten
   top_viol_latency_load_traffic top_codec_viol_latency_load_traffic top_codec_run_load \
   top_viol_latency_block_end top_codec_viol_latency_block_end top_max_codec_viol_latency_block_end \
   top_viol_latency_block_traffic top_codec_viol_latency_block_traffic top_codec_viol_latency_block_traffic_2 \
-  top_codec_viol_latency_block_traffic_3
+  top_codec_viol_latency_block_traffic_3 top_max_codec_viol_latency_block_traffic
 
 latency:
 	@mkdir -p $(BUILD)
