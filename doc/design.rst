@@ -122,6 +122,12 @@ and ``make latency`` measures 16 clocks there, and 15 with the codec off
 (``top_viol_latency_load_traffic``). When the packer placed the sync record and the rest of such a
 bundle in a clock of its own, that pair took 17 clocks. These edges were
 worked out from the RTL and the measured figures, not read from a trace.
+In the maximum build with the codec on, the 152-byte sync record and the
+violation record behind it fit the clock because the packer may then fill
+its whole window, and ``make latency`` measures 16 clocks for all 384 pairs
+of ``top_max_codec_viol_latency_block_end`` and all 1,280 of
+``top_max_codec_viol_latency_block_traffic``. With the chunk alone, 2 of the
+384 and 14 of the 1,280 took 17.
 
 The sequencer publishes its trigger-record bound from its loop at clock 9
 (Trigger unit), and the side leaf takes that bound straight from the
@@ -1260,11 +1266,30 @@ pd_packer
   from the first such record up to it, taken from the same sums, so no
   adder waits for the choice of the first record.
 
+  A long sync record is given the rest of the window. Where the sync record
+  and a 32-byte record do not fit behind a block end at the open line's end
+  in a chunk, as in the maximum build with the codec on (152 bytes), a clock
+  that places a sync record may fill the window of the open line and the
+  chunk's lines up to its last byte, which closes no more lines than a
+  chunk does. The room behind a sync record at a block end then grows by
+  the window's bytes past the chunk, the open line's free bytes less one.
+  The loop takes them from the low bits of its block limit and base,
+  because the block ends at a line start, and adds them to ``cross_room_q``
+  beside the run sums. A block end at the open line's end thus leaves 39
+  bytes behind the 152-byte sync record, enough for a violation record, and
+  a sync record at the start of a clock leaves 103. A block end further
+  into the window leaves the sync record no room, and the loop pads first.
+  The parameters choose the window at elaboration (``WindowSync``), so the
+  builds whose sync record fits, the default build among them, keep the
+  chunk's logic. ``ap_window_slack`` and ``ap_window_cross_room`` check the
+  added room, and ``ap_chunk_size`` the window's end.
+
   The loop pads the block and places the sync record at the start of the
   next clock instead, as it does for a block that ends at the chunk's end,
   when
 
-  * the sync record does not fit the chunk behind the block end,
+  * the sync record does not fit the chunk (or the window) behind the block
+    end,
   * the next block is the ring's limit block, described below,
   * a trigger record has been packed and the freeze point is not yet
     settled (the hold of a block start below), or

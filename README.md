@@ -75,8 +75,9 @@ but the trigger unit and this revision's reduced checker passing (the
 checker misses the reset's recovery check by 19.9 ps and has no equivalence
 result). Both latency targets are met in every case that `make latency`
 and `make trig-latency` measure, in the default and the maximum build, with
-the codec on and off, but for block ends in the maximum build with the codec
-on, whose 152-byte sync record rarely fits behind a block end (17 clocks).
+the codec on and off, also at block ends in the maximum build with the codec
+on, where the packer may fill its whole window to place the 152-byte sync
+record behind a block end.
 Several timing targets stand in the
 known-issues list with their best figures: the whole top misses 550 MHz,
 several units alone miss it by ideal clocks and the checker also by the estimate, the maximum build's sequencer
@@ -167,7 +168,7 @@ miss.
 | Lost records, 1,000,000 commands at minimum spacing, default build, on-chip, raw | none | 0 lost on this revision's RTL: five commands in every clock on both subchannels (top_stress_peak) lost 0 of 1,010,000 in 101,323 clocks, and legal traffic (top_stress_legal) 0 of 1,001,084 in 896,323 clocks, 46 laps of the buffer each (simulator) | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200 TEST_TOOLS=sim` |
 | Lost records with the codec on, the same streams | none | 0 lost on the same revision: top_codec_stress_peak 0 of 1,010,000 in 109,554 clocks at 2.58:1, and top_codec_stress_legal 0 of 1,001,084 in 904,554 clocks at 2.20:1 (simulator). An earlier revision lost 1,270 of 110,000 in Verilator, which did not come back, and its cause was not found | `make test TEST_LISTS=dv/tests/long/top_stress.list TEST_TIMEOUT=7200 TEST_TOOLS=sim` |
 | Compression against the 96-bit raw record over every byte written, default build: sequential reads with page hits, uniform random addresses | 3:1 and 1.8:1 | 6.86:1 and 2.38:1 (top_codec_compression_seq and _random). An idle stream of REFab at tREFI 17,160 CK: 22.67:1 on the coded bytes and 12.75:1 on the bytes written for one rank, 2.96:1 and 2.55:1 for two ranks issued in turn (top_codec_compression_refresh1 and _refresh2). Simulator, the same revision as the stress runs | `make compression TEST_TOOLS=sim` |
-| Violation record in the trace after the slot that samples the later command | 16 clocks | Default build: 15 clocks with the codec off and 16 with it on: alone (top_viol_latency), with a command of the other subchannel in the tap clock (_other), with the sequencer armed to fire and record (_armed), on a branch of action word zero (_armed_zero) and on a branch that only records (_armed_record), with a system-time load swept from six clocks before to three or four after the later command (_load), with two such loads (_two_loads) and with one while rank 1 of both subchannels is busy (_load_traffic), and 16 for a refresh-run member's violation with the codec on, alone and with a load after it (top_codec_run_viol, top_codec_run_load). Maximum build: 16 with the codec off and on, alone and with a load swept the same way (top_max_viol_latency, top_max_codec_viol_latency, top_max_viol_latency_load, top_max_codec_viol_latency_load). With the violation records ending and opening trace blocks, 384 pairs with no other traffic and 1,280 pairs three times with rank 1 of both subchannels busy: 16 clocks with the codec on and 15 with it off (top_codec_viol_latency_block_end, _block_traffic to _3, top_viol_latency_block_end, _block_traffic), where the revision before gave 17 for 2 of 384 and 14 to 29 of 1,280 pairs, and in top_codec_viol_latency_load_traffic, 16 (17 before). Maximum build with the codec on and the records at block ends: 17 clocks for 2 of 384 pairs, each the first record of its block, missed (top_max_codec_viol_latency_block_end, known issue). Simulator, this revision | `make latency` |
+| Violation record in the trace after the slot that samples the later command | 16 clocks | Default build: 15 clocks with the codec off and 16 with it on: alone (top_viol_latency), with a command of the other subchannel in the tap clock (_other), with the sequencer armed to fire and record (_armed), on a branch of action word zero (_armed_zero) and on a branch that only records (_armed_record), with a system-time load swept from six clocks before to three or four after the later command (_load), with two such loads (_two_loads) and with one while rank 1 of both subchannels is busy (_load_traffic), and 16 for a refresh-run member's violation with the codec on, alone and with a load after it (top_codec_run_viol, top_codec_run_load). Maximum build: 16 with the codec off and on, alone and with a load swept the same way (top_max_viol_latency, top_max_codec_viol_latency, top_max_viol_latency_load, top_max_codec_viol_latency_load). With the violation records ending and opening trace blocks, 384 pairs with no other traffic and 1,280 pairs three times with rank 1 of both subchannels busy: 16 clocks with the codec on and 15 with it off (top_codec_viol_latency_block_end, _block_traffic to _3, top_viol_latency_block_end, _block_traffic), where the revision before gave 17 for 2 of 384 and 14 to 29 of 1,280 pairs, and in top_codec_viol_latency_load_traffic, 16 (17 before). Maximum build with the codec on and the records at block ends: 16 clocks for 384 pairs alone and 1,280 pairs with rank 1 of both subchannels busy (top_max_codec_viol_latency_block_end, top_max_codec_viol_latency_block_traffic), where the packer of the revision before gave 17 for 2 of the 384 pairs, each the first record of its block, and for 14 of the 1,280. Simulator, this revision | `make latency` |
 | Trigger out after the matching command, after the command of a violation-event condition, and after trig_i (skid buffers empty) | 10 clocks | 10, 10 and 10 clocks, and 10 for the third of four violations in one clock (simulator, this revision), and 10 clocks with the sequencer armed in the latency tests | `make trig-latency` |
 | Inexact events, worst-case stream, k = 32, victim banks of 8, one pair per clock | 0 | 0 of 100,000 pairs in the simulator (topk_worst, checked in every clock against the C model of the ordered buffer). The top-k RTL is the same in this revision | `make topk-inexact` |
 | Long checker runs: references at the 2^24 - 1 CK horizon, a postponement report 16.8 million CK after its REFab, 1,000,000 legal commands against the reference model | pass | checker_horizon, checker_ref_horizon and checker_soak_long pass in the simulator on the boundary revision, whose checker is this revision's | `make test TEST_LISTS="dv/tests/long/checker_horizon.list dv/tests/long/checker_soak.list" TEST_TOOLS=sim` |
