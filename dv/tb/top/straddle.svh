@@ -30,6 +30,7 @@
     int second_phase;
     bit second_at_zero;
     bit marker;
+    bit hold;
     straddle_loads_e loads;
   } straddle_case_t;
 
@@ -176,7 +177,9 @@
 
   // Backlog subchannels of case k: the pair's own, the other one, or in wide builds also a random set with
   // staggered starts. The backlog length is then drawn up to the longest that the skid model shows without a
-  // drop, and is that longest one time in three. The caller sets the gap between the two commands.
+  // drop, and is that longest one time in three. The caller sets the gap between the two commands. A case with
+  // hold set takes a backlog on its own subchannel alone that covers both commands, the later one in one of
+  // the backlog's last three clocks, so that the skid model holds it.
   function automatic void straddle_draw(ref straddle_case_t plan, input int k, input bit pair, input int clocks,
                                         input int subch);
     bundle_t window [$];
@@ -188,7 +191,10 @@
       plan.backlog[s] = 1'b0;
       plan.start[s] = 0;
     end
-    if (NumSubch > 2 && k % 8 >= 4) begin
+    if (plan.hold) begin
+      plan.subch = (subch >= 0) ? subch : 0;
+      plan.backlog[plan.subch] = 1'b1;
+    end else if (NumSubch > 2 && k % 8 >= 4) begin
       int count;
       plan.subch = $urandom_range(NumSubch - 1);
       count = 0;
@@ -207,7 +213,7 @@
       plan.backlog[(mode == 0 || mode == 2) ? 0 : NumSubch - 1] = 1'b1;
     end
     if (subch >= 0) plan.subch = subch;
-    plan.end_offset = int'($urandom_range(5)) - 3;
+    plan.end_offset = plan.hold ? -int'($urandom_range(2)) : int'($urandom_range(5)) - 3;
     plan.first_phase = $urandom_range(4);
     plan.second_phase = $urandom_range(6);
     plan.second_at_zero = 1'($urandom_range(3) != 0);
@@ -222,7 +228,14 @@
       plan.longest = length;
     end
     check(plan.longest > 0, $sformatf("case %0d: no backlog length fits without a drop", k));
-    if ($urandom_range(2) == 0) straddle_place(plan, plan.longest);
+    if (plan.hold) begin
+      int shortest;
+      shortest = plan.gap + 1 - plan.end_offset;
+      check(plan.longest >= shortest,
+            $sformatf("case %0d: the backlog that holds the later command needs %0d clocks, %0d fit without a drop",
+                      k, shortest, plan.longest));
+      straddle_place(plan, (plan.longest > shortest) ? $urandom_range(plan.longest, shortest) : plan.longest);
+    end else if ($urandom_range(2) == 0) straddle_place(plan, plan.longest);
     else straddle_place(plan, $urandom_range(plan.longest, 1));
   endfunction
 
@@ -368,6 +381,7 @@
       longint unsigned second_ck;
       expected_viol_t viol;
       plan.gap = Gaps[$urandom_range(5)];
+      plan.hold = 1'b0;
       straddle_draw(plan, k, 1'b1, StraddleWindow, -1);
       straddle_bundles(plan, 1'b1, StraddleWindow, window);
       check(straddle_skid(window, leave, peak) == 0, $sformatf("case %0d: the skid model drops", k));
@@ -450,7 +464,9 @@
   // with one REFab between each two rises after the second. Around each rise a backlog and loads as in the pair
   // test, the interval that decides the flag running from the REFab to the rise. A PREpb of rank 1 in the rise's
   // clock makes that clock's base the base of the subchannel's last command. +no_marker leaves it out, so that
-  // the subchannel can be idle from the REFab to the rise while loads move the base.
+  // the subchannel can be idle from the REFab to the rise while loads move the base. Every kind of loads but the
+  // random one decides the flag alone, and every fourth case, the first of each kind among them, has its rise held
+  // in the skid buffer, so that both values are due under a backlog in every seed.
   task automatic run_straddle_postpone();
     localparam int Period = StraddleRefi / 8;
     localparam int Half = Period / 2;
@@ -473,6 +489,8 @@
     written_viol_t reports [$];
     check(Cfg.HasChecker && NumSubch > 1 && Cfg.NumRanks > 1, "the test needs the checker, two subchannels and two ranks");
     if (!$value$plusargs("cases=%d", cases)) cases = 24;
+    check(cases > 8,
+          $sformatf("%0d cases, but the first case whose loads always leave the flag due 0 is case 8", cases));
     marker = !$test$plusargs("no_marker");
     base_wrong = 0;
     rank_subch = $urandom_range(NumSubch - 1);
@@ -515,7 +533,8 @@
       rise = Half;
       // the draw places the REFab as it would an ACT and the rise as the RD, and the window is then moved so
       // that the rise falls in its middle
-      plan.gap = $urandom_range(Half - 6, 1);
+      plan.hold = (k % 4 == 0);
+      plan.gap = plan.hold ? $urandom_range(6, 1) : $urandom_range(Half - 6, 1);
       plan.marker = marker;
       straddle_draw(plan, k, 1'b0, Period, rank_subch);
       foreach (plan.start[s]) plan.start[s] += rise - plan.second_clock;
@@ -531,6 +550,7 @@
         end
       end
       held.push_back(last > 0 ? last : 0);
+      check(!plan.hold || last > 0, $sformatf("case %0d: the rise was planned in the backlog but is not held", k));
       straddle_plan_loads(plan.loads, Period, refresh, rise, load);
       foreach (window[c]) begin
         planned_load_t planned;
