@@ -299,9 +299,9 @@ The test names are those of the list files.
    * - Refresh runs of three REFab 64 CK apart on subchannel 0, each member after the first breaking tRFC against the one before, while subchannel 1 issues ACTs, codec on. Each run is followed by a load in its last member's tap clock or 1 to 6 clocks after it, keeping and moving the offset. Every violation record must reach the buffer within 16 clocks with the right straddle flag, and the runs must be split at the loads
      - top_codec_run_load, make latency
      - CI. make latency measures 16 clocks
-   * - The straddle flag behind skid backlogs of up to 13 clocks of seven PREpbs a clock on the pair's subchannel or the other, with loads of random values in every clock, in random clocks, in every clock outside the pair, in none, or in one clock of the pair and every clock after it, for ACT and RD pairs breaking tRCD (1,000 nCK), codec off and on and in the maximum build, and for REF_POSTPONE reports of one rank; the expected flag is computed from the loads driven, and both values must be due behind a backlog. Both timestamps of every record must be in the base that stamps the clock of the later command or the rise, also where the subchannel was idle from the reference to the rise
+   * - The straddle flag behind skid backlogs of up to 13 clocks of seven PREpbs a clock on the pair's subchannel or the other, with loads of random values in every clock, in random clocks, in every clock outside the pair, in none, or in one clock of the pair and every clock after it, for ACT and RD pairs breaking tRCD (1,000 nCK), codec off and on and in the maximum build, and for REF_POSTPONE reports of one rank; the expected flag is computed from the loads driven, and both values must be due behind a backlog. For the REF_POSTPONE reports every kind of loads but the random one decides the flag alone, and every fourth case, the first of each kind among them, places the rise in one of the last three clocks of a backlog on its own subchannel, so that the skid buffer holds a rise of either flag in every seed. Both timestamps of every record must be in the base that stamps the clock of the later command or the rise, also where the subchannel was idle from the reference to the rise
      - top_straddle_backlog, top_codec_straddle_backlog, top_max_straddle_backlog, top_straddle_postpone, top_codec_straddle_postpone, top_postpone_idle_base; checker_straddle_backlog, checker_straddle_postpone
-     - CI (top_max_straddle_backlog in the simulator alone). top_codec_straddle_postpone is a known issue in Verilator, whose draw leaves no rise with the flag due 0 held in the skid buffer
+     - CI (top_max_straddle_backlog in the simulator alone)
    * - Block ends on violation records: ACT and RD pairs that break tRCD (60 nCK) every 6 to 8 clocks on subchannels 0 and 1 in turn, each on a bank of its own, with a PREab of rank 0 on both after every 64 pairs, 384 pairs over four to six blocks, codec off and on, and in the maximum build with the codec on. Each record's fields are checked, its line must be written within 16 clocks of the RD's sampling edge, and RECORDS read with its first access clock 17 clocks after the RD must count it. The log gives each record's place in its block and its distance in clocks from the block's sync record, and a run in which no violation record opens a block fails
      - top_viol_latency_block_end, top_codec_viol_latency_block_end, top_max_codec_viol_latency_block_end, make latency
      - CI. make latency, in the simulator, measures 15 clocks with the codec off and 16 with it on in the default build, and 17 in the maximum build with the codec on for 2 of 384 pairs, each the first record of its block (known issue top_max_codec_viol_latency_block_end)
