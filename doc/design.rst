@@ -622,17 +622,20 @@ pd_bank_tracker and pd_timing_checker
 
   Synthesized cut to one subchannel and one rank (``make synth-unit
   UNIT_TOP=pd_checker_reduced``, inputs registered by the wrapper), the
-  checker with the load window has 333,032 cells, 53,209 of them registers.
-  With ideal clocks before repair the worst slack is -641.0 ps, from the
-  input lanes through the drop queue and the barrier into the stamps of the
-  references in slots 2 and 3 of the tracker's lanes, and the 20 worst
-  endpoints (-604 to -641 ps) all lie in the tracker's lane stage. By the
-  layout estimate the clock is met with 12 ps to spare, on a path inside
-  the margin lanes. Timing reports added to a copy of the synthesis script
-  give the same netlist and, for the load window's own endpoints, +71.5 ps
-  (the full-width straddle), +87.2 ps (the postponement straddle), +292.6
-  ps (the gap) and -83.3 ps (the tail's load at the first time load, from
-  the load input through its subtraction) with ideal clocks.
+  checker with the load window and the line of stamps has 336,087 cells,
+  53,641 of them registers. With ideal clocks before repair the worst slack
+  is -255.6 ps, inside the margin lanes, and by the layout estimate the
+  clock is met with 55.2 ps to spare, on the RAA tracker's refresh count
+  into its sums. With the load window alone the same run gave -641.0 ps,
+  from the input lanes through the drop queue and the barrier into the
+  stamps of the references in slots 2 and 3 of the tracker's lanes, with the
+  20 worst endpoints (-604 to -641 ps) all in the tracker's lane stage, and
+  +12 ps by the estimate, inside the margin lanes. Timing reports added to a
+  copy of the synthesis script gave the same netlist and, for the load
+  window's own endpoints, +71.5 ps (the full-width straddle), +87.2 ps (the
+  postponement straddle), +292.6 ps (the gap) and -83.3 ps (the tail's load
+  at the first time load, from the load input through its subtraction) with
+  ideal clocks. The unit meets the clock after layout (README, Layouts).
 
   The figures of the same run moved with these changes:
 
@@ -645,6 +648,7 @@ pd_bank_tracker and pd_timing_checker
   REF_PULLIN timestamp summed in halves          -329.9 ps    +9.8 ps
   four recent loads (the revision before)        -347.4 ps    +43 ps
   load window                                    -641.0 ps    +12 ps
+  line of stamps for postponement reports        -255.6 ps    +55.2 ps
   ============================================== ============ ==========
 
   The second row includes the auto-precharge limits summed for both

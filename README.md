@@ -71,9 +71,7 @@ own: the packer places the padding, the next sync record and the records
 behind it in the same clock, unless the ring ends or freezes capture at that
 block start. The clock of `syn/pd_top.sdc` carries a setup and a hold
 uncertainty and a transition, and thirteen units are laid out under it, all
-but the trigger unit and this revision's reduced checker passing (the
-checker misses the reset's recovery check by 19.9 ps and has no equivalence
-result). Both latency targets are met in every case that `make latency`
+but the trigger unit passing. Both latency targets are met in every case that `make latency`
 and `make trig-latency` measure, in the default and the maximum build, with
 the codec on and off, also at block ends in the maximum build with the codec
 on, where the packer may fill its whole window to place the 152-byte sync
@@ -199,7 +197,7 @@ estimate, and most miss by ideal clocks (known issues, target:*-timing).
 | pd_trigger | 51,779 | 392,219 | -237.2 ps / +6.6 ps | the sequencer's loop state (`u_seq.u_loop.state_q`) into its trigger bound (`u_seq.bound_q`) by ideal clocks, and the sequencer's next-state flags into its table's result register by the estimate |
 | pd_trigger_max (41 positions a step, end-of-step table in blocks of six) | 195,179 | 3,916,519 | -4,181 ps / -3,565 ps | the path walk (`u_path.on_late_q` into `take_code_o`). The table itself is at -3,337 ps at clock 7 |
 | pd_checker (both subchannels) | 105,905 | 926,218 | -762.1 ps / -463 ps | a lane's time at the input port through the drop queue's place compare and the barrier into the bank reference of a precharge or all-bank lane by ideal clocks, `released_i` into the same register by the estimate. Run on a form of the RAA tracker that read its decrement table by index, where the RTL selects the entry by an AND-OR |
-| pd_checker_reduced (one subchannel, one rank) | 53,209 | 333,032 | -641.0 ps / +12 ps | the input lanes through the drop queue and the barrier into the reference stamps of the tracker's lanes by ideal clocks, inside the margin lanes by the estimate. The revision before the load window gave -347.4 ps / +43 ps, and copies that change nothing on these paths moved the ideal figure from -214.6 to -360.1 ps (doc/design.rst, pd_bank_tracker and pd_timing_checker) |
+| pd_checker_reduced (one subchannel, one rank) | 53,641 | 336,087 | -255.6 ps / +55.2 ps | the margin lanes (`u_margin_lanes.pair_q` into `rule_best_q`) by ideal clocks, the RAA tracker's refresh count through its adder chain into `raa_q` by the estimate. Runs that changed nothing on the tracker's input lanes have moved the ideal figure between -214.6 and -641.0 ps (doc/design.rst, pd_bank_tracker and pd_timing_checker) |
 | pd_stats | 20,102 | 124,859 | -82 ps / +1 ps | the margin top-k unit's draining flags into its store by ideal clocks, the hot-row table of subchannel 0 (its occupancy into the head-hit register) by the estimate |
 | pd_merger_default | not kept | 1,272,709 | -388.7 ps / +16.6 ps | a buffer's valid bit in the commands' node into the node's bound by ideal clocks, the root's selection base into the output register by the estimate |
 | pd_codec | 9,394 | 69,848 | -147.6 ps / +59.6 ps | a first-stage record (`a_recs_q`) through the column adder chain into the head register (`head_recs_q`) by ideal clocks and by the estimate |
@@ -244,8 +242,10 @@ uncertainty.
 | pd_packer_default (inputs not registered by the wrapper, the setup repair aimed 30 ps past zero) | this revision, SDC with margins | 190,535 | 196,992 | 0 | +54.3 / +670.0 ps | +50.0 / +6.6 ps | proved |
 | pd_merge_viol_default (the merger's node that joins the violations of both subchannels, with the buffer that it writes in the node above, the leaves' batches and that buffer's pops, frees and read offsets registered by the wrapper) | this revision, SDC with margins | 167,892 | 169,651 | 0 | +56.6 / +587.6 ps | +15.4 / +13.1 ps | proved |
 | pd_codec (one subchannel, the setup repair aimed 30 ps past zero) | this revision, SDC with margins | 93,838 | 95,686 | 0 | +86.3 / +688.9 ps | +46.0 / +9.6 ps | proved |
-| pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper), fails setup at WC on the reset's recovery check | this revision, SDC with margins | 452,172 | 465,586 | 0 | -19.9 / +640.0 ps (+15.8 ps at WC between clocked registers) | +34.2 / +4.3 ps | not run |
-| pd_checker_reduced, as above | the revision before the load window, SDC with margins | 445,978 | 459,273 | 0 | +53.8 / +624.2 ps | +20.9 / +3.1 ps | proved |
+| pd_checker_reduced (one subchannel, one rank, the default eight bank groups of four, inputs registered by the wrapper, the setup repair aimed 30 ps and the hold repair 10 ps past zero) | this revision, SDC with margins | 453,729 | 467,135 | 0 | +55.6 / +656.3 ps | +44.6 / +6.8 ps | proved |
+| pd_checker_reduced, the setup repair aimed 30 ps past zero, fails hold at BC | this revision, SDC with margins | 439,883 | 453,285 | 0 | +84.8 / +680.2 ps | +23.8 / -5.1 ps | not run |
+| pd_checker_reduced, the setup repair aimed 30 ps past zero | the revision before the postponement reports' stamp line, SDC with margins | 435,504 | 449,457 | 0 | +39.8 / +693.5 ps | +26.4 / +2.3 ps | proved |
+| pd_checker_reduced, on the stock repair settings, fails setup at WC on the reset's recovery check | the revision before the postponement reports' stamp line, SDC with margins | 452,172 | 465,586 | 0 | -19.9 / +640.0 ps (+15.8 ps at WC between clocked registers) | +34.2 / +4.3 ps | not run |
 | pd_side_queue_default (ports not registered by the wrapper, the setup repair aimed 60 ps past zero) | this revision, SDC with margins | 287,925 | 294,261 | 0 | +35.6 / +679.1 ps | +29.3 / +1.1 ps | proved |
 | pd_stats (hot-row tables and both top-k units) | this revision, SDC with margins | 141,685 | 142,237 | 0 | +103.8 / +517.0 ps | +46.3 / +7.5 ps | proved |
 | pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | this revision, SDC with margins | 140,470 | 141,818 | 0 | +90.9 / +676.0 ps | +48.1 / +8.2 ps | proved |
