@@ -46,8 +46,10 @@ VERILATOR_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
 # Verilating tb_top took 321 CPU seconds, 220 of them in the gate pass, and
 # line coverage added 160 in the statement reorder pass. Both passes are
 # skipped for the tops below, which brought it to 88 seconds with coverage,
-# and tb_checker from 219 to 52 seconds.
-VERILATOR_QUICK_TOPS ?= tb_top tb_checker tb_checker_min tb_top_checker
+# tb_checker from 219 to 52 seconds and tb_checker_smoke from 78 to 24. On
+# tb_top of a later revision, verilating with the gate pass was stopped
+# unfinished after 15 CPU minutes.
+VERILATOR_QUICK_TOPS ?= tb_top tb_checker tb_checker_min tb_top_checker tb_checker_smoke
 VERILATOR_QUICK_FLAGS := -fno-gate -fno-reorder
 VERILATOR_RUN_FLAGS  := +verilator+rand+reset+2
 VERILATOR_ERROR_LINES := ^%(Error|Fatal)
