@@ -39,6 +39,12 @@ VERILATOR_BUILD_JOBS ?= 3
 # one of its tests waits for it, so its compile takes a job for each core
 # (JOBS) and the simulator runs share the machine with it.
 VERILATOR_FIRST_BUILD_JOBS ?= $(JOBS)
+# Every other build and every run starts at the lower priority TEST_NICE,
+# so that the first build keeps its cores on a full machine. In CI it took
+# 1,256 s among the other jobs, and 460 s alone with eight compile jobs.
+TEST_NICE ?= 10
+test_nice  = $(if $(filter-out 0,$(TEST_NICE)),nice -n $(TEST_NICE))
+build_nice = $(if $(build.$*.first),,$(test_nice))
 VERILATOR_TEST_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --quiet --output-split 5000
 # Line, branch and cover-point counts for make coverage. The testbench and the
@@ -115,7 +121,7 @@ $(TEST_DIR)/%/sim.result: FORCE
 	if [ $$status -ne 0 ]; then \
 	  echo "FAIL file list $($*.flist)" > $@; \
 	else \
-	  timeout $(TEST_TIMEOUT) $(call sim_command,$($*.top),$(@D)/sim.f,$$(cat $(@D)/sim.c),$($*.seed),$($*.args)) \
+	  $(test_nice) timeout $(TEST_TIMEOUT) $(call sim_command,$($*.top),$(@D)/sim.f,$$(cat $(@D)/sim.c),$($*.seed),$($*.args)) \
 	    >> $(@D)/sim.log 2>&1 || status=$$?; \
 	  $(call judge,$@,$(@D)/sim.log,$(SIM_ERROR_LINES)); \
 	fi; \
@@ -137,17 +143,17 @@ $(VERILATOR_DIR)/%/build.result: FORCE
 	objects=; \
 	for source in $$(cat $(@D)/sources.c); do \
 	  object=$(abspath $(@D))/c/$$(echo $$source | tr / _).o; \
-	  $(CC) $(C_FLAGS) -c $$source -o $$object >> $(@D)/build.log 2>&1 || status=$$?; \
+	  $(build_nice) $(CC) $(C_FLAGS) -c $$source -o $$object >> $(@D)/build.log 2>&1 || status=$$?; \
 	  objects="$$objects $$object"; \
 	done; \
 	if [ $$status -eq 0 ]; then \
-	  timeout $(BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
+	  $(build_nice) timeout $(BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
 	    $(if $(filter $(build.$*.top),$(VERILATOR_QUICK_TOPS)),$(VERILATOR_QUICK_FLAGS)) --top-module $(build.$*.top) \
 	    -f $(@D)/sources.f $$objects --Mdir $(@D)/obj -o simv >> $(@D)/build.log 2>&1 || status=$$?; \
 	  verilated=$$(date +%s); \
 	fi; \
 	if [ $$status -eq 0 ]; then \
-	  timeout $(BUILD_TIMEOUT) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+	  $(build_nice) timeout $(BUILD_TIMEOUT) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
 	    make -s -C $(@D)/obj -f V$(build.$*.top).mk -f $(CURDIR)/dv/verilator_model.mk \
 	    -j $(if $(build.$*.first),$(VERILATOR_FIRST_BUILD_JOBS),$(VERILATOR_BUILD_JOBS)) $(VERILATOR_MAKE_FLAGS) \
 	    >> $(@D)/build.log 2>&1 || status=$$?; \
@@ -172,7 +178,7 @@ $(TEST_DIR)/%/verilator.result: FORCE
 	if [ "$$built" != PASS ]; then \
 	  echo "$$built, see $$build/build.log" > $@; \
 	else \
-	  timeout $(TEST_TIMEOUT) $$build/obj/simv +verilator+seed+$($*.seed) $(VERILATOR_RUN_FLAGS) \
+	  $(test_nice) timeout $(TEST_TIMEOUT) $$build/obj/simv +verilator+seed+$($*.seed) $(VERILATOR_RUN_FLAGS) \
 	    +verilator+coverage+file+$(@D)/coverage.dat $($*.args) > $(@D)/verilator.log 2>&1 || status=$$?; \
 	  $(call judge,$@,$(@D)/verilator.log,$(VERILATOR_ERROR_LINES)); \
 	fi; \
