@@ -5,6 +5,8 @@ VERILATOR_DIR := $(BUILD)/verilator
 TEST_LISTS    ?= $(filter-out dv/tests/known_issues.list,$(sort $(wildcard dv/tests/*.list)))
 KNOWN_ISSUES  ?= dv/tests/known_issues.list
 TEST_TIMEOUT  ?= 1200
+# CPU seconds of each test's last run, by which make test starts the longest first
+TEST_SECONDS  ?= dv/tests/seconds.txt
 BUILD_TIMEOUT ?= 3600
 # The simulators that may run a test. Each test runs in one of them: in
 # Verilator, whose runs give the coverage, or in the event simulator for the
@@ -37,6 +39,12 @@ VERILATOR_BUILD_JOBS ?= 3
 # one of its tests waits for it, so its compile takes a job for each core
 # (JOBS) and the simulator runs share the machine with it.
 VERILATOR_FIRST_BUILD_JOBS ?= $(JOBS)
+# Every other build and every run starts at the lower priority TEST_NICE,
+# so that the first build keeps its cores on a full machine. In CI it took
+# 1,256 s among the other jobs, and 460 s alone with eight compile jobs.
+TEST_NICE ?= 10
+test_nice  = $(if $(filter-out 0,$(TEST_NICE)),nice -n $(TEST_NICE))
+build_nice = $(if $(build.$*.first),,$(test_nice))
 VERILATOR_TEST_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --quiet --output-split 5000
 # Line, branch and cover-point counts for make coverage. The testbench and the
@@ -46,8 +54,10 @@ VERILATOR_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0
 # Verilating tb_top took 321 CPU seconds, 220 of them in the gate pass, and
 # line coverage added 160 in the statement reorder pass. Both passes are
 # skipped for the tops below, which brought it to 88 seconds with coverage,
-# and tb_checker from 219 to 52 seconds.
-VERILATOR_QUICK_TOPS ?= tb_top tb_checker tb_checker_min tb_top_checker
+# tb_checker from 219 to 52 seconds and tb_checker_smoke from 78 to 24. On
+# tb_top of a later revision, verilating with the gate pass was stopped
+# unfinished after 15 CPU minutes.
+VERILATOR_QUICK_TOPS ?= tb_top tb_checker tb_checker_min tb_top_checker tb_checker_smoke
 VERILATOR_QUICK_FLAGS := -fno-gate -fno-reorder
 VERILATOR_RUN_FLAGS  := +verilator+rand+reset+2
 VERILATOR_ERROR_LINES := ^%(Error|Fatal)
@@ -82,7 +92,8 @@ test:
 	@mkdir -p $(TEST_DIR)
 	@rm -f $(TEST_DIR)/verilator.tests
 	@awk -v slots=$(VERILATOR_SLOTS) -v tools='$(TEST_TOOLS)' -v sim_only='$(SIM_ONLY_TOPS)' \
-	  -v both='$(TEST_BOTH)' -f dv/testlist.awk /dev/null $(TEST_LISTS) > $(TEST_DIR)/tests.mk
+	  -v both='$(TEST_BOTH)' -v seconds='$(wildcard $(TEST_SECONDS))' \
+	  -f dv/testlist.awk /dev/null $(TEST_LISTS) > $(TEST_DIR)/tests.mk
 	@$(MAKE) --no-print-directory -j$(JOBS) TEST_RUN=1 test-summary
 
 ifeq ($(TEST_RUN),1)
@@ -110,7 +121,7 @@ $(TEST_DIR)/%/sim.result: FORCE
 	if [ $$status -ne 0 ]; then \
 	  echo "FAIL file list $($*.flist)" > $@; \
 	else \
-	  timeout $(TEST_TIMEOUT) $(call sim_command,$($*.top),$(@D)/sim.f,$$(cat $(@D)/sim.c),$($*.seed),$($*.args)) \
+	  $(test_nice) timeout $(TEST_TIMEOUT) $(call sim_command,$($*.top),$(@D)/sim.f,$$(cat $(@D)/sim.c),$($*.seed),$($*.args)) \
 	    >> $(@D)/sim.log 2>&1 || status=$$?; \
 	  $(call judge,$@,$(@D)/sim.log,$(SIM_ERROR_LINES)); \
 	fi; \
@@ -132,17 +143,17 @@ $(VERILATOR_DIR)/%/build.result: FORCE
 	objects=; \
 	for source in $$(cat $(@D)/sources.c); do \
 	  object=$(abspath $(@D))/c/$$(echo $$source | tr / _).o; \
-	  $(CC) $(C_FLAGS) -c $$source -o $$object >> $(@D)/build.log 2>&1 || status=$$?; \
+	  $(build_nice) $(CC) $(C_FLAGS) -c $$source -o $$object >> $(@D)/build.log 2>&1 || status=$$?; \
 	  objects="$$objects $$object"; \
 	done; \
 	if [ $$status -eq 0 ]; then \
-	  timeout $(BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
+	  $(build_nice) timeout $(BUILD_TIMEOUT) $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
 	    $(if $(filter $(build.$*.top),$(VERILATOR_QUICK_TOPS)),$(VERILATOR_QUICK_FLAGS)) --top-module $(build.$*.top) \
 	    -f $(@D)/sources.f $$objects --Mdir $(@D)/obj -o simv >> $(@D)/build.log 2>&1 || status=$$?; \
 	  verilated=$$(date +%s); \
 	fi; \
 	if [ $$status -eq 0 ]; then \
-	  timeout $(BUILD_TIMEOUT) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+	  $(build_nice) timeout $(BUILD_TIMEOUT) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
 	    make -s -C $(@D)/obj -f V$(build.$*.top).mk -f $(CURDIR)/dv/verilator_model.mk \
 	    -j $(if $(build.$*.first),$(VERILATOR_FIRST_BUILD_JOBS),$(VERILATOR_BUILD_JOBS)) $(VERILATOR_MAKE_FLAGS) \
 	    >> $(@D)/build.log 2>&1 || status=$$?; \
@@ -167,7 +178,7 @@ $(TEST_DIR)/%/verilator.result: FORCE
 	if [ "$$built" != PASS ]; then \
 	  echo "$$built, see $$build/build.log" > $@; \
 	else \
-	  timeout $(TEST_TIMEOUT) $$build/obj/simv +verilator+seed+$($*.seed) $(VERILATOR_RUN_FLAGS) \
+	  $(test_nice) timeout $(TEST_TIMEOUT) $$build/obj/simv +verilator+seed+$($*.seed) $(VERILATOR_RUN_FLAGS) \
 	    +verilator+coverage+file+$(@D)/coverage.dat $($*.args) > $(@D)/verilator.log 2>&1 || status=$$?; \
 	  $(call judge,$@,$(@D)/verilator.log,$(VERILATOR_ERROR_LINES)); \
 	fi; \
@@ -231,10 +242,31 @@ latency:
 	done; \
 	exit $$status
 
+# The CPU seconds of every run in the last make test replace their tests'
+# figures in TEST_SECONDS. A test that ran in both simulators keeps the
+# longer run.
+test-seconds:
+	@ls $(TEST_DIR)/*/*.result > /dev/null 2>&1 || { echo "test-seconds: no results in $(TEST_DIR)" >&2; exit 1; }
+	@for result in $(TEST_DIR)/*/verilator.result $(TEST_DIR)/*/sim.result; do \
+	  [ -f $$result ] || continue; \
+	  figure=$$(sed -n 's/^seconds [0-9][0-9]* cpu \([0-9][0-9]*\)$$/\1/p' $$result); \
+	  if [ -z "$$figure" ]; then echo "test-seconds: no CPU seconds in $$result" >&2; exit 1; fi; \
+	  echo "$$(basename $$(dirname $$result)) $$figure"; \
+	done > $(TEST_DIR)/seconds.runs
+	@{ echo "# CPU seconds of each test's last run, by which make test starts the longest first."; \
+	  echo "# Written by make test-seconds from the result files of make test."; \
+	  awk 'FNR == NR { if (!($$1 in run) || $$2 > run[$$1]) run[$$1] = $$2; next } \
+	    /^[ \t]*(#|$$)/ { next } \
+	    !($$1 in run) { print $$1, $$2 } \
+	    END { for (name in run) print name, run[name] }' \
+	    $(TEST_DIR)/seconds.runs $(wildcard $(TEST_SECONDS)) | LC_ALL=C sort; } > $(TEST_DIR)/seconds.txt
+	@mv $(TEST_DIR)/seconds.txt $(TEST_SECONDS)
+	@echo "test-seconds: $$(wc -l < $(TEST_DIR)/seconds.runs) runs into $(TEST_SECONDS)"
+
 # every test in both simulators, the tops of SIM_ONLY_TOPS included
 test-both:
 	@$(MAKE) --no-print-directory test TEST_BOTH=1 TEST_TOOLS='verilator sim' SIM_ONLY_TOPS=
 
 FORCE:
 
-.PHONY: test test-both test-summary latency FORCE
+.PHONY: test test-both test-seconds test-summary latency FORCE
