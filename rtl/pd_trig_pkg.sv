@@ -175,4 +175,11 @@ package pd_trig_pkg;
     return take;
   endfunction
 
+  // forms of the end-of-step table
+  typedef enum logic [1:0] {
+    TableSerial,
+    TableBlocked,
+    TableGrouped
+  } pd_trig_form_e;
+
 endpackage

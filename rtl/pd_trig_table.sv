@@ -3,10 +3,10 @@ module pd_trig_table #(
     localparam int unsigned NumPos = Cfg.NumSubch * pd_pkg::NumLanes + 1,
     localparam int unsigned PosWidth = $clog2(NumPos + 1),
     localparam int unsigned ResultWidth = 5 * PosWidth + pd_trig_pkg::StateWidth + 2,
-    // A serial chain of compositions closes in two clocks for about a dozen
-    // positions. Longer steps compose blocks of positions apart and chain the
-    // blocks.
-    parameter bit Blocked = NumPos > 12
+    // Up to a dozen positions are composed in groups of four and the groups
+    // joined by selection. Longer steps compose blocks of positions apart and
+    // chain the blocks.
+    parameter pd_trig_pkg::pd_trig_form_e Form = (NumPos > 12) ? pd_trig_pkg::TableBlocked : pd_trig_pkg::TableGrouped
 ) (
     input logic clk_i,
     // conditions of the step, and the counter factor of each branch
@@ -142,7 +142,7 @@ module pd_trig_table #(
     return result;
   endfunction
 
-  if (!Blocked) begin : g_serial
+  if (Form == TableSerial) begin : g_serial
     // The composition is split over two clocks, the later positions first.
     localparam int unsigned Split = NumPos / 2;
 
@@ -224,7 +224,7 @@ module pd_trig_table #(
       exit_o   <= exit_out_q;
     end
 
-  end else begin : g_blocked
+  end else if (Form == TableBlocked) begin : g_blocked
     // Each block of positions is composed on its own at clock 6, beside the
     // first exits, up to the entry on each path whose exit leaves the block.
     // Clocks 7 and 8 then chain the blocks, a composition and a selection
@@ -472,6 +472,154 @@ module pd_trig_table #(
 
     always_ff @(posedge clk_i) begin
       result_o <= early;
+      exit_o   <= exit_out_q;
+    end
+
+  end else begin : g_grouped
+    // Clock 7 composes each group of positions on its own, from the first
+    // exits, up to the entry on each path that the path leaves the group for.
+    // Clock 8 joins the groups from the last, each entry selecting the result
+    // of the entry its path leaves to.
+    localparam int unsigned GroupSize = 4;
+    localparam int unsigned NumGroups = (NumPos + GroupSize - 1) / GroupSize;
+
+    // full groups from the last position back
+    function automatic int group_last(int group);
+      return NumPos - (NumGroups - 1 - group) * GroupSize - 1;
+    endfunction
+
+    function automatic int group_first(int group);
+      return (group == 0) ? 0 : group_last(group - 1) + 1;
+    endfunction
+
+    // A path that leaves its group enters result.state after position to,
+    // and its result holds only the path's own actions.
+    typedef struct packed {
+      logic    leaves;
+      pos_t    to;
+      result_t result;
+    } group_t;
+
+    function automatic pd_trig_state_t state_of(logic [MaxStates-1:0] target);
+      pd_trig_state_t state;
+      state = '0;
+      for (int index = 0; index < MaxStates; index++) begin
+        if (target[index]) begin
+          state |= pd_trig_state_t'(index);
+        end
+      end
+      return state;
+    endfunction
+
+    function automatic group_t follow_group(group_t [MaxStates-1:0] entered,
+                                            logic [MaxStates-1:0] target, logic fire,
+                                            logic write, pos_t at);
+      group_t value;
+      value = '0;
+      for (int state = 0; state < MaxStates; state++) begin
+        if (target[state]) begin
+          value |= entered[state];
+        end
+      end
+      if (write) begin
+        value.result.first_write = at;
+      end
+      value.result.fire  = value.result.fire || fire;
+      value.result.write = value.result.write || write;
+      return value;
+    endfunction
+
+    // clock 7: the groups apart
+    group_t [NumPos-1:0][MaxStates-1:0] group_value;
+
+    always_comb begin
+      group_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] landing;
+      group_value = '0;
+      landing     = '0;
+      for (int group = 0; group < NumGroups; group++) begin
+        for (int after = group_last(group); after >= group_first(group); after--) begin
+          for (int state = 0; state < NumStates; state++) begin
+            exit_t  first;
+            group_t value;
+            first = exit_q[after][state];
+            value = '0;
+            if (first.stays) begin
+              value.result = stay_q[after][state];
+            end else if (int'(first.at) > group_last(group)) begin
+              value.leaves              = 1'b1;
+              value.to                  = first.at;
+              value.result.state        = state_of(next_i[state][first.branch]);
+              value.result.fire         = fire_i[state][first.branch];
+              value.result.write        = write_i[state][first.branch];
+              value.result.first_write  = write_i[state][first.branch] ? first.at : '0;
+            end else begin
+              for (int pos = after + 1; pos <= group_last(group); pos++) begin
+                if (int'(first.at) == pos) begin
+                  value |= landing[pos][state][first.branch];
+                end
+              end
+            end
+            group_value[after][state] = value;
+          end
+          for (int state = 0; state < NumStates; state++) begin
+            for (int branch = 0; branch < NumBranches; branch++) begin
+              landing[after][state][branch] = follow_group(
+                  group_value[after],
+                  next_i[state][branch],
+                  fire_i[state][branch],
+                  write_i[state][branch],
+                  pos_t'(after)
+              );
+            end
+          end
+        end
+      end
+    end
+
+    group_t [NumPos-1:0][MaxStates-1:0] group_q;
+    exit_t  [NumPos-1:0][MaxStates-1:0] exit_out_q;
+
+    always_ff @(posedge clk_i) begin
+      group_q    <= group_value;
+      exit_out_q <= exit_q;
+    end
+
+    // clock 8: the groups joined, from the last
+    result_t [NumPos-1:0][MaxStates-1:0] joined;
+
+    always_comb begin
+      joined = '0;
+      for (int group = NumGroups - 1; group >= 0; group--) begin
+        for (int after = group_first(group); after <= group_last(group); after++) begin
+          for (int state = 0; state < NumStates; state++) begin
+            group_t  value;
+            result_t entered;
+            value   = group_q[after][state];
+            entered = '0;
+            for (int pos = group_last(group) + 1; pos < NumPos; pos++) begin
+              for (int target = 0; target < NumStates; target++) begin
+                if (value.leaves && int'(value.to) == pos && int'(value.result.state) == target) begin
+                  entered |= joined[pos][target];
+                end
+              end
+            end
+            if (value.leaves) begin
+              if (value.result.write) begin
+                entered.first_write = value.result.first_write;
+              end
+              entered.fire  = entered.fire || value.result.fire;
+              entered.write = entered.write || value.result.write;
+              joined[after][state] = entered;
+            end else begin
+              joined[after][state] = value.result;
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      result_o <= joined;
       exit_o   <= exit_out_q;
     end
 
