@@ -1,5 +1,7 @@
-// Blocked against serial composition of the sequencer's end-of-step table,
-// on random steps of the default and the maximum build.
+// Blocked and grouped against serial composition of the sequencer's
+// end-of-step table, on random steps of the minimum, default and maximum
+// build. Each build compares the forms it can take: the blocked form needs two
+// blocks, and the maximum build never takes the grouped one.
 module tb_trig_table;
 
   import pd_pkg::*;
@@ -24,8 +26,8 @@ module tb_trig_table;
     end
   endtask
 
-  // one build: stimulus, both forms and the comparison
-  `define TABLE_PAIR(NAME, CFG, MIN_PATH) \
+  // one build: stimulus, its forms and the comparison
+  `define TABLE_FORMS(NAME, CFG, MIN_PATH, BLOCKED, GROUPED) \
   localparam int unsigned NAME``Pos = CFG.NumSubch * NumLanes + 1; \
   localparam int unsigned NAME``PosWidth = $clog2(NAME``Pos + 1); \
   localparam int unsigned NAME``ResultWidth = 5 * NAME``PosWidth + StateWidth + 2; \
@@ -41,9 +43,11 @@ module tb_trig_table;
   logic [NAME``Pos-1:0][MaxStates-1:0][NAME``ResultWidth-1:0] NAME``_blocked_result; \
   logic [NAME``Pos-1:0][MaxStates-1:0][NAME``PosWidth+1:0] NAME``_serial_exit; \
   logic [NAME``Pos-1:0][MaxStates-1:0][NAME``PosWidth+1:0] NAME``_blocked_exit; \
+  logic [NAME``Pos-1:0][MaxStates-1:0][NAME``ResultWidth-1:0] NAME``_grouped_result; \
+  logic [NAME``Pos-1:0][MaxStates-1:0][NAME``PosWidth+1:0] NAME``_grouped_exit; \
   int unsigned NAME``_longest = 0; \
   int unsigned NAME``_long_steps = 0; \
-  pd_trig_table #(.Cfg(CFG), .Blocked(1'b0)) u_``NAME``_serial ( \
+  pd_trig_table #(.Cfg(CFG), .Form(TableSerial)) u_``NAME``_serial ( \
       .clk_i       (clk), \
       .cond_i      (NAME``_cond), \
       .prefix_i    (NAME``_prefix), \
@@ -55,18 +59,40 @@ module tb_trig_table;
       .result_o    (NAME``_serial_result), \
       .exit_o      (NAME``_serial_exit) \
   ); \
-  pd_trig_table #(.Cfg(CFG), .Blocked(1'b1)) u_``NAME``_blocked ( \
-      .clk_i       (clk), \
-      .cond_i      (NAME``_cond), \
-      .prefix_i    (NAME``_prefix), \
-      .counter_ok_i(NAME``_ok), \
-      .occ_i       (NAME``_occ), \
-      .next_i      (NAME``_next), \
-      .fire_i      (NAME``_fire), \
-      .write_i     (NAME``_write), \
-      .result_o    (NAME``_blocked_result), \
-      .exit_o      (NAME``_blocked_exit) \
-  ); \
+  if (BLOCKED) begin : g_``NAME``_blocked \
+    pd_trig_table #(.Cfg(CFG), .Form(TableBlocked)) u_blocked ( \
+        .clk_i       (clk), \
+        .cond_i      (NAME``_cond), \
+        .prefix_i    (NAME``_prefix), \
+        .counter_ok_i(NAME``_ok), \
+        .occ_i       (NAME``_occ), \
+        .next_i      (NAME``_next), \
+        .fire_i      (NAME``_fire), \
+        .write_i     (NAME``_write), \
+        .result_o    (NAME``_blocked_result), \
+        .exit_o      (NAME``_blocked_exit) \
+    ); \
+  end else begin : g_``NAME``_no_blocked \
+    assign NAME``_blocked_result = NAME``_serial_result; \
+    assign NAME``_blocked_exit   = NAME``_serial_exit; \
+  end \
+  if (GROUPED) begin : g_``NAME``_grouped \
+    pd_trig_table #(.Cfg(CFG), .Form(TableGrouped)) u_grouped ( \
+        .clk_i       (clk), \
+        .cond_i      (NAME``_cond), \
+        .prefix_i    (NAME``_prefix), \
+        .counter_ok_i(NAME``_ok), \
+        .occ_i       (NAME``_occ), \
+        .next_i      (NAME``_next), \
+        .fire_i      (NAME``_fire), \
+        .write_i     (NAME``_write), \
+        .result_o    (NAME``_grouped_result), \
+        .exit_o      (NAME``_grouped_exit) \
+    ); \
+  end else begin : g_``NAME``_no_grouped \
+    assign NAME``_grouped_result = NAME``_serial_result; \
+    assign NAME``_grouped_exit   = NAME``_serial_exit; \
+  end \
   task automatic NAME``_settings(); \
     NAME``_next = '0; \
     for (int state = 0; state < MaxStates; state++) begin \
@@ -128,13 +154,22 @@ module tb_trig_table;
     int unsigned length; \
     for (int pos = 0; pos < NAME``Pos; pos++) begin \
       for (int state = 0; state < MaxStates; state++) begin \
-        if (NAME``_serial_result[pos][state] !== NAME``_blocked_result[pos][state]) begin \
+        if ((BLOCKED) && NAME``_serial_result[pos][state] !== NAME``_blocked_result[pos][state]) begin \
           fail($sformatf("%s: result after position %0d in state %0d: serial %h, blocked %h", \
                          `"NAME`", pos, state, NAME``_serial_result[pos][state], \
                          NAME``_blocked_result[pos][state])); \
         end \
-        if (NAME``_serial_exit[pos][state] !== NAME``_blocked_exit[pos][state]) begin \
+        if ((BLOCKED) && NAME``_serial_exit[pos][state] !== NAME``_blocked_exit[pos][state]) begin \
           fail($sformatf("%s: first exit after position %0d in state %0d differs", \
+                         `"NAME`", pos, state)); \
+        end \
+        if ((GROUPED) && NAME``_serial_result[pos][state] !== NAME``_grouped_result[pos][state]) begin \
+          fail($sformatf("%s: result after position %0d in state %0d: serial %h, grouped %h", \
+                         `"NAME`", pos, state, NAME``_serial_result[pos][state], \
+                         NAME``_grouped_result[pos][state])); \
+        end \
+        if ((GROUPED) && NAME``_serial_exit[pos][state] !== NAME``_grouped_exit[pos][state]) begin \
+          fail($sformatf("%s: grouped first exit after position %0d in state %0d differs", \
                          `"NAME`", pos, state)); \
         end \
       end \
@@ -155,34 +190,40 @@ module tb_trig_table;
     end \
   endtask
 
-  `TABLE_PAIR(small, PdDefaultCfg, 8)
-  `TABLE_PAIR(large, PdMaxCfg, 24)
+  `TABLE_FORMS(tiny, PdMinCfg, 4, 0, 1)
+  `TABLE_FORMS(small, PdDefaultCfg, 8, 1, 1)
+  `TABLE_FORMS(large, PdMaxCfg, 24, 1, 0)
 
   initial begin
     int unsigned held;
     int unsigned density;
     held = 0;
+    tiny_settings();
     small_settings();
     large_settings();
     density = 50;
     for (int step = 0; step < Steps; step++) begin
       if (step % Stretch == 0) begin
+        tiny_settings();
         small_settings();
         large_settings();
         held = 0;
         density = $urandom_range(95, 20);
       end
+      tiny_step(density);
       small_step(density);
       large_step(density);
       @(posedge clk);
       #1;
       held++;
       if (held > Settle) begin
+        tiny_compare();
         small_compare();
         large_compare();
         compared++;
       end
     end
+    tiny_report();
     small_report();
     large_report();
     $display("%0d steps compared", compared);
