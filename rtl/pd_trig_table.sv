@@ -89,13 +89,18 @@ module pd_trig_table #(
         first_exit[after][state].branch = |take1;
 
         stay[after][state].state = pd_trig_state_t'(state);
+        // the counter factor comes late, so it only selects the counts
         for (int branch = 0; branch < NumBranches; branch++) begin
-          pos_t used;
-          used = counter_ok_i[state][branch] ?
-              prefix_i[Last][state][branch] - prefix_i[after][state][branch] : '0;
-          stay[after][state].used[branch] = used;
-          stay[after][state].needed[branch] =
-              saturate(wide_t'(occ_i[state][branch]) - wide_t'(used));
+          pos_t counted;
+          counted = prefix_i[Last][state][branch] - prefix_i[after][state][branch];
+          if (counter_ok_i[state][branch]) begin
+            stay[after][state].used[branch] = counted;
+            stay[after][state].needed[branch] =
+                saturate(wide_t'(occ_i[state][branch]) - wide_t'(counted));
+          end else begin
+            stay[after][state].used[branch] = '0;
+            stay[after][state].needed[branch] = saturate(wide_t'(occ_i[state][branch]));
+          end
         end
       end
     end
@@ -511,66 +516,49 @@ module pd_trig_table #(
       return state;
     endfunction
 
-    function automatic group_t follow_group(group_t [MaxStates-1:0] entered,
-                                            logic [MaxStates-1:0] target, logic fire,
-                                            logic write, pos_t at);
-      group_t value;
-      value = '0;
-      for (int state = 0; state < MaxStates; state++) begin
-        if (target[state]) begin
-          value |= entered[state];
-        end
-      end
-      if (write) begin
-        value.result.first_write = at;
-      end
-      value.result.fire  = value.result.fire || fire;
-      value.result.write = value.result.write || write;
-      return value;
-    endfunction
-
-    // clock 7: the groups apart
+    // clock 7: the groups apart. Each entry selects the entry it lands on
+    // in one AND-OR, by its exit and the one-hot target, and adds its own
+    // exit's actions after the selection.
     group_t [NumPos-1:0][MaxStates-1:0] group_value;
 
     always_comb begin
-      group_t [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] landing;
       group_value = '0;
-      landing     = '0;
       for (int group = 0; group < NumGroups; group++) begin
         for (int after = group_last(group); after >= group_first(group); after--) begin
           for (int state = 0; state < NumStates; state++) begin
-            exit_t  first;
-            group_t value;
-            first = exit_q[after][state];
-            value = '0;
+            exit_t                first;
+            group_t               value;
+            logic [MaxStates-1:0] target;
+            logic                 fire;
+            logic                 write;
+            first  = exit_q[after][state];
+            target = next_i[state][{1'b0, first.branch}];
+            fire   = fire_i[state][{1'b0, first.branch}];
+            write  = write_i[state][{1'b0, first.branch}];
+            value  = '0;
             if (first.stays) begin
               value.result = stay_q[after][state];
             end else if (int'(first.at) > group_last(group)) begin
-              value.leaves              = 1'b1;
-              value.to                  = first.at;
-              value.result.state        = state_of(next_i[state][first.branch]);
-              value.result.fire         = fire_i[state][first.branch];
-              value.result.write        = write_i[state][first.branch];
-              value.result.first_write  = write_i[state][first.branch] ? first.at : '0;
+              value.leaves       = 1'b1;
+              value.to           = first.at;
+              value.result.state = state_of(target);
             end else begin
               for (int pos = after + 1; pos <= group_last(group); pos++) begin
-                if (int'(first.at) == pos) begin
-                  value |= landing[pos][state][first.branch];
+                for (int entered = 0; entered < NumStates; entered++) begin
+                  if (int'(first.at) == pos && target[entered]) begin
+                    value |= group_value[pos][entered];
+                  end
                 end
               end
             end
-            group_value[after][state] = value;
-          end
-          for (int state = 0; state < NumStates; state++) begin
-            for (int branch = 0; branch < NumBranches; branch++) begin
-              landing[after][state][branch] = follow_group(
-                  group_value[after],
-                  next_i[state][branch],
-                  fire_i[state][branch],
-                  write_i[state][branch],
-                  pos_t'(after)
-              );
+            if (!first.stays) begin
+              if (write) begin
+                value.result.first_write = first.at;
+              end
+              value.result.fire  = value.result.fire || fire;
+              value.result.write = value.result.write || write;
             end
+            group_value[after][state] = value;
           end
         end
       end
