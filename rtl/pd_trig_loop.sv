@@ -28,6 +28,7 @@ module pd_trig_loop #(
     output logic writes_next_o,
     output logic [PosWidth-1:0] first_write_o,
     output pd_trig_pkg::pd_trig_state_t start_o,
+    output pd_trig_pkg::pd_trig_state_t [pd_trig_pkg::NumBranches-1:0] start_next_o,
     output logic [NumPos-1:0] exit_at_o,
     output logic exit_branch_o,
     output logic timed_out_o
@@ -181,6 +182,7 @@ module pd_trig_loop #(
       armed_o       <= 1'b0;
       writes_o      <= 1'b0;
       start_o       <= '0;
+      start_next_o  <= '0;
       exit_at_o     <= '0;
       exit_branch_o <= 1'b0;
       timed_out_o   <= 1'b0;
@@ -189,6 +191,7 @@ module pd_trig_loop #(
       armed_o       <= arm_i;
       writes_o      <= writes_d;
       start_o       <= state_q;
+      start_next_o  <= next_i[state_q][NumBranches-1:0];
       exit_at_o     <= take0 | take1;
       exit_branch_o <= |take1;
       timed_out_o   <= timed_out;

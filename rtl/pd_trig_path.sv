@@ -8,6 +8,7 @@ module pd_trig_path #(
     // the loop's step
     input logic armed_i,
     input pd_trig_pkg::pd_trig_state_t start_i,
+    input pd_trig_pkg::pd_trig_state_t [pd_trig_pkg::NumBranches-1:0] start_next_i,
     input logic [NumPos-1:0] exit_at_i,
     input logic exit_branch_i,
     input logic timed_out_i,
@@ -47,6 +48,17 @@ module pd_trig_path #(
     return !entry.stays && int'(entry.at) == pos && int'(entry.branch) == branch;
   endfunction
 
+  // The loop registers both targets of its start state, so the entry it
+  // lands on is a decode here and not a selection among the settings.
+  logic [MaxStates-1:0] landing;
+
+  always_comb begin
+    landing = '0;
+    for (int target = 0; target < NumStates; target++) begin
+      landing[target] = start_next_i[exit_branch_i] == pd_trig_state_t'(target);
+    end
+  end
+
   logic [NumPos-1:0][MaxStates-1:0]                  on_early;
   logic [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] leave_early;
 
@@ -64,7 +76,7 @@ module pd_trig_path #(
         end
       end
       for (int target = 0; target < NumStates; target++) begin
-        on_early[pos][target] = exit_at_i[pos] && next_i[start_i][{1'b0, exit_branch_i}][target];
+        on_early[pos][target] = exit_at_i[pos] && landing[target];
         for (int state = 0; state < NumStates; state++) begin
           for (int branch = 0; branch < NumBranches; branch++) begin
             if (leave_early[pos][state][branch] && next_i[state][branch][target]) begin
@@ -76,6 +88,7 @@ module pd_trig_path #(
     end
   end
 
+  logic           [MaxStates-1:0]                              landing_late_q;
   exit_t          [NumPos-1:0][MaxStates-1:0]                  exit_late_q;
   logic           [NumPos-1:0][MaxStates-1:0]                  on_late_q;
   logic           [NumPos-1:0][MaxStates-1:0][NumBranches-1:0] leave_late_q;
@@ -94,6 +107,7 @@ module pd_trig_path #(
   end
 
   always_ff @(posedge clk_i) begin
+    landing_late_q     <= landing;
     exit_late_q        <= exit_q;
     on_late_q          <= on_early;
     leave_late_q       <= leave_early;
@@ -122,8 +136,7 @@ module pd_trig_path #(
         end
       end
       for (int target = 0; target < NumStates; target++) begin
-        on_late[pos][target] = exit_at_late_q[pos] &&
-            next_i[start_late_q][{1'b0, exit_branch_late_q}][target];
+        on_late[pos][target] = exit_at_late_q[pos] && landing_late_q[target];
         for (int state = 0; state < NumStates; state++) begin
           for (int branch = 0; branch < NumBranches; branch++) begin
             if (leave_late[pos][state][branch] && next_i[state][branch][target]) begin

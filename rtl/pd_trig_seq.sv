@@ -396,15 +396,16 @@ module pd_trig_seq #(
 
   // stage l: the loop
 
-  logic                        loop_trig;
-  logic                        loop_armed;
-  logic                        loop_writes;
-  logic                        loop_writes_next;
-  pos_count_t                  loop_first_write;
-  pd_trig_state_t              loop_start;
-  logic           [NumPos-1:0] loop_exit_at;
-  logic                        loop_exit_branch;
-  logic                        loop_timed_out;
+  logic                             loop_trig;
+  logic                             loop_armed;
+  logic                             loop_writes;
+  logic                             loop_writes_next;
+  pos_count_t                       loop_first_write;
+  pd_trig_state_t                   loop_start;
+  pd_trig_state_t [NumBranches-1:0] loop_start_next;
+  logic           [     NumPos-1:0] loop_exit_at;
+  logic                             loop_exit_branch;
+  logic                             loop_timed_out;
 
   pd_trig_loop #(
       .Cfg(Cfg)
@@ -430,6 +431,7 @@ module pd_trig_seq #(
       .writes_next_o   (loop_writes_next),
       .first_write_o   (loop_first_write),
       .start_o         (loop_start),
+      .start_next_o    (loop_start_next),
       .exit_at_o       (loop_exit_at),
       .exit_branch_o   (loop_exit_branch),
       .timed_out_o     (loop_timed_out)
@@ -448,6 +450,7 @@ module pd_trig_seq #(
       .rst_ni       (rst_ni),
       .armed_i      (loop_armed),
       .start_i      (loop_start),
+      .start_next_i (loop_start_next),
       .exit_at_i    (loop_exit_at),
       .exit_branch_i(loop_exit_branch),
       .timed_out_i  (loop_timed_out),
