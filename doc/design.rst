@@ -360,12 +360,11 @@ the loop, fire registered                 9       9
 ``trig_o``                                10      10
 ========================================= ======= =======
 
-The maximum build's step holds 41 positions against 11. A serial
-composition would put about 20 compositions in each of clocks 7 and 8,
-where the default build's six already take the whole period, so the
-maximum build composes blocks of six positions apart at clock 6 and chains
-the seven blocks over clocks 7 and 8, without adding a clock before
-``trig_o`` (pd_trigger).
+The default build composes the end-of-step table in groups of four
+positions at clock 7 and joins the groups by selection at clock 8. The
+maximum build's step holds 41 positions against 11, so it composes blocks
+of six positions apart at clock 6 and chains the seven blocks over clocks 7
+and 8. Neither adds a clock before ``trig_o`` (pd_trigger).
 
 Shared types
 ------------
@@ -1879,10 +1878,10 @@ pd_trigger
   6         running counts of those conditions, counter factor, first exit
             of every entry (``pd_trig_table``), and in the maximum build
             the composition inside each block of positions
-  7         end-of-step results of the entries after the later half of the
-            positions (the later four blocks in the maximum build)
-  8         end-of-step results of the entries after the earlier half
-            (the earlier three blocks)
+  7         end-of-step results inside each group of four positions (the
+            later four blocks in the maximum build)
+  8         end-of-step results of the groups joined (the earlier three
+            blocks)
   9         the loop (``pd_trig_loop``), fire actions registered into
             ``trig_o``
   10, 11    the branches taken at every position (``pd_trig_path``), the
@@ -1928,9 +1927,7 @@ pd_trigger
   targets of the exiting state, which the registered settings name (held
   one-hot, so that each selection is an AND-OR), so the results are composed
   from the last position back, reading for each entry the result of its
-  target after its exit position. Clock 7 composes the entries after the
-  later half of the positions and clock 8 the rest, so the longest chain in a
-  clock is half the positions. A result holds the state at
+  target after its exit position. A result holds the state at
   the end of the step, the remaining count of each branch saturated at
   ``NumPos`` (no step holds that many conditions of one branch), the count
   the state has reached since its entry, whether a fire or a
@@ -1940,26 +1937,48 @@ pd_trigger
   every entry, which is ``(NumPos * TrigStates)^2`` selections a round
   against ``2 * NumPos`` candidates an entry here.
 
-  Half of the maximum build's 41 positions is too long a chain for a clock,
-  so ``pd_trig_table`` composes its steps in blocks of six positions there
-  (parameter ``Blocked``, set for steps of more than 12 positions). At
-  clock 6, beside the first exits, each block finds the first exit of
-  every entry inside the block from counts of the block's own conditions,
-  and composes its entries from the block's last position back. An entry
-  thereby reaches the last entry on its path whose first exit leaves the
-  block or never comes, and keeps that entry's place in the block with the
-  fire, write and first writing position of the path up to it. Clocks 7
-  and 8 then chain the blocks from the last. An entry whose first exit
-  leaves its block composes from the results after the block as in the
-  serial form, and every entry of the block then selects the result of the
-  entry that its path leaves from (one of 96) and puts its own actions in
-  front. A block thus costs one composition and one selection, clock 7
-  takes the later four blocks and clock 8 the earlier three. The default
-  build keeps the serial chain, which takes no selection. ``tb_trig_table``
-  compares the two forms on random steps of both builds, with paths of up
-  to 40 exits in the maximum build. A composition of logarithmic depth over
-  the blocks would select, at each level, among every entry of the merged
-  blocks, several times the gates of this form, and was not built.
+  A chain of compositions through every position does not fit two clocks
+  after layout, so the default build composes its positions in groups of
+  four, counted from the last (positions 0 to 2, 3 to 6 and 7 to 10). At
+  clock 7 each group composes its own entries from its last position back,
+  from the first exits of clock 6. Each entry selects the entry it lands on
+  in one AND-OR over the later positions of its group and their states,
+  whose terms come from its registered exit and the one-hot targets, and
+  adds its own exit's actions behind the selection. An entry whose path
+  stays inside the group gets its full result there. An entry whose path
+  leaves the group keeps instead the position and state that the path enters
+  outside it, with the fire, write and first writing position of the path up
+  to that exit. The last group's results are thus complete at clock 7. Clock
+  8 joins the groups from the last: every entry whose path leaves its group
+  selects the result of the entry it enters from the later groups (one of 64
+  for the middle group, one of 128 for the first) and puts its own actions
+  in front. The longest chain is three compositions at clock 7 and two
+  selections at clock 8, where the serial form took five compositions in
+  each clock. Because an entry selects among all entries of the later
+  groups, the unit takes about 73,000 cells more than with the serial chain.
+
+  For the maximum build's 41 positions the groups would chain ten selections
+  at clock 8, so ``pd_trig_table`` composes its steps in blocks of six
+  positions there (parameter ``Form``, blocked for steps of more than 12
+  positions and grouped otherwise). At clock 6, beside the first exits, each
+  block finds the first exit of every entry inside the block from counts of
+  the block's own conditions, and composes its entries from the block's last
+  position back. An entry thereby reaches the last entry on its path whose
+  first exit leaves the block or never comes, and keeps that entry's place
+  in the block with the fire, write and first writing position of the path
+  up to it. Clocks 7 and 8 then chain the blocks from the last. An entry
+  whose first exit leaves its block composes from the results after the
+  block as in the serial form, and every entry of the block then selects the
+  result of the entry that its path leaves from (one of 96) and puts its own
+  actions in front. A block thus costs one composition and one selection,
+  clock 7 takes the later four blocks and clock 8 the earlier three. The
+  serial form, which no build takes, is the reference: ``tb_trig_table``
+  compares the grouped form with it on random steps of the minimum and the
+  default build, and the blocked form on the default and the maximum build,
+  with paths of up to 40 exits in the maximum build. A composition of
+  logarithmic depth over the blocks would select, at each level, among every
+  entry of the merged blocks, several times the gates of this form, and was
+  not built.
 
   The loop at clock 9 carries the state, each branch's remaining count in
   full and saturated, and the timer. It compares the saturated counts with
@@ -1975,6 +1994,9 @@ pd_trigger
   The stages after the loop carry no state from step to step. Clocks 10
   and 11 walk the step forwards from the entry that the carried state landed
   on and mark, at each position, the state that left there and its branch.
+  The loop registers both targets of the state it started the step in, so
+  the walk decodes that entry rather than selecting it from the settings,
+  and clock 11 takes it decoded from clock 10.
   Clock 12 selects the actions, counts the fires and lost records, chooses
   the trigger record and updates the counters, as the specification orders
   them within the step.
@@ -2013,18 +2035,40 @@ pd_trigger
   is unchanged, because the time only rises. An assertion in
   ``pd_side_queue`` checks that the queue's input is sorted.
 
-  ``make synth-unit UNIT_TOP=pd_trigger`` gives 392,219 cells and 51,779
-  flip-flops (85 CPU seconds and 1.3 GB at the peak with two threads). By
+  ``make synth-unit UNIT_TOP=pd_trigger`` gives 465,590 cells and 53,459
+  flip-flops (150 CPU seconds and 1.4 GB at the peak with two threads). By
   ideal clocks before repair the worst path runs from the loop's state
   register through its exit search and landing into the trigger record's
-  bound (``bound_q``) and misses the period by 237.2 ps. The comparators'
-  hit path from the ports misses by 90.7 ps and the register block by
-  68.2 ps. The synthesis estimate of the layout meets the clock with 6.6 ps
-  to spare, on the composition into the results. Selecting the time and
-  the compare of the first writing position for each exit beside the loop's
-  exit search was synthesized and dropped. It gave +19.4 ps by the estimate
-  but -295.5 ps by ideal clocks, on a path from the arming flags through
-  the lowest of the younger bounds.
+  bound (``bound_q``) and misses the period by 250.8 ps, and the twenty
+  worst paths all end in that register. The comparators' hit path from the
+  ports misses by 197.3 ps and the register block's read path by 105.0 ps.
+  The synthesis estimate of the layout meets the clock with 74.2 ps to
+  spare, on the path from the arming flags into the same bound. A run with
+  the report extended to the sequencer's stages (a copy of the synthesis
+  script, not a make target) gave the same cells and slacks, with the
+  table's compositions of clock 7 at +109.5 ps and its selections of clock 8
+  at +85.3 ps by ideal clocks, the first exits of clock 6 at -40.8 ps from
+  the arming flags through the counter factor, the path walk at -34.9 ps
+  into the taken branches, and the counter update of clock 12 at -55.7 ps.
+  The same run on the grouped table before its compositions took one AND-OR
+  each and before the walk decoded its landing entry gave 471,621 cells,
+  clock 7 at -12.5 ps, of which about 300 ps went into the fan-out of the
+  one-hot targets, and the walk at -198.9 ps from the start state's
+  selection of its target.
+
+  Before the grouped table, the same run gave 392,219 cells and 51,779
+  flip-flops (85 CPU seconds and 1.3 GB at the peak with two threads). By
+  ideal clocks before repair the worst path ran from the loop's state
+  register through its exit search and landing into the trigger record's
+  bound (``bound_q``) and missed the period by 237.2 ps. The comparators'
+  hit path from the ports missed by 90.7 ps and the register block by 68.2
+  ps. The synthesis estimate of the layout met the clock with 6.6 ps to
+  spare, on the composition into the results, and the layout of that
+  revision missed setup in the serial table by 391.7 ps (README, Layouts).
+  Selecting the time and the compare of the first writing position for each
+  exit beside the loop's exit search was synthesized and dropped. It gave
+  +19.4 ps by the estimate but -295.5 ps by ideal clocks, on a path from the
+  arming flags through the lowest of the younger bounds.
 
   Before the trigger-record bound was published from the loop, the same
   run gave 366,583 cells and 51,310 flip-flops (77 CPU seconds and 1.3 GB
