@@ -483,8 +483,7 @@ module pd_trig_table #(
   end else begin : g_grouped
     // Clock 7 composes each group of positions on its own, from the first
     // exits, up to the entry on each path that the path leaves the group for.
-    // Clock 8 joins the groups from the last, each entry selecting the result
-    // of the entry its path leaves to.
+    // Clock 8 joins the groups.
     localparam int unsigned GroupSize = 4;
     localparam int unsigned NumGroups = (NumPos + GroupSize - 1) / GroupSize;
 
@@ -516,9 +515,37 @@ module pd_trig_table #(
       return state;
     endfunction
 
+    // The exit's target and actions of every entry are registered at clock 6
+    // beside the first exit, which keeps the settings' fan-out off clock 7.
+    typedef struct packed {
+      logic [MaxStates-1:0] target;
+      logic                 fire;
+      logic                 write;
+    } landing_t;
+
+    landing_t [NumPos-1:0][MaxStates-1:0] landing;
+    landing_t [NumPos-1:0][MaxStates-1:0] landing_q;
+
+    always_comb begin
+      landing = '0;
+      for (int after = 0; after < NumPos; after++) begin
+        for (int state = 0; state < NumStates; state++) begin
+          logic [1:0] take;
+          take = {1'b0, first_exit[after][state].branch};
+          landing[after][state].target = next_i[state][take];
+          landing[after][state].fire   = fire_i[state][take];
+          landing[after][state].write  = write_i[state][take];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      landing_q <= landing;
+    end
+
     // clock 7: the groups apart. Each entry selects the entry it lands on
-    // in one AND-OR, by its exit and the one-hot target, and adds its own
-    // exit's actions after the selection.
+    // in one AND-OR, by its exit and target, and adds its own exit's
+    // actions after the selection.
     group_t [NumPos-1:0][MaxStates-1:0] group_value;
 
     always_comb begin
@@ -526,37 +553,35 @@ module pd_trig_table #(
       for (int group = 0; group < NumGroups; group++) begin
         for (int after = group_last(group); after >= group_first(group); after--) begin
           for (int state = 0; state < NumStates; state++) begin
-            exit_t                first;
-            group_t               value;
-            logic [MaxStates-1:0] target;
-            logic                 fire;
-            logic                 write;
-            first  = exit_q[after][state];
-            target = next_i[state][{1'b0, first.branch}];
-            fire   = fire_i[state][{1'b0, first.branch}];
-            write  = write_i[state][{1'b0, first.branch}];
-            value  = '0;
-            if (first.stays) begin
+            logic     stays;
+            pos_t     at;
+            landing_t lands;
+            group_t   value;
+            stays = exit_q[after][state].stays;
+            at    = exit_q[after][state].at;
+            lands = landing_q[after][state];
+            value = '0;
+            if (stays) begin
               value.result = stay_q[after][state];
-            end else if (int'(first.at) > group_last(group)) begin
+            end else if (int'(at) > group_last(group)) begin
               value.leaves       = 1'b1;
-              value.to           = first.at;
-              value.result.state = state_of(target);
+              value.to           = at;
+              value.result.state = state_of(lands.target);
             end else begin
               for (int pos = after + 1; pos <= group_last(group); pos++) begin
                 for (int entered = 0; entered < NumStates; entered++) begin
-                  if (int'(first.at) == pos && target[entered]) begin
+                  if (int'(at) == pos && lands.target[entered]) begin
                     value |= group_value[pos][entered];
                   end
                 end
               end
             end
-            if (!first.stays) begin
-              if (write) begin
-                value.result.first_write = first.at;
+            if (!stays) begin
+              if (lands.write) begin
+                value.result.first_write = at;
               end
-              value.result.fire  = value.result.fire || fire;
-              value.result.write = value.result.write || write;
+              value.result.fire  = value.result.fire || lands.fire;
+              value.result.write = value.result.write || lands.write;
             end
             group_value[after][state] = value;
           end
@@ -572,35 +597,62 @@ module pd_trig_table #(
       exit_out_q <= exit_q;
     end
 
-    // clock 8: the groups joined, from the last
+    // a path part's actions put in front of the rest of the path
+    function automatic group_t behind(logic fire, logic write, pos_t first_write, group_t rest);
+      group_t value;
+      value = rest;
+      if (write) begin
+        value.result.first_write = first_write;
+      end
+      value.result.fire  = rest.result.fire || fire;
+      value.result.write = rest.result.write || write;
+      return value;
+    endfunction
+
+    // Clock 8: a path that leaves its group is followed through the
+    // registered values of the groups in between, up to the entry of the
+    // last group that it enters, whose result is then selected. No group
+    // waits for the selections of another.
+    localparam int Final = NumGroups - 1;
+
     result_t [NumPos-1:0][MaxStates-1:0] joined;
 
     always_comb begin
       joined = '0;
-      for (int group = NumGroups - 1; group >= 0; group--) begin
+      for (int group = 0; group < NumGroups; group++) begin
         for (int after = group_first(group); after <= group_last(group); after++) begin
           for (int state = 0; state < NumStates; state++) begin
-            group_t  value;
-            result_t entered;
-            value   = group_q[after][state];
+            group_t value;
+            group_t entered;
+            value = group_q[after][state];
+            for (int between = group + 1; between < Final; between++) begin
+              group_t passed;
+              passed = '0;
+              for (int pos = group_first(between); pos <= group_last(between); pos++) begin
+                for (int target = 0; target < NumStates; target++) begin
+                  if (int'(value.to) == pos && int'(value.result.state) == target) begin
+                    passed |= group_q[pos][target];
+                  end
+                end
+              end
+              if (value.leaves && int'(value.to) <= group_last(between)) begin
+                value = behind(value.result.fire, value.result.write, value.result.first_write,
+                               passed);
+              end
+            end
             entered = '0;
-            for (int pos = group_last(group) + 1; pos < NumPos; pos++) begin
+            for (int pos = group_first(Final); pos < NumPos; pos++) begin
               for (int target = 0; target < NumStates; target++) begin
-                if (value.leaves && int'(value.to) == pos && int'(value.result.state) == target) begin
-                  entered |= joined[pos][target];
+                if (int'(value.to) == pos && int'(value.result.state) == target) begin
+                  entered |= group_q[pos][target];
                 end
               end
             end
             if (value.leaves) begin
-              if (value.result.write) begin
-                entered.first_write = value.result.first_write;
-              end
-              entered.fire  = entered.fire || value.result.fire;
-              entered.write = entered.write || value.result.write;
-              joined[after][state] = entered;
-            end else begin
-              joined[after][state] = value.result;
+              value = behind(value.result.fire, value.result.write, value.result.first_write,
+                             entered);
             end
+            joined[after][state] = value.result;
           end
         end
       end
