@@ -589,11 +589,39 @@ module pd_trig_table #(
       end
     end
 
-    group_t [NumPos-1:0][MaxStates-1:0] group_q;
-    exit_t  [NumPos-1:0][MaxStates-1:0] exit_out_q;
+    localparam int Final = NumGroups - 1;
+
+    // The entry that a path leaves its group for, where that entry lies in
+    // the next group and not the last, is registered decoded. The first
+    // group's chain is short enough for the decoder, which would otherwise
+    // drive its fan-out at the start of clock 8.
+    logic [NumPos-1:0][MaxStates-1:0][NumPos-1:0][MaxStates-1:0] via;
+
+    always_comb begin
+      via = '0;
+      for (int group = 0; group + 1 < Final; group++) begin
+        for (int after = group_first(group); after <= group_last(group); after++) begin
+          for (int state = 0; state < NumStates; state++) begin
+            group_t value;
+            value = group_value[after][state];
+            for (int pos = group_first(group + 1); pos <= group_last(group + 1); pos++) begin
+              for (int target = 0; target < NumStates; target++) begin
+                via[after][state][pos][target] = value.leaves && int'(value.to) == pos &&
+                    int'(value.result.state) == target;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    group_t [NumPos-1:0][MaxStates-1:0]                             group_q;
+    logic   [NumPos-1:0][MaxStates-1:0][NumPos-1:0][MaxStates-1:0] via_q;
+    exit_t  [NumPos-1:0][MaxStates-1:0]                             exit_out_q;
 
     always_ff @(posedge clk_i) begin
       group_q    <= group_value;
+      via_q      <= via;
       exit_out_q <= exit_q;
     end
 
@@ -613,7 +641,6 @@ module pd_trig_table #(
     // registered values of the groups in between, up to the entry of the
     // last group that it enters, whose result is then selected. No group
     // waits for the selections of another.
-    localparam int Final = NumGroups - 1;
 
     result_t [NumPos-1:0][MaxStates-1:0] joined;
 
@@ -630,7 +657,8 @@ module pd_trig_table #(
               passed = '0;
               for (int pos = group_first(between); pos <= group_last(between); pos++) begin
                 for (int target = 0; target < NumStates; target++) begin
-                  if (int'(value.to) == pos && int'(value.result.state) == target) begin
+                  if ((between == group + 1) ? via_q[after][state][pos][target] :
+                      int'(value.to) == pos && int'(value.result.state) == target) begin
                     passed |= group_q[pos][target];
                   end
                 end
