@@ -1876,8 +1876,9 @@ pd_trigger
   5         violation events met with the records, condition of every state
             and branch on every position
   6         running counts of those conditions, counter factor, first exit
-            of every entry (``pd_trig_table``), and in the maximum build
-            the composition inside each block of positions
+            of every entry with its target and actions (``pd_trig_table``),
+            and in the maximum build the composition inside each block of
+            positions
   7         end-of-step results inside each group of four positions (the
             later four blocks in the maximum build)
   8         end-of-step results of the groups joined (the earlier three
@@ -1939,46 +1940,52 @@ pd_trigger
 
   A chain of compositions through every position does not fit two clocks
   after layout, so the default build composes its positions in groups of
-  four, counted from the last (positions 0 to 2, 3 to 6 and 7 to 10). At
-  clock 7 each group composes its own entries from its last position back,
-  from the first exits of clock 6. Each entry selects the entry it lands on
-  in one AND-OR over the later positions of its group and their states,
-  whose terms come from its registered exit and the one-hot targets, and
-  adds its own exit's actions behind the selection. An entry whose path
-  stays inside the group gets its full result there. An entry whose path
-  leaves the group keeps instead the position and state that the path enters
+  four, counted from the last (positions 0 to 2, 3 to 6 and 7 to 10). Clock
+  6 registers, beside each entry's first exit, the one-hot target and the
+  actions of the branch that it exits by, which keeps the fan-out of the
+  settings off clock 7. At clock 7 each group composes its own entries from
+  its last position back: each entry selects the entry it lands on in one
+  AND-OR over the later positions of its group and their states, and adds
+  its own exit's actions behind the selection. An entry whose path stays
+  inside the group gets its full result there. An entry whose path leaves
+  the group keeps instead the position and state that the path enters
   outside it, with the fire, write and first writing position of the path up
-  to that exit. The last group's results are thus complete at clock 7. Clock
-  8 joins the groups from the last: every entry whose path leaves its group
-  selects the result of the entry it enters from the later groups (one of 64
-  for the middle group, one of 128 for the first) and puts its own actions
-  in front. The longest chain is three compositions at clock 7 and two
-  selections at clock 8, where the serial form took five compositions in
-  each clock. Because an entry selects among all entries of the later
-  groups, the unit takes about 73,000 cells more than with the serial chain.
+  to that exit. The last group's results are thus complete at clock 7. At
+  clock 8 an entry whose path leaves its group follows it through the
+  registered values of the groups in between (for the first group, one
+  selection among the 64 entries of the middle group) and then selects the
+  result of the entry of the last group that the path enters (one of 64),
+  with the actions of the path up to there in front. No group waits for the
+  selections of another, so the longest chain is three compositions at clock
+  7 and two selections at clock 8, where the serial form took five
+  compositions in each clock. The first group's selection in the middle
+  group is registered decoded at clock 7, where the first group's chain is
+  one composition shorter than the others. The selections share no terms
+  between entries as the serial compositions did, and the unit takes about
+  75,000 cells and 7,900 flip-flops more than with the serial chain.
 
-  For the maximum build's 41 positions the groups would chain ten selections
-  at clock 8, so ``pd_trig_table`` composes its steps in blocks of six
-  positions there (parameter ``Form``, blocked for steps of more than 12
-  positions and grouped otherwise). At clock 6, beside the first exits, each
-  block finds the first exit of every entry inside the block from counts of
-  the block's own conditions, and composes its entries from the block's last
-  position back. An entry thereby reaches the last entry on its path whose
-  first exit leaves the block or never comes, and keeps that entry's place
-  in the block with the fire, write and first writing position of the path
-  up to it. Clocks 7 and 8 then chain the blocks from the last. An entry
-  whose first exit leaves its block composes from the results after the
-  block as in the serial form, and every entry of the block then selects the
-  result of the entry that its path leaves from (one of 96) and puts its own
-  actions in front. A block thus costs one composition and one selection,
-  clock 7 takes the later four blocks and clock 8 the earlier three. The
-  serial form, which no build takes, is the reference: ``tb_trig_table``
-  compares the grouped form with it on random steps of the minimum and the
-  default build, and the blocked form on the default and the maximum build,
-  with paths of up to 40 exits in the maximum build. A composition of
-  logarithmic depth over the blocks would select, at each level, among every
-  entry of the merged blocks, several times the gates of this form, and was
-  not built.
+  For the maximum build's 41 positions a path would pass up to nine groups
+  in between at clock 8, so ``pd_trig_table`` composes its steps in blocks
+  of six positions there (parameter ``Form``, blocked for steps of more than
+  12 positions and grouped otherwise). At clock 6, beside the first exits,
+  each block finds the first exit of every entry inside the block from
+  counts of the block's own conditions, and composes its entries from the
+  block's last position back. An entry thereby reaches the last entry on its
+  path whose first exit leaves the block or never comes, and keeps that
+  entry's place in the block with the fire, write and first writing position
+  of the path up to it. Clocks 7 and 8 then chain the blocks from the last.
+  An entry whose first exit leaves its block composes from the results after
+  the block as in the serial form, and every entry of the block then selects
+  the result of the entry that its path leaves from (one of 96) and puts its
+  own actions in front. A block thus costs one composition and one
+  selection, clock 7 takes the later four blocks and clock 8 the earlier
+  three. The serial form, which no build takes, is the reference:
+  ``tb_trig_table`` compares the grouped form with it on random steps of the
+  minimum and the default build, and the blocked form on the default and the
+  maximum build, with paths of up to 40 exits in the maximum build. A
+  composition of logarithmic depth over the blocks would select, at each
+  level, among every entry of the merged blocks, several times the gates of
+  this form, and was not built.
 
   The loop at clock 9 carries the state, each branch's remaining count in
   full and saturated, and the timer. It compares the saturated counts with
@@ -2035,26 +2042,50 @@ pd_trigger
   is unchanged, because the time only rises. An assertion in
   ``pd_side_queue`` checks that the queue's input is sorted.
 
-  ``make synth-unit UNIT_TOP=pd_trigger`` gives 465,590 cells and 53,459
-  flip-flops (150 CPU seconds and 1.4 GB at the peak with two threads). By
+  ``make synth-unit UNIT_TOP=pd_trigger`` gives 467,169 cells and 59,676
+  flip-flops (104 CPU seconds and 1.5 GB at the peak with two threads). By
   ideal clocks before repair the worst path runs from the loop's state
   register through its exit search and landing into the trigger record's
-  bound (``bound_q``) and misses the period by 250.8 ps, and the twenty
+  bound (``bound_q``) and misses the period by 351.4 ps, and the twenty
   worst paths all end in that register. The comparators' hit path from the
-  ports misses by 197.3 ps and the register block's read path by 105.0 ps.
-  The synthesis estimate of the layout meets the clock with 74.2 ps to
-  spare, on the path from the arming flags into the same bound. A run with
-  the report extended to the sequencer's stages (a copy of the synthesis
-  script, not a make target) gave the same cells and slacks, with the
-  table's compositions of clock 7 at +109.5 ps and its selections of clock 8
-  at +85.3 ps by ideal clocks, the first exits of clock 6 at -40.8 ps from
-  the arming flags through the counter factor, the path walk at -34.9 ps
-  into the taken branches, and the counter update of clock 12 at -55.7 ps.
-  The same run on the grouped table before its compositions took one AND-OR
-  each and before the walk decoded its landing entry gave 471,621 cells,
-  clock 7 at -12.5 ps, of which about 300 ps went into the fan-out of the
-  one-hot targets, and the walk at -198.9 ps from the start state's
-  selection of its target.
+  ports misses by 39.1 ps and the register block meets with 63.1 ps. The
+  synthesis estimate of the layout meets the clock with 64 ps to spare, on
+  the path walk into the taken branches. A run with the report extended to
+  the sequencer's stages (a copy of the synthesis script, not a make target)
+  gave the same cells and slacks, with the table's compositions of clock 7
+  at +137.4 ps and its selections of clock 8 at +200.8 ps by ideal clocks,
+  the first exits of clock 6 at -67.0 ps from the arming flags through the
+  counter factor, the path walk at -89.8 ps into the taken branches, the
+  loop at -131.3 ps into its remaining counts, and clock 12 at -265.9 ps
+  into the trigger record and -90.5 ps into the counters. The slacks of one
+  stage move by up to 300 ps between runs on nearly the same RTL, because
+  synthesis gives up spare time for area against its estimate.
+
+  Laid out alone under the clock margins (``make pnr UNITS=pd_trigger``,
+  639,724 cells), the unit routes every net with no DRC violation, meets
+  setup with 11.0 ps to spare at WC and 701.9 ps at BC and hold with 42.5
+  ps at WC and 6.7 ps at BC, and its routed netlist is proved equal. The
+  worst path at WC is the path walk of clock 11 into the taken branches. Read from the same layout with a timing script
+  of its own (not a make target), the table meets with 85.1 ps at clock 8,
+  99.0 ps at clock 7 and 121.6 ps into the stay results of clock 6, the loop
+  with 103.3 ps, the trigger record's bound with 24.9 ps and the comparators
+  with 35.4 ps from the ports.
+
+  Two earlier forms of the grouped table were synthesized, and one of them
+  laid out. With each composition of clock 7 selecting through the one-hot
+  targets of the settings and the walk selecting its first entry from them,
+  the extended run gave 471,621 cells, clock 7 at -12.5 ps, about 300 ps of
+  it in the fan-out of the targets, and the walk at -198.9 ps. With one
+  AND-OR a composition, the walk's start decoded, and the first group
+  selecting among the middle group's results at clock 8, ``make synth-unit``
+  gave 465,590 cells and 74.2 ps to spare by the estimate. Its layout
+  (646,237 cells) routed every net with no DRC violation, met hold and setup
+  at BC and was proved equal, but missed setup at WC by 8.9 ps (-19.6 ps in
+  total) on that chained selection, where the fan-out of the last group's
+  and then the middle group's results took about 1.1 ns of buffers. Clock 7
+  met there with 20.4 ps, from the targets. The registered exit targets of
+  clock 6 and the selection through the middle group's registered values
+  came from that layout.
 
   Before the grouped table, the same run gave 392,219 cells and 51,779
   flip-flops (85 CPU seconds and 1.3 GB at the peak with two threads). By
