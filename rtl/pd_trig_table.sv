@@ -3,10 +3,10 @@ module pd_trig_table #(
     localparam int unsigned NumPos = Cfg.NumSubch * pd_pkg::NumLanes + 1,
     localparam int unsigned PosWidth = $clog2(NumPos + 1),
     localparam int unsigned ResultWidth = 5 * PosWidth + pd_trig_pkg::StateWidth + 2,
-    // A serial chain of compositions closes in two clocks for about a dozen
-    // positions. Longer steps compose blocks of positions apart and chain the
-    // blocks.
-    parameter bit Blocked = NumPos > 12
+    // Up to a dozen positions are composed in groups of four and the groups
+    // joined by selection. Longer steps compose blocks of positions apart and
+    // chain the blocks.
+    parameter pd_trig_pkg::pd_trig_form_e Form = (NumPos > 12) ? pd_trig_pkg::TableBlocked : pd_trig_pkg::TableGrouped
 ) (
     input logic clk_i,
     // conditions of the step, and the counter factor of each branch
@@ -89,13 +89,18 @@ module pd_trig_table #(
         first_exit[after][state].branch = |take1;
 
         stay[after][state].state = pd_trig_state_t'(state);
+        // the counter factor comes late, so it only selects the counts
         for (int branch = 0; branch < NumBranches; branch++) begin
-          pos_t used;
-          used = counter_ok_i[state][branch] ?
-              prefix_i[Last][state][branch] - prefix_i[after][state][branch] : '0;
-          stay[after][state].used[branch] = used;
-          stay[after][state].needed[branch] =
-              saturate(wide_t'(occ_i[state][branch]) - wide_t'(used));
+          pos_t counted;
+          counted = prefix_i[Last][state][branch] - prefix_i[after][state][branch];
+          if (counter_ok_i[state][branch]) begin
+            stay[after][state].used[branch] = counted;
+            stay[after][state].needed[branch] =
+                saturate(wide_t'(occ_i[state][branch]) - wide_t'(counted));
+          end else begin
+            stay[after][state].used[branch] = '0;
+            stay[after][state].needed[branch] = saturate(wide_t'(occ_i[state][branch]));
+          end
         end
       end
     end
@@ -142,7 +147,7 @@ module pd_trig_table #(
     return result;
   endfunction
 
-  if (!Blocked) begin : g_serial
+  if (Form == TableSerial) begin : g_serial
     // The composition is split over two clocks, the later positions first.
     localparam int unsigned Split = NumPos / 2;
 
@@ -224,7 +229,7 @@ module pd_trig_table #(
       exit_o   <= exit_out_q;
     end
 
-  end else begin : g_blocked
+  end else if (Form == TableBlocked) begin : g_blocked
     // Each block of positions is composed on its own at clock 6, beside the
     // first exits, up to the entry on each path whose exit leaves the block.
     // Clocks 7 and 8 then chain the blocks, a composition and a selection
@@ -472,6 +477,217 @@ module pd_trig_table #(
 
     always_ff @(posedge clk_i) begin
       result_o <= early;
+      exit_o   <= exit_out_q;
+    end
+
+  end else begin : g_grouped
+    // Clock 7 composes each group of positions on its own, from the first
+    // exits, up to the entry on each path that the path leaves the group for.
+    // Clock 8 joins the groups.
+    localparam int unsigned GroupSize = 4;
+    localparam int unsigned NumGroups = (NumPos + GroupSize - 1) / GroupSize;
+
+    // full groups from the last position back
+    function automatic int group_last(int group);
+      return NumPos - (NumGroups - 1 - group) * GroupSize - 1;
+    endfunction
+
+    function automatic int group_first(int group);
+      return (group == 0) ? 0 : group_last(group - 1) + 1;
+    endfunction
+
+    // A path that leaves its group enters result.state after position to,
+    // and its result holds only the path's own actions.
+    typedef struct packed {
+      logic    leaves;
+      pos_t    to;
+      result_t result;
+    } group_t;
+
+    function automatic pd_trig_state_t state_of(logic [MaxStates-1:0] target);
+      pd_trig_state_t state;
+      state = '0;
+      for (int index = 0; index < MaxStates; index++) begin
+        if (target[index]) begin
+          state |= pd_trig_state_t'(index);
+        end
+      end
+      return state;
+    endfunction
+
+    // The exit's target and actions of every entry are registered at clock 6
+    // beside the first exit, which keeps the settings' fan-out off clock 7.
+    typedef struct packed {
+      logic [MaxStates-1:0] target;
+      logic                 fire;
+      logic                 write;
+    } landing_t;
+
+    landing_t [NumPos-1:0][MaxStates-1:0] landing;
+    landing_t [NumPos-1:0][MaxStates-1:0] landing_q;
+
+    always_comb begin
+      landing = '0;
+      for (int after = 0; after < NumPos; after++) begin
+        for (int state = 0; state < NumStates; state++) begin
+          logic [1:0] take;
+          take = {1'b0, first_exit[after][state].branch};
+          landing[after][state].target = next_i[state][take];
+          landing[after][state].fire   = fire_i[state][take];
+          landing[after][state].write  = write_i[state][take];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      landing_q <= landing;
+    end
+
+    // clock 7: the groups apart. Each entry selects the entry it lands on
+    // in one AND-OR, by its exit and target, and adds its own exit's
+    // actions after the selection.
+    group_t [NumPos-1:0][MaxStates-1:0] group_value;
+
+    always_comb begin
+      group_value = '0;
+      for (int group = 0; group < NumGroups; group++) begin
+        for (int after = group_last(group); after >= group_first(group); after--) begin
+          for (int state = 0; state < NumStates; state++) begin
+            logic     stays;
+            pos_t     at;
+            landing_t lands;
+            group_t   value;
+            stays = exit_q[after][state].stays;
+            at    = exit_q[after][state].at;
+            lands = landing_q[after][state];
+            value = '0;
+            if (stays) begin
+              value.result = stay_q[after][state];
+            end else if (int'(at) > group_last(group)) begin
+              value.leaves       = 1'b1;
+              value.to           = at;
+              value.result.state = state_of(lands.target);
+            end else begin
+              for (int pos = after + 1; pos <= group_last(group); pos++) begin
+                for (int entered = 0; entered < NumStates; entered++) begin
+                  if (int'(at) == pos && lands.target[entered]) begin
+                    value |= group_value[pos][entered];
+                  end
+                end
+              end
+            end
+            if (!stays) begin
+              if (lands.write) begin
+                value.result.first_write = at;
+              end
+              value.result.fire  = value.result.fire || lands.fire;
+              value.result.write = value.result.write || lands.write;
+            end
+            group_value[after][state] = value;
+          end
+        end
+      end
+    end
+
+    localparam int Final = NumGroups - 1;
+
+    // The entry that a path leaves its group for, where that entry lies in
+    // the next group and not the last, is registered decoded. The first
+    // group's chain is short enough for the decoder, which would otherwise
+    // drive its fan-out at the start of clock 8.
+    logic [NumPos-1:0][MaxStates-1:0][NumPos-1:0][MaxStates-1:0] via;
+
+    always_comb begin
+      via = '0;
+      for (int group = 0; group + 1 < Final; group++) begin
+        for (int after = group_first(group); after <= group_last(group); after++) begin
+          for (int state = 0; state < NumStates; state++) begin
+            group_t value;
+            value = group_value[after][state];
+            for (int pos = group_first(group + 1); pos <= group_last(group + 1); pos++) begin
+              for (int target = 0; target < NumStates; target++) begin
+                via[after][state][pos][target] = value.leaves && int'(value.to) == pos &&
+                    int'(value.result.state) == target;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    group_t [NumPos-1:0][MaxStates-1:0]                             group_q;
+    logic   [NumPos-1:0][MaxStates-1:0][NumPos-1:0][MaxStates-1:0] via_q;
+    exit_t  [NumPos-1:0][MaxStates-1:0]                             exit_out_q;
+
+    always_ff @(posedge clk_i) begin
+      group_q    <= group_value;
+      via_q      <= via;
+      exit_out_q <= exit_q;
+    end
+
+    // a path part's actions put in front of the rest of the path
+    function automatic group_t behind(logic fire, logic write, pos_t first_write, group_t rest);
+      group_t value;
+      value = rest;
+      if (write) begin
+        value.result.first_write = first_write;
+      end
+      value.result.fire  = rest.result.fire || fire;
+      value.result.write = rest.result.write || write;
+      return value;
+    endfunction
+
+    // Clock 8: a path that leaves its group is followed through the
+    // registered values of the groups in between, up to the entry of the
+    // last group that it enters, whose result is then selected. No group
+    // waits for the selections of another.
+
+    result_t [NumPos-1:0][MaxStates-1:0] joined;
+
+    always_comb begin
+      joined = '0;
+      for (int group = 0; group < NumGroups; group++) begin
+        for (int after = group_first(group); after <= group_last(group); after++) begin
+          for (int state = 0; state < NumStates; state++) begin
+            group_t value;
+            group_t entered;
+            value = group_q[after][state];
+            for (int between = group + 1; between < Final; between++) begin
+              group_t passed;
+              passed = '0;
+              for (int pos = group_first(between); pos <= group_last(between); pos++) begin
+                for (int target = 0; target < NumStates; target++) begin
+                  if ((between == group + 1) ? via_q[after][state][pos][target] :
+                      int'(value.to) == pos && int'(value.result.state) == target) begin
+                    passed |= group_q[pos][target];
+                  end
+                end
+              end
+              if (value.leaves && int'(value.to) <= group_last(between)) begin
+                value = behind(value.result.fire, value.result.write, value.result.first_write,
+                               passed);
+              end
+            end
+            entered = '0;
+            for (int pos = group_first(Final); pos < NumPos; pos++) begin
+              for (int target = 0; target < NumStates; target++) begin
+                if (int'(value.to) == pos && int'(value.result.state) == target) begin
+                  entered |= group_q[pos][target];
+                end
+              end
+            end
+            if (value.leaves) begin
+              value = behind(value.result.fire, value.result.write, value.result.first_write,
+                             entered);
+            end
+            joined[after][state] = value.result;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      result_o <= joined;
       exit_o   <= exit_out_q;
     end
 
