@@ -71,16 +71,15 @@ own: the packer places the padding, the next sync record and the records
 behind it in the same clock, unless the ring ends or freezes capture at that
 block start. The clock of `syn/pd_top.sdc` carries a setup and a hold
 uncertainty and a transition, and thirteen units are laid out under it, all
-but the trigger unit passing. Both latency targets are met in every case that `make latency`
+passing, the trigger unit with its end-of-step table composed in groups. Both latency targets are met in every case that `make latency`
 and `make trig-latency` measure, in the default and the maximum build, with
 the codec on and off, also at block ends in the maximum build with the codec
 on, where the packer may fill its whole window to place the 152-byte sync
 record behind a block end.
 Several timing targets stand in the
 known-issues list with their best figures: the whole top misses 550 MHz,
-several units alone miss it by ideal clocks and the checker also by the estimate, the maximum build's sequencer
-misses the clock by about 4.2 ns, and the trigger unit's layout misses setup
-(Results and Known issues).
+several units alone miss it by ideal clocks and the whole checker also by the estimate, and the maximum build's sequencer
+misses the clock by about 4.2 ns (Results and Known issues).
 
 The specification is in `doc/interface.rst`, the microarchitecture in
 `doc/design.rst` and the review findings in `doc/design_review.rst`. Software
@@ -183,18 +182,18 @@ at the ASAP7 slow corner, the unit's ports under the 30 percent port delay of
 `syn/pd_top.sdc`. Slack is given by ideal clocks before repair and by the
 synthesis estimate of the layout. Units that were laid out are in the layout
 table below. The rows of pd_codec, pd_trace_fifo_qual, pd_side_queue_default,
-pd_side_queue_max, pd_packer_default and pd_checker_reduced are of this revision's RTL and were run under the clock
+pd_side_queue_max, pd_packer_default, pd_checker_reduced and pd_trigger are of this revision's RTL and were run under the clock
 margins of `syn/pd_top.sdc`. The row of pd_regs_default is of the revision
 before, whose register block this revision keeps, and the others are of the
 boundary revision, whose RTL of those units did not change since. Those rows
 were run before the SDC gained its clock margins, so each of their slacks by
 ideal clocks would be about 60 ps lower under the setup uncertainty. Every
-unit but the checker and the maximum build's trigger unit meets by the
+unit but the whole checker and the maximum build's trigger unit meets by the
 estimate, and most miss by ideal clocks (known issues, target:*-timing).
 
 | Unit | Flip-flops | Cells | Worst slack, ideal / estimate | Worst path |
 | --- | --- | --- | --- | --- |
-| pd_trigger | 51,779 | 392,219 | -237.2 ps / +6.6 ps | the sequencer's loop state (`u_seq.u_loop.state_q`) into its trigger bound (`u_seq.bound_q`) by ideal clocks, and the sequencer's next-state flags into its table's result register by the estimate |
+| pd_trigger (end-of-step table in three groups) | 59,676 | 467,169 | -351.4 ps / +64 ps | the sequencer's loop state (`u_seq.u_loop.state_q`) into its trigger bound (`u_seq.bound_q`) by ideal clocks, all 20 worst endpoints there, and the path walk (`u_path.exit_late_q` into `take_code_o`) by the estimate. The serial table of the revision before gave 392,219 cells, -237.2 ps and +6.6 ps |
 | pd_trigger_max (41 positions a step, end-of-step table in blocks of six) | 195,179 | 3,916,519 | -4,181 ps / -3,565 ps | the path walk (`u_path.on_late_q` into `take_code_o`). The table itself is at -3,337 ps at clock 7 |
 | pd_checker (both subchannels) | 105,905 | 926,218 | -762.1 ps / -463 ps | a lane's time at the input port through the drop queue's place compare and the barrier into the bank reference of a precharge or all-bank lane by ideal clocks, `released_i` into the same register by the estimate. Run on a form of the RAA tracker that read its decrement table by index, where the RTL selects the entry by an AND-OR |
 | pd_checker_reduced (one subchannel, one rank) | 53,641 | 336,087 | -255.6 ps / +55.2 ps | the margin lanes (`u_margin_lanes.pair_q` into `rule_best_q`) by ideal clocks, the RAA tracker's refresh count through its adder chain into `raa_q` by the estimate. Runs that changed nothing on the tracker's input lanes have moved the ideal figure between -214.6 and -641.0 ps (doc/design.rst, pd_bank_tracker and pd_timing_checker) |
@@ -249,7 +248,8 @@ uncertainty.
 | pd_side_queue_default (ports not registered by the wrapper, the setup repair aimed 60 ps past zero) | this revision, SDC with margins | 287,925 | 294,261 | 0 | +35.6 / +679.1 ps | +29.3 / +1.1 ps | proved |
 | pd_stats (hot-row tables and both top-k units) | this revision, SDC with margins | 141,685 | 142,237 | 0 | +103.8 / +517.0 ps | +46.3 / +7.5 ps | proved |
 | pd_trace_fifo_qual (the qualifier and trace FIFO of subchannel 0) | this revision, SDC with margins | 140,470 | 141,818 | 0 | +90.9 / +676.0 ps | +48.1 / +8.2 ps | proved |
-| pd_trigger (the setup repair aimed 20 ps and the hold repair 10 ps past zero), fails setup at WC | this revision, SDC with margins | 549,279 | 554,245 | 0 | -391.7 / +567.1 ps | +31.2 / +7.1 ps | proved |
+| pd_trigger (end-of-step table in three groups, the setup repair aimed 20 ps and the hold repair 10 ps past zero) | this revision, SDC with margins | 639,724 | 644,663 | 0 | +11.0 / +701.9 ps | +42.5 / +6.7 ps | proved |
+| pd_trigger (serial end-of-step table, the same settings), fails setup at WC | the revision before the grouped table, SDC with margins | 549,279 | 554,245 | 0 | -391.7 / +567.1 ps | +31.2 / +7.1 ps | proved |
 
 On the revision before, the packer's first layout under the margins, on the
 stock repair settings,
@@ -262,15 +262,18 @@ way. Its layout with the repair aimed 30 ps past zero missed setup at WC by
 7.5 ps (-28.2 ps in total), from `viol_i` into a violation queue's bank FIFO
 through 15 hold buffers, and its second, in the table, aims 60 ps past zero.
 
-The trigger unit's first layout, on the stock settings, missed setup at WC
+The trigger unit's first layout with the serial end-of-step table, on the stock settings, missed setup at WC
 by 537.4 ps (-620,073.3 ps in total) from the sequencer's next-state flags
 (`u_seq.next_hot_q`) into the end-of-step table's result register
 (`u_seq.u_table.result_o`), hold at BC by 0.1 ps and the reset's recovery
 check into `u_seq.u_loop.used_q` by 46.3 ps. Its second, in the table, meets
 hold and recovery but misses setup at WC by 391.7 ps (-376,267.4 ps in
 total) inside the serial end-of-step table (`u_seq.u_table.g_serial.late_q`
-into `u_seq.u_table.result_o`). The miss needs the table shortened in the
-RTL (target:trigger-timing).
+into `u_seq.u_table.result_o`). The table of this revision composes the
+positions in three groups with one selection between them at clock 8, and
+an intermediate form that chained those selections missed setup at WC by
+8.9 ps. In the passing layout the path walk into `take_code_o` is the worst
+path at WC (+11.0 ps).
 
 The trace buffer with its 32 fakeram7_256x256 macros (`pd_trace_buffer_default`) failed twice on the release RTL: on a 378
 by 394 um die its clock tree latency of 410 to 588 ps, which the port delays
