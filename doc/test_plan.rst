@@ -580,8 +580,10 @@ as an AIG with Yosys and proves the two sequentially equivalent with ABC's
 ``dsec``. The row passes only when every one of its proofs passes, and a
 proof that errors or runs past ``MUTANT_PROOF_TIMEOUT`` or
 ``MUTANT_PROOF_MEMORY`` fails it as a survivor would. m065 is proved on
-pd_trig_table of the default build (its serial form, not the maximum build's
-blocked form), and m083 on pd_merge_leaf with the parameters of each of the
+pd_trig_table with the default build's parameters set to its serial form,
+because the mutated function feeds the first exits and stays that every form
+reads alike and the grouped form, which the default build uses, did not fit
+the proof's 6 GB, and m083 on pd_merge_leaf with the parameters of each of the
 three leaf kinds that pd_merger places in the default build. eqy's SAT
 proofs of the same units ran out of 6 GB and were dropped. The same proof
 of the command leaf with ``>`` turned into ``<`` ends "NOT EQUIVALENT", run
