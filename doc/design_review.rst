@@ -643,8 +643,8 @@ listed known issues named in the table.
    * - 93
      - Codec on, tRCD pairs every 6 to 8 clocks on both subchannels, with and without traffic of rank 1. A violation record that opened a trace block, or followed a block end closely, took 17 clocks (2 of 384 pairs alone, 14 to 29 of 1,280 with traffic), because the packer wrote the next sync record and the records left over a clock after the padding and took no new bundle in that clock.
      - Medium
-     - Fixed in the default build with row 92's change: the padding, the sync record and the records behind it go in one clock. In the maximum build the 152-byte sync record rarely fits behind a block end, and 2 of 384 pairs still take 17 clocks.
-     - top_codec_viol_latency_block_end, top_codec_viol_latency_block_traffic to _3, the controls top_viol_latency_block_end and _block_traffic (``make latency``), top_max_codec_viol_latency_block_end (known issue), and top_blocks_* for every capture mode at block ends
+     - Fixed in the default build with row 92's change: the padding, the sync record and the records behind it go in one clock. In the maximum build, whose 152-byte sync record rarely fits behind a block end in a chunk, a clock that places a sync record may fill the packer's whole window of four lines, and every pair takes 16 clocks.
+     - top_codec_viol_latency_block_end, top_codec_viol_latency_block_traffic to _3, the controls top_viol_latency_block_end and _block_traffic (``make latency``), top_max_codec_viol_latency_block_end and top_max_codec_viol_latency_block_traffic, and top_blocks_* for every capture mode at block ends
    * - 94
      - Codec on or off, a skid backlog of a few clocks and a time load in every clock. The straddle flag of a violation record, and of a REF_POSTPONE report, read 0 where a load took effect after the reference and at or before the later command, because the checker kept only its four newest loads, which newer loads had pushed out by the time the waiting command reached the rules.
      - Medium
