@@ -305,9 +305,9 @@ The test names are those of the list files.
    * - Block ends on violation records: ACT and RD pairs that break tRCD (60 nCK) every 6 to 8 clocks on subchannels 0 and 1 in turn, each on a bank of its own, with a PREab of rank 0 on both after every 64 pairs, 384 pairs over four to six blocks, codec off and on, and in the maximum build with the codec on. Each record's fields are checked, its line must be written within 16 clocks of the RD's sampling edge, and RECORDS read with its first access clock 17 clocks after the RD must count it. The log gives each record's place in its block and its distance in clocks from the block's sync record, and a run in which no violation record opens a block fails
      - top_viol_latency_block_end, top_codec_viol_latency_block_end, top_max_codec_viol_latency_block_end, make latency
      - CI. make latency, in the simulator, measures 15 clocks with the codec off and 16 with it on in the default build, and 16 in the maximum build with the codec on
-   * - The same pairs while rank 1 of both subchannels reads, writes and writes mode registers in most even phases, at most four commands a clock, 1,280 pairs with the codec on in three seeds and 320 with it off, whose raw trace fills the buffer after about 470 pairs
-     - top_viol_latency_block_traffic, top_codec_viol_latency_block_traffic, top_codec_viol_latency_block_traffic_2, top_codec_viol_latency_block_traffic_3, make latency
-     - CI. make latency, in the simulator, measures 15 clocks with the codec off and 16 with it on in all three seeds
+   * - The same pairs while rank 1 of both subchannels reads, writes and writes mode registers in most even phases, at most four commands a clock, 1,280 pairs with the codec on in three seeds and 320 with it off, whose raw trace fills the buffer after about 470 pairs, and 1,280 pairs in the maximum build with the codec on
+     - top_viol_latency_block_traffic, top_codec_viol_latency_block_traffic, top_codec_viol_latency_block_traffic_2, top_codec_viol_latency_block_traffic_3, top_max_codec_viol_latency_block_traffic, make latency
+     - CI. make latency, in the simulator, measures 15 clocks with the codec off and 16 with it on in all three seeds and in the maximum build
    * - 1,000,000 commands at minimum spacing, no loss
      - top_stress_legal, top_stress_peak; top_stress_legal_short, top_stress_peak_short
      - dv/tests/long; the short forms (20,000 and 100,000 commands) in CI
