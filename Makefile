@@ -74,7 +74,6 @@ help:
 	@echo "make lint         Verilator and slang on every shipped build"
 	@echo "make elab         synthesis front end: latches, loops, drivers and memories"
 	@echo "make test         every test of dv/tests/*.list in the simulator and in Verilator"
-	@echo "make test-seconds the CPU seconds of the last make test's runs into dv/tests/seconds.txt"
 	@echo "make synth        default build (or SYNTH_BUILD) at the ASAP7 slow corner into $(SYNTH_DIR)"
 	@echo "make topk-inexact busy and missed pairs of the top-k unit on its worst-case stream"
 	@echo "make synth-boundaries  paths from one unit into another in one clock, units kept (reduced build or SYNTH_BUILD)"

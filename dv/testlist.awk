@@ -13,13 +13,8 @@
 # whose model takes longest to compile. Each build waits for the one that
 # came slots builds before it, so that no more than slots run at once. Only
 # builds that a test runs on in Verilator are chained. The first of them is
-# marked, so that it can compile with more jobs.
-#
-# TESTS gives the order in which make starts the tests that are ready. Those
-# without a figure in the file seconds come first, then the others by the CPU
-# seconds of their last run, longest first, so that no long run is left to
-# start near the end. Tests of equal standing keep the order of their builds
-# (larger first) and lists.
+# marked, so that it can compile with more jobs. TESTS lists the tests of the
+# larger builds first.
 
 function fail(message) {
   printf "%s:%d: %s\n", FILENAME, FNR, message > "/dev/stderr"
@@ -40,25 +35,6 @@ BEGIN {
   split(sim_only, sim_only_list)
   for (i in sim_only_list) {
     is_sim_only[sim_only_list[i]] = 1
-  }
-  if (seconds != "") {
-    while ((status = getline line < seconds) > 0) {
-      if (line ~ /^[ \t]*(#|$)/) {
-        continue
-      }
-      split(line, field)
-      if (field[2] !~ /^[0-9]+$/) {
-        printf "%s: no CPU seconds in line: %s\n", seconds, line > "/dev/stderr"
-        failed = 1
-        continue
-      }
-      cpu[field[1]] = field[2] + 0
-    }
-    if (status < 0) {
-      printf "%s: cannot be read\n", seconds > "/dev/stderr"
-      failed = 1
-    }
-    close(seconds)
   }
 }
 
@@ -153,32 +129,12 @@ END {
     }
   }
 
-  # tests by build, then longest first
-  count = 0
   for (i = 1; i <= build_count; i++) {
     for (j = 1; j <= test_count; j++) {
       if (test_key[j] == keys[i]) {
-        order[++count] = names[j]
+        print "TESTS += " names[j]
       }
     }
   }
-  for (j = 2; j <= count; j++) {
-    name = order[j]
-    for (k = j - 1; k >= 1 && longer(name, order[k]); k--) {
-      order[k + 1] = order[k]
-    }
-    order[k + 1] = name
-  }
-  for (j = 1; j <= count; j++) {
-    print "TESTS += " order[j]
-  }
   exit failed
-}
-
-# whether test a goes before test b
-function longer(a, b) {
-  if (!(b in cpu)) {
-    return 0
-  }
-  return !(a in cpu) || cpu[a] > cpu[b]
 }

@@ -5,8 +5,6 @@ VERILATOR_DIR := $(BUILD)/verilator
 TEST_LISTS    ?= $(filter-out dv/tests/known_issues.list,$(sort $(wildcard dv/tests/*.list)))
 KNOWN_ISSUES  ?= dv/tests/known_issues.list
 TEST_TIMEOUT  ?= 1200
-# CPU seconds of each test's last run, by which make test starts the longest first
-TEST_SECONDS  ?= dv/tests/seconds.txt
 BUILD_TIMEOUT ?= 3600
 # The simulators that may run a test. Each test runs in one of them: in
 # Verilator, whose runs give the coverage, or in the event simulator for the
@@ -92,8 +90,7 @@ test:
 	@mkdir -p $(TEST_DIR)
 	@rm -f $(TEST_DIR)/verilator.tests
 	@awk -v slots=$(VERILATOR_SLOTS) -v tools='$(TEST_TOOLS)' -v sim_only='$(SIM_ONLY_TOPS)' \
-	  -v both='$(TEST_BOTH)' -v seconds='$(wildcard $(TEST_SECONDS))' \
-	  -f dv/testlist.awk /dev/null $(TEST_LISTS) > $(TEST_DIR)/tests.mk
+	  -v both='$(TEST_BOTH)' -f dv/testlist.awk /dev/null $(TEST_LISTS) > $(TEST_DIR)/tests.mk
 	@$(MAKE) --no-print-directory -j$(JOBS) TEST_RUN=1 test-summary
 
 ifeq ($(TEST_RUN),1)
@@ -242,31 +239,10 @@ latency:
 	done; \
 	exit $$status
 
-# The CPU seconds of every run in the last make test replace their tests'
-# figures in TEST_SECONDS. A test that ran in both simulators keeps the
-# longer run.
-test-seconds:
-	@ls $(TEST_DIR)/*/*.result > /dev/null 2>&1 || { echo "test-seconds: no results in $(TEST_DIR)" >&2; exit 1; }
-	@for result in $(TEST_DIR)/*/verilator.result $(TEST_DIR)/*/sim.result; do \
-	  [ -f $$result ] || continue; \
-	  figure=$$(sed -n 's/^seconds [0-9][0-9]* cpu \([0-9][0-9]*\)$$/\1/p' $$result); \
-	  if [ -z "$$figure" ]; then echo "test-seconds: no CPU seconds in $$result" >&2; exit 1; fi; \
-	  echo "$$(basename $$(dirname $$result)) $$figure"; \
-	done > $(TEST_DIR)/seconds.runs
-	@{ echo "# CPU seconds of each test's last run, by which make test starts the longest first."; \
-	  echo "# Written by make test-seconds from the result files of make test."; \
-	  awk 'FNR == NR { if (!($$1 in run) || $$2 > run[$$1]) run[$$1] = $$2; next } \
-	    /^[ \t]*(#|$$)/ { next } \
-	    !($$1 in run) { print $$1, $$2 } \
-	    END { for (name in run) print name, run[name] }' \
-	    $(TEST_DIR)/seconds.runs $(wildcard $(TEST_SECONDS)) | LC_ALL=C sort; } > $(TEST_DIR)/seconds.txt
-	@mv $(TEST_DIR)/seconds.txt $(TEST_SECONDS)
-	@echo "test-seconds: $$(wc -l < $(TEST_DIR)/seconds.runs) runs into $(TEST_SECONDS)"
-
 # every test in both simulators, the tops of SIM_ONLY_TOPS included
 test-both:
 	@$(MAKE) --no-print-directory test TEST_BOTH=1 TEST_TOOLS='verilator sim' SIM_ONLY_TOPS=
 
 FORCE:
 
-.PHONY: test test-both test-seconds test-summary latency FORCE
+.PHONY: test test-both test-summary latency FORCE
