@@ -290,10 +290,10 @@ lay out whole on this flow in reasonable time. Each is a line of
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Formal proofs at small sizes (`doc/test_plan.rst`, Formal proofs) | every proof complete or to its stated depth | 17 checks pass: pd_fifo, the merge pair and the AXI drain's limits proved complete, the merge node, with nodes and with leaves below it, to 9 clocks, the AXI W beats to 20 clocks and the ingress to 5 clocks, with their cover checks and a random run of each harness in the simulator (48 s in the clean-clone run of this revision) | `make formal` |
-| Lines and branch points of `rtl/` hit by the Verilator tests of `make test`, and hits on every cover point | 90%, 90%, every point hit | On the revision before, not measured on this one: 7,456 of 7,632 lines (97.7%) and 2,356 of 2,455 branch points (96.0%) over 264 Verilator runs of the clean-clone run of that revision, no exclusion, and all 46 cover points hit. The seven listed tests that fail in Verilator (top_axi_freeze, buffer_stage_1, top_codec_viol_latency_load_traffic, top_codec_loads_held_b_1 to _3 and top_loads_held_b_1) leave no data. In that run the stage failed because top_loads_held_b_1 was not yet listed; the figures are from make coverage on the same run's data with the list of that revision | `make coverage` |
-| Deliberate test bugs (mutants) of `dv/mutants/mutants.tsv` killed by their tests | every row killed, or proved equivalent, at most two waived with their reasons | 59 of 61 pass in the clean-clone run of this revision (438 s): 57 killed, m065 and m083 proved equivalent by `dv/mutants/equiv.sh` in the same run, and m069 and m070 survive and are waived with their reasons (known issue mutants:new-units) | `make mutants` |
-| CI time, clean clone | half an hour with coverage and formal | On the revision before, not measured on this one: About 37 minutes on that revision, with two layouts on the machine for its first quarter hour: test 1,644 s (340 of 347 tests passing, the other seven failing in Verilator and listed known issues, of which top_loads_held_b_1 was listed after the run, so that run's test and coverage stages failed), coverage 0 s and mutants 438 s in turn, and lint 785 s, elab 158 s and formal 48 s beside the test stage. The half-hour aim is missed (known issue ci:time). The commits after the run change only the known-issues list and the documents | `bash .ci/run` |
+| Formal proofs at small sizes (`doc/test_plan.rst`, Formal proofs) | every proof complete or to its stated depth | 17 checks pass: pd_fifo, the merge pair and the AXI drain's limits proved complete, the merge node, with nodes and with leaves below it, to 9 clocks, the AXI W beats to 20 clocks and the ingress to 5 clocks, with their cover checks and a random run of each harness in the simulator (33 s in the clean-clone run of this revision) | `make formal` |
+| Lines and branch points of `rtl/` hit by the Verilator tests of `make test`, and hits on every cover point | 90%, 90%, every point hit | 7,742 of 7,931 lines (97.6%) and 2,437 of 2,538 branch points (96.0%) over 284 Verilator runs of the clean-clone run of this revision, no exclusion, and all 49 cover points hit. The four listed tests that fail in Verilator (top_codec_loads_held_b_1 to _3 and top_loads_held_b_1) leave no data | `make coverage` |
+| Deliberate test bugs (mutants) of `dv/mutants/mutants.tsv` killed by their tests | every row killed, or proved equivalent, at most two waived with their reasons | 59 of 61 pass in the clean-clone run of this revision (369 s): 57 killed, m065 and m083 proved equivalent by `dv/mutants/equiv.sh` in the same run (m065 on the trigger table's serial form), and m069 and m070 survive and are waived with their reasons (known issue mutants:new-units) | `make mutants` |
+| CI time, clean clone | half an hour with coverage and formal | About 33 minutes for the clean-clone run of this revision, the package install included: test 1,605 s (375 of 379 tests passing, the other four failing in Verilator and listed known issues), coverage 7 s and mutants 369 s in turn, and lint 911 s, elab 119 s and formal 33 s beside the test stage. The half-hour aim is missed (known issue ci:time) | `bash .ci/run` |
 
 The unit and top-level tests, their state and the review findings they cover
 are listed in `doc/test_plan.rst` and `doc/design_review.rst`.
